@@ -1,0 +1,59 @@
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+RTL_F := rtl/drn.f
+TOPS := drn_top_large drn_top_small
+SUITES := $(patsubst dv/tests/%/suite.mk,%,$(sort $(wildcard dv/tests/*/suite.mk)))
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants synth pnr model clean
+
+all: lint elab test
+
+lint:
+	@set -e; for top in $(TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  slang -q -f $(RTL_F) --top $$top; \
+	done
+
+elab:
+	@set -e; for top in $(TOPS); do \
+	  echo "elab: yosys $$top"; \
+	  DRN_TOP=$$top yosys -q -l $(BUILD)/elab_$$top.log -c syn/elab.tcl; \
+	done
+
+$(BUILD):
+	@mkdir -p $@
+
+elab: | $(BUILD)
+
+test: | $(BUILD)
+	@dv/scripts/run_tests.sh $(BUILD)/test $(SUITES)
+
+$(addprefix test-,$(SUITES)): test-%: | $(BUILD)
+	@dv/scripts/run_tests.sh $(BUILD)/test $*
+
+coverage: | $(BUILD)
+	@COVERAGE=1 dv/scripts/run_tests.sh $(BUILD)/coverage $(SUITES)
+
+formal: | $(BUILD)
+	@dv/scripts/run_formal.sh $(BUILD)/formal
+
+mutants: | $(BUILD)
+	@dv/scripts/run_mutants.sh $(BUILD)/mutants
+
+synth: | $(BUILD)
+	@syn/run_synth.sh $(BUILD)/synth
+
+pnr: | $(BUILD)
+	@syn/run_pnr.sh $(BUILD)/pnr
+
+model: | $(BUILD)
+	@dv/scripts/run_model.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
