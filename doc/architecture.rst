@@ -1,0 +1,118 @@
+Architecture
+============
+
+Dronne-GNSS is the baseband of a multi-frequency receiver for BeiDou B2b-class
+signals. It runs on one clock (``clk``, 613.8 MHz, sixty times 10.23 MHz) that
+is shared by the sample ports, the APB slave and the AXI4 master. Each sample
+port delivers one complex sample every 10 cycles, so the time-multiplexed units
+work in 10-cycle sample periods.
+
+.. code-block:: text
+
+   in[n] --> drn_fe --4-bit I/Q + blank--> drn_corr (engines x 10 slots) --dumps--> drn_trk
+               |                             ^  mailboxes (drn_trk only)            |  |
+               +--2-bit I/Q, 20.46 MS/s--> drn_snap --> drn_acq --handover----------+  | prompts
+                                                          ^  re-search requests        v
+                                                          +---------------------- drn_fsync
+                                                                                      | jobs
+             drn_host <--CRC-passed entries-- drn_msg <--decoded frames-- drn_ldpc <--+
+               |  AXI4 rings, APB4 registers, interrupt
+   drn_time: sample count, receiver time, measurement epochs, PPS, event capture
+
+Signal
+------
+
+The signal is BPSK(10) at 10.23 Mcps. A code period has 10,230 chips and lasts
+1 ms, and each data symbol spans one code period (1,000 sps). A frame lasts
+1 s and has 1,000 symbols: the 16-symbol sync pattern ``1110 1011 1001 0000``,
+12 status symbols, and 972 symbols of an LDPC(162,81) codeword over GF(64).
+The 486 decoded bits hold a 6-bit message type, a 20-bit seconds-of-week count,
+436 data bits and a CRC-24Q over the first 462 bits. Code taps, initial states
+and the parity-check matrix are loaded by firmware.
+
+Builds
+------
+
+One package, ``drn_pkg``, holds the configuration struct ``drn_cfg_t`` and every
+record that passes between units. Two configurations are shipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Large (``drn_top_large``)
+     - Small (``drn_top_small``)
+   * - Sample inputs
+     - 3
+     - 1
+   * - Correlator engines (10 slots each)
+     - 8
+     - 2
+   * - Channels
+     - 80
+     - 20
+   * - Acquisition lanes
+     - 1,024
+     - 256
+   * - Decoder
+     - one
+     - one
+
+Time base
+---------
+
+Input 0 is the timing master. Its accepted valid strobe defines the sample
+tick, and ``drn_time`` counts ticks in a free-running 64-bit sample count that
+nothing can adjust. The other inputs are aligned to the master tick by pairing
+each tick with the strobe received in the tick's own 10-cycle window. Every
+unit schedules and tags events on the sample count. Receiver time is the sample
+count plus a signed offset that software adjusts, and it is used only for PPS.
+Measurement entries carry the offset in force.
+
+Data flow
+---------
+
+Acquisition captures a snapshot of one input, searches a PRN over code phase
+and Doppler with a PMF-FFT engine, verifies a candidate on a fresh capture and
+hands it over to tracking. ``drn_trk`` owns every channel command: it converts
+a handover or a host start into an armed start in the correlator slot, closes
+the loops once per code period from the slot's dump, and forwards the prompt
+to frame sync. ``drn_fsync`` finds the frame, stores soft symbols in a ring per
+channel and queues a decoder job at the end of every frame. ``drn_ldpc``
+decodes the codeword, ``drn_msg`` checks the CRC and the seconds of week, and
+``drn_host`` writes the entry into the message ring in memory. Measurement
+epochs from ``drn_time`` latch every slot on the same sample, and the host
+writes one measurement entry per active channel.
+
+Generations
+-----------
+
+Every channel has a generation, bumped by ``drn_trk`` on each start and stop.
+Every record that belongs to a channel (dump, symbol, job, frame, handover,
+re-search request) carries the generation it was made for, and a unit discards
+a record whose generation is no longer current. Per-channel state in
+``drn_trk``, ``drn_fsync`` and ``drn_msg`` has a valid bit in reset flops, so
+nothing reads RAM content written before reset or for an older assignment.
+
+Resets
+------
+
+``rst_n`` is the only hardware reset. It asserts asynchronously and is released
+through a reset synchronizer, so the logic leaves reset two clock edges after
+the pin rises. While the logic is in reset no port accepts a transfer: the APB
+slave holds ``pready`` low and the AXI valids are low. The AXI interconnect
+must be reset with ``rst_n``, because a reset between an address and its last
+data beat leaves a burst incomplete. Soft controls (acquisition abort, channel
+stop, decoder flush, ring reset) are described with their units, together with
+what each one clears. Control state is reset. RAM content is not, and no logic
+depends on it before it is written.
+
+Storage
+-------
+
+Arrays larger than 4,096 bits go through the RAM wrappers ``drn_ram_sp`` and
+``drn_ram_1r1w``. In simulation the wrappers hold a behavioural array. With
+``DRN_ASAP7`` defined they tile the array over the ASAP7 SRAM macros, choosing
+the macro that wastes the fewest bits. The macros have no write mask, so every
+write is a whole word, and the single-port macros need a stated port schedule
+wherever two users share one RAM.

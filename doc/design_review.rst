@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it.
+They worked concrete cases through the plan and recomputed its budgets. Each
+row below is a case that broke the plan, with the change made and the test or
+run that covers it. A second reading of the plan produced rows R2-1 to R2-6.
+Where the covering test is not yet written the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With four bursts outstanding, a full test on the published index lets
+       a new entry overwrite a slot still in flight. An SLVERR on one entry
+       followed by OKAYs leaves later entries neither published nor counted.
+       A ring reset with bursts outstanding lets late OKAYs move the new index.
+     - high
+     - Separate issue and published indices, full when the issue index is a
+       ring ahead of the read index. On an error the published index freezes,
+       the failed and later outstanding entries are counted as dropped, the
+       issue index returns to the published one and the ring halts. Halt,
+       re-enable and ring reset complete only with nothing outstanding. The
+       interconnect shares ``rst_n``.
+     - not yet written (ring writer suite and formal ring proof)
+   * - DR-2
+     - Bin -16 stands for both -10 kHz and +10 kHz at the 20 kHz partial rate.
+       A satellite at +9,800 Hz peaks there, gets the wrong drift sign and is
+       handed over about 20 kHz off.
+     - high
+     - The capture NCO adds half a bin, so bin k is centred on
+       (k + 1/2) x 625 Hz. Bin distances are taken modulo 32. Verification is
+       centred on the candidate's frequency, at both aliases for edge bins.
+     - not yet written (acquisition suite at -10,000, -9,800, +9,800 and
+       +10,000 Hz)
+   * - DR-3
+     - Software steps receiver time between a snapshot and its armed start.
+       The start lands off by the step or never fires, and epochs are skipped
+       or repeated.
+     - high
+     - Everything is scheduled on the free-running sample count. Receiver
+       time is used only for PPS, and each measurement entry carries the
+       offset in force. A start fires on the first sample at or after its
+       count.
+     - not yet written (top-level time-step test)
+   * - DR-4
+     - A host start that bypasses the loop processor leaves the old loop state
+       in a retasked channel, the first start after reset reads unwritten loop
+       RAM, and a host update races a loop update on one mailbox.
+     - high
+     - ``drn_trk`` owns every channel command and is the only mailbox writer.
+       A start bumps the generation and initializes the channel in
+       ``drn_trk``, ``drn_fsync`` and ``drn_msg``. Host updates are folded
+       into the loop state. Per-channel valid bits sit in reset flops.
+     - not yet written (tracking suite)
+   * - DR-5
+     - A search with N = 10 reuses a capture made for N = 2, an aborted
+       capture or one from another input, and replays samples never captured.
+     - medium
+     - The capture description (valid, length, input, NCO word, start) is
+       cleared at reset, abort and capture start, and reuse requires it to
+       cover the request.
+     - not yet written (acquisition suite, reuse cases)
+   * - DR-6
+     - With the blanker's power estimate frozen while blanking, a 10 dB power
+       step or a CW jammer blanks every sample forever. After reset the empty
+       estimate blanks everything.
+     - high
+     - Slow estimate update while blanking, a blank-run cap that suspends
+       blanking, and a settle time after reset or enable.
+     - not yet written (the blanker is not built)
+   * - DR-7
+     - SOW continuity checked against the last released frame flags nearly
+       every PPP-B2b message, because type 63 is masked between type 4 frames,
+       and every frame after a CRC failure.
+     - medium
+     - The reference is updated by every CRC-passed frame before the mask, the
+       expected SOW follows the frame sequence number modulo 604,800, and the
+       reference is cleared on a generation change.
+     - not yet written (message suite)
+   * - DR-8
+     - Magnitude detection with a 1 % per-search threshold gives a detection
+       probability near 0.74 at 40 dB-Hz averaged over +/-10 kHz.
+     - high
+     - Square-law detection, the half-bin grid, and a first-stage threshold
+       near the largest noise cell with the verification dwell carrying the
+       false-alarm rate. The test condition is fixed: Doppler uniform over
+       +/-10 kHz, code phase uniform, data-modulated, verification on.
+     - not yet written (500-search model run)
+   * - DR-9
+     - A decoder at one list entry per cycle needs about 176,000 cycles per
+       job, over 1 % of decoder time, and late jobs find their codeword
+       overwritten. A decoder disabled for a second overflows the job queue.
+     - high
+     - A parallel datapath of about 1,200 cycles per iteration, invalidation of
+       a job whose codeword is overwritten, drop-and-count on a full queue, and
+       a ring entry FIFO that drops instead of stalling the decoder.
+     - not yet written (decoder suite latency case, frame-sync suite)
+   * - DR-10
+     - The thirtieth PRN searched on one snapshot is handed over about 210 ms
+       after capture with up to 0.7 chip of code error and never locks.
+     - medium
+     - The handover is taken from the verification capture and carries the
+       snapshot age. No handover from a snapshot older than a programmable age
+       without verification.
+     - not yet written (top-level multi-PRN test)
+   * - DR-11
+     - The detection list takes two cells per cycle through a one-cycle
+       compare-and-insert loop, about 2.5 ns against 1.63 ns.
+     - medium
+     - The two same-bin adjacent-phase cells are reduced to the larger first,
+       and the insertion is pipelined.
+     - not yet run (synthesis timing of ``drn_acq``)
+   * - DR-12
+     - Noncoherent RAM words that hold several bins of one address are read
+       again before their write-back, and the update is lost.
+     - medium
+     - Each word holds one bin of 16 addresses of the same parity.
+     - not yet written (acquisition suite, bit-exact cells)
+   * - DR-13
+     - The plan could be read as excluding verification from the 4.6 million
+       cycle search and as zeroing the FLL gain in lock.
+     - medium
+     - The search count includes the verification pass and excludes only the
+       wait for captures. The FLL stays on in lock at programmable reduced
+       gains.
+     - not yet written (cycle count on the large build, loop runs)
+   * - R2-1
+     - An input that lags the master by a few cycles and whose first strobe
+       comes before the first master tick stays one sample late for good,
+       depending on the reset phase.
+     - high
+     - Each master tick is paired only with the strobe received in its own
+       10-cycle window, and older entries are discarded and counted.
+     - not yet written (front-end alignment test)
+   * - R2-2
+     - Snapshot reuse has no age limit, so a retried search of a blocked
+       satellite replays the same old samples forever.
+     - medium
+     - A programmable maximum reuse age, a bitmap of PRNs already searched on
+       the capture, and a fresh flag on requests force a new capture.
+     - not yet written (acquisition suite, reuse cases)
+   * - R2-3
+     - A late re-search handover restarts a channel that software has since
+       stopped or retasked.
+     - high
+     - Search requests carry the target channel's generation into the
+       handover record, and ``drn_trk`` discards a handover whose generation
+       is not current.
+     - not yet written (tracking suite)
+   * - R2-4
+     - An update to a channel that the hardware has stopped leaves the command
+       interface busy until reset.
+     - high
+     - An update to a channel that is not running completes at once with an
+       error status. A stop, failed start or loss of lock retires any pending
+       update.
+     - not yet written (top-level command test)
+   * - R2-5
+     - A constant data field that contains the sync pattern holds frame sync
+       at a false position, and no message is delivered.
+     - medium
+     - Decoder and CRC results return to ``drn_fsync``. After a programmable
+       number of consecutive failures the channel returns to search and
+       excludes that position.
+     - not yet written (frame-sync suite)
+   * - R2-6
+     - A candidate in an edge bin needs two verification passes, and a full
+       search then takes 4,788,711 cycles.
+     - medium
+     - Edge-bin candidates are verified by two passes with their own
+       noncoherent count (default 5) and threshold, for 4,584,111 cycles in
+       all.
+     - not yet written (cycle count on the large build with an edge-bin
+       candidate)
