@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# applies each enabled mutant to a copy of the tree and runs its suite there
+set -u
+out_root=$(realpath -m "$1")
+table=dv/mutants/mutants.tsv
+enabled=dv/mutants/enabled_units.txt
+waivers=dv/mutants/waivers.txt
+killed=0
+survived=0
+broken=0
+mkdir -p "$out_root"
+[ -f "$table" ] || { echo "FAIL mutants: no table"; echo "0 passed, 1 failed"; exit 1; }
+run_one() {
+  local id=$1 file=$2 line=$3 suite=$4 old=$5 new=$6
+  local work="$out_root/$id"
+  rm -rf "$work"
+  mkdir -p "$work"
+  git ls-files -z | xargs -0 cp --parents -t "$work"
+  local current
+  current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "GONE $id"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$work/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+number = int(os.environ["LINE"]) - 1
+indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+lines[number] = indent + os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  (cd "$work" && make -s "test-$suite" BUILD=build >"$work.log" 2>&1)
+  if grep -q "^FAIL $suite/build" "$work.log"; then
+    echo "NOBUILD $id"
+  elif grep -qE "^[0-9]+ passed, [1-9][0-9]* failed" "$work.log"; then
+    echo "KILLED $id"
+  else
+    echo "SURVIVED $id"
+  fi
+}
+export -f run_one
+export out_root
+results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit kind suite old new; do
+  if grep -qx "$unit" "$enabled" 2>/dev/null; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$suite" "$old" "$new"
+  fi
+done | xargs -0 -n 6 -P 4 bash -c 'run_one "$@"' _)
+echo "$results" | sort
+while read -r verdict id; do
+  case $verdict in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED)
+      if grep -q "^$id\b" "$waivers" 2>/dev/null; then
+        echo "waived $id: $(grep "^$id\b" "$waivers" | cut -f2-)"
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    NOBUILD | GONE) broken=$((broken + 1)) ;;
+  esac
+done <<<"$results"
+[ "$broken" -gt 0 ] && echo "rows that do not build or whose line is gone: $broken (they must leave the table)"
+echo "$killed passed, $((survived + broken)) failed"
+[ $((survived + broken)) -eq 0 ]
