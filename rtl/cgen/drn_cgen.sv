@@ -1,18 +1,18 @@
 module drn_cgen
   import drn_pkg::*;
 #(
-    parameter int unsigned SLOTS = SLOTS_PER_ENGINE,
+    parameter  int unsigned SLOTS = SLOTS_PER_ENGINE,
     localparam int unsigned SEL_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic [ SEL_W-1:0] slot,
-    input  logic              load,
-    input  drn_code_t         code,
-    input  logic              advance,
-    output logic              chip,
-    output logic [CHIP_W-1:0] index,
-    output logic              last
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic      [ SEL_W-1:0] slot,
+    input  logic                   load,
+    input  drn_code_t              code,
+    input  logic                   advance,
+    output logic                   chip,
+    output logic      [CHIP_W-1:0] index,
+    output logic                   last
 );
 
   // per-slot generator state
@@ -29,24 +29,17 @@ module drn_cgen
 
   drn_code_t cur_cfg;
   state_t cur;
-  state_t nxt;
-  logic feedback1;
-  logic feedback2;
-  logic wrap1;
   logic wrap_code;
 
   assign cur_cfg = cfg[slot];
   assign cur = state[slot];
 
-  // Fibonacci registers shift towards bit 0; the new bit enters at the top stage
-  assign feedback1 = ^(cur.lfsr1 & cur_cfg.taps1);
-  assign feedback2 = ^(cur.lfsr2 & cur_cfg.taps2);
   assign chip = loaded[slot] && ((^(cur.lfsr1 & cur_cfg.out1)) ^ (^(cur.lfsr2 & cur_cfg.out2)));
   assign index = cur.index;
   assign wrap_code = cur.index == cur_cfg.length - 1'b1;
-  assign wrap1 = cur.count1 == cur_cfg.trunc1 - 1'b1;
   assign last = loaded[slot] && wrap_code;
 
+  // Fibonacci registers shift towards bit 0 and the feedback enters at the top stage
   function automatic logic [LFSR_W-1:0] shift(logic [LFSR_W-1:0] value, logic feedback,
                                               logic [LFSR_W-1:0] taps);
     // the register length is the position of the highest tap
@@ -60,25 +53,30 @@ module drn_cgen
     return result;
   endfunction
 
-  always_comb begin
-    nxt = cur;
-    if (wrap_code) begin
-      nxt.lfsr1  = cur_cfg.init1;
-      nxt.lfsr2  = cur_cfg.init2;
-      nxt.count1 = '0;
-      nxt.index  = '0;
+  // the output taps play no part in the next state
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic state_t next_state(state_t now, drn_code_t setting);
+    state_t result;
+    result = now;
+    if (now.index == setting.length - 1'b1) begin
+      result.lfsr1  = setting.init1;
+      result.lfsr2  = setting.init2;
+      result.count1 = '0;
+      result.index  = '0;
     end else begin
-      nxt.index = cur.index + 1'b1;
-      nxt.lfsr2 = shift(cur.lfsr2, feedback2, cur_cfg.taps2);
-      if (wrap1) begin
-        nxt.lfsr1  = cur_cfg.init1;
-        nxt.count1 = '0;
+      result.index = now.index + 1'b1;
+      result.lfsr2 = shift(now.lfsr2, ^(now.lfsr2 & setting.taps2), setting.taps2);
+      if (now.count1 == setting.trunc1 - 1'b1) begin
+        result.lfsr1  = setting.init1;
+        result.count1 = '0;
       end else begin
-        nxt.lfsr1  = shift(cur.lfsr1, feedback1, cur_cfg.taps1);
-        nxt.count1 = cur.count1 + 1'b1;
+        result.lfsr1  = shift(now.lfsr1, ^(now.lfsr1 & setting.taps1), setting.taps1);
+        result.count1 = now.count1 + 1'b1;
       end
     end
-  end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,12 +86,50 @@ module drn_cgen
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      cfg[slot] <= code;
-      state[slot] <= '{lfsr1: code.init1, lfsr2: code.init2, count1: '0, index: '0};
-    end else if (advance && loaded[slot]) begin
-      state[slot] <= nxt;
+  // with several slots the write-back trails the read by one cycle, which splits
+  // the slot multiplexer from the feedback logic; a slot is never visited twice in a row
+  if (SLOTS > 1) begin : g_pipelined
+    drn_code_t cfg_q;
+    state_t cur_q;
+    logic [SEL_W-1:0] slot_q;
+    logic advance_q;
+    state_t nxt_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        advance_q <= 1'b0;
+      end else begin
+        advance_q <= advance && loaded[slot] && !load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      slot_q <= slot;
+      cfg_q  <= cur_cfg;
+      cur_q  <= cur;
+    end
+
+    always_comb begin
+      nxt_q = next_state(cur_q, cfg_q);
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        cfg[slot]   <= code;
+        state[slot] <= '{lfsr1: code.init1, lfsr2: code.init2, count1: '0, index: '0};
+      end
+      if (advance_q && !(load && slot == slot_q)) begin
+        state[slot_q] <= nxt_q;
+      end
+    end
+  end else begin : g_direct
+    always_ff @(posedge clk) begin
+      if (load) begin
+        cfg[slot]   <= code;
+        state[slot] <= '{lfsr1: code.init1, lfsr2: code.init2, count1: '0, index: '0};
+      end else if (advance && loaded[slot]) begin
+        state[slot] <= next_state(cur, cur_cfg);
+      end
     end
   end
 
@@ -104,6 +140,11 @@ module drn_cgen
   a_advance_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> loaded[slot])
   else $error("drn_cgen: advance of an unloaded slot");
+  a_no_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) SLOTS > 1 && advance |=> !(slot == $past(
+      slot
+  ) && (advance || load)))
+  else $error("drn_cgen: slot visited in consecutive cycles");
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[slot] |-> index < code_len(slot))
   else $error("drn_cgen: chip index past the code length");

@@ -71,7 +71,9 @@ module drn_fifo #(
   else $error("drn_fifo: count out of range");
   a_pop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid && !pop_ready && !flush |=> pop_valid && $stable(pop_data))
+      pop_valid && !pop_ready && !flush |=> pop_valid && $stable(
+      pop_data
+  ))
   else $error("drn_fifo: head changed while stalled");
 `endif
 

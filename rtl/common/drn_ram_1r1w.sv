@@ -12,9 +12,9 @@ module drn_ram_1r1w #(
     output T                  rdata
 );
 
+`ifdef DRN_ASAP7
   localparam int unsigned WIDTH = $bits(T);
   localparam int unsigned FLOP_LIMIT = 4096;
-`ifdef DRN_ASAP7
   localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_LIMIT;
 `else
   localparam bit USE_MACRO = 1'b0;
@@ -34,7 +34,7 @@ module drn_ram_1r1w #(
         .rdata(rdata)
     );
   end else begin : g_flops
-    T mem[DEPTH] /* verilator public_flat_rw */;
+    T mem[DEPTH]  /* verilator public_flat_rw */;
     T rdata_q;
 
     // a read of the address being written returns the old word
@@ -52,10 +52,10 @@ module drn_ram_1r1w #(
 
 `ifndef SYNTHESIS
   a_waddr_range :
-  assert property (@(posedge clk) we |-> waddr < ADDR_W'(DEPTH))
+  assert property (@(posedge clk) we |-> 32'(waddr) < DEPTH)
   else $error("drn_ram_1r1w: write address %0d out of range", waddr);
   a_raddr_range :
-  assert property (@(posedge clk) re |-> raddr < ADDR_W'(DEPTH))
+  assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH)
   else $error("drn_ram_1r1w: read address %0d out of range", raddr);
 `endif
 

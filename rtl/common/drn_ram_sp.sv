@@ -11,9 +11,9 @@ module drn_ram_sp #(
     output T                  rdata
 );
 
+`ifdef DRN_ASAP7
   localparam int unsigned WIDTH = $bits(T);
   localparam int unsigned FLOP_LIMIT = 4096;
-`ifdef DRN_ASAP7
   localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_LIMIT;
 `else
   localparam bit USE_MACRO = 1'b0;
@@ -32,7 +32,7 @@ module drn_ram_sp #(
         .rdata(rdata)
     );
   end else begin : g_flops
-    T mem[DEPTH] /* verilator public_flat_rw */;
+    T mem[DEPTH]  /* verilator public_flat_rw */;
     T rdata_q;
 
     always_ff @(posedge clk) begin
@@ -50,7 +50,7 @@ module drn_ram_sp #(
 
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge clk) en |-> addr < ADDR_W'(DEPTH))
+  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH)
   else $error("drn_ram_sp: address %0d out of range", addr);
 `endif
 

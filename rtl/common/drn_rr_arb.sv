@@ -18,11 +18,11 @@ module drn_rr_arb #(
     grant_index = '0;
     grant_valid = 1'b0;
     for (int unsigned step = 1; step <= N; step++) begin
-      automatic int unsigned candidate = (int'(last) + step) % N;
+      automatic logic [IDX_W-1:0] candidate = IDX_W'((int'(last) + step) % N);
       if (!grant_valid && request[candidate]) begin
-        grant_valid            = 1'b1;
-        grant_index            = IDX_W'(candidate);
-        grant[candidate]       = 1'b1;
+        grant_valid      = 1'b1;
+        grant_index      = candidate;
+        grant[candidate] = 1'b1;
       end
     end
   end

@@ -50,8 +50,7 @@ module drn_skid #(
 
 `ifndef SYNTHESIS
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_stall |=> out_valid && $stable(out_data))
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> out_valid && $stable(out_data))
   else $error("drn_skid: output changed while stalled");
   a_hold_implies_valid :
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> out_valid)

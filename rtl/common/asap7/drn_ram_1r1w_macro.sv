@@ -1,6 +1,6 @@
 module drn_ram_1r1w_macro #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 128,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 128,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

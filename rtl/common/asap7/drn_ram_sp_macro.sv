@@ -1,6 +1,6 @@
 module drn_ram_sp_macro #(
-    parameter int unsigned WIDTH = 256,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 256,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
