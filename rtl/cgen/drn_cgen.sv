@@ -140,14 +140,16 @@ module drn_cgen
   a_advance_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> loaded[slot])
   else $error("drn_cgen: advance of an unloaded slot");
-  a_no_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n) SLOTS > 1 && advance |=> !(slot == $past(
-      slot
-  ) && (advance || load)))
-  else $error("drn_cgen: slot visited in consecutive cycles");
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[slot] |-> index < code_len(slot))
   else $error("drn_cgen: chip index past the code length");
+  if (SLOTS > 1) begin : g_check_revisit
+    a_no_back_to_back :
+    assert property (@(posedge clk) disable iff (!rst_n) advance |=> !(slot == $past(
+        slot
+    ) && (advance || load)))
+    else $error("drn_cgen: slot visited in consecutive cycles");
+  end
 `endif
 
   function automatic logic [CHIP_W-1:0] code_len(logic [SEL_W-1:0] which);

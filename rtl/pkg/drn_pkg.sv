@@ -42,6 +42,9 @@ package drn_pkg;
   localparam int unsigned SAMPLES_PER_SECOND = 61_380_000;
   localparam int unsigned SNAP_SAMPLES_PER_MS = 20_460;
   localparam int unsigned SNAP_DECIMATION = 3;
+  // snapshot sample k of a capture starting at count S is centred on input sample
+  // S + 3k + SNAP_GROUP_DELAY
+  localparam int unsigned SNAP_GROUP_DELAY = 2;
   localparam int unsigned CODE_LENGTH = 10_230;
   localparam int unsigned HALF_CHIP_PHASES = 20_460;
   localparam int unsigned PARTIAL_SAMPLES = 1_023;

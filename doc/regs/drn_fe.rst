@@ -1,0 +1,161 @@
+drn_fe registers
+================
+
+Front end n (0 to 2) owns region 2 + n (APB addresses 0x2000, 0x3000 and
+0x4000 onwards). Offsets are byte offsets within the region, and address
+bits 1:0 are ignored. Every access is answered in the cycle after the
+request is seen. A read of an unmapped offset or a write to a read-only
+register returns an error and has no effect. Bits not listed read as 0 and
+ignore writes. On the small build only region 2 exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 15 9 7 14 46
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0xD7A0_0002 + n
+     - Region identifier.
+   * - 0x004
+     - VERSION
+     - 31:0
+     - RO
+     - 0x0001_0000
+     - Register map version.
+   * - 0x008
+     - CTRL
+     - 0
+     - RW
+     - 1
+     - DC_EN. 0 clears the DC estimates and holds them at 0.
+   * -
+     -
+     - 7:4
+     - RW
+     - 10
+     - DC_SHIFT, the DC estimate's shift k.
+   * -
+     -
+     - 10:8
+     - RW
+     - 0
+     - REQ_SHIFT, the correlator output gain shift s.
+   * - 0x00C
+     - IF_WORD
+     - 31:0
+     - RW
+     - 0
+     - Snapshot NCO word of this input, 2^-32 cycles per sample.
+   * - 0x010
+     - STAT_LEN
+     - 19:0
+     - RW
+     - 61,380
+     - Statistics window in samples (0 acts as 1). A write restarts the
+       window.
+   * - 0x014
+     - SAT_LIMIT
+     - 19:0
+     - RW
+     - 0xF_FFFF
+     - ``evt_sat`` pulses when a window's saturation count is greater.
+   * - 0x018
+     - NCO_OFFSET
+     - 31:0
+     - RO
+     - 0
+     - Capture offset latched at this input's last capture start.
+   * - 0x020
+     - EARLY
+     - 31:0
+     - RW
+     - 0
+     - Strobes dropped for coming less than 10 cycles after the previous
+       accepted one. A write clears.
+   * - 0x024
+     - STALE
+     - 31:0
+     - RW
+     - 0
+     - Accepted strobes outside every master window. A write clears.
+   * - 0x028
+     - UNDERRUN
+     - 31:0
+     - RW
+     - 0
+     - Ticks without a strobe in the window (zero sample used). A write
+       clears.
+   * - 0x030
+     - DC_I
+     - 31:0
+     - RO
+     - 0
+     - I estimate, 12 fraction bits, sign-extended.
+   * - 0x034
+     - DC_Q
+     - 31:0
+     - RO
+     - 0
+     - Q estimate, 12 fraction bits, sign-extended.
+   * - 0x038
+     - SNAP_MAG
+     - 30:0
+     - RO
+     - 0
+     - Snapshot magnitude estimate M, 8 fraction bits.
+   * - 0x03C
+     - SNAP_THRESH
+     - 21:0
+     - RO
+     - 0
+     - Snapshot quantizer threshold T.
+   * - 0x040
+     - STAT_SEQ
+     - 15:0
+     - RO
+     - 0
+     - Number of completed statistics windows, wraps.
+   * - 0x044
+     - STAT_MAG
+     - 23:0
+     - RO
+     - 0
+     - Magnitude sum of the last window.
+   * - 0x048
+     - STAT_POW
+     - 26:0
+     - RO
+     - 0
+     - Power sum of the last window.
+   * - 0x04C
+     - STAT_SAT
+     - 19:0
+     - RO
+     - 0
+     - Saturated samples in the last window.
+   * - 0x050
+     - STAT_BLANK
+     - 19:0
+     - RO
+     - 0
+     - Blanked samples in the last window.
+   * - 0x100 + 4b
+     - HIST_I[b]
+     - 19:0
+     - RO
+     - 0
+     - Samples of the last window with I code b (0 to 15, code mod 16).
+   * - 0x140 + 4b
+     - HIST_Q[b]
+     - 19:0
+     - RO
+     - 0
+     - Samples of the last window with Q code b.

@@ -1,0 +1,180 @@
+drn_time registers
+==================
+
+The time base owns region 1 (APB addresses 0x1000 to 0x1FFF). Offsets are
+byte offsets within the region, and address bits 1:0 are ignored. Every
+access is answered in the cycle after the request is seen. A read of an
+unmapped offset, a write to a read-only register and a refused write return
+an error and have no effect. Bits not listed read as 0 and ignore writes.
+64-bit values are split into a low word (LO) and a high word (HI).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 17 7 7 13 47
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0xD7A0_0001
+     - Region identifier.
+   * - 0x004
+     - VERSION
+     - 31:0
+     - RO
+     - 0x0001_0000
+     - Register map version.
+   * - 0x008
+     - COUNT_LO
+     - 31:0
+     - RO
+     - 0
+     - ``tick.count`` bits 31:0. A read latches bits 63:32 for COUNT_HI.
+   * - 0x00C
+     - COUNT_HI
+     - 31:0
+     - RO
+     - 0
+     - ``tick.count`` bits 63:32 as latched by the last COUNT_LO read.
+   * - 0x010
+     - OFFSET_LO
+     - 31:0
+     - RO
+     - 0
+     - Offset in force, bits 31:0. A read latches bits 63:32 for
+       OFFSET_HI.
+   * - 0x014
+     - OFFSET_HI
+     - 31:0
+     - RO
+     - 0
+     - Offset bits 63:32 as latched by the last OFFSET_LO read.
+   * - 0x018
+     - ADJ_AT_LO
+     - 31:0
+     - RW
+     - 0
+     - First sample of the new offset, bits 31:0. Refused while BUSY or
+       ARMED.
+   * - 0x01C
+     - ADJ_AT_HI
+     - 31:0
+     - RW
+     - 0
+     - Bits 63:32, as above.
+   * - 0x020
+     - ADJ_OFFSET_LO
+     - 31:0
+     - RW
+     - 0
+     - New offset (signed), bits 31:0. Refused while BUSY or ARMED.
+   * - 0x024
+     - ADJ_OFFSET_HI
+     - 31:0
+     - RW
+     - 0
+     - Bits 63:32, as above.
+   * - 0x028
+     - ADJ_CTRL
+     - 0
+     - RW
+     - 0
+     - Read: ARMED. Write 1 with bit 1 = 0: ARM, refused while BUSY or
+       ARMED.
+   * -
+     -
+     - 1
+     - RW
+     - 0
+     - Read: BUSY. Write 1: CANCEL, always accepted.
+   * - 0x030
+     - EPOCH_CTRL
+     - 0
+     - RW
+     - 0
+     - EN, epoch announcements on.
+   * - 0x034
+     - EPOCH_PERIOD
+     - 31:0
+     - RW
+     - 6,138,000
+     - Epoch spacing P in samples (100 ms). A write of 0 is refused.
+   * - 0x038
+     - EPOCH_NEXT_LO
+     - 31:0
+     - RW
+     - 0
+     - Next epoch's sample count, bits 31:0. Refused while EN is set.
+   * - 0x03C
+     - EPOCH_NEXT_HI
+     - 31:0
+     - RW
+     - 0
+     - Bits 63:32, as above.
+   * - 0x040
+     - EPOCH_SKIP
+     - 31:0
+     - RW
+     - 0
+     - Epochs skipped because they were late. A write clears.
+   * - 0x050
+     - PPS_CTRL
+     - 0
+     - RW
+     - 0
+     - EN, PPS output on.
+   * - 0x054
+     - PPS_DELAY
+     - 23:0
+     - RW
+     - 0
+     - Fine delay in cycles.
+   * - 0x058
+     - PPS_WIDTH
+     - 29:0
+     - RW
+     - 61,380,000
+     - Pulse width in cycles (100 ms).
+   * - 0x060
+     - EVT_STATUS
+     - 2:0
+     - RO
+     - 0
+     - Stamps in the event FIFO (0 to 4).
+   * - 0x064
+     - EVT_COUNT_LO
+     - 31:0
+     - RO
+     - 0
+     - Oldest stamp's sample count, bits 31:0 (0 when empty).
+   * - 0x068
+     - EVT_COUNT_HI
+     - 31:0
+     - RO
+     - 0
+     - Bits 63:32, as above.
+   * - 0x06C
+     - EVT_PHASE
+     - 3:0
+     - RO
+     - 0
+     - Oldest stamp's cycle within its sample period (0 when empty).
+   * - 0x070
+     - EVT_POP
+     - 31:0
+     - WO
+     - n/a
+     - Any write removes the oldest stamp. Refused when empty. Reads
+       return an error.
+   * - 0x074
+     - EVT_OVERFLOW
+     - 31:0
+     - RW
+     - 0
+     - Edges dropped on a full FIFO. A write clears.

@@ -1,0 +1,320 @@
+drn_fe
+======
+
+One ``drn_fe`` is placed per sample input. It aligns the input's samples to
+the timing master (input 0), removes DC, requantizes the result to 4-bit I/Q
+for the correlators, collects statistics for gain control, and feeds the
+snapshot path, which mixes with a 32-bit NCO, filters, decimates by 3 and
+quantizes to 2-bit I/Q at 20.46 MS/s. A sample arrives at most once every 10
+cycles, so every stage works on one sample per sample period and the
+multiplies share two pipelined multipliers.
+
+All arithmetic below is two's complement. ``floor(x / 2^k)`` is an
+arithmetic shift right. Widths are stated where a value could otherwise
+overflow. Cycle numbers are clock cycles of ``clk``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``in_valid``, ``in_i``, ``in_q``
+     - in
+     - Sample port. I and Q are 4-bit two's complement ADC codes (-8 to 7).
+   * - ``master_strobe``
+     - in
+     - Accepted strobe of input 0 (``strobe`` of instance 0).
+   * - ``strobe``
+     - out
+     - This input's accepted strobe, one cycle after ``in_valid``.
+   * - ``sample_valid``, ``sample``
+     - out
+     - Aligned, DC-removed, requantized sample (``drn_sample_t``) for the
+       correlators, with its blank flag.
+   * - ``snap_valid``, ``snap_sample``
+     - out
+     - Snapshot sample (``drn_snap_sample_t``) at 20.46 MS/s.
+   * - ``cap_ctl``
+     - in
+     - Capture start from drn_snap (restarts the snapshot NCO).
+   * - ``reg_req``, ``reg_rsp``
+     - in, out
+     - Register region 2 + input number.
+   * - ``evt_sat``
+     - out
+     - One-cycle pulse at the end of a statistics window whose saturation
+       count exceeds ``SAT_LIMIT``.
+   * - ``evt_blank_cap``
+     - out
+     - Always 0 (see Not built).
+
+Sample alignment
+----------------
+
+Every port is registered once, so a strobe seen at the port in cycle r is
+handled in cycle r + 1. A strobe is accepted when it comes at least 10 cycles
+after the previous accepted strobe of the same port. The first strobe after
+reset is always accepted. A strobe less than 10 cycles after the previous
+accepted one is dropped and counted in ``EARLY``.
+
+Input 0 is the timing master. Each accepted strobe of input 0 (port cycle
+r0) opens a window of port cycles r0 to r0 + 9, and every input pairs that
+tick with the one strobe it accepted inside that window. Because the window
+is fixed by the master strobe alone, the reset phase of the inputs never
+decides which sample is used. For each tick:
+
+* when the input accepted a strobe inside the window, its sample is used,
+* when it accepted none, a zero sample (I = Q = 0) is used and ``UNDERRUN``
+  counts it,
+* an accepted strobe that falls inside no window (for example while input 0
+  is silent, or in a gap when input 0's period is longer than 10 cycles) is
+  discarded and counted in ``STALE`` in the cycle it is accepted.
+
+Ports skewed by 0 to 9 cycles behind input 0 therefore line up on the same
+tick. A port ahead of input 0 by k cycles lines up with a fixed offset of one
+sample. Input 0 never underruns and never counts ``STALE``.
+
+``sample_valid`` of every input pulses 14 cycles after input 0's ``in_valid``
+(13 cycles after ``master_strobe``), exactly once per accepted master strobe.
+All inputs present their samples in the same cycle, and ``sample`` is held
+stable until the next ``sample_valid``. drn_time raises ``tick.valid`` one
+cycle after input 0's ``sample_valid``.
+
+DC removal
+----------
+
+Each component (I and Q) has its own estimate ``dc``, a 16-bit signed value
+with 12 fraction bits, 0 after reset. For each aligned code x (-8 to 7,
+including the zero sample of an underrun):
+
+.. code-block:: text
+
+   e  = x * 4096 - dc                  (17 bits, 12 fraction bits)
+   dc = dc + floor(e / 2^DC_SHIFT)     (after e is taken)
+
+``e`` is the DC-removed sample used by every later stage. While
+``CTRL.DC_EN`` is 0 the estimate is held at 0, so e = x * 4096. Clearing
+``DC_EN`` clears the estimate, and setting it again restarts the estimate
+from 0.
+
+Correlator output
+-----------------
+
+With s = ``CTRL.REQ_SHIFT`` (0 to 7):
+
+.. code-block:: text
+
+   r = floor((e + 2^(11 - s)) / 2^(12 - s))
+   sample.i = clamp(r, -7, +7)         (4-bit two's complement)
+
+and likewise for Q. The output therefore rounds half up and never uses the
+code -8. ``sample.blank`` is 0.
+
+Statistics
+----------
+
+Statistics are taken from the aligned codes x before DC removal (the zero
+sample of an underrun included), over a window of L = max(``STAT_LEN``, 1)
+samples. Per sample:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Quantity
+     - Added per sample
+   * - magnitude sum
+     - \|x_i\| + \|x_q\| (\|-8\| = 8)
+   * - power sum
+     - x_i^2 + x_q^2
+   * - saturation count
+     - 1 when x_i or x_q is -8 or +7
+   * - blanked count
+     - ``sample.blank`` of the sample (0 until the blanker exists)
+   * - histogram
+     - bin (x_i mod 16) of ``HIST_I`` and bin (x_q mod 16) of ``HIST_Q``
+       each count 1, so code -1 is bin 15
+
+A sample is counted in the cycle of its tick. After the L-th sample the
+totals are copied to the readable registers together, ``STAT_SEQ``
+increments, the accumulators restart from 0 and, when the window's
+saturation count is greater than ``SAT_LIMIT``, ``evt_sat`` pulses. Software
+reads ``STAT_SEQ`` before and after reading a set to detect a window that
+ended in between. The mean magnitude of a component is the magnitude sum
+divided by 2L, and the mean power per component is the power sum divided by
+2L.
+
+Snapshot path
+-------------
+
+The snapshot path runs continuously on every input. Only the input selected
+by a capture is recorded by drn_snap.
+
+NCO and mixer. The input's NCO word is W = ``IF_WORD`` + O (mod 2^32), where
+O is the capture offset latched from ``cap_ctl.nco_offset`` at this input's
+last capture start (0 after reset, readable as ``NCO_OFFSET``). The unit is
+2^-32 cycles per sample at 61.38 MS/s. For input sample n the phase is
+phi_n, with phi_(n+1) = phi_n + W (mod 2^32). With p = phi_n bits 31:26 and
+the quarter-wave table
+
+.. code-block:: text
+
+   Q[j] = round(127 cos(2 pi (j + 0.5) / 64)), j = 0 .. 15
+        = 127 126 123 120 115 109 102 94 85 76 65 54 43 31 19 6
+
+the cosine C and sine S are, with q = p bits 5:4 and j = p bits 3:0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - q
+     - C
+     - S
+   * - 0
+     - Q[j]
+     - Q[15 - j]
+   * - 1
+     - -Q[15 - j]
+     - Q[j]
+   * - 2
+     - -Q[j]
+     - -Q[15 - j]
+   * - 3
+     - Q[15 - j]
+     - -Q[j]
+
+The mixer input is m = floor(e / 256) (9 bits signed) per component, and the
+mixed sample (18 bits signed, exact) is
+
+.. code-block:: text
+
+   z_i = m_i * C + m_q * S
+   z_q = m_q * C - m_i * S
+
+Filter and decimation. Each input sample also has a decimation index d_n,
+which counts 0, 1, 2, 0, ... A filter output is formed at sample n when
+d_n = 1 and the filter is primed:
+
+.. code-block:: text
+
+   y = z(n-4) + 2 z(n-3) + 3 z(n-2) + 2 z(n-1) + z(n)     (22 bits signed)
+
+The first sample with d = 1 after a restart only primes the filter and forms
+no output, so the outputs after a restart at sample S0 are formed at samples
+S0 + 4 + 3k and use only samples from S0 on. Snapshot sample k is centred on
+input sample S0 + 3k + ``SNAP_GROUP_DELAY``, with ``SNAP_GROUP_DELAY`` = 2 in
+``drn_pkg``.
+
+Quantizer. With a = \|y\| for each component and threshold T, the 2-bit code
+v is the two's complement value whose level is 2v + 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Condition
+     - Level
+     - Code
+     - Bits (``i`` or ``q``)
+   * - y >= 0, a >= T
+     - +3
+     - 1
+     - 01
+   * - y >= 0, a < T
+     - +1
+     - 0
+     - 00
+   * - y < 0, a < T
+     - -1
+     - -1
+     - 11
+   * - y < 0, a >= T
+     - -3
+     - -2
+     - 10
+
+Threshold. A magnitude estimate M (31 bits unsigned, 8 fraction bits, 0
+after reset) is updated after every filter output with A = a_i + a_q:
+
+.. code-block:: text
+
+   M = M + floor((A * 256 - M) / 1024)
+   T = floor(M / 512) + floor(M / 2048)
+
+T is 0.625 of the mean of A, close to one standard deviation of a Gaussian
+component. Output k is quantized with the T that follows the update by
+output k - 1. M and T are not reset by a capture start, so they carry across
+captures, and after reset the first outputs all take the larger level until
+M has settled (a time constant of 1,024 outputs, 50 us).
+
+Restart. ``cap_ctl.start`` with ``cap_ctl.input_sel`` equal to this input's
+number is asserted by drn_snap in the cycle of a tick. The sample of that
+tick (count S0) is the restart sample: O is latched, phi_S0 = 0, d_S0 = 0 and
+the filter is unprimed. A filter output formed at sample S0 - 1 has not yet
+left the pipeline at the restart and is dropped (it still updates M), so
+the first ``snap_valid`` after the start carries snapshot sample 0. The
+first sample after reset behaves as a restart with O = 0.
+
+Timing. The output formed at sample n pulses ``snap_valid`` 13 cycles after
+the ``sample_valid`` of sample n (12 cycles after its tick), and
+``snap_sample`` holds until the next output. Outputs are 30 cycles apart.
+
+Soft controls
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Control
+     - Effect
+   * - ``CTRL.DC_EN`` = 0
+     - Clears both DC estimates and holds them at 0.
+   * - write of ``CTRL``
+     - Applies from the first sample whose tick comes three or more cycles
+       after the cycle in which the write is answered. A write answered one
+       or two cycles before a tick may apply in part to that sample.
+   * - write of ``IF_WORD``
+     - The new word is used for the phase step after sample n when the
+       write is answered no later than two cycles after the tick of sample
+       n, and from the following step otherwise.
+   * - write of ``STAT_LEN``
+     - Restarts the statistics window and clears the accumulators. Samples
+       whose tick comes after the cycle in which the write is answered
+       count in the new window. A sample whose tick falls in that cycle is
+       not counted. The readable registers keep the last complete window.
+   * - capture start (``cap_ctl``)
+     - Restarts the snapshot NCO phase and decimation index as described
+       above.
+   * - write of a counter
+     - Clears it (an event of the same cycle counts 1).
+
+Reset
+-----
+
+Reset clears the alignment state, the DC estimates, the NCO, the offset, the
+magnitude estimate, the statistics (accumulators, readable copies and
+``STAT_SEQ``), the counters and the outputs, and loads the register reset
+values. The first accepted strobe of input 0 after reset opens the first
+window.
+
+Errors and counters
+-------------------
+
+``EARLY``, ``STALE`` and ``UNDERRUN`` are 32-bit counters that wrap. A read
+of an unmapped offset or a write to a read-only register returns an error
+and has no effect. Every access is answered in the cycle after it is seen.
+
+Not built
+---------
+
+The pulse blanker and the two adaptive notch filters are not built. The
+cleaned sample is the DC-removed sample e, ``sample.blank`` is always 0, the
+blanked count of the statistics stays 0 and ``evt_blank_cap`` is never
+asserted. The blanker and notch registers are not mapped.
