@@ -1,0 +1,533 @@
+Correlators (drn_corr)
+======================
+
+``drn_corr`` holds ``Cfg.num_engines`` correlator engines (8 on the large
+build, 2 on the small build). Each engine serves 10 channel slots by time
+multiplexing one datapath, so every slot processes every sample. Channel c
+lives in engine c / 10, slot c mod 10. The state of a slot (oscillators,
+accumulators, code history and status) is kept in the engine's slot register
+file, which is read when the slot enters the pipeline and written back when it
+leaves, and nothing else reads or writes it. The code state of the slots is
+held in one ``drn_cgen`` instance per engine with 10 slots.
+
+``drn_trk`` is the only source of commands. It writes a one-entry mailbox per
+slot, and the slot applies the command during its own visit. At each code
+epoch the slot sends a dump record to ``drn_trk``, and at each measurement
+epoch announced by ``drn_time`` every slot latches its code and carrier phase
+for ``drn_host``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Core clock and asynchronous active-low reset.
+   * - ``tick``
+     - in
+     - Sample tick from ``drn_time``. ``tick.valid`` pulses once per sample
+       period, and ``tick.count`` is the sample count of the samples
+       presented.
+   * - ``samples[n]``
+     - in
+     - Aligned front-end samples (4-bit I and Q, two's complement, and the
+       blank flag), latched in the cycle ``tick.valid`` is high.
+   * - ``epoch``
+     - in
+     - Measurement epoch announcement (sample count S and time offset),
+       valid for one cycle.
+   * - ``mbox_valid``, ``mbox_ready``, ``mbox``
+     - in, out, in
+     - Mailbox writes from ``drn_trk``. ``mbox_ready`` depends combinationally on
+       ``mbox.channel``.
+   * - ``mbox_ack_valid``, ``mbox_ack``
+     - out
+     - One acknowledge per mailbox entry read by a slot, one-cycle pulse.
+   * - ``dump_valid``, ``dump_ready``, ``dump``
+     - out, in, out
+     - Dump records to ``drn_trk``. The record is held until taken.
+   * - ``meas_valid``, ``meas_ready``, ``meas``
+     - out, in, out
+     - Measurement entries to ``drn_host``. The entry is held until taken.
+   * - ``reg_req``, ``reg_rsp``
+     - in, out
+     - Register region 7.
+
+Slot schedule
+-------------
+
+In the cycle ``tick.valid`` is high each engine latches the samples of every
+input, the sample count, the noise chip and the epoch flag of the tick.
+Cycle 0 is the next cycle. Slot s enters the pipeline (stage 0) in cycle s and is
+written back in stage 9, in cycle s + 9. The pipeline has one slot in each
+stage, so the write-back of slot s lands before its next read in cycle
+s + 10 and no bypass exists. Ticks must be at least 10 cycles apart. When the
+sample port pauses, the engines stop after slot 9 and wait for the next tick.
+
+The register file is split into a numeric bank and an accumulator bank of
+10 entries each. Both use the ``drn_ram_1r1w`` wrapper and stay in flops
+because each is below 4,096 bits. A per-slot valid bit in reset flops marks
+entries written since reset. An entry that is not valid reads as an idle
+slot with generation 0.
+
+Slot context
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Symbol
+     - Bits
+     - Content
+   * - state
+     - 2
+     - Idle, armed or running.
+   * - gen
+     - 8
+     - Generation of the assignment.
+   * - input, d
+     - 2, 2
+     - Input number and tap spacing in samples (1 to 3).
+   * - S
+     - 64
+     - Start sample count of an armed slot.
+   * - theta, K
+     - 32, 32
+     - Carrier phase fraction and carrier cycle count.
+   * - Wc, Wk
+     - 32, 32
+     - Carrier word and code word in force.
+   * - pending, Pc, Pk
+     - 1, 32, 32
+     - Words of an update waiting for the next epoch.
+   * - phi
+     - 32
+     - Code phase fraction (code NCO).
+   * - E
+     - 32
+     - Epoch count, code periods completed since the start.
+   * - cn0, lock
+     - 8, 2
+     - Values of the last start or applied update.
+   * - H[0..5]
+     - 6 x 3
+     - Early-chip history, H[0] the previous sample.
+   * - adv
+     - 1
+     - The previous sample advanced the code generator.
+   * - F
+     - 3
+     - Samples processed since the start, saturating at 6.
+   * - ie .. qnoise
+     - 8 x 24
+     - Early, prompt, late and noise accumulators, I and Q.
+   * - ip_half, qp_half
+     - 24, 24
+     - Prompt accumulators latched at chip 5,115.
+   * - B
+     - 14
+     - Blanked samples in the current integration.
+
+The generator state of the slot (two LFSRs, the truncation counter and the
+chip index) lives in ``drn_cgen``, which advances it at most one chip per
+visit.
+
+Sample processing
+-----------------
+
+The steps below are applied, in this order, to every sample that a running
+slot processes. Sample n is the sample with ``tick.count`` n. All additions
+are modulo 2^32 unless a width is given. The mailbox entry, if any, is applied
+before step 1 (see Mailbox).
+
+1. **Taps.** With spacing d (1 to 3), the prompt entry is P = H[d - 1] and
+   the late entry is L = H[2d - 1] of the code history H. Each history entry
+   holds a chip bit and two marks, ``epoch`` and ``half``. If ``P.epoch`` is
+   set and pending is 1, Wc takes Pc, Wk takes Pk and pending is cleared.
+
+2. **Carrier wipe-off.** The sample of the slot's input is (i, q). The
+   carrier phase is the 32-bit fraction theta. With k = theta[31:28] the
+   local oscillator values are c = COS[k] and s = SIN[k] from the table
+   below, and the wiped sample is ``I = i c + q s`` and ``Q = q c - i s``
+   (both exact, within -80 to 80). This multiplies the sample by the
+   conjugate of the replica. A sample whose blank flag is set gives
+   I = Q = 0.
+
+3. **Code chip.** The early chip e and chip index x are the generator's
+   outputs before this sample's advance. The marks of this sample are
+   ``epoch = adv and x = 0`` and ``half = adv and x = 5,115``, where adv
+   records whether the previous sample advanced the generator.
+
+4. **Tap terms.** A chip bit b weights by +1 for 0 and -1 for 1. The early
+   term is e applied to (I, Q). The prompt term uses ``P.chip`` and is 0
+   while F < d. The late term uses ``L.chip`` and is 0 while F < 2d. The
+   noise term uses the noise chip of sample n.
+
+5. **Dump and accumulate.** If ``P.epoch`` is set, the slot emits a dump
+   record with the accumulators as they stand (without this sample), then
+   clears the eight accumulators, ``ip_half``, ``qp_half`` and B.
+   Otherwise, if ``P.half`` is set, ``ip_half`` and ``qp_half`` take the
+   current ``ip`` and ``qp`` (without this sample). Each of the eight
+   accumulators then adds its term and saturates to 24 bits
+   (-8,388,608 to 8,388,607). B adds 1 for a blanked sample and saturates
+   at 16,383.
+
+6. **Oscillators.** ``theta' = theta + Wc`` with carry c1. The cycle count
+   K and theta form one 64-bit two's complement accumulator advanced by the
+   sign-extended carrier word, ``K' = K + c1 - Wc[31]``. The code fraction
+   advances as ``phi' = phi + Wk`` with carry c2. When c2 is 1 the generator
+   advances one chip, and if it leaves the last chip of the code (index
+   ``length - 1``) it returns to chip 0 and the epoch count E increments.
+   adv becomes c2.
+
+7. **History.** H shifts by one entry: ``H'[0] = (e, epoch mark, half
+   mark)`` and ``H'[j] = H[j - 1]`` for j = 1 to 5. F adds 1 up to 6.
+
+The dump is therefore aligned to the prompt tap. An integration runs from
+the sample whose prompt entry carries the epoch mark up to the sample before
+the next one, and ``ip_half``, ``qp_half`` cover the samples whose prompt chip
+index is below 5,115. The early integration leads it by d samples and the
+late integration lags it by d samples.
+
+.. list-table:: Local oscillator (k = theta[31:28])
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - COS
+     - 7
+     - 6
+     - 4
+     - 1
+     - -1
+     - -4
+     - -6
+     - -7
+     - -7
+     - -6
+     - -4
+     - -1
+     - 1
+     - 4
+     - 6
+     - 7
+   * - SIN
+     - 1
+     - 4
+     - 6
+     - 7
+     - 7
+     - 6
+     - 4
+     - 1
+     - -1
+     - -4
+     - -6
+     - -7
+     - -7
+     - -6
+     - -4
+     - -1
+
+The values are 7 cos and 7 sin of (k + 1/2) x 22.5 degrees, rounded, so no
+entry is zero. ``SIN[k] = COS[(k - 4) mod 16]``.
+
+Every multiply goes through ``drn_mult``. The four products of step 2 are
+4 x 4 bits signed.
+
+Noise tap
+~~~~~~~~~
+
+The noise chip comes from a 23-bit maximal-length sequence
+(x^23 + x^18 + 1) shared by all engines. The register is set to all ones by
+reset and steps once per tick as ``s' = {s[21:0], s[22] xor s[17]}``. Sample
+n uses bit 22 of the register after n steps, counting ticks from reset (the
+first tick after reset carries count 0). The sequence repeats every
+8,388,607 samples (about 137 ms) and has no relation to the 1 ms code period,
+so it does not correlate with any signal. Because the chip is shared, the
+noise accumulators of two slots on the same input and frequency are
+correlated with each other.
+
+Input selection
+~~~~~~~~~~~~~~~
+
+The slot reads the input named in its start command. An input number at or
+above the build's input count reads input 0.
+
+Dump record
+-----------
+
+A dump is written into the engine's dump FIFO in stage 7 of the sample that
+carries the prompt epoch mark. The FIFO has 10 entries, one per slot. A round
+robin over the engines moves the head of a non-empty FIFO into the output
+register whenever the register is empty or being taken, and the record then
+waits there with ``dump_valid`` high until ``dump_ready``. Within one engine,
+dumps leave in the order they were written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``channel``
+     - Channel number, engine x 10 + slot.
+   * - ``gen``
+     - The slot's generation.
+   * - ``ie``, ``qe``, ``ip``, ``qp``, ``il``, ``ql``
+     - Early, prompt and late accumulators, I and Q.
+   * - ``inoise``, ``qnoise``
+     - Noise accumulators.
+   * - ``ip_half``, ``qp_half``
+     - Prompt accumulators at chip 5,115. The second half is
+       ``ip - ip_half``. Both are 0 if the code is shorter than 5,116 chips.
+   * - ``epoch``
+     - Epoch count E when the dump sample is processed, which is the number
+       of code periods the generator has completed since the start. The first
+       dump after a start carries 1.
+   * - ``epoch_count``
+     - Sample count of the dump sample, the first sample of the next
+       integration.
+   * - ``blanked``
+     - Number of blanked samples in the integration, saturating at 16,383.
+
+Mailbox
+-------
+
+Each slot has one mailbox entry with three states: empty, full and
+acknowledging. ``mbox_ready`` is high when the channel of ``mbox`` is at or
+above the build's channel count or its mailbox is empty, and it is low during
+reset and in the first cycle after it. A write fills the entry. An entry
+written in cycle w (``mbox_valid`` and ``mbox_ready`` high) is read by the
+first visit of its slot whose stage 0 falls in cycle w + 1 or later, and the
+entry becomes acknowledging. Two cycles later the acknowledge (channel, generation of the
+entry, op, late) enters the engine's acknowledge queue, and a round robin over
+the engines sends one acknowledge per cycle on ``mbox_ack_valid``. The entry
+is empty again in the cycle its acknowledge is presented, so a channel has at
+most one mailbox entry outstanding. The acknowledge follows the read by at
+least 4 cycles.
+
+A mailbox entry whose channel is at or above the build's channel count is
+accepted, counted in ``DISCARD_COUNT`` and dropped without an acknowledge.
+
+The entry is applied before the sample of the visit in which it is read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Op
+     - Effect
+   * - ``MBOX_START``
+     - Ends any previous assignment of the slot without a dump. The start is
+       late when S (``start_count``) is at or before the sample count n of
+       the visit. A late start leaves the slot idle with the entry's
+       generation and acknowledges with ``late`` = 1. Otherwise the slot
+       becomes armed with the entry's generation, input, spacing (0 is taken
+       as 1), carrier word, code word, C/N0 and lock, and with theta = 0,
+       K = 0, phi = ``code_fraction``, E = 0, empty history, no pending words
+       and cleared accumulators. The code generator is loaded with the
+       entry's code and stands at chip 0. The armed slot does not process
+       samples. When it visits sample S it processes that sample as its
+       first and becomes running.
+   * - ``MBOX_STOP``
+     - The slot becomes idle with the entry's generation and does not
+       process the sample. The partial integration is discarded.
+   * - ``MBOX_UPDATE``
+     - Applied only when the slot is armed or running and the entry's
+       generation equals the slot's. C/N0 and lock take the entry's values at
+       once. The carrier and code words are held as pending words and take
+       effect in step 1 of the next sample whose prompt entry carries the
+       epoch mark, which may be the sample of this visit. An update whose
+       words are still pending replaces them. Input, code, spacing, start
+       count and code fraction of the entry are ignored. An update that is
+       not applied is counted in ``DISCARD_COUNT``.
+   * - ``MBOX_NONE``
+     - Counted in ``DISCARD_COUNT``.
+
+Every entry read by a slot is acknowledged, including discarded ones. Only a
+late start sets ``late``.
+
+A start must name a sample S at least one sample after the sample the slot
+processes when it reads the entry. Note that the start aligns the early chip:
+at sample S the generator stands at chip 0 with the code fraction of the
+entry, and the prompt replica reaches chip 0 d samples later.
+
+Measurement epochs
+------------------
+
+A one-cycle ``epoch.valid`` announces a measurement at sample count S with
+time offset ``epoch.offset``. One announcement is held, and a newer one
+replaces it. The announcement must arrive before the tick of sample S.
+
+When sample S is processed every slot latches, into its engine's measurement
+buffer, the values with which it processes that sample: E, the chip index x
+and code fraction phi from before the sample's advance, K and theta from
+before the sample's advance, the carrier word in force after step 1, C/N0
+and lock after the mailbox, and its generation. A slot that does not process
+sample S (idle, armed for a later sample, or stopped or started by a mailbox
+entry in that visit) latches ``active`` = 0 and its generation, and its other
+fields read 0. Every slot of every engine latches during the same sample, in
+stage 8 of its visit.
+
+When the last slot has latched, the epoch is streamed from the buffer. The
+stream sends one ``drn_meas_t`` per channel of the build, in channel order,
+with ``count`` = S and ``offset`` from the announcement, and sets ``last`` on
+channel ``num_channels - 1``. The entries pass through a two-entry queue and
+leave at up to one per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``channel``, ``gen``, ``active``, ``last``
+     - As above.
+   * - ``count``, ``offset``
+     - Sample count S and time offset of the epoch.
+   * - ``epoch``, ``chip``, ``code_fraction``
+     - Code phase: E, x and phi.
+   * - ``carrier_cycles``, ``carrier_fraction``
+     - Carrier phase: K and theta.
+   * - ``carrier_word``
+     - Carrier word in force.
+   * - ``cn0``, ``lock``
+     - From the last start or applied update.
+
+When the tick of the next epoch sample arrives while the stream of the
+previous epoch is still running, the stream stops. Entries already read from
+the buffer (at most two) are still delivered. The entries not yet sent are
+dropped and counted in ``MEAS_DROP_COUNT``, so the epoch ends without an
+entry flagged ``last``. The new epoch then streams from channel 0 as usual.
+If two epoch samples are so close that the second latch starts before the
+first has finished (less than two sample periods apart), the first epoch is
+not sent and all its entries are counted as dropped.
+
+Reset and soft controls
+-----------------------
+
+Reset idles every slot with generation 0, empties the mailboxes, the dump
+FIFOs, the acknowledge queues and the measurement queue, clears the pending
+epoch and the counters, and sets the noise register to all ones. The slot
+register files, code generator state, mailbox contents and measurement
+buffers are not reset, and nothing reads them before they are written.
+``mbox_ready`` is low during reset and in the first cycle after it, and
+``dump_valid``, ``meas_valid`` and ``mbox_ack_valid`` are low during reset.
+
+The unit has no soft control of its own. A ``MBOX_STOP`` idles one slot and
+discards its integration. Dumps and acknowledges already queued are still
+delivered, carrying their old generation. Counters are cleared by a register
+write.
+
+Errors and counters
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Start time at or before the sample of the read
+     - Slot idle, ``late`` acknowledge, ``LATE_COUNT`` + 1.
+   * - Update of an idle slot or with another generation, op ``MBOX_NONE``
+     - Discarded, acknowledged, ``DISCARD_COUNT`` + 1.
+   * - Mailbox entry for a channel beyond the build
+     - Discarded without acknowledge, ``DISCARD_COUNT`` + 1.
+   * - Dump while the engine's dump FIFO is full
+     - Dump dropped, ``DUMP_DROP_COUNT`` + 1.
+   * - Epoch stream cut by the next epoch
+     - Unsent entries dropped, added to ``MEAS_DROP_COUNT``.
+
+The dump FIFO fills only when ``drn_trk`` leaves a dump untaken for a whole
+code period, because each slot dumps at most once per period. That is an
+error of the system and also fires an assertion.
+
+Visible latencies
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - ``tick.valid``
+     - stage 0 of slot s
+     - s + 1
+   * - ``tick.valid``
+     - ``mbox_ack_valid`` for a mailbox read by slot s
+     - s + 5 or more
+   * - ``tick.valid`` of a dump sample
+     - ``dump_valid`` for slot s
+     - s + 10 or more
+   * - ``tick.valid`` of epoch sample S
+     - first ``meas_valid`` of the epoch, queue empty
+     - 22
+   * - ``reg_req.valid``
+     - ``reg_rsp.ready``
+     - 3
+
+The counts are cycles from the cycle in which the first signal is high to the
+cycle in which the second is. "Or more" covers waiting behind other engines
+and a stalled output.
+
+Assertions and formal proof
+---------------------------
+
+Every module ends with concurrent assertions, compiled when ``SYNTHESIS`` is
+not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
+apart, that the register file is read only for the slot of the current cycle
+and written only for the slot that was read 9 cycles earlier (both against a
+reference counted from the tick), that a mailbox is written only when empty,
+that the acknowledge queue and the dump FIFO never overflow, and that every
+slot latched the same sample count for an epoch. ``drn_corr`` checks that the
+engines latch an epoch in the same cycle, that an epoch is announced ahead of
+its sample and that held outputs stay stable.
+
+The exclusivity of the register file is also proved with SymbiYosys on one
+engine with a single input (``dv/formal/corr_slot``). The harness keeps its
+own slot counter, started by the tick, and asserts in one expression that
+every read enable and every write enable of both banks matches that counter
+and its 9-cycle delayed copy. The proof runs in prove mode with the abc pdr
+engine, so it is unbounded. Reset is applied in the first cycle and may be
+applied again at any time. The harness assumes that ticks are at least 10
+cycles apart and that the mailbox, acknowledge, dump and measurement ports are
+driven as ``drn_corr`` drives them. Memory contents and all data inputs are
+left free. The same property runs in simulation as the two concurrent
+assertions on the register file above.
+
+Limitations
+-----------
+
+* A dump that finds the dump FIFO full is counted and lost. The FIFO is not
+  deeper because ``drn_trk`` takes a dump within a few thousand cycles.
+* The measurement buffer is single, and only one epoch announcement is held.
+  An epoch arriving during the stream of the previous one cuts it short as
+  described above.
+* ``mbox_ready`` is decoded combinationally from ``mbox.channel`` (engine and
+  slot compare, then a mailbox state select). The path from ``drn_trk``
+  through this decode and back has not been timed.
+* The pipeline carries the whole slot context from stage 0 to stage 9, about
+  1,000 flops per stage and engine before synthesis removes unused bits. The
+  area has not been measured.
