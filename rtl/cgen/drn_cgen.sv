@@ -31,8 +31,16 @@ module drn_cgen
   state_t cur;
   logic wrap_code;
 
+  // write-back stage, used with several slots
+  state_t nxt_q;
+  logic [SEL_W-1:0] slot_q;
+  logic advance_q;
+  logic forward;
+
+  // a read of the slot written back this cycle takes the new state
+  assign forward = SLOTS > 1 && advance_q && slot_q == slot;
   assign cur_cfg = cfg[slot];
-  assign cur = state[slot];
+  assign cur = forward ? nxt_q : state[slot];
 
   assign chip = loaded[slot] && ((^(cur.lfsr1 & cur_cfg.out1)) ^ (^(cur.lfsr2 & cur_cfg.out2)));
   assign index = cur.index;
@@ -87,13 +95,10 @@ module drn_cgen
   end
 
   // with several slots the write-back trails the read by one cycle, which splits
-  // the slot multiplexer from the feedback logic; a slot is never visited twice in a row
+  // the slot multiplexer from the feedback logic
   if (SLOTS > 1) begin : g_pipelined
     drn_code_t cfg_q;
     state_t cur_q;
-    logic [SEL_W-1:0] slot_q;
-    logic advance_q;
-    state_t nxt_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -123,6 +128,10 @@ module drn_cgen
       end
     end
   end else begin : g_direct
+    assign advance_q = 1'b0;
+    assign slot_q = '0;
+    assign nxt_q = '0;
+
     always_ff @(posedge clk) begin
       if (load) begin
         cfg[slot]   <= code;
@@ -143,13 +152,6 @@ module drn_cgen
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[slot] |-> index < code_len(slot))
   else $error("drn_cgen: chip index past the code length");
-  if (SLOTS > 1) begin : g_check_revisit
-    a_no_back_to_back :
-    assert property (@(posedge clk) disable iff (!rst_n) advance |=> !(slot == $past(
-        slot
-    ) && (advance || load)))
-    else $error("drn_cgen: slot visited in consecutive cycles");
-  end
 `endif
 
   function automatic logic [CHIP_W-1:0] code_len(logic [SEL_W-1:0] which);

@@ -1,0 +1,475 @@
+drn_acq: acquisition engine
+===========================
+
+drn_acq searches one PRN at a time over code phase and Doppler with a
+PMF-FFT. A search fills a code RAM from its own drn_cgen instance, has
+drn_snap capture (or reuse) a snapshot, and then replays the snapshot once per
+pass. Every pass correlates L code-phase lanes (L = ``Cfg.num_lanes``, 1,024 on
+the large build and 256 on the small build) against the replayed samples,
+forms 1,023-sample partial correlations, transforms each 1 ms window of 20
+partials with two streaming 32-point FFTs, and adds the squared magnitudes of
+up to 10 windows into a noncoherent RAM. Detection runs while the last window
+is added. The best candidate of all passes can be confirmed by a verification
+dwell on a fresh capture, and the result is handed to drn_trk as a
+``drn_handover_t`` record.
+
+The unit is built from these modules: ``drn_acq_regs`` (registers and request
+queue), ``drn_acq_ctrl`` (search sequence), ``drn_acq_eval`` (pass tests),
+``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
+``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
+``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM) and
+``drn_acq_detect``. Private types and constants are in ``drn_acq_pkg``.
+
+Requests
+--------
+
+A request enters a queue of eight entries. Host requests are written through
+the staging registers of the acquisition region and submitted with
+``CMD.SUBMIT``. Re-search requests arrive from drn_trk on the ``research``
+port. Both kinds share the queue and are served in arrival order. When a host
+submit and a re-search arrive in the same cycle, the host request is queued and
+the re-search waits, with ``research_ready`` low in that cycle.
+
+.. list-table:: Request checks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Outcome
+   * - ``CMD.SUBMIT`` while the queue holds eight entries
+     - The write is refused with ``reg_rsp.error`` and nothing is queued.
+   * - ``CMD.SUBMIT`` with N of 0 or above 10, a start phase of 20,460 or
+       more, zero passes on a ranged search, handover to a channel at or above
+       ``Cfg.num_channels``, a code length other than 10,230, or FLUSH set in
+       the same write
+     - The write is refused with ``reg_rsp.error`` and nothing is queued.
+   * - Re-search while the queue is full, or in the first cycle after reset
+     - ``research_ready`` is low.
+   * - Re-search for a channel that already has one pending
+     - Accepted and dropped. ``DROPS.DUPLICATE`` counts it.
+   * - Re-search whose generation differs from ``chan_gen`` when it reaches
+       the head of the queue
+     - Dropped without a search. ``DROPS.STALE`` counts it.
+
+A host request with handover is stamped with ``chan_gen[channel]`` in the
+cycle it is queued. A re-search keeps the generation that drn_trk gave it.
+The generation is copied into the handover record, and drn_trk discards a
+handover whose generation is no longer current. A channel's pending flag is
+set when its re-search is queued and cleared when that entry leaves the queue
+or is flushed.
+
+A re-search becomes a one-pass search on a fresh capture. The capture is
+centred on ``research.doppler``, and the pass is centred on ``centre_phase``
+propagated from ``phase_count`` to the new capture as described under
+Verification. It uses ``RESEARCH.NONCOH`` and the thresholds in
+``RESEARCH_THRESH`` (both taken when the re-search is queued), has no
+verification dwell and always hands over to its channel when its candidate
+passes.
+
+Search sequence
+---------------
+
+#. The request leaves the queue and the cycle counter starts.
+#. drn_cgen is loaded with the request's code parameters and advanced one chip
+   per cycle for 10,230 cycles while the chips are written to the code RAM,
+   16 chips per word.
+#. A capture is requested (``cap_req``). The search waits for ``cap_done``
+   and keeps ``cap_rsp.start_count`` as the capture count S0.
+#. The passes run. Each pass asks drn_snap to replay from snapshot sample
+   tau0 for N x 20,460 + L - 1 samples. The transform of a pass's last window
+   overlaps the next pass's replay.
+#. When every pass has reported, the best candidate goes to the verification
+   dwell if the request asks for one, and otherwise directly to the result.
+#. A handover record is offered when the outcome allows it. The result
+   registers are written and ``evt_done`` pulses.
+
+.. list-table:: Capture requests
+   :header-rows: 1
+   :widths: 18 22 12 48
+
+   * - Capture
+     - ``noncoh``
+     - ``fresh``
+     - ``nco_offset``
+   * - Search
+     - N
+     - ``REQ_CTRL.FRESH``
+     - F0 + 21,866
+   * - Re-search
+     - ``RESEARCH.NONCOH``
+     - 1
+     - ``research.doppler`` + 21,866
+   * - Verification
+     - N, or ``EDGE.NONCOH`` for an edge candidate
+     - 1
+     - frequency under test, without the half bin
+
+F0 is the request's ``nco_offset`` (``REQ_NCO``). Frequencies are 32-bit words
+in units of 2^-32 cycles per sample at 61.38 MS/s, the carrier NCO unit. One
+bin (625 Hz) is 43,733, half a bin is 21,866 and a quarter bin is 10,933. All
+frequency sums wrap modulo 2^32. ``cap_req.prn`` and ``cap_req.input_sel``
+come from the request.
+
+Passes
+~~~~~~
+
+Phases are in half-chips, 0 to 20,459. Pass p starts at
+tau0(p) = (start + p x (L - 8)) mod 20,460, where start is the request's
+start phase. A full search (``FULL`` = 1) uses start = 0 and
+ceil(20,460 / (L - 8)) passes, which is 21 on the large build and 83 on the
+small build. A ranged search runs ``num_passes`` passes.
+
+Lane j of a pass tests the hypothesis that the code epoch (chip 0) falls on
+snapshot sample tau0 + j, modulo 20,460, so the phase it reports is
+(tau0 + j) mod 20,460.
+
+Lane correlators
+----------------
+
+Replay sample r (r = 0 for the first sample of the pass) is snapshot sample
+tau0 + r. A snapshot sample holds two-bit I and Q codes v, each read as the
+level 2v + 1 with v in two's complement, so the codes 10, 11, 00 and 01 are
+-3, -1, +1 and +3.
+
+Tap 0 of the code delay line carries chip floor((r mod 20,460) / 2) at replay
+sample r, and tap j carries tap 0 delayed by j samples, so lane j multiplies
+sample r by chip floor(((r - j) mod 20,460) / 2). A chip value of 0
+multiplies by +1 and a chip value of 1 by -1.
+
+Lane j starts its first partial at replay sample j and closes partial m
+after sample j + 1,023 m + 1,022, for m = 0 to 20 N - 1. A partial is the sum
+of its 1,023 products, separately for I and Q, in 13-bit signed accumulators,
+which cannot overflow. Each partial is then scaled with the shift s_p
+(``SCALE.PARTIAL_SHIFT``):
+
+``y = sat8((x + h) >> s_p)``
+
+where h is 2^(s_p - 1) for s_p > 0 and 0 otherwise, ``>>`` is an arithmetic
+shift and sat8 clamps to -128 to +127. The partial of lane j is the complex
+value y_I + i y_Q. Lanes close one partial per replay sample, except that
+lanes 0 and 1,023 close together on the large build, and the closing lane is
+selected from the accumulators through two register stages, so no lane needs
+a shadow copy.
+
+Partial buffer
+~~~~~~~~~~~~~~
+
+Partials are stored in a single-port ring of 40 slots of L lanes, 16 lanes of
+16 bits per 256-bit word (lane 16g + n in bits 16n + 15 to 16n, Q in the high
+byte). Window w (counted from the start of the search, across passes) uses
+slots 20 (w mod 2) to 20 (w mod 2) + 19, so the first window of a pass never
+overwrites the last window of the previous pass while it is transformed.
+
+The port is shared on a free-running 32-cycle grid. Transform reads take grid
+cycles 0 to 19 of every active block and writes take any other cycle. A word
+completes at most once every 16 replay samples, so writes wait in a queue of
+two entries, which cannot overflow. A transform block for a lane pair of word
+group g of window w starts only after the word of that group holding the
+window's last partial has been written, so replay gaps only delay the
+transform.
+
+The code RAM has one port as well. The fill and the replay of a search never
+overlap, so it needs no schedule.
+
+FFT
+---
+
+Two FFTs run in lockstep on lanes 2i (FFT A) and 2i + 1 (FFT B). Each block
+of 32 grid cycles transforms the 20 partials of one lane of window w,
+followed by 12 zeros. Blocks go in order of i, from 0 to L/2 - 1, and are
+separated by idle blocks only while the partial buffer is not ready.
+
+The transform is a radix-2 decimation-in-frequency FFT of 32 points (radix-2
+single-path delay feedback in hardware). For stage s = 0 to 4, with
+h = 16 / 2^s, every block of 2h values x is replaced by
+
+* ``x'[n] = x[n] + x[n + h]``
+* ``x'[n + h] = T(x[n] - x[n + h], 2^s n)``
+
+for n = 0 to h - 1. ``T(v, k)`` multiplies by the twiddle (c_k, d_k) with
+c_k = round(16,384 cos(2 pi k / 32)) and d_k = round(-16,384 sin(2 pi k / 32)):
+
+* real part ``(re(v) c_k - im(v) d_k + 8,192) >> 14``
+* imaginary part ``(re(v) d_k + im(v) c_k + 8,192) >> 14``
+
+with arithmetic shifts. This rounding is exact for k = 0 and k = 8. All values
+are 14-bit signed, and the bounds of the input make overflow impossible.
+Output position n of a block carries bin b = bitrev5(n), the five-bit reversal
+of n. Bin b is the frequency index k = b for b < 16 and k = b - 32 for
+b >= 16.
+
+Bin k of a search capture is centred on F0 + (k + 1/2) x 625 Hz, because the
+capture NCO carries half a bin. Bin distances are taken modulo 32.
+
+Noncoherent accumulation
+------------------------
+
+Each output becomes a cell value
+
+``c = min((re^2 + im^2 + g) >> s_w, 65,535)``
+
+where s_w is ``SCALE.POWER_SHIFT`` and g is 2^(s_w - 1) for s_w > 0 and 0
+otherwise.
+
+The noncoherent RAM holds L x 32 cells of 16 bits. In window w of a pass
+(w from 0), the output of lane j and bin b goes to address a = j + s(b, w)
+with
+
+``s(b, w) = clamp(((2k + 1) x D_w + 2^19) >> 20, -2, +2)``
+
+where k is the signed bin, D_w = w x DRIFT is accumulated once per window,
+DRIFT is the signed register ``DRIFT`` in units of 2^-20 half-chips per
+millisecond per half-bin, and the shift is arithmetic. The reset value 5,554
+fits the B2b ratio of 118 carrier cycles per chip. An output whose address
+falls outside 0 to L - 1 is dropped. In window 0 every cell is written with c.
+In later windows a cell becomes min(cell + c, 65,535).
+
+The RAM is four single-port banks selected by address parity and by bit 4 of
+the bin (the parity of the output position). A bank word holds 16 cells of
+one bin and one address parity, address a in slot (a >> 1) mod 16 of word
+(b mod 16) x L / 32 + (a >> 5). A read-modify-write reads in cycle t and
+writes back in cycle t + 3. FFT A and FFT B use the same shift, so in every
+cycle their cells differ in address parity, and the odd latency puts every
+write-back in the other half of the banks from the reads of that cycle. Every
+bank therefore sees at most one access per cycle. The same word is read again
+only by the next lane pair, 32 cycles later.
+
+Detection
+---------
+
+Detection watches the cells written in the last window of a pass, two per
+cycle (addresses a and a + 1 of one bin).
+
+* The floor sum adds every cell written in the last window. The floor is the
+  sum shifted right by log2(32 L) bits.
+* A cell qualifies for the peak list only if 4 <= a <= L - 5. Of the two
+  cells of a cycle, the larger qualifying cell goes on (the lower address on
+  a tie).
+* The peak list has four entries E0 to E3, empty at the start of the last
+  window. Each qualifying cell passes E0, E1, E2 and E3 in turn. Two cells are
+  near when their addresses differ by at most 2 and their bins by at most 1
+  modulo 32. At each entry:
+
+  - an empty entry takes the cell and the cell stops;
+  - a near entry keeps the larger of the two (the entry on a tie) and the
+    cell stops;
+  - an entry smaller than the cell is swapped with it and the former entry
+    goes on;
+  - otherwise the cell goes on.
+
+  A cell or entry that leaves E3 is discarded. The hardware pipelines the
+  list one entry per cycle, and the outcome equals this sequential rule with
+  cells taken in output order (pair i, then position n).
+* At the end of the pass the peak is E0, and the second is the largest of
+  E0 to E3 that is not near the reference (0 when there is none). The
+  reference is E0 on a search pass and the box peak on a dwell.
+
+A search pass passes when ``256 x peak > alpha x floor`` and
+``256 x peak > beta x second``, where alpha and beta are the request's
+unsigned Q8.8 values, and a pass with an empty list fails. The search keeps
+the passing pass with the largest peak, the earlier pass on a tie. Its
+candidate phase is (tau0 + a) mod 20,460 and its candidate frequency is
+F_k = F0 + 21,866 + k x 43,733, with k the signed bin of the peak.
+
+Verification
+------------
+
+A verification dwell tests one frequency F_v on a fresh capture whose
+``nco_offset`` is F_v, so bin 0 of the dwell is centred on F_v. The candidate
+phase tau_c at the search capture count S0 is propagated to the dwell's
+capture count S1:
+
+#. dt = S1 - S0. A dwell with dt of 2^32 or more fails without a pass.
+#. R = (F x 853,079) >> 20, with F the frequency under test clamped to the
+   24-bit signed range and an arithmetic shift.
+#. drift = (dt x R + 2^35) >> 36.
+#. e = (3 tau_c - dt - drift) mod 61,380, in the range 0 to 61,379.
+#. tau' = ((e + 1) x 43,691) >> 17, and tau' = 20,460 becomes 0.
+
+The dwell runs one pass with tau0 = (tau' - L/2) mod 20,460. Its box is the
+cells of the last window with L/2 - 2 <= a <= L/2 + 2 and bin index 31, 0
+or 1. The box peak is the largest box cell, the first in output order on a
+tie. The dwell passes when ``256 x box peak > alpha_v x floor``, with alpha_v
+from ``VERIFY.ALPHA`` (``VERIFY.EDGE_ALPHA`` for an edge dwell), and fails
+when the box is empty.
+
+A candidate in bin -16 or +15 is an edge candidate and gets two dwells, first
+at F_k and then at F_k + 32 x 43,733 (bin -16) or F_k - 32 x 43,733 (bin +15),
+each with its own capture and ``EDGE.NONCOH`` windows. When both pass, the one
+with the larger box peak wins, and the first on a tie. Any other candidate
+gets one dwell at F_k with the search's N.
+
+The frequency of a passing dwell is refined from the cells left and right of
+the box peak, at the same address and bins b - 1 and b + 1 modulo 32, which are
+read back from the noncoherent RAM after the pass:
+
+* +1/4 bin when right > left and 32 x right > 11 x peak;
+* -1/4 bin when left > right and 32 x left > 11 x peak;
+* no change otherwise.
+
+The refined frequency is F_v + k_v x 43,733 + q x 10,933, with k_v the signed
+bin of the box peak and q the refinement step (-1, 0 or +1).
+
+A re-search uses the same propagation with tau_c = ``centre_phase``,
+S0 = ``phase_count`` and F = ``research.doppler``, and S1 its own capture
+count. A re-search whose dt is 2^32 or more ends as REJECTED without a pass.
+
+Results and handover
+--------------------
+
+.. list-table:: Outcomes (``RESULT.OUTCOME``)
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - No search has finished since reset.
+   * - 1
+     - NOT_FOUND
+     - No pass passed its thresholds.
+   * - 2
+     - FOUND
+     - A candidate passed and there was no dwell.
+   * - 3
+     - VERIFIED
+     - A verification dwell passed.
+   * - 4
+     - REJECTED
+     - Every verification dwell failed, or a re-search was too old to
+       propagate.
+   * - 5
+     - STALE
+     - FOUND with handover, but the capture was older than ``MAX_AGE``.
+   * - 6
+     - ABORTED
+     - The search was aborted.
+
+A handover is offered for VERIFIED, and for FOUND when the capture age is at
+most ``MAX_AGE``, if the request asks for one. Re-searches always ask for one.
+The record holds:
+
+.. list-table:: Handover record
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``channel``, ``gen``
+     - from the request
+   * - ``input_sel``, ``prn``, ``code``
+     - from the request
+   * - ``code_phase``
+     - phase of the reported cell. The code epoch falls on snapshot sample
+       ``code_phase`` of the capture, which is input sample
+       ``capture_count + 3 code_phase + SNAP_GROUP_DELAY`` modulo 61,380.
+   * - ``doppler``
+     - refined frequency of the winning dwell, or F_k without a dwell
+   * - ``capture_count``
+     - S1 of the winning dwell, or S0 without a dwell
+   * - ``age``
+     - ``tick.count - capture_count``, with ``tick.count`` sampled three
+       cycles before ``handover_valid`` rises, saturated to 32 bits
+   * - ``peak``, ``second``, ``floor``
+     - box peak (or peak), second and floor of the pass that produced the
+       cell, zero-extended
+
+``evt_handover`` pulses in the cycle drn_trk accepts the record. The result
+registers are written and ``evt_done`` pulses once at the end of every
+search, after the handover (if any) has been accepted.
+
+Cycle count
+-----------
+
+``CYCLES`` counts clock cycles from the cycle the request leaves the queue to
+the cycle the result is written, except the cycles between a capture request
+and its ``cap_done`` and the cycles spent waiting for ``handover_ready``. The
+requirement for a full search on the large build is 4.6 million cycles with
+verification, against which the plan budgets 4,566,704 cycles for a non-edge
+candidate and 4,584,111 cycles for an edge candidate.
+
+Soft controls and reset
+-----------------------
+
+``CMD.ABORT`` ends the running search. It is ignored while the unit is idle
+and while a handover record waits. A capture request that has not been
+accepted yet is held until drn_snap accepts it, so the handshake is never
+withdrawn, and a capture in progress is then ended with a one-cycle
+``cap_abort`` pulse. A ``cap_done`` that arrives no later than the cycle after
+the ``CMD`` write is seen ends the capture normally, and no ``cap_abort`` is
+sent. A replay that has been requested is read to its end and discarded, the
+FFT feed stops and the pipeline drains with its results ignored. The outcome
+becomes ABORTED, no handover is offered and ``evt_done`` pulses. The queue is
+kept.
+
+``CMD.FLUSH`` empties the queue and clears every pending re-search flag. The
+running search is not affected. A write with both ABORT and FLUSH does both.
+
+``rst_n`` clears the queue, the pending flags, the controller, the counters
+and the result registers. ``research_ready`` is low during reset and in the
+first cycle after it. RAM contents are not reset and every RAM word a search
+reads has been written earlier in the same search.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Port
+     - Dir
+     - Use
+   * - ``tick``
+     - in
+     - sample count for capture ages
+   * - ``research_valid``, ``research_ready``, ``research``
+     - in, out, in
+     - re-search requests from drn_trk
+   * - ``chan_gen``
+     - in
+     - current generation of every channel
+   * - ``cap_req_valid``, ``cap_req_ready``, ``cap_req``
+     - out, in, out
+     - capture request to drn_snap
+   * - ``cap_abort``
+     - out
+     - one-cycle pulse ending a capture in progress
+   * - ``cap_done``, ``cap_rsp``
+     - in
+     - capture finished or reused, with its start count
+   * - ``replay_req_valid``, ``replay_req_ready``, ``replay_req``
+     - out, in, out
+     - replay of ``length`` samples from ``start``
+   * - ``replay_valid``, ``replay_sample``
+     - in
+     - replayed samples in order, gaps allowed
+   * - ``handover_valid``, ``handover_ready``, ``handover``
+     - out, in, out
+     - handover to drn_trk
+   * - ``reg_req``, ``reg_rsp``
+     - in, out
+     - register region 6, answered in the cycle after the request
+   * - ``evt_done``, ``evt_handover``
+     - out
+     - interrupt pulses
+
+Assertions
+----------
+
+Each module ends with concurrent assertions: stable requests on every
+outgoing handshake, one register answer per request, no push into a full
+queue, no overflow of the partial write queue or the block and pass queues,
+no transform block before its word group was written, at most one access per
+noncoherent bank per cycle, FFT lanes in different address parities, no
+replay sample outside a pass, and a sorted peak list.
+
+Not built
+---------
+
+Every part of the search described above is built. Timing at 613.8 MHz has
+not been checked by synthesis (the DR-11 row of the design review needs it).
+The detection thresholds and the reset values of ``VERIFY``, ``RESEARCH_THRESH``
+and ``SCALE`` are placeholders until they are tuned on the model.

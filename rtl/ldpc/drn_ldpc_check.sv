@@ -1,0 +1,144 @@
+module drn_ldpc_check
+  import drn_pkg::*;
+  import drn_ldpc_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic                         start,
+    input  logic   [       OFFSET_W-1:0] offset,
+    input  logic                         in_valid,
+    input  list_t  [LDPC_ROW_WEIGHT-1:0] in_lists,
+    input  edge_t  [LDPC_ROW_WEIGHT-1:0] in_edges,
+    output logic                         out_valid,
+    output dense_t [LDPC_ROW_WEIGHT-1:0] out_dense,
+    output edge_t  [LDPC_ROW_WEIGHT-1:0] out_edges
+);
+
+  localparam int unsigned WEIGHT = LDPC_ROW_WEIGHT;
+  localparam int unsigned STEP_W = $clog2(LIST_LEN);
+
+  typedef entry_t [LIST_LEN-1:0] entries_t;
+
+  function automatic dense_t combine(dense_t acc, logic first, entry_t entry, dense_t other);
+    dense_t shifted;
+    dense_t result;
+    shifted = xor_permute(other, entry.symbol);
+    for (int unsigned s = 0; s < GF_SIZE; s++) begin
+      metric_t candidate;
+      candidate = sat_add(entry.metric, shifted[s]);
+      result[s] = (first || candidate < acc[s]) ? candidate : acc[s];
+    end
+    return result;
+  endfunction
+
+  logic [STEP_W-1:0] step;
+  logic first;
+
+  // entry 0 is combined in the cycle after start and entry 15 in the next start cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= '0;
+    end else if (start) begin
+      step <= '0;
+    end else begin
+      step <= step + 1'b1;
+    end
+  end
+
+  assign first = step == '0;
+
+  // a = u0 with u1, b = u2 with u3
+  logic fwd_valid;
+  entries_t [WEIGHT-1:0] fwd_shift;
+  entries_t [WEIGHT-1:0] fwd_lists;
+  dense_t fwd_dense1;
+  dense_t fwd_dense3;
+  edge_t [WEIGHT-1:0] fwd_edges;
+  dense_t acc_a;
+  dense_t acc_b;
+  dense_t next_a;
+  dense_t next_b;
+
+  assign next_a = combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
+  assign next_b = combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
+
+  // output k combines the three other edges
+  logic out_stage_valid;
+  entries_t [WEIGHT-1:0] back_shift;
+  dense_t back_a;
+  dense_t back_b;
+  edge_t [WEIGHT-1:0] back_edges;
+  logic back_valid;
+  dense_t [WEIGHT-1:0] acc_out;
+  dense_t [WEIGHT-1:0] next_out;
+
+  assign next_out[0] = combine(acc_out[0], first, back_shift[1][0], back_b);
+  assign next_out[1] = combine(acc_out[1], first, back_shift[0][0], back_b);
+  assign next_out[2] = combine(acc_out[2], first, back_shift[3][0], back_a);
+  assign next_out[3] = combine(acc_out[3], first, back_shift[2][0], back_a);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      back_valid <= 1'b0;
+      out_stage_valid <= 1'b0;
+    end else if (flush) begin
+      fwd_valid <= 1'b0;
+      back_valid <= 1'b0;
+      out_stage_valid <= 1'b0;
+    end else if (start) begin
+      fwd_valid <= in_valid;
+      back_valid <= fwd_valid;
+      out_stage_valid <= back_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_a   <= next_a;
+    acc_b   <= next_b;
+    acc_out <= next_out;
+    if (start) begin
+      for (int unsigned k = 0; k < WEIGHT; k++) begin
+        fwd_shift[k]  <= in_lists[k].entries;
+        fwd_lists[k]  <= in_lists[k].entries;
+        back_shift[k] <= fwd_lists[k];
+      end
+      fwd_dense1 <= expand(in_lists[1], offset);
+      fwd_dense3 <= expand(in_lists[3], offset);
+      fwd_edges <= in_edges;
+      back_a <= next_a;
+      back_b <= next_b;
+      back_edges <= fwd_edges;
+      out_dense <= next_out;
+      out_edges <= back_edges;
+    end else begin
+      for (int unsigned k = 0; k < WEIGHT; k++) begin
+        fwd_shift[k]  <= fwd_shift[k] >> $bits(entry_t);
+        back_shift[k] <= back_shift[k] >> $bits(entry_t);
+      end
+    end
+  end
+
+  assign out_valid = out_stage_valid;
+
+`ifndef SYNTHESIS
+  logic [STEP_W:0] since_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start <= '0;
+    end else if (start) begin
+      since_start <= '0;
+    end else if (since_start != '1) begin
+      since_start <= since_start + 1'b1;
+    end
+  end
+
+  a_slot_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && (fwd_valid || back_valid) |-> since_start == (STEP_W + 1)'(LIST_LEN - 1))
+  else $error("drn_ldpc_check: row slot is not %0d cycles", LIST_LEN);
+`endif
+
+endmodule

@@ -1,0 +1,278 @@
+module drn_ldpc_select
+  import drn_pkg::*;
+  import drn_ldpc_pkg::*;
+#(
+    parameter type TAG_T = logic
+) (
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   flush,
+    input  logic   in_valid,
+    input  dense_t in_metrics,
+    input  TAG_T   in_tag,
+    output logic   out_valid,
+    output list_t  out_list,
+    output TAG_T   out_tag
+);
+
+  localparam int unsigned KEY_W = MET_W + GF_BITS;
+  localparam int unsigned TALLY_W = $clog2(GF_SIZE + 1);
+  localparam int unsigned RANK_STEPS = $clog2(GF_SIZE);
+  localparam int unsigned RANK_SPLIT = RANK_STEPS / 2;
+
+  typedef logic [GF_SIZE-1:0] mask_t;
+  typedef logic [GF_SIZE-1:0][TALLY_W-1:0] counts_t;
+
+  function automatic logic [TALLY_W-1:0] popcount(mask_t mask);
+    logic [TALLY_W-1:0] total;
+    total = '0;
+    for (int unsigned s = 0; s < GF_SIZE; s++) begin
+      total = total + TALLY_W'(mask[s]);
+    end
+    return total;
+  endfunction
+
+  // the low GF_BITS bits of a key are the symbol itself
+  function automatic mask_t key_bits(dense_t metrics, int unsigned b);
+    mask_t bits;
+    for (int unsigned s = 0; s < GF_SIZE; s++) begin
+      if (b >= GF_BITS) begin
+        bits[s] = metrics[s][b-GF_BITS];
+      end else begin
+        bits[s] = s[b];
+      end
+    end
+    return bits;
+  endfunction
+
+  // inclusive prefix counts, steps [first, last) of a log-depth scan
+  function automatic counts_t scan(counts_t counts, int unsigned first, int unsigned last);
+    counts_t result;
+    result = counts;
+    for (int unsigned step = first; step < last; step++) begin
+      counts_t previous;
+      previous = result;
+      for (int unsigned s = 0; s < GF_SIZE; s++) begin
+        if (s >= (1 << step)) begin
+          result[s] = previous[s] + previous[s-(1<<step)];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // radix search for the 16th smallest key
+  logic [KEY_W:0] radix_valid;
+  dense_t radix_metrics[KEY_W+1];
+  TAG_T radix_tag[KEY_W+1];
+  mask_t radix_lt[KEY_W+1];
+  mask_t radix_eq[KEY_W+1];
+  logic [TALLY_W-1:0] radix_count[KEY_W+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      radix_valid[0] <= 1'b0;
+    end else begin
+      radix_valid[0] <= in_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    radix_metrics[0] <= in_metrics;
+    radix_tag[0] <= in_tag;
+    radix_lt[0] <= '0;
+    radix_eq[0] <= '1;
+    radix_count[0] <= '0;
+  end
+
+  for (genvar stage = 0; stage < KEY_W; stage++) begin : g_radix
+    localparam int unsigned BIT = KEY_W - 1 - stage;
+    mask_t zeros;
+    logic [TALLY_W-1:0] below;
+    logic take_zeros;
+
+    assign zeros = radix_eq[stage] & ~key_bits(radix_metrics[stage], BIT);
+    assign below = radix_count[stage] + popcount(zeros);
+    assign take_zeros = below < TALLY_W'(LIST_LEN);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        radix_valid[stage+1] <= 1'b0;
+      end else begin
+        radix_valid[stage+1] <= radix_valid[stage] && !flush;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      radix_metrics[stage+1] <= radix_metrics[stage];
+      radix_tag[stage+1] <= radix_tag[stage];
+      if (take_zeros) begin
+        radix_lt[stage+1] <= radix_lt[stage] | zeros;
+        radix_eq[stage+1] <= radix_eq[stage] & ~zeros;
+        radix_count[stage+1] <= below;
+      end else begin
+        radix_lt[stage+1] <= radix_lt[stage];
+        radix_eq[stage+1] <= zeros;
+        radix_count[stage+1] <= radix_count[stage];
+      end
+    end
+  end
+
+  // rank the selected symbols
+  mask_t   chosen;
+  counts_t ones;
+  metric_t largest;
+
+  assign chosen = radix_lt[KEY_W] | radix_eq[KEY_W];
+
+  always_comb begin
+    largest = '0;
+    for (int unsigned s = 0; s < GF_SIZE; s++) begin
+      ones[s] = TALLY_W'(chosen[s]);
+      if (radix_eq[KEY_W][s]) begin
+        largest = largest | radix_metrics[KEY_W][s];
+      end
+    end
+  end
+
+  logic rank_valid_a;
+  logic rank_valid_b;
+  dense_t rank_metrics_a;
+  dense_t rank_metrics_b;
+  TAG_T rank_tag_a;
+  TAG_T rank_tag_b;
+  mask_t rank_chosen_a;
+  mask_t rank_chosen_b;
+  counts_t rank_partial;
+  counts_t rank_full;
+  metric_t rank_largest_a;
+  metric_t rank_largest_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_valid_a <= 1'b0;
+      rank_valid_b <= 1'b0;
+    end else begin
+      rank_valid_a <= radix_valid[KEY_W] && !flush;
+      rank_valid_b <= rank_valid_a && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rank_metrics_a <= radix_metrics[KEY_W];
+    rank_tag_a <= radix_tag[KEY_W];
+    rank_chosen_a <= chosen;
+    rank_partial <= scan(ones, 0, RANK_SPLIT);
+    rank_largest_a <= largest;
+    rank_metrics_b <= rank_metrics_a;
+    rank_tag_b <= rank_tag_a;
+    rank_chosen_b <= rank_chosen_a;
+    rank_full <= scan(rank_partial, RANK_SPLIT, RANK_STEPS);
+    rank_largest_b <= rank_largest_a;
+  end
+
+  // compact into list order
+  list_t packed_list;
+
+  always_comb begin
+    packed_list = '0;
+    packed_list.max = rank_largest_b;
+    for (int unsigned p = 0; p < LIST_LEN; p++) begin
+      for (int unsigned s = 0; s < GF_SIZE; s++) begin
+        if (rank_chosen_b[s] && rank_full[s] == TALLY_W'(p + 1)) begin
+          packed_list.entries[p].symbol = packed_list.entries[p].symbol | gf_t'(s);
+          packed_list.entries[p].metric = packed_list.entries[p].metric | rank_metrics_b[s];
+        end
+      end
+    end
+  end
+
+  logic  pack_valid;
+  list_t pack_list;
+  TAG_T  pack_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_valid <= 1'b0;
+    end else begin
+      pack_valid <= rank_valid_b && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pack_list <= packed_list;
+    pack_tag  <= rank_tag_b;
+  end
+
+  // smallest metric
+  metric_t smallest;
+
+  always_comb begin
+    metric_t [LIST_LEN-1:0] level;
+    for (int unsigned p = 0; p < LIST_LEN; p++) begin
+      level[p] = pack_list.entries[p].metric;
+    end
+    for (int unsigned width = LIST_LEN / 2; width >= 1; width = width / 2) begin
+      for (int unsigned p = 0; p < width; p++) begin
+        level[p] = (level[2*p+1] < level[2*p]) ? level[2*p+1] : level[2*p];
+      end
+    end
+    smallest = level[0];
+  end
+
+  logic min_valid;
+  list_t min_list;
+  TAG_T min_tag;
+  metric_t min_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_valid <= 1'b0;
+    end else begin
+      min_valid <= pack_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    min_list  <= pack_list;
+    min_tag   <= pack_tag;
+    min_value <= smallest;
+  end
+
+  // normalize
+  list_t normalized;
+
+  always_comb begin
+    normalized = min_list;
+    normalized.max = min_list.max - min_value;
+    for (int unsigned p = 0; p < LIST_LEN; p++) begin
+      normalized.entries[p].metric = min_list.entries[p].metric - min_value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= min_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_list <= normalized;
+    out_tag  <= min_tag;
+  end
+
+`ifndef SYNTHESIS
+  a_one_at_threshold :
+  assert property (@(posedge clk) disable iff (!rst_n) radix_valid[KEY_W] |-> $onehot(
+      radix_eq[KEY_W]
+  ))
+  else $error("drn_ldpc_select: threshold not unique");
+  a_list_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      radix_valid[KEY_W] |-> radix_count[KEY_W] == TALLY_W'(LIST_LEN - 1))
+  else $error("drn_ldpc_select: selection is not 16 entries");
+`endif
+
+endmodule
