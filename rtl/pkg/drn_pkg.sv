@@ -1,5 +1,8 @@
 package drn_pkg;
 
+  // shared constants: not every build or unit uses every one
+  /* verilator lint_off UNUSEDPARAM */
+
   // build configuration
   typedef struct packed {
     int unsigned num_inputs;
@@ -441,5 +444,7 @@ package drn_pkg;
   localparam int unsigned MSG_FLAG_SOW_JUMP = 0;
   localparam int unsigned MSG_FLAG_POLARITY = 1;
   localparam logic [15:0] MSG_MARKER = 16'hB2B0;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

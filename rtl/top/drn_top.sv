@@ -3,61 +3,69 @@ module drn_top
 #(
     parameter drn_cfg_t Cfg = DRN_CFG_LARGE
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // sample ports
-    input  logic [    Cfg.num_inputs-1:0] in_valid,
+    input  logic [    Cfg.num_inputs-1:0]      in_valid,
     input  logic [    Cfg.num_inputs-1:0][3:0] in_i,
     input  logic [    Cfg.num_inputs-1:0][3:0] in_q,
     // apb4 slave
-    input  logic                          psel,
-    input  logic                          penable,
-    input  logic                          pwrite,
-    input  logic [                  15:0] paddr,
-    input  logic [                  31:0] pwdata,
-    input  logic [                   3:0] pstrb,
-    input  logic [                   2:0] pprot,
-    output logic                          pready,
-    output logic [                  31:0] prdata,
-    output logic                          pslverr,
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic [                  15:0]      paddr,
+    input  logic [                  31:0]      pwdata,
+    input  logic [                   3:0]      pstrb,
+    input  logic [                   2:0]      pprot,
+    output logic                               pready,
+    output logic [                  31:0]      prdata,
+    output logic                               pslverr,
     // axi4 write master
-    output logic [          AXI_ID_W-1:0] awid,
-    output logic [Cfg.axi_addr_width-1:0] awaddr,
-    output logic [                   7:0] awlen,
-    output logic [                   2:0] awsize,
-    output logic [                   1:0] awburst,
-    output logic                          awlock,
-    output logic [                   3:0] awcache,
-    output logic [                   2:0] awprot,
-    output logic                          awvalid,
-    input  logic                          awready,
-    output logic [        AXI_DATA_W-1:0] wdata,
-    output logic [      AXI_DATA_W/8-1:0] wstrb,
-    output logic                          wlast,
-    output logic                          wvalid,
-    input  logic                          wready,
-    input  logic [          AXI_ID_W-1:0] bid,
-    input  logic [                   1:0] bresp,
-    input  logic                          bvalid,
-    output logic                          bready,
+    output logic [          AXI_ID_W-1:0]      awid,
+    output logic [Cfg.axi_addr_width-1:0]      awaddr,
+    output logic [                   7:0]      awlen,
+    output logic [                   2:0]      awsize,
+    output logic [                   1:0]      awburst,
+    output logic                               awlock,
+    output logic [                   3:0]      awcache,
+    output logic [                   2:0]      awprot,
+    output logic                               awvalid,
+    input  logic                               awready,
+    output logic [        AXI_DATA_W-1:0]      wdata,
+    output logic [      AXI_DATA_W/8-1:0]      wstrb,
+    output logic                               wlast,
+    output logic                               wvalid,
+    input  logic                               wready,
+    input  logic [          AXI_ID_W-1:0]      bid,
+    input  logic [                   1:0]      bresp,
+    input  logic                               bvalid,
+    output logic                               bready,
     // time and interrupt
-    input  logic                          event_in,
-    output logic                          pps_out,
-    output logic                          irq
+    input  logic                               event_in,
+    output logic                               pps_out,
+    output logic                               irq
 );
 
   localparam int unsigned NUM_INPUTS = Cfg.num_inputs;
   localparam int unsigned NUM_CHANNELS = Cfg.num_channels;
 
+  // assertions sample the synchronized reset, the logic uses it only asynchronously
+  /* verilator lint_off SYNCASYNCNET */
   logic core_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
-  // register bus
+  // register bus; the host region and absent front-end regions leave requests unused
+  /* verilator lint_off UNUSEDSIGNAL */
   drn_reg_req_t [NUM_REGIONS-1:0] reg_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   drn_reg_rsp_t [NUM_REGIONS-1:0] reg_rsp;
 
   // sample path
+  // only input 0's strobe and sample valid act as the master tick
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_INPUTS-1:0] fe_strobe;
   logic [NUM_INPUTS-1:0] fe_sample_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   drn_sample_t [NUM_INPUTS-1:0] fe_sample;
   logic [NUM_INPUTS-1:0] fe_snap_valid;
   drn_snap_sample_t [NUM_INPUTS-1:0] fe_snap_sample;

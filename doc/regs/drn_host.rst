@@ -1,0 +1,468 @@
+drn_host registers
+==================
+
+Register map
+------------
+
+The APB space is 64 KB. Address bits 15:12 select a 4 KB region, one per unit
+(``drn_region_e``). Every region has an ID register at offset 0x000 reading
+0xD7A0_00nn, nn being the region number, and a VERSION register at offset
+0x004 reading 0x0001_0000. Accesses to regions 12 to 15 and writes whose
+``pstrb`` is not 0xF complete with PSLVERR and have no effect. All registers
+are 32 bits wide and word aligned. Address bits 1:0 are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 30 18
+
+   * - Base
+     - Region
+     - Number
+     - Unit
+     - ID (offset 0x000)
+   * - 0x0000
+     - HOST
+     - 0
+     - ``drn_host``
+     - 0xD7A0_0000
+   * - 0x1000
+     - TIME
+     - 1
+     - ``drn_time``
+     - 0xD7A0_0001
+   * - 0x2000
+     - FE0
+     - 2
+     - ``drn_fe``, input 0
+     - 0xD7A0_0002
+   * - 0x3000
+     - FE1
+     - 3
+     - ``drn_fe``, input 1
+     - 0xD7A0_0003
+   * - 0x4000
+     - FE2
+     - 4
+     - ``drn_fe``, input 2
+     - 0xD7A0_0004
+   * - 0x5000
+     - SNAP
+     - 5
+     - ``drn_snap``
+     - 0xD7A0_0005
+   * - 0x6000
+     - ACQ
+     - 6
+     - ``drn_acq``
+     - 0xD7A0_0006
+   * - 0x7000
+     - CORR
+     - 7
+     - ``drn_corr``
+     - 0xD7A0_0007
+   * - 0x8000
+     - TRK
+     - 8
+     - ``drn_trk``
+     - 0xD7A0_0008
+   * - 0x9000
+     - FSYNC
+     - 9
+     - ``drn_fsync``
+     - 0xD7A0_0009
+   * - 0xA000
+     - LDPC
+     - 10
+     - ``drn_ldpc``
+     - 0xD7A0_000A
+   * - 0xB000
+     - MSG
+     - 11
+     - ``drn_msg``
+     - 0xD7A0_000B
+
+In the small build the regions of inputs 1 and 2 (0x3000 and 0x4000) have no
+front end and answer every access with PSLVERR.
+
+Host region
+-----------
+
+The host region is region 0 (0x0000 to 0x0FFF). Every access is answered one
+cycle after the request is seen (two APB wait states). A read of an unmapped
+offset, a write to a read-only register and a refused write return PSLVERR
+and have no effect. Bits not listed read as 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 15 9 7 12 48
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0xD7A0_0000
+     - Region identifier.
+   * - 0x004
+     - VERSION
+     - 31:0
+     - RO
+     - 0x0001_0000
+     - Register map version.
+   * - 0x008
+     - HW_CONFIG
+     - 7:0
+     - RO
+     - build
+     - Number of channels (80 large, 20 small).
+   * -
+     -
+     - 15:8
+     - RO
+     - build
+     - Number of inputs (3 large, 1 small).
+   * -
+     -
+     - 31:16
+     - RO
+     - build
+     - Number of correlator engines (8 large, 2 small).
+   * - 0x00C
+     - BUS_TIMEOUTS
+     - 31:0
+     - RO
+     - 0
+     - Register accesses to other regions that were not answered within 16 cycles. Wraps.
+   * - 0x010
+     - IRQ_RAW
+     - 17:0
+     - RW1C
+     - 0
+     - Raw interrupt status, one bit per ``drn_irq_e`` value. Writing 1 clears a bit. A set in the same cycle wins.
+   * - 0x014
+     - IRQ_ENABLE
+     - 17:0
+     - RW
+     - 0
+     - Interrupt enables.
+   * - 0x018
+     - IRQ_STATUS
+     - 17:0
+     - RO
+     - 0
+     - IRQ_RAW AND IRQ_ENABLE.
+   * - 0x020
+     - CMD
+     - 1:0
+     - RW
+     - 0
+     - Operation (``drn_cmd_op_e``): 1 start, 2 stop, 3 update. A write sends the command. Refused (PSLVERR, no effect) while CMD_STATUS.BUSY is set or with operation 0. Reads return the last command sent.
+   * -
+     -
+     - 14:8
+     - RW
+     - 0
+     - Channel number.
+   * - 0x024
+     - CMD_STATUS
+     - 0
+     - RO
+     - 0
+     - BUSY: a command has been sent and its completion has not arrived.
+   * -
+     -
+     - 1
+     - RO
+     - 0
+     - DONE: the last command sent has completed. Cleared when a command is sent.
+   * -
+     -
+     - 6:4
+     - RO
+     - 0
+     - Status of the last completed host command (``drn_cmd_status_e``).
+   * -
+     -
+     - 14:8
+     - RO
+     - 0
+     - Channel of the last completed host command.
+   * - 0x030
+     - STG_SELECT
+     - 1:0
+     - RW
+     - 0
+     - Staged ``input_sel``.
+   * -
+     -
+     - 13:8
+     - RW
+     - 0
+     - Staged ``prn``.
+   * -
+     -
+     - 17:16
+     - RW
+     - 0
+     - Staged ``spacing``.
+   * - 0x034
+     - STG_TAPS
+     - 13:0
+     - RW
+     - 0
+     - Staged ``code.taps1``.
+   * -
+     -
+     - 29:16
+     - RW
+     - 0
+     - Staged ``code.taps2``.
+   * - 0x038
+     - STG_INIT
+     - 13:0
+     - RW
+     - 0
+     - Staged ``code.init1``.
+   * -
+     -
+     - 29:16
+     - RW
+     - 0
+     - Staged ``code.init2``.
+   * - 0x03C
+     - STG_OUT
+     - 13:0
+     - RW
+     - 0
+     - Staged ``code.out1``.
+   * -
+     -
+     - 29:16
+     - RW
+     - 0
+     - Staged ``code.out2``.
+   * - 0x040
+     - STG_LENGTH
+     - 13:0
+     - RW
+     - 0
+     - Staged ``code.trunc1``.
+   * -
+     -
+     - 29:16
+     - RW
+     - 0
+     - Staged ``code.length``.
+   * - 0x044
+     - STG_CARRIER
+     - 31:0
+     - RW
+     - 0
+     - Staged ``carrier_word``.
+   * - 0x048
+     - STG_CODE
+     - 31:0
+     - RW
+     - 0
+     - Staged ``code_word``.
+   * - 0x04C
+     - STG_FRACTION
+     - 31:0
+     - RW
+     - 0
+     - Staged ``code_fraction``.
+   * - 0x050
+     - STG_START_LO
+     - 31:0
+     - RW
+     - 0
+     - Staged ``start_count``, bits 31:0.
+   * - 0x054
+     - STG_START_HI
+     - 31:0
+     - RW
+     - 0
+     - Staged ``start_count``, bits 63:32.
+
+Ring blocks
+-----------
+
+The message ring block is at 0x100 and the measurement ring block at 0x200.
+Both have the layout below (offsets relative to the block). Offsets from
++0x44 to +0xFC are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 15 9 7 12 48
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - +0x00
+     - CTRL
+     - 0
+     - RW
+     - 0
+     - ENABLE.
+   * -
+     -
+     - 1
+     - W1S
+     - 0
+     - RESET: writing 1 requests a ring reset. Reads 1 while the reset is pending.
+   * -
+     -
+     - 2
+     - W1
+     - 0
+     - RESUME: writing 1 clears STATUS.HALTED. Reads 0.
+   * - +0x04
+     - STATUS
+     - 0
+     - RO
+     - 0
+     - RUNNING: entries are being issued.
+   * -
+     -
+     - 1
+     - RO
+     - 0
+     - HALTED: an error response stopped the ring.
+   * -
+     -
+     - 2
+     - RO
+     - 1
+     - IDLE: no burst of this ring is outstanding.
+   * -
+     -
+     - 3
+     - RO
+     - 0
+     - RESET_PENDING.
+   * -
+     -
+     - 4
+     - RO
+     - 0
+     - DRAINING: responses are being retired after an error.
+   * -
+     -
+     - 5
+     - RO
+     - 0
+     - FULL: (I - R) mod 2^16 is at least 2^SIZE.
+   * -
+     -
+     - 10:8
+     - RO
+     - 0
+     - Number of outstanding bursts (0 to 4).
+   * -
+     -
+     - 14:12
+     - RO
+     - 0
+     - Number of entries in the entry FIFO (0 to 4).
+   * - +0x08
+     - BASE_LO
+     - 31:0
+     - RW
+     - 0
+     - Ring base address, bits 31:0. Bits below the entry size (6:0 message, 5:0 measurement) read 0. Writes refused while ENABLE is set.
+   * - +0x0C
+     - BASE_HI
+     - AW-33:0
+     - RW
+     - 0
+     - Ring base address, bits AW-1:32 (AW = ``axi_addr_width``, 40 in both builds). Writes refused while ENABLE is set.
+   * - +0x10
+     - SIZE
+     - 3:0
+     - RW
+     - 0
+     - Log2 of the number of entries (0 to 15). Writes refused while ENABLE is set.
+   * - +0x14
+     - WMARK
+     - 15:0
+     - RW
+     - 0
+     - Advance interrupt watermark on (W - R) mod 2^16.
+   * - +0x18
+     - ISSUE
+     - 15:0
+     - RO
+     - 0
+     - Issue index I.
+   * - +0x1C
+     - WRITE
+     - 15:0
+     - RO
+     - 0
+     - Published write index W.
+   * - +0x20
+     - READ
+     - 15:0
+     - RW
+     - 0
+     - Read index R, written by software.
+   * - +0x24
+     - OFFERED
+     - 31:0
+     - RO
+     - 0
+     - Entries accepted at the input.
+   * - +0x28
+     - PUBLISHED
+     - 31:0
+     - RO
+     - 0
+     - Entries published (W advances).
+   * - +0x2C
+     - DROPPED
+     - 31:0
+     - RO
+     - 0
+     - All dropped entries.
+   * - +0x30
+     - DROP_FULL
+     - 31:0
+     - RO
+     - 0
+     - Entries dropped on a full ring.
+   * - +0x34
+     - DROP_OFF
+     - 31:0
+     - RO
+     - 0
+     - Entries dropped while the ring was not running (disabled, halted, draining, resetting).
+   * - +0x38
+     - DROP_FIFO
+     - 31:0
+     - RO
+     - 0
+     - Entries dropped on a full entry FIFO (message ring only, 0 on the measurement ring).
+   * - +0x3C
+     - DROP_BUS
+     - 31:0
+     - RO
+     - 0
+     - Entries dropped by an error response, the failed one and every later outstanding one.
+   * - +0x40
+     - DROP_OVERRUN
+     - 31:0
+     - RO
+     - 0
+     - Entries of an old epoch dropped when a new epoch arrived (measurement ring only, 0 on the message ring).
+
+Software writes ``READ`` with the free-running index of the next entry it will
+read, so after reading entries R to W - 1 it writes W. The ring reset sets I,
+W and R to 0 when it completes.

@@ -1,0 +1,47 @@
+[tasks]
+order
+once
+overwrite
+count
+bus
+cover
+
+[options]
+order: mode bmc
+once: mode bmc
+overwrite: mode bmc
+count: mode bmc
+bus: mode bmc
+cover: mode cover
+order: depth 16
+once: depth 16
+overwrite: depth 16
+count: depth 16
+bus: depth 16
+cover: depth 20
+
+[engines]
+smtbmc boolector
+
+[script]
+order: read_slang -D SYNTHESIS -D FORMAL -D CHECK_ORDER --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+once: read_slang -D SYNTHESIS -D FORMAL -D CHECK_ONCE --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+overwrite: read_slang -D SYNTHESIS -D FORMAL -D CHECK_OVERWRITE --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+count: read_slang -D SYNTHESIS -D FORMAL -D CHECK_COUNT --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+bus: read_slang -D SYNTHESIS -D FORMAL -D CHECK_BUS --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+cover: read_slang -D SYNTHESIS -D FORMAL --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+prep -top drn_host_ring_formal
+flatten
+memory_map
+opt -fast
+opt_clean
+
+[files]
+../../../rtl/pkg/drn_pkg.sv
+../../../rtl/common/drn_fifo.sv
+../../../rtl/common/drn_rr_arb.sv
+../../../rtl/host/drn_host_pkg.sv
+../../../rtl/host/drn_host_ring.sv
+../../../rtl/host/drn_host_axi.sv
+../../../rtl/host/drn_host_ring_writer.sv
+drn_host_ring_formal.sv

@@ -1,0 +1,135 @@
+#ifndef DRN_REGS_H
+#define DRN_REGS_H
+
+/* register offsets from the block base; every register is 32 bits */
+
+/* regions */
+#define DRN_REGION_SIZE 0x1000u
+#define DRN_REGION_HOST 0x0u
+#define DRN_REGION_TIME 0x1u
+#define DRN_REGION_FE0 0x2u
+#define DRN_REGION_FE1 0x3u
+#define DRN_REGION_FE2 0x4u
+#define DRN_REGION_SNAP 0x5u
+#define DRN_REGION_ACQ 0x6u
+#define DRN_REGION_CORR 0x7u
+#define DRN_REGION_TRK 0x8u
+#define DRN_REGION_FSYNC 0x9u
+#define DRN_REGION_LDPC 0xAu
+#define DRN_REGION_MSG 0xBu
+#define DRN_NUM_REGIONS 12u
+
+#define DRN_REGION_BASE(region) ((region) * DRN_REGION_SIZE)
+
+/* common to every region */
+#define DRN_ID 0x000u
+#define DRN_VERSION 0x004u
+#define DRN_ID_VALUE(region) (0xD7A00000u | (region))
+#define DRN_VERSION_VALUE 0x00010000u
+
+/* interrupt sources, bit numbers in DRN_HOST_IRQ_* */
+#define DRN_IRQ_ACQ_DONE 0u
+#define DRN_IRQ_ACQ_HANDOVER 1u
+#define DRN_IRQ_CMD_DONE 2u
+#define DRN_IRQ_START_FAIL 3u
+#define DRN_IRQ_LOCK_LOST 4u
+#define DRN_IRQ_CHAN_RELEASED 5u
+#define DRN_IRQ_SLIP 6u
+#define DRN_IRQ_FRAME_SYNC 7u
+#define DRN_IRQ_LDPC_DROP 8u
+#define DRN_IRQ_MSG_DROP 9u
+#define DRN_IRQ_MSG_RING 10u
+#define DRN_IRQ_MEAS_RING 11u
+#define DRN_IRQ_MSG_HALT 12u
+#define DRN_IRQ_MEAS_HALT 13u
+#define DRN_IRQ_EVENT 14u
+#define DRN_IRQ_PPS 15u
+#define DRN_IRQ_FE_BLANK_CAP 16u
+#define DRN_IRQ_FE_SAT 17u
+#define DRN_NUM_IRQ 18u
+
+/* host region (drn_host) */
+#define DRN_HOST_BASE DRN_REGION_BASE(DRN_REGION_HOST)
+#define DRN_HOST_HW_CONFIG 0x008u
+#define DRN_HOST_BUS_TIMEOUTS 0x00Cu
+#define DRN_HOST_IRQ_RAW 0x010u
+#define DRN_HOST_IRQ_ENABLE 0x014u
+#define DRN_HOST_IRQ_STATUS 0x018u
+#define DRN_HOST_CMD 0x020u
+#define DRN_HOST_CMD_STATUS 0x024u
+#define DRN_HOST_STG_SELECT 0x030u
+#define DRN_HOST_STG_TAPS 0x034u
+#define DRN_HOST_STG_INIT 0x038u
+#define DRN_HOST_STG_OUT 0x03Cu
+#define DRN_HOST_STG_LENGTH 0x040u
+#define DRN_HOST_STG_CARRIER 0x044u
+#define DRN_HOST_STG_CODE 0x048u
+#define DRN_HOST_STG_FRACTION 0x04Cu
+#define DRN_HOST_STG_START_LO 0x050u
+#define DRN_HOST_STG_START_HI 0x054u
+
+#define DRN_HOST_HW_CONFIG_CHANNELS(v) ((v) & 0xFFu)
+#define DRN_HOST_HW_CONFIG_INPUTS(v) (((v) >> 8) & 0xFFu)
+#define DRN_HOST_HW_CONFIG_ENGINES(v) (((v) >> 16) & 0xFFFFu)
+
+#define DRN_CMD_START 1u
+#define DRN_CMD_STOP 2u
+#define DRN_CMD_UPDATE 3u
+#define DRN_HOST_CMD_WORD(op, channel) ((op) | ((channel) << 8))
+
+#define DRN_HOST_CMD_STATUS_BUSY (1u << 0)
+#define DRN_HOST_CMD_STATUS_DONE (1u << 1)
+#define DRN_HOST_CMD_STATUS_CODE(v) (((v) >> 4) & 0x7u)
+#define DRN_HOST_CMD_STATUS_CHANNEL(v) (((v) >> 8) & 0x7Fu)
+#define DRN_CMD_OK 0u
+#define DRN_CMD_NOT_RUNNING 1u
+#define DRN_CMD_START_LATE 2u
+#define DRN_CMD_STALE 3u
+#define DRN_CMD_BAD_CHANNEL 4u
+
+#define DRN_HOST_STG_SELECT_WORD(input, prn, spacing) \
+  ((input) | ((prn) << 8) | ((spacing) << 16))
+#define DRN_HOST_STG_PAIR(low, high) ((low) | ((high) << 16))
+
+/* ring blocks */
+#define DRN_HOST_MSG_RING 0x100u
+#define DRN_HOST_MEAS_RING 0x200u
+#define DRN_RING_CTRL 0x00u
+#define DRN_RING_STATUS 0x04u
+#define DRN_RING_BASE_LO 0x08u
+#define DRN_RING_BASE_HI 0x0Cu
+#define DRN_RING_SIZE 0x10u
+#define DRN_RING_WMARK 0x14u
+#define DRN_RING_ISSUE 0x18u
+#define DRN_RING_WRITE 0x1Cu
+#define DRN_RING_READ 0x20u
+#define DRN_RING_OFFERED 0x24u
+#define DRN_RING_PUBLISHED 0x28u
+#define DRN_RING_DROPPED 0x2Cu
+#define DRN_RING_DROP_FULL 0x30u
+#define DRN_RING_DROP_OFF 0x34u
+#define DRN_RING_DROP_FIFO 0x38u
+#define DRN_RING_DROP_BUS 0x3Cu
+#define DRN_RING_DROP_OVERRUN 0x40u
+
+#define DRN_RING_CTRL_ENABLE (1u << 0)
+#define DRN_RING_CTRL_RESET (1u << 1)
+#define DRN_RING_CTRL_RESUME (1u << 2)
+
+#define DRN_RING_STATUS_RUNNING (1u << 0)
+#define DRN_RING_STATUS_HALTED (1u << 1)
+#define DRN_RING_STATUS_IDLE (1u << 2)
+#define DRN_RING_STATUS_RESET_PENDING (1u << 3)
+#define DRN_RING_STATUS_DRAINING (1u << 4)
+#define DRN_RING_STATUS_FULL (1u << 5)
+#define DRN_RING_STATUS_OUTSTANDING(v) (((v) >> 8) & 0x7u)
+#define DRN_RING_STATUS_QUEUED(v) (((v) >> 12) & 0x7u)
+
+#define DRN_RING_INDEX_MASK 0xFFFFu
+#define DRN_RING_MAX_LOG2 15u
+#define DRN_MSG_ENTRY_BYTES 128u
+#define DRN_MEAS_ENTRY_BYTES 64u
+#define DRN_MSG_MARKER 0xB2B0u
+#define DRN_MEAS_MARKER 0xB2B1u
+
+#endif
