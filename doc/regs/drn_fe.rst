@@ -147,6 +147,118 @@ ignore writes. On the small build only region 2 exists.
      - RO
      - 0
      - Blanked samples in the last window.
+   * - 0x060
+     - CLEAN_CTRL
+     - 0
+     - RW
+     - 0
+     - CLEAN_EN. 1 routes the correlator and snapshot paths through the
+       blanker and notches (17 samples later).
+   * -
+     -
+     - 1
+     - RW
+     - 0
+     - BLANK_EN. 0 clears the blanker state, 1 starts its settle count.
+   * -
+     -
+     - 3:2
+     - RW
+     - 0
+     - NOTCH_EN, one bit per notch. 0 bypasses the notch and clears its
+       state.
+   * - 0x064
+     - BLANK_THRESH
+     - 7:0
+     - RW
+     - 192
+     - Threshold as a multiple of the power estimate, 4 fraction bits.
+   * - 0x068
+     - BLANK_SHIFT
+     - 4:0
+     - RW
+     - 10
+     - EST, the estimate's shift for ordinary samples.
+   * -
+     -
+     - 12:8
+     - RW
+     - 16
+     - SLOW, the estimate's shift for pulse samples over the threshold.
+   * - 0x06C
+     - BLANK_WINDOW
+     - 3:0
+     - RW
+     - 2
+     - PRE, samples blanked before a pulse sample.
+   * -
+     -
+     - 15:8
+     - RW
+     - 8
+     - POST, samples blanked after a pulse sample. Also the longest gap
+       inside one run.
+   * - 0x070
+     - BLANK_CAP
+     - 15:0
+     - RW
+     - 1,024
+     - Pulse samples in one run before blanking is suspended.
+   * - 0x074
+     - BLANK_SETTLE
+     - 15:0
+     - RW
+     - 4,096
+     - Samples after reset or enable before blanking is armed.
+   * - 0x078
+     - BLANK_EST
+     - 29:0
+     - RO
+     - 0
+     - Power estimate E, 20 fraction bits relative to the squared code.
+   * - 0x07C
+     - BLANK_CAPS
+     - 31:0
+     - RW
+     - 0
+     - Runs that reached the cap. A write clears.
+   * - 0x080
+     - NOTCH_CFG
+     - 3:0
+     - RW
+     - 4
+     - POLE, the pole radius shift K (rho = 1 - 2^-K), shared by both
+       notches.
+   * -
+     -
+     - 12:8
+     - RW
+     - 14
+     - STEP, the adaptation shift M, shared by both notches.
+   * - 0x088
+     - NOTCH0_ZI
+     - 31:0
+     - RO
+     - 0
+     - Notch 0 zero w, I part, 16 fraction bits, sign-extended.
+   * - 0x08C
+     - NOTCH0_ZQ
+     - 31:0
+     - RO
+     - 0
+     - Notch 0 zero w, Q part.
+   * - 0x090
+     - NOTCH1_ZI
+     - 31:0
+     - RO
+     - 0
+     - Notch 1 zero w, I part.
+   * - 0x094
+     - NOTCH1_ZQ
+     - 31:0
+     - RO
+     - 0
+     - Notch 1 zero w, Q part.
    * - 0x100 + 4b
      - HIST_I[b]
      - 19:0

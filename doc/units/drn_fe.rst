@@ -2,12 +2,13 @@ drn_fe
 ======
 
 One ``drn_fe`` is placed per sample input. It aligns the input's samples to
-the timing master (input 0), removes DC, requantizes the result to 4-bit I/Q
+the timing master (input 0), removes DC, optionally blanks pulses and removes
+up to two CW tones with adaptive notches, requantizes the result to 4-bit I/Q
 for the correlators, collects statistics for gain control, and feeds the
 snapshot path, which mixes with a 32-bit NCO, filters, decimates by 3 and
 quantizes to 2-bit I/Q at 20.46 MS/s. A sample arrives at most once every 10
-cycles, so every stage works on one sample per sample period and the
-multiplies share two pipelined multipliers.
+cycles, so every stage works on one sample per sample period and the two
+notches share one complex multiplier.
 
 All arithmetic below is two's complement. ``floor(x / 2^k)`` is an
 arithmetic shift right. Widths are stated where a value could otherwise
@@ -51,7 +52,8 @@ Ports
        count exceeds ``SAT_LIMIT``.
    * - ``evt_blank_cap``
      - out
-     - Always 0 (see Not built).
+     - One-cycle pulse when a blank run reaches ``BLANK_CAP`` and blanking
+       is suspended.
 
 Sample alignment
 ----------------
@@ -102,18 +104,151 @@ including the zero sample of an underrun):
 ``DC_EN`` clears the estimate, and setting it again restarts the estimate
 from 0.
 
-Correlator output
------------------
+Cleaned sample
+--------------
 
-With s = ``CTRL.REQ_SHIFT`` (0 to 7):
+The cleaned sample c, with its blank flag, feeds both the correlator output
+and the snapshot path. While ``CLEAN_CTRL.CLEAN_EN`` is 0 (the reset state)
+c = e of the same sample and the flag is 0, and the pulse blanker and the
+notches hold their state cleared.
+
+While ``CLEAN_EN`` is 1, the c presented with sample n is the result of the
+blanker and the two notches for sample n - 17. The delay of 17 samples is
+fixed whatever the other blanker and notch settings are, and it comes from
+the blanker's 16-entry delay line plus one sample of processing. Samples
+before the first sample after reset enter as zero. Setting or clearing
+``CLEAN_EN`` therefore moves the stream seen by the correlators and the
+snapshot path by 17 samples (about 2.8 chips), so it should be set before
+channels are started. The handover is not affected, because both paths see
+the same delay.
+
+Pulse blanker
+-------------
+
+The blanker compares the instantaneous power of each DC-removed sample with
+a programmable multiple of a running power estimate. Samples around a pulse
+are replaced by zero and flagged. It runs while ``CLEAN_EN`` and
+``BLANK_EN`` are both 1. While it is disabled its estimate, run state,
+settle count and pending blank windows are held at 0 and no sample is
+blanked, but the delay line keeps running.
+
+Power and threshold. For sample j with DC-removed value e:
 
 .. code-block:: text
 
-   r = floor((e + 2^(11 - s)) / 2^(12 - s))
+   a = floor(e / 64)                              (11 bits signed, I and Q)
+   P = a_i^2 + a_q^2                              (22 bits unsigned)
+   L = E * BLANK_THRESH                           (38 bits unsigned)
+   over = P * 4096 > L
+
+E is the power estimate (30 bits unsigned, 8 fraction bits relative to P,
+readable as ``BLANK_EST``) as left by sample j - 1. ``BLANK_THRESH`` has 4
+fraction bits, so the reset value 192 blanks at 12 times the mean power
+(10.8 dB). A sample is saturated when its aligned I or Q code is -8 or +7.
+
+Arming. The blanker counts the samples it has seen since it was enabled
+(saturating at 65,535). Sample j is armed when that count, taken before j,
+is at least ``BLANK_SETTLE``, so the first ``BLANK_SETTLE`` samples after
+reset or enable are never blanked while E settles. A sample is a candidate
+when it is armed and either over or saturated.
+
+Runs and the cap. A run is a sequence of candidates in which at most
+``BLANK_POST`` non-candidates separate two candidates, so the blank windows
+of a run merge. The run state (run count, gap count, suspended flag) is 0
+after reset and enable. Per sample:
+
+.. code-block:: text
+
+   if not candidate:
+       pulse = 0
+       if gap == BLANK_POST: run = 0, gap = 0, suspended = 0
+       else: gap = gap + 1
+   else:
+       gap = 0
+       if suspended: pulse = 0
+       else if run == BLANK_CAP:
+           pulse = 0, suspended = 1, BLANK_CAPS counts, evt_blank_cap pulses
+       else: pulse = 1, run = run + 1
+
+A run therefore blanks at most ``BLANK_CAP`` pulse samples. After that,
+blanking is suspended until the run ends, that is until power stays below
+the threshold for ``BLANK_POST`` + 1 samples. A CW jammer or a lasting power
+step above the threshold is then followed by the estimate at its normal rate
+instead of being blanked. The reset cap of 1,024 samples (16.7 us) is close
+to one DME pulse pair.
+
+Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
+is a pulse and over (power, not saturation alone), and s =
+``BLANK_SHIFT.EST`` otherwise:
+
+.. code-block:: text
+
+   E = E + floor((P * 256 - E) / 2^s)
+
+The slow update lets a pulse barely raise its own threshold, while a lasting
+step still moves the estimate. A saturated sample that is not over updates
+at the normal rate.
+
+Blank window. Output sample m is blanked when a pulse occurred at any
+sample j with m - ``BLANK_POST`` <= j <= m + ``BLANK_PRE`` (``BLANK_PRE``
+0 to 15). A blanked sample leaves the blanker with I = Q = 0 and its blank
+flag set. The flag travels with the sample through the notches to
+``sample.blank``.
+
+Adaptive notches
+----------------
+
+Two notches are cascaded after the blanker. Notch 0 takes the blanker
+output u, and notch 1 takes the output of notch 0 (u itself when notch 0 is
+bypassed). Each is the complex filter
+
+.. code-block:: text
+
+   H(z) = (1 - w z^-1) / (1 - rho w z^-1),   rho = 1 - 2^-K
+
+with K = ``NOTCH_CFG.POLE`` and a zero w that adapts by LMS. Each notch
+keeps a state f (I and Q, 24 bits signed, 12 fraction bits like e) and a
+zero w (I and Q, 18 bits signed, 16 fraction bits). Both are 0 after reset
+and held at 0 while the notch is bypassed (its ``NOTCH_EN`` bit or
+``CLEAN_EN`` is 0). A bypassed notch passes its input unchanged.
+
+For one sample, with f and w as left by the previous sample:
+
+.. code-block:: text
+
+   p_i = floor((f_i * w_i - f_q * w_q) / 2^16)
+   p_q = floor((f_i * w_q + f_q * w_i) / 2^16)
+   l   = floor(p / 2^K)                            (per component)
+   v   = sat17(u - l)                              (notch output)
+   f   = sat24(u + (p - l))
+   g_i = f_i * v_i + f_q * v_q                     (f before this update)
+   g_q = f_i * v_q - f_q * v_i
+   w   = sat18(w + floor(g / 2^(8 + M)))           (per component)
+
+with M = ``NOTCH_CFG.STEP``. satN clamps to the N-bit two's complement
+range. w is not updated for a blanked sample, so the zeros of a blank run
+do not pull the notch. The products are exact, and every shift is an
+arithmetic shift right. The cleaned sample c is v of notch 1.
+
+Each notch reports w in ``NOTCH0_ZI`` and ``NOTCH0_ZQ`` (``NOTCH1_...``
+for notch 1). The notch centre is atan2(w_q, w_i) / 2 pi times 61.38 MHz.
+The magnitude r = \|w\| approaches 1 while a tone is being cancelled, and
+the attenuation at the centre is (1 - r) / (1 - rho r). The adaptation does
+not bound r, so rho r can exceed 1, in which case f is held by its
+saturation.
+
+Correlator output
+-----------------
+
+With s = ``CTRL.REQ_SHIFT`` (0 to 7), from the cleaned sample c:
+
+.. code-block:: text
+
+   r = floor((c + 2^(11 - s)) / 2^(12 - s))
    sample.i = clamp(r, -7, +7)         (4-bit two's complement)
 
 and likewise for Q. The output therefore rounds half up and never uses the
-code -8. ``sample.blank`` is 0.
+code -8. ``sample.blank`` is the blank flag of c.
 
 Statistics
 ----------
@@ -135,7 +270,7 @@ samples. Per sample:
    * - saturation count
      - 1 when x_i or x_q is -8 or +7
    * - blanked count
-     - ``sample.blank`` of the sample (0 until the blanker exists)
+     - ``sample.blank`` presented with the same tick
    * - histogram
      - bin (x_i mod 16) of ``HIST_I`` and bin (x_q mod 16) of ``HIST_Q``
        each count 1, so code -1 is bin 15
@@ -189,7 +324,7 @@ the cosine C and sine S are, with q = p bits 5:4 and j = p bits 3:0:
      - Q[15 - j]
      - -Q[j]
 
-The mixer input is m = floor(e / 256) (9 bits signed) per component, and the
+The mixer input is m = floor(c / 256) (9 bits signed) per component, and the
 mixed sample (18 bits signed, exact) is
 
 .. code-block:: text
@@ -289,6 +424,17 @@ Soft controls
        whose tick comes after the cycle in which the write is answered
        count in the new window. A sample whose tick falls in that cycle is
        not counted. The readable registers keep the last complete window.
+       This holds for any new length, including one below the count the
+       running window has already reached.
+   * - write of ``CLEAN_CTRL``
+     - ``CLEAN_EN`` selects the cleaned path as described above, from the
+       same sample as a write of ``CTRL`` would apply. A 0 in
+       ``BLANK_EN`` clears the blanker state, and a 1 starts the settle
+       count from 0. A 0 in a ``NOTCH_EN`` bit clears that notch's f and w.
+   * - write of a blanker or notch setting
+     - Takes effect within one sample period. For a bit-exact comparison,
+       change these settings only while the blanker or notch concerned is
+       disabled.
    * - capture start (``cap_ctl``)
      - Restarts the snapshot NCO phase and decimation index as described
        above.
@@ -300,21 +446,14 @@ Reset
 
 Reset clears the alignment state, the DC estimates, the NCO, the offset, the
 magnitude estimate, the statistics (accumulators, readable copies and
-``STAT_SEQ``), the counters and the outputs, and loads the register reset
-values. The first accepted strobe of input 0 after reset opens the first
+``STAT_SEQ``), the blanker's delay line, estimate and run state, both
+notches' state and zero, the counters and the outputs, and loads the
+register reset values. The first accepted strobe of input 0 after reset opens the first
 window.
 
 Errors and counters
 -------------------
 
-``EARLY``, ``STALE`` and ``UNDERRUN`` are 32-bit counters that wrap. A read
-of an unmapped offset or a write to a read-only register returns an error
-and has no effect. Every access is answered in the cycle after it is seen.
-
-Not built
----------
-
-The pulse blanker and the two adaptive notch filters are not built. The
-cleaned sample is the DC-removed sample e, ``sample.blank`` is always 0, the
-blanked count of the statistics stays 0 and ``evt_blank_cap`` is never
-asserted. The blanker and notch registers are not mapped.
+``EARLY``, ``STALE``, ``UNDERRUN`` and ``BLANK_CAPS`` are 32-bit counters
+that wrap. A read of an unmapped offset or a write to a read-only register
+returns an error and has no effect. Every access is answered in the cycle after it is seen.

@@ -23,6 +23,7 @@ module drn_cgen
     logic [CHIP_W-1:0] index;
   } state_t;
 
+  // length and trunc1 are held as last index values to keep the decrement off the step path
   drn_code_t cfg[SLOTS];
   state_t state[SLOTS];
   logic [SLOTS-1:0] loaded;
@@ -44,8 +45,16 @@ module drn_cgen
 
   assign chip = loaded[slot] && ((^(cur.lfsr1 & cur_cfg.out1)) ^ (^(cur.lfsr2 & cur_cfg.out2)));
   assign index = cur.index;
-  assign wrap_code = cur.index == cur_cfg.length - 1'b1;
+  assign wrap_code = cur.index == cur_cfg.length;
   assign last = loaded[slot] && wrap_code;
+
+  function automatic drn_code_t stored(drn_code_t setting);
+    drn_code_t result;
+    result = setting;
+    result.length = setting.length - 1'b1;
+    result.trunc1 = setting.trunc1 - 1'b1;
+    return result;
+  endfunction
 
   // Fibonacci registers shift towards bit 0 and the feedback enters at the top stage
   function automatic logic [LFSR_W-1:0] shift(logic [LFSR_W-1:0] value, logic feedback,
@@ -66,7 +75,7 @@ module drn_cgen
   function automatic state_t next_state(state_t now, drn_code_t setting);
     state_t result;
     result = now;
-    if (now.index == setting.length - 1'b1) begin
+    if (now.index == setting.length) begin
       result.lfsr1  = setting.init1;
       result.lfsr2  = setting.init2;
       result.count1 = '0;
@@ -74,7 +83,7 @@ module drn_cgen
     end else begin
       result.index = now.index + 1'b1;
       result.lfsr2 = shift(now.lfsr2, ^(now.lfsr2 & setting.taps2), setting.taps2);
-      if (now.count1 == setting.trunc1 - 1'b1) begin
+      if (now.count1 == setting.trunc1) begin
         result.lfsr1  = setting.init1;
         result.count1 = '0;
       end else begin
@@ -120,7 +129,7 @@ module drn_cgen
 
     always_ff @(posedge clk) begin
       if (load) begin
-        cfg[slot]   <= code;
+        cfg[slot]   <= stored(code);
         state[slot] <= '{lfsr1: code.init1, lfsr2: code.init2, count1: '0, index: '0};
       end
       if (advance_q && !(load && slot == slot_q)) begin
@@ -134,7 +143,7 @@ module drn_cgen
 
     always_ff @(posedge clk) begin
       if (load) begin
-        cfg[slot]   <= code;
+        cfg[slot]   <= stored(code);
         state[slot] <= '{lfsr1: code.init1, lfsr2: code.init2, count1: '0, index: '0};
       end else if (advance && loaded[slot]) begin
         state[slot] <= next_state(cur, cur_cfg);
@@ -150,7 +159,7 @@ module drn_cgen
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> loaded[slot])
   else $error("drn_cgen: advance of an unloaded slot");
   a_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n) loaded[slot] |-> index < code_len(slot))
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[slot] |-> index <= code_len(slot))
   else $error("drn_cgen: chip index past the code length");
 `endif
 

@@ -54,6 +54,19 @@ module drn_fe
   localparam logic [REG_ADDR_W-1:0] REG_STAT_POW = 12'h048;
   localparam logic [REG_ADDR_W-1:0] REG_STAT_SAT = 12'h04C;
   localparam logic [REG_ADDR_W-1:0] REG_STAT_BLANK = 12'h050;
+  localparam logic [REG_ADDR_W-1:0] REG_CLEAN_CTRL = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_THRESH = 12'h064;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_SHIFT = 12'h068;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_WINDOW = 12'h06C;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_CAP = 12'h070;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_SETTLE = 12'h074;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_EST = 12'h078;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_CAPS = 12'h07C;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_CFG = 12'h080;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH0_ZI = 12'h088;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH0_ZQ = 12'h08C;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH1_ZI = 12'h090;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH1_ZQ = 12'h094;
   localparam logic [REG_ADDR_W-1:0] REG_HIST_I = 12'h100;
   localparam logic [REG_ADDR_W-1:0] REG_HIST_Q = 12'h140;
 
@@ -66,11 +79,48 @@ module drn_fe
 
   localparam ctrl_t CTRL_RESET = '{req_shift: 3'd0, dc_shift: 4'd10, dc_enable: 1'b1};
 
+  // interference mitigation fields
+  typedef struct packed {
+    logic [1:0] notch_enable;
+    logic blank_enable;
+    logic clean_enable;
+  } clean_ctrl_t;
+
+  typedef struct packed {
+    logic [7:0]  thresh;
+    logic [4:0]  est_shift;
+    logic [4:0]  slow_shift;
+    logic [3:0]  pre;
+    logic [7:0]  post;
+    logic [15:0] cap;
+    logic [15:0] settle;
+    logic [3:0]  pole_shift;
+    logic [4:0]  step_shift;
+  } clean_cfg_t;
+
+  localparam clean_cfg_t CLEAN_CFG_RESET = '{
+      thresh: 8'd192,
+      est_shift: 5'd10,
+      slow_shift: 5'd16,
+      pre: 4'd2,
+      post: 8'd8,
+      cap: 16'd1024,
+      settle: 16'd4096,
+      pole_shift: 4'd4,
+      step_shift: 5'd14
+  };
+  localparam int unsigned BLANK_DEPTH = 16;
+  localparam int unsigned EST_W = 30;
+  localparam int unsigned Z_W = 18;
+  localparam int unsigned NOTCHES = 2;
+
   ctrl_t ctrl;
   logic [31:0] if_word;
   logic [LEN_W-1:0] stat_len;
   logic [LEN_W-1:0] sat_limit;
   logic stat_restart;
+  clean_ctrl_t clean_ctrl;
+  clean_cfg_t clean_cfg;
 
   logic aligned_valid;
   logic [3:0] aligned_i;
@@ -92,6 +142,22 @@ module drn_fe
   logic signed [Y_W-1:0] clean_i;
   logic signed [Y_W-1:0] clean_q;
   logic clean_blank;
+  logic saturated;
+  logic blank_valid;
+  logic signed [Y_W-1:0] blank_i;
+  logic signed [Y_W-1:0] blank_q;
+  logic blank_flag;
+  logic [EST_W-1:0] blank_est;
+  logic evt_cap;
+  logic [31:0] cap_count;
+  logic notch_valid;
+  logic signed [Y_W-1:0] notch_i;
+  logic signed [Y_W-1:0] notch_q;
+  logic notch_blank;
+  logic [NOTCHES-1:0][2*Z_W-1:0] notch_zero;
+  logic signed [Y_W-1:0] held_i;
+  logic signed [Y_W-1:0] held_q;
+  logic held_blank;
   logic [4:0] round_shift;
   logic [1:0] snap_delay;
 
@@ -149,13 +215,83 @@ module drn_fe
       .dc_q   (dc_q)
   );
 
-  // The pulse blanker and the two notches are not built. Until they are, the cleaned
-  // sample is the DC-removed one and the blank flag stays low.
+  // saturated codes count as pulse samples
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated <= 1'b0;
+    end else if (aligned_valid) begin
+      saturated <= aligned_i == 4'b1000 || aligned_i == 4'b0111 || aligned_q == 4'b1000
+          || aligned_q == 4'b0111;
+    end
+  end
+
+  // pulse blanker
+  drn_fe_blank #(
+      .Y_W  (Y_W),
+      .DEPTH(BLANK_DEPTH)
+  ) u_blank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (clean_ctrl.clean_enable && clean_ctrl.blank_enable),
+      .thresh    (clean_cfg.thresh),
+      .est_shift (clean_cfg.est_shift),
+      .slow_shift(clean_cfg.slow_shift),
+      .pre       (clean_cfg.pre),
+      .post      (clean_cfg.post),
+      .cap       (clean_cfg.cap),
+      .settle    (clean_cfg.settle),
+      .x_valid   (y_valid),
+      .x_i       (y_i),
+      .x_q       (y_q),
+      .x_sat     (saturated),
+      .out_valid (blank_valid),
+      .out_i     (blank_i),
+      .out_q     (blank_q),
+      .out_blank (blank_flag),
+      .estimate  (blank_est),
+      .evt_cap   (evt_cap)
+  );
+
+  assign evt_blank_cap = evt_cap;
+
+  // adaptive notches
+  drn_fe_notch #(
+      .Y_W(Y_W)
+  ) u_notch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (clean_ctrl.clean_enable ? clean_ctrl.notch_enable : 2'b00),
+      .pole_shift(clean_cfg.pole_shift),
+      .step_shift(clean_cfg.step_shift),
+      .x_valid   (blank_valid),
+      .x_i       (blank_i),
+      .x_q       (blank_q),
+      .x_blank   (blank_flag),
+      .y_valid   (notch_valid),
+      .y_i       (notch_i),
+      .y_q       (notch_q),
+      .y_blank   (notch_blank),
+      .zero      (notch_zero)
+  );
+
+  // The cleaned sample is taken one cycle before the next DC-removed sample, after the
+  // notches have finished, so the path delay is a whole number of samples at any period.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_i <= '0;
+      held_q <= '0;
+      held_blank <= 1'b0;
+    end else if (aligned_valid) begin
+      held_i <= notch_i;
+      held_q <= notch_q;
+      held_blank <= notch_blank;
+    end
+  end
+
   assign clean_valid = y_valid;
-  assign clean_i = y_i;
-  assign clean_q = y_q;
-  assign clean_blank = 1'b0;
-  assign evt_blank_cap = 1'b0;
+  assign clean_i = clean_ctrl.clean_enable ? held_i : y_i;
+  assign clean_q = clean_ctrl.clean_enable ? held_q : y_q;
+  assign clean_blank = clean_ctrl.clean_enable && held_blank;
 
   // requantization for the correlators
   // rounding half up as floor((floor(e / 2^(k - 1)) + 1) / 2), which keeps the add short
@@ -247,6 +383,7 @@ module drn_fe
       early_count <= '0;
       stale_count <= '0;
       underrun_count <= '0;
+      cap_count <= '0;
     end else begin
       if (write_hit && reg_addr == REG_EARLY) begin
         early_count <= 32'(evt_early);
@@ -262,6 +399,11 @@ module drn_fe
         underrun_count <= 32'(evt_underrun);
       end else begin
         underrun_count <= underrun_count + 32'(evt_underrun);
+      end
+      if (write_hit && reg_addr == REG_BLANK_CAPS) begin
+        cap_count <= 32'(evt_cap);
+      end else begin
+        cap_count <= cap_count + 32'(evt_cap);
       end
     end
   end
@@ -316,6 +458,43 @@ module drn_fe
       REG_STAT_POW: read_data = 32'(stat_pow);
       REG_STAT_SAT: read_data = 32'(stat_sat);
       REG_STAT_BLANK: read_data = 32'(stat_blank);
+      REG_CLEAN_CTRL: begin
+        read_data = 32'(clean_ctrl);
+        write_hit = 1'b1;
+      end
+      REG_BLANK_THRESH: begin
+        read_data = 32'(clean_cfg.thresh);
+        write_hit = 1'b1;
+      end
+      REG_BLANK_SHIFT: begin
+        read_data = {19'd0, clean_cfg.slow_shift, 3'd0, clean_cfg.est_shift};
+        write_hit = 1'b1;
+      end
+      REG_BLANK_WINDOW: begin
+        read_data = {16'd0, clean_cfg.post, 4'd0, clean_cfg.pre};
+        write_hit = 1'b1;
+      end
+      REG_BLANK_CAP: begin
+        read_data = 32'(clean_cfg.cap);
+        write_hit = 1'b1;
+      end
+      REG_BLANK_SETTLE: begin
+        read_data = 32'(clean_cfg.settle);
+        write_hit = 1'b1;
+      end
+      REG_BLANK_EST: read_data = 32'(blank_est);
+      REG_BLANK_CAPS: begin
+        read_data = cap_count;
+        write_hit = 1'b1;
+      end
+      REG_NOTCH_CFG: begin
+        read_data = {19'd0, clean_cfg.step_shift, 4'd0, clean_cfg.pole_shift};
+        write_hit = 1'b1;
+      end
+      REG_NOTCH0_ZI: read_data = 32'($signed(notch_zero[0][2*Z_W-1:Z_W]));
+      REG_NOTCH0_ZQ: read_data = 32'($signed(notch_zero[0][Z_W-1:0]));
+      REG_NOTCH1_ZI: read_data = 32'($signed(notch_zero[1][2*Z_W-1:Z_W]));
+      REG_NOTCH1_ZQ: read_data = 32'($signed(notch_zero[1][Z_W-1:0]));
       default: begin
         if (reg_addr[REG_ADDR_W-1:6] == REG_HIST_I[REG_ADDR_W-1:6]) begin
           read_data = 32'(hist_i[reg_addr[5:2]]);
@@ -337,6 +516,8 @@ module drn_fe
       stat_len <= LEN_W'(SAMPLES_PER_MS);
       sat_limit <= '1;
       stat_restart <= 1'b0;
+      clean_ctrl <= '0;
+      clean_cfg <= CLEAN_CFG_RESET;
     end else begin
       stat_restart <= 1'b0;
       if (write_hit) begin
@@ -352,6 +533,22 @@ module drn_fe
             stat_restart <= 1'b1;
           end
           REG_SAT_LIMIT: sat_limit <= reg_req.wdata[LEN_W-1:0];
+          REG_CLEAN_CTRL: clean_ctrl <= reg_req.wdata[3:0];
+          REG_BLANK_THRESH: clean_cfg.thresh <= reg_req.wdata[7:0];
+          REG_BLANK_SHIFT: begin
+            clean_cfg.est_shift  <= reg_req.wdata[4:0];
+            clean_cfg.slow_shift <= reg_req.wdata[12:8];
+          end
+          REG_BLANK_WINDOW: begin
+            clean_cfg.pre  <= reg_req.wdata[3:0];
+            clean_cfg.post <= reg_req.wdata[15:8];
+          end
+          REG_BLANK_CAP: clean_cfg.cap <= reg_req.wdata[15:0];
+          REG_BLANK_SETTLE: clean_cfg.settle <= reg_req.wdata[15:0];
+          REG_NOTCH_CFG: begin
+            clean_cfg.pole_shift <= reg_req.wdata[3:0];
+            clean_cfg.step_shift <= reg_req.wdata[12:8];
+          end
           default: ;
         endcase
       end
@@ -389,6 +586,9 @@ module drn_fe
   assert property (@(posedge clk) disable iff (!rst_n)
       master_strobe |-> ##(SAMPLE_PERIOD + 3) sample_valid)
   else $error("drn_fe: sample_valid off its fixed latency");
+  a_clean_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) y_valid |-> ##7 notch_valid)
+  else $error("drn_fe: notch result later than the next sample");
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_req.valid && !reg_rsp.ready |=> reg_req.valid && $stable(

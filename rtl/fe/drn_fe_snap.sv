@@ -286,7 +286,7 @@ module drn_fe_snap
       snap_sample <= '0;
     end else begin
       snap_valid <= fired[10] && stage_era[9] == era;
-      if (fired[10]) begin
+      if (fired[10] && stage_era[9] == era) begin
         snap_sample <= '{
             i: {neg_i, neg_i ^ (abs_i >= threshold)},
             q: {neg_q, neg_q ^ (abs_q >= threshold)}

@@ -177,9 +177,10 @@ module drn_fe_stats
   a_flush_once :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush)
   else $error("drn_fe_stats: flush held");
+  // a shorter STAT_LEN lands together with the restart that clears the count
   a_count_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_len != '0 && !flush |-> count < window_len)
+      window_len != '0 && !flush && !restart |-> count < window_len)
   else $error("drn_fe_stats: window overran its length");
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -111,6 +111,12 @@ module drn_snap
   logic write_word;
   logic [WORD_ADDR_W-1:0] write_addr;
   logic last_sample;
+  logic [WORD_ADDR_W-1:0] last_word;
+  logic preload_rd;
+  logic preload_fill;
+  logic mem_rd_en;
+  logic [WORD_ADDR_W-1:0] mem_rd_word;
+  logic mem_rd_valid;
 
   logic replay_start;
   logic replay_busy;
@@ -285,11 +291,30 @@ module drn_snap
     end
   end
 
+  // The RAM has no write mask, so the last word is read back before its first sample
+  // arrives and its lanes past the capture's end are written with their old contents.
+  assign last_word = WORD_ADDR_W'((desc.length - 1'b1) >> LANE_W);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_rd   <= 1'b0;
+      preload_fill <= 1'b0;
+    end else begin
+      preload_rd   <= state == ST_CAPTURE && write_word && capture_word == last_word && !cap_abort;
+      preload_fill <= preload_rd;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (capture_take) begin
       word_buffer[captured[LANE_W-1:0]*SAMPLE_W+:SAMPLE_W] <= sample;
+    end else if (preload_fill) begin
+      word_buffer <= rd_data;
     end
   end
+
+  assign mem_rd_en   = rd_en || preload_rd;
+  assign mem_rd_word = preload_rd ? last_word : rd_word;
 
   drn_snap_mem #(
       .BANKS     (BANKS),
@@ -301,13 +326,15 @@ module drn_snap
       .wr_en   (write_word),
       .wr_word (write_addr),
       .wr_data (word_buffer),
-      .rd_en   (rd_en),
-      .rd_word (rd_word),
-      .rd_valid(rd_valid),
+      .rd_en   (mem_rd_en),
+      .rd_word (mem_rd_word),
+      .rd_valid(mem_rd_valid),
       .rd_data (rd_data)
   );
 
   // replay
+  assign rd_valid = mem_rd_valid && !preload_fill;
+
   drn_snap_replay #(
       .WORDS(WORDS),
       .LANES(LANES)
@@ -433,6 +460,13 @@ module drn_snap
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   // disable iff samples the asynchronous reset, which is no synchronous use of it
+  a_preload_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preload_rd |-> !rd_en && !write_word && !capture_take)
+  else $error("drn_snap: last-word read back meets another access");
+  a_preload_before_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) preload_fill |-> !capture_take)
+  else $error("drn_snap: last-word read back lands on a sample");
   a_rsp_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.ready |=> !reg_rsp.ready)
   else $error("drn_snap: response held");
