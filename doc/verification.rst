@@ -1,0 +1,1200 @@
+Verification
+============
+
+The block is verified with Verilator testbenches written in C++ and linked
+with one C++ transaction-level reference model. The model and the tests are
+written from this manual (the interface chapter, the unit chapters and the
+register chapters), never from the RTL. Expected values come from the model
+or from an independent implementation: test codewords are encoded by the
+galois Python package, and the code and parity-check tables are produced by
+the generators in ``dv/gen``. Where the model and the RTL disagree, the
+specification decides which one is fixed.
+
+Every suite is built with assertions on (``--assert``) and starts from a
+random initial state (``+verilator+rand+reset+2`` with a fixed seed). Stimulus
+is random on fixed seeds, so a run is repeatable. An assertion that fires in
+the design fails the test that was running. Each test prints one line,
+``PASS name`` or ``FAIL name: reason``, and ``make test`` closes with the
+line ``N passed, N failed``. Tests that fail because of a known RTL fault stay
+in the suite, are listed in ``dv/tests/known_failures.txt`` and are described
+in the known issues chapter.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Effect
+   * - ``make test``
+     - Builds and runs every suite in ``dv/tests``.
+   * - ``make test-<suite>``
+     - Builds and runs one suite (for example ``make test-host``).
+   * - ``python3 dv/gen/gen_codes.py``
+     - Writes ``dv/tests/cases/codes.txt``.
+   * - ``python3 dv/gen/gen_ldpc.py``
+     - Writes ``dv/tests/cases/ldpc_h.txt`` and
+       ``dv/tests/cases/ldpc_codewords.txt``.
+
+The generators need NumPy and galois. Their outputs are committed, and each
+table names its generator in its first line, so a test run needs neither
+package. Setting ``DRN_VERBOSE`` in the environment makes a test print every
+mismatch it finds instead of the first three.
+
+Testbench
+---------
+
+A suite is a folder ``dv/tests/<suite>`` with a ``suite.mk`` that names the
+top module and the C++ test. The top is the unit itself, so the unit's ports
+are driven directly. Harness headers in ``dv/tb`` are shared by all suites.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Header
+     - Content
+   * - ``drn_bench.h``
+     - Clocked bench: one call per cycle drives every agent's inputs, lets
+       them sample the handshakes of that edge, then clocks the model. It
+       keeps a cycle watchdog, counts assertion failures of the design per
+       test, and asserts ``rst_n`` with a falling edge at time zero so that
+       asynchronous resets act from the first cycle.
+   * - ``drn_pack.h``
+     - Bit vectors and the field layouts of the ``drn_pkg`` records, with
+       copies to and from the port types Verilator generates.
+   * - ``drn_apb.h``
+     - APB4 master: setup and access phases, ``pslverr``, wait-state count
+       and a wait-state time-out.
+   * - ``drn_regbus.h``
+     - Master of a unit's register request (``drn_reg_req_t``), held until
+       ``reg_rsp.ready``.
+   * - ``drn_axi.h``
+     - AXI4 write slave with a memory, random AW, W and B back-pressure,
+       programmable response delay and per-burst error injection. It checks
+       that AW and W hold stable until accepted, that every burst is INCR of
+       8-byte beats with an expected length, aligned to its own size and
+       inside one 4 KB page, that ``wlast`` marks exactly the last beat, that
+       ``wstrb`` is all ones, the number of outstanding bursts, and that no
+       valid or ``bready`` is high in reset. Only bursts answered OKAY are
+       stored in the memory.
+   * - ``drn_samples.h``
+     - Sample driver for up to three input ports, one sample per 10 cycles
+       on each port with a programmable skew of 0 to 9 cycles.
+
+Reference model
+---------------
+
+The model in ``dv/model`` is plain C++17 and is compiled into every suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Content
+   * - ``drn_gf64``
+     - GF(64) arithmetic over x^6 + x + 1.
+   * - ``drn_crc``
+     - CRC-24Q (generator 0x1864CFB, zero initial value, no reflection).
+   * - ``drn_frame``
+     - Message builder with a valid CRC, field extraction, bit and symbol
+       order (message bit 6k is the most significant bit of GF symbol k),
+       the 1,000-symbol frame (sync, status, codeword) and the reader of the
+       codeword table.
+   * - ``drn_code``
+     - Ranging code generator for ``drn_code_t`` parameters and the reader
+       of the code table.
+   * - ``drn_ldpc_code``
+     - Parity-check table reader, syndrome check, an encoder of its own
+       (Gauss-Jordan inverse of the parity part), an AWGN channel, and a
+       floating-point belief-propagation decoder in the Walsh-Hadamard
+       domain. The floating-point decoder is the reference for the frame
+       error rate target.
+   * - ``drn_fsync_model``
+     - Frame sync per channel: soft symbol scaling, sync search with up to
+       four candidates, confirmation, synced checks, slips, missed syncs,
+       failed results and the excluded position, jobs with their
+       ``rx_count`` rebuilt from 26 bits, the ring in 8-symbol words, and
+       the ``intact`` rule of codeword reads.
+   * - ``drn_msg_model``
+     - Message decision in the order of the ``drn_msg`` chapter, SOW
+       continuity against the last checked frame, the type mask and the
+       ring entry.
+   * - ``drn_ring_model``
+     - One ring of the host ring writer, fed in issue order with the bursts
+       seen on the bus and their responses: expected address of every burst,
+       the full rule against the read index in force, issue order of the
+       entries, the issue and write indices, published entries and bus drops.
+
+Test inputs
+-----------
+
+The interface control document's code parameters and parity-check matrix are
+not available, so the tests use tables that the project generates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - ``dv/tests/cases/codes.txt``
+     - Code parameters for PRNs 1 to 63 in the order of ``drn_code_t``.
+       LFSR 1 has feedback x^13 + x^12 + x^2 + x + 1 and LFSR 2
+       x^13 + x^12 + x^4 + x^2 + 1, both primitive. LFSR 1 starts at all
+       ones and is truncated at 8,190 chips. The LFSR 2 initial states are
+       distinct and were chosen from 600 balanced candidates, greedily, for
+       the lowest worst-case correlation. Each line also holds the first 32
+       chips and the number of ones, which the code model must reproduce.
+   * - ``dv/tests/cases/ldpc_h.txt``
+     - Parity-check matrix of 81 rows by 162 columns over GF(64), four
+       entries per row and two per column, message symbols first. The parity
+       part is a dual diagonal closed into a ring, invertible over GF(64).
+       The Tanner graph has girth 10.
+   * - ``dv/tests/cases/ldpc_codewords.txt``
+     - 48 codewords encoded by galois: 24 from random symbols and 24 frames
+       whose first 462 bits carry a valid CRC-24Q, with message types 4, 10,
+       30, 34 and 63 and one SOW of 604,799.
+
+Figures of the code table, measured by ``dv/gen/gen_codes.py`` over one
+period of 10,230 chips (periodic correlation, all shifts):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Largest imbalance, abs(ones - zeros)
+     - 24
+   * - Largest autocorrelation sidelobe
+     - 434 (-27.4 dB)
+   * - Largest cross-correlation between two PRNs
+     - 450 (-27.1 dB)
+
+The ``top_smoke/code_table`` test checks with the C++ code model that every
+line reproduces its first chips and number of ones, that no initial state
+repeats, that the imbalance stays within 24, and that both feedback
+polynomials give the full period of 8,191.
+
+Test plan
+---------
+
+The tables below give every test of the suites ``top_smoke``, ``ldpc``,
+``fsync``, ``msg`` and ``host``, what it checks and its cover points. A cover
+point is a condition that the test itself checks was reached, so a test that
+misses one fails instead of passing without effect.
+
+top_smoke
+~~~~~~~~~
+
+The top is ``drn_top_small`` with the sample driver on its input and the AXI
+slave on its master port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``code_table``
+     - Every line of the code table against the code model (first 32 chips,
+       number of ones), distinct initial states, imbalance of at most 24,
+       period of 8,191 for both feedback polynomials.
+     - 63 PRNs
+   * - ``id_registers``
+     - ID (0xD7A0_00nn) and VERSION (0x0001_0000) of every present region,
+       PSLVERR for regions 3, 4 and 12 to 15 and for offset 0xFFC of every
+       region, one to eight wait states for a unit register.
+     - all 16 regions
+   * - ``read_only_and_strobes``
+     - A write to ID and a write with ``pstrb`` 0x3 answer PSLVERR, and ID
+       reads back unchanged.
+     - host, time, frame sync, decoder and message regions
+   * - ``reset_mid_traffic``
+     - ``rst_n`` asserted in the access phase of an APB read while samples
+       flow, held for 7 to 9 cycles. ``pready``, ``awvalid``, ``wvalid``,
+       ``bready``, ``pps_out`` and ``irq`` stay low in reset and in the
+       cycle of the release, and the regions answer again afterwards.
+     - three resets of different length
+   * - ``first_cycle_access``
+     - APB setup phase in the first cycle after ``rst_n`` rises: reads of
+       four regions and a refused write complete normally.
+     - read and write
+
+ldpc
+~~~~
+
+The top is ``drn_ldpc`` (large build). The testbench plays ``drn_fsync``
+(codeword responses after a fixed or random latency, ``intact`` per symbol),
+``drn_msg`` (``frame_ready``, random in some tests) and ``drn_trk``
+(``chan_gen``). Expected frames come from the bit-exact EMS model on the
+same soft values. Noisy inputs are galois codewords with AWGN, scaled by 8
+to soft values (saturated at 31).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``model_tables``
+     - CRC-24Q of "123456789" is 0xCDE703, GF(64) inverses, the field
+       polynomial, every galois codeword satisfies the table, the model
+       encoder reproduces every galois codeword, the CRC flag of each line.
+     - 48 codewords, 24 with a valid CRC
+   * - ``table_load``
+     - Reset values, a table check after reset fails until all 324 entries
+       are written, table reads and writes refused while enabled, column 162
+       and coefficient 0 refused, a column of weight three rejected,
+       ``ITER_LIMIT`` 33 refused.
+     - ``TABLE_READY`` and ``TABLE_ERROR``
+   * - ``table_check_overlap``
+     - Table writes refused while a check runs after ``ENABLE`` is cleared,
+       a re-enable during the check, then a reset, a reload and decoding.
+     - refused writes
+   * - ``decode_awgn``
+     - 24 jobs at 1.0, 1.5, 2.0 and 3.0 dB, a third with inverted polarity:
+       decoded bits, iterations and convergence bit-exact against the model,
+       frame header copied from the job, latency equal to
+       185 + 4 + 1,375 N cycles.
+     - converged and non-converged frames
+   * - ``decode_config``
+     - Limits of 5, 32, 12 and 1 with offsets of 4, 1, 9 and 15, soft value
+       -32 in every symbol of some frames, response latency varying from 2
+       to 9 cycles, ``frame_ready`` high 30 % of the time, frame stable while
+       waiting.
+     - four settings
+   * - ``decode_random``
+     - Random soft values at the limit of 32, bit-exact against the model.
+       A mismatch is narrowed to the first limit at which it shows.
+     - four inputs
+   * - ``latency_worst_case``
+     - Non-converging input at 32 iterations: latency at most 60,000 cycles
+       (the chapter gives 44,189), ``LAST_CYCLES`` and ``LAST_RESULT``.
+     - 32 iterations, not converged
+   * - ``queue_full``
+     - Decoder disabled: 80 jobs queue (``QUEUE_COUNT``), six more are
+       dropped (``DROP_FULL``, one ``evt_drop`` each) and no frame leaves.
+       After re-enabling, the 80 jobs decode in order.
+     - full queue
+   * - ``stale_jobs``
+     - Stale generation at start, channel 90, generation changed during
+       decoding (no frame), generation changed while the frame waits in the
+       output register (frame delivered), counters.
+     - stale at start and at output
+   * - ``invalid_codeword``
+     - ``intact`` at 0 on symbol 0, 77 or 161 drops the job
+       (``DROP_INVALID``), a clean job still decodes.
+     - first, middle and last symbol
+   * - ``flush``
+     - ``COMMAND.FLUSH`` with a job decoding and five queued: six
+       ``DROP_FLUSH``, no frame, decoder idle, next job decodes,
+       ``COMMAND.CLEAR``.
+     - job in progress and queued jobs
+   * - ``reset_mid_traffic``
+     - Reset while decoding: no request or frame in reset, a register read
+       in the first cycle after it, reset values, table check fails until
+       the table is reloaded, decoding afterwards.
+     - reset during an iteration
+   * - ``fer_target``
+     - Model only: frame error rate of the EMS model (offset 4, soft scale 8)
+       and of the floating-point decoder on the same noise, from 1.25 to
+       2.5 dB. The Eb/N0 at a frame error rate of 10^-2 of the EMS model
+       must be within 0.3 dB of the floating-point one. The number of frames
+       per point is set with ``+fer_frames=N`` (400 in ``make test``).
+     - crossing of 10^-2 for both
+
+Every test that decodes also checks that every job offered ends in exactly
+one of ``DECODED``, ``DROP_FULL``, ``DROP_STALE``, ``DROP_INVALID`` and
+``DROP_FLUSH``, that the requests of a job come in 162 consecutive cycles
+with ``last`` on symbol 161, and that ``CONVERGED`` matches the frames seen.
+
+fsync
+~~~~~
+
+The top is ``drn_fsync`` (large build). The testbench sends symbols of up to
+four channels interleaved, one symbol every 32 cycles per channel, with epoch
+counts 61,380 samples apart, and plays the decoder: it takes jobs, reads each
+codeword (one request every second cycle unless stated) and returns a result.
+Frames carry galois codewords. Every job, codeword response (``intact`` and,
+when intact, the six soft values), slip pulse, ``evt_sync`` and ``evt_slip``
+is compared with the frame sync model, and every test ends by comparing the
+counters and ``CHAN_STATE`` of the channels used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``sync_basic``
+     - Four channels with different lead-in lengths, one of them inverted from
+       the start, four frames each, prompts that round to zero and the
+       extremes -2^23 and 2^23 - 1.
+     - confirmation at both polarities, 12 jobs
+   * - ``sync_in_data``
+     - The sync pattern and its inverse inside the codeword of the first
+       frame open candidates that never confirm, and the true position wins.
+     - false candidates
+   * - ``slip_inverted_sync``
+     - Sign inversion in mid-frame: the next sync is inverted, a slip is
+       reported once, later jobs carry polarity 1 and corrected status.
+     - slip
+   * - ``missed_syncs``
+     - A single corrupted sync is forgiven, two in a row (``MISS_LIMIT`` 2)
+       return the channel to searching.
+     - miss, loss of sync
+   * - ``retask_with_queued_job``
+     - A start while the channel's job waits in the decoder: reads of that
+       job are not intact, five symbols of the old generation are stale, the
+       new generation syncs again.
+     - stale symbols, invalid read
+   * - ``decoder_stalled``
+     - No job accepted and nothing read for nine frames: four jobs are
+       delivered later, the rest are dropped (``JOB_DROP_COUNT``), and reads
+       of overwritten codewords are not intact.
+     - job drops, overwritten codewords
+   * - ``decode_failures``
+     - A sync pattern repeated in every frame's data captures the channel,
+       failed results (``FAIL_LIMIT`` 2) return it to searching and exclude
+       the position.
+     - excluded position
+   * - ``read_full_rate``
+     - Reads in every cycle while symbols flow, and reads of a wrong sequence
+       number and of another channel (not intact).
+     - back-to-back reads
+   * - ``read_out_of_range``
+     - Reads of channel 85 and position 1,005, answered with ``intact`` at 0.
+     - out-of-range requests
+   * - ``registers``
+     - Reset values of ``SOFT_SHIFT`` (10) and ``LIMITS``, a shift of 24
+       refused, ``CHAN_STATE[80]`` refused, ID not writable, unmapped offset.
+     -
+   * - ``reset_mid_traffic``
+     - Reset after the first job: no job, response or slip in reset, a
+       register read in the first cycle after it, counters cleared, symbols
+       of a channel not started since reset are stale, a new start syncs.
+     - reset with a synced channel
+
+The value of P in ``CHAN_STATE`` is compared only once the channel has synced
+since its last start, because the chapter does not say what a start does to
+it.
+
+msg
+~~~
+
+The top is ``drn_msg`` (large build). Frames are built with a valid CRC-24Q
+and then corrupted where a test needs it. Results, ``evt_drop`` and released
+entries are compared in order with the message model, results at exactly 11
+cycles after acceptance unless ``entry_ready`` is random, entries field by
+field, and every test ends by comparing the seven counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``crc_pass_fail``
+     - 24 frames, a third with a flipped data bit and some with a flipped
+       parity bit.
+     - CRC pass and fail
+   * - ``ppp_masked_fill``
+     - PPP-B2b sequence 4, 63 x 5, 4 with type 63 masked: two entries, five
+       masked drops, no SOW discontinuity.
+     - masked type
+   * - ``sow_week_end``
+     - SOW 604,797 to 604,799, 0 and 1 without discontinuity, 604,800
+       dropped, a CRC failure in between, ``seq`` wrapping through 65,535.
+     - week end, SOW out of range
+   * - ``sow_jump_and_start``
+     - Discontinuities flagged in a released and in a masked frame, a start
+       forgets the reference, stale generation, not converged, a channel
+       never started.
+     - SOW jump, stale, not converged
+   * - ``start_during_check``
+     - A start 5 cycles after acceptance makes the frame stale, a start in
+       the decision cycle leaves it released, a start one cycle later too.
+     - start and decision in one cycle
+   * - ``random_traffic``
+     - 300 frames over 12 channels, random types, SOW steps, stale
+       generations, CRC errors and non-converged frames, ``entry_ready`` high
+       40 % of the time.
+     - more than 100 entries
+   * - ``registers``
+     - ID, VERSION, mask reset value, refused write, unmapped offset, answer
+       in the cycle after the request, counter cleared by a write.
+     -
+   * - ``reset_mid_traffic``
+     - Reset with frames in flight: ``frame_ready``, ``entry_valid`` and
+       ``result_valid`` low in reset, register read in the first cycle after
+       it, counters and mask at reset values, frames of a channel not
+       started since reset are stale.
+     - reset during a check
+
+host
+~~~~
+
+The top is ``drn_host`` (large build). Agents answer the register bus of
+regions 1 to 11 after a programmable delay, play ``drn_trk`` on the command
+interface, offer message and measurement entries, and serve the AXI master.
+Each message entry carries a unique tag, and the ring model checks, burst by
+burst in issue order, the address, the full rule against the read index in
+force when the address was accepted, the issue order of the entries, and
+the published and dropped entries. At the end of a ring test ``ISSUE``,
+``WRITE``, ``OFFERED``, ``PUBLISHED`` and ``DROP_BUS`` must equal the model,
+``DROPPED`` must equal the sum of the five reasons, and with the ring idle
+``OFFERED`` must equal ``PUBLISHED`` plus ``DROPPED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``host_registers``
+     - ID, VERSION, ``HW_CONFIG``, two wait states, unmapped offset, read-only
+       write, regions 12 to 15 and ``pstrb`` 0x7 refused without wait state,
+       ``IRQ_ENABLE`` width, staging registers.
+     -
+   * - ``register_forwarding``
+     - Regions 1 to 11 answering after 1, 4 and 8 cycles: k + 1 wait states,
+       address bits 11:2, write data, read data and error passed on. A unit
+       that never answers ends in PSLVERR after 16 cycles and counts
+       ``BUS_TIMEOUTS``, and the region works again afterwards.
+     - time-out
+   * - ``interrupts``
+     - Raw bits from ``irq_src``, enable, ``IRQ_STATUS``, ``irq`` level,
+       write-one-to-clear, a set held across the clearing write wins.
+     - set and clear in one cycle
+   * - ``channel_commands``
+     - Staging registers copied into ``cmd``, busy, a second ``CMD`` refused,
+       completion status and channel, ``IRQ_CMD_DONE``, ``CMD_NONE``
+       refused, a handover completion with ``CMD_START_LATE`` raises
+       ``IRQ_START_FAIL`` and leaves ``CMD_STATUS`` alone.
+     -
+   * - ``ring_basic``
+     - 40 message entries through a ring of 16 with the read index following
+       W.
+     - 40 published
+   * - ``ring_full_under_traffic``
+     - Ring of four with R held at 0: four entries published, eight dropped
+       as full, ``STATUS.FULL``. R moved to 4: the ring fills again.
+     - full ring
+   * - ``ring_random_backpressure_1``, ``_2``
+     - Both rings, AWREADY 30 %, WREADY 40 %, BVALID 30 % with 0 to 40 cycles
+       of delay, bursts of message entries and measurement epochs, software
+       reading at random times.
+     - two or more bursts outstanding
+   * - ``ring_slverr_first``, ``_middle``, ``_last``
+     - Four bursts outstanding and SLVERR on the first, second or fourth:
+       W stops at the failed entry, the failed and later entries count in
+       ``DROP_BUS``, I returns to W, ``HALTED``, ``IRQ_MSG_HALT``, entries
+       while halted count as ``DROP_OFF``, after RESUME the ring writes from
+       W again.
+     - four outstanding
+   * - ``ring_reset_outstanding``
+     - ``CTRL.RESET`` with three bursts outstanding: reset pending until
+       idle, late OKAYs still publish, entries meanwhile count as
+       ``DROP_OFF``, indices zero afterwards, next entries at slot 0.
+     - reset pending
+   * - ``ring_disable_outstanding``
+     - Disable with bursts outstanding: OKAYs still advance W, ``BASE_LO``
+       writable when disabled, ``SIZE`` refused when enabled, the ring waits
+       for idle before running again.
+     - disable pending
+   * - ``fifo_full_drops``
+     - Address channel stalled while 20 entries arrive back to back: the
+       entry FIFO overflows into ``DROP_FIFO``.
+     - FIFO full
+   * - ``meas_overrun``
+     - A new epoch while old measurement entries wait: they are dropped as
+       ``DROP_OVERRUN``, entries laid out as the chapter's table, beat 6 zero.
+     - overrun
+   * - ``watermark_interrupt``
+     - ``WMARK`` 3 raises ``IRQ_MSG_RING`` only from the third unread entry,
+       ``WMARK`` 0 on every advance.
+     -
+   * - ``round_robin``
+     - Both rings waiting: bursts alternate, message ring first after reset.
+     -
+   * - ``reset_mid_traffic``
+     - Reset with bursts in flight on both rings: outputs quiet in reset,
+       first-cycle APB read, ``msg_ready`` and ``bready`` low in the first
+       cycle and high in the next, every ring register at its reset value,
+       the ring works again.
+     - reset between address and last data beat
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Tests
+   * - DR-1
+     - ``host``: ``ring_full_under_traffic``, ``ring_slverr_first``,
+       ``ring_slverr_middle``, ``ring_slverr_last``,
+       ``ring_reset_outstanding``, ``ring_disable_outstanding``,
+       ``ring_random_backpressure_1`` and ``_2``. The formal proof of the ring
+       is not part of these suites.
+   * - DR-4 (in part)
+     - Stale generations dropped: ``fsync/retask_with_queued_job``,
+       ``ldpc/stale_jobs``, ``msg/sow_jump_and_start``. Retask of a locked
+       channel and host updates are not covered here.
+   * - DR-7
+     - ``msg``: ``ppp_masked_fill``, ``sow_week_end``,
+       ``sow_jump_and_start``.
+   * - DR-9 (in part)
+     - ``ldpc/latency_worst_case`` (latency at 32 iterations),
+       ``ldpc/queue_full``, ``fsync/decoder_stalled``. The top-level run with
+       20 channels synced and AXI held off for 50 ms is not written.
+   * - R2-5
+     - ``fsync/decode_failures``.
+
+Front end, snapshot, time base and code generator
+-------------------------------------------------
+
+The suites ``fe``, ``snap``, ``time`` and ``cgen`` test one unit each, with the
+unit or a small wrapper in the suite folder as the top. Expected outputs come
+from the models below, which are written from the unit chapters, and every
+output is compared in the cycle the chapter gives for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Content
+   * - ``drn_fe_model``
+     - Strobe acceptance and pairing to the master windows, DC removal,
+       requantization, window statistics, and the snapshot mixer, filter,
+       decimator and quantizer with its magnitude estimate.
+   * - ``drn_snap_model``
+     - Capture description, PRN map, age, the reuse decision and the sample
+       store, written a word at a time, so an abort loses the word being
+       filled and lanes after a capture's last sample keep older samples.
+   * - ``drn_time_model``
+     - The time base cycle by cycle: ticks, adjustments with their busy time,
+       epoch announcements and skips, PPS and event stamps.
+   * - ``drn_cgen_model``
+     - Per-slot generator state kept as arrays of stage bits, written apart
+       from ``drn_code`` and compared with it.
+   * - ``drn_signal``
+     - Signal synthesizer for every suite: BPSK(10) satellites from the code
+       table with Doppler, Doppler rate and jerk, code Doppler, 1 ms data
+       symbols, thermal noise at a given C/N0, CW tones, DME-style pulse
+       pairs (two Gaussian pulses 12 us apart, 3.5 us wide) and 4-bit
+       quantization.
+
+The code generator has no unit chapter. Its tests check the following rule.
+Both registers are Fibonacci registers that shift towards bit 0, and the
+feedback (the XOR of the bits selected by the taps) enters at the highest tap
+position. The chip is XOR(lfsr1 & out1) ^ XOR(lfsr2 & out2). After the chip at
+index length - 1 both registers reload their initial states and the index
+returns to 0, and LFSR 1 also reloads after every trunc1 chips since its last
+reload. ``chip``, ``index`` and ``last`` follow combinationally from the state
+of the selected slot, and ``load`` and ``advance`` act at the clock edge.
+With more than one slot, a slot is never given ``advance`` or ``load`` in two
+consecutive cycles. The testbench presents a slot's own parameters whenever it
+selects the slot, so the tests do not depend on whether the generator latches
+them at ``load``.
+
+fe
+~~
+
+The top wraps three front ends with input 0's strobe as the master, one
+register bus steered by a select input, and ``cap_ctl`` driven by the
+testbench. Each test runs segments of scheduled strobes and compares every
+``strobe`` (one cycle after an accepted ``in_valid``), every
+``sample_valid`` (14 cycles after input 0's strobe) and every ``snap_valid``
+(13 cycles after the ``sample_valid`` of the sample that forms the output)
+with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``registers``
+     - ID and VERSION of each instance, reset values, unlisted bits, refused
+       writes to read-only registers, unmapped reads, one-cycle answers.
+   * - ``align_skew``
+     - Inputs 1 and 2 behind input 0 by every skew from 0 to 9 cycles. No
+       underrun, stale or early count.
+   * - ``align_lag3_reset_phase``
+     - Input 1 lags by 3 cycles and input 2 by 9, with reset released at each
+       of the ten phases of the sample period. Every sample is paired with
+       the master strobe of its own window.
+   * - ``align_ahead``
+     - Inputs ahead of input 0 by 2 and 9 cycles line up one sample late.
+   * - ``early_stale_underrun``
+     - Early strobes, a silent master, a missing input and master periods up
+       to 34 cycles, then ``EARLY``, ``STALE`` and ``UNDERRUN`` against the
+       model and cleared by a write. Each case must occur.
+   * - ``dc_requant``
+     - Biased inputs over every ``REQ_SHIFT``, nine ``DC_SHIFT`` values and
+       ``DC_EN`` off and on again, with ``DC_I`` and ``DC_Q`` read back.
+   * - ``statistics``
+     - Window sums, both histograms, ``STAT_SEQ`` and ``evt_sat`` for window
+       lengths of 1,000, 777 and 0, then a ``STAT_LEN`` write in mid-window.
+   * - ``register_write_timing``
+     - ``CTRL``, ``IF_WORD`` and ``STAT_LEN`` written at chosen cycles
+       against the ticks while samples flow, including an ``IF_WORD`` answered
+       two cycles after a tick and a ``STAT_LEN`` answered in a tick cycle.
+   * - ``snapshot_path``
+     - A satellite with Doppler rate, a CW tone and a saturating pulse pair
+       on each input at its own ``IF_WORD``, five capture starts with
+       different offsets. Snapshot samples bit-exact, ``SNAP_MAG``,
+       ``SNAP_THRESH``, ``NCO_OFFSET``, ``sample.blank`` and
+       ``evt_blank_cap`` at 0.
+   * - ``reset_mid_traffic``
+     - Reset while samples flow, register reads in the first cycle after the
+       release, then a clean run from the first strobe.
+   * - ``outputs_held``
+     - ``sample`` and ``snap_sample`` hold their values between valid
+       pulses, across twelve capture starts on all inputs.
+   * - ``signal_synth``
+     - The synthesizer alone: C/N0 measured from 1 ms prompts within 1 dB
+       of the set 45 dB-Hz, data signs, code Doppler, pulse spacing and the
+       4-bit clamp.
+
+snap
+~~~~
+
+The top is ``drn_snap`` (large build). The testbench drives ticks from a count
+near 2^32 and plays three front ends that form an output every third sample,
+12 cycles after its tick, each restarted by ``cap_ctl.start`` as the front end
+chapter states. Replayed samples are compared with the values the emulated
+front end sent, and each replay must start four or five cycles after its
+acceptance and run without gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``registers``
+     - ID, VERSION, reset values, refused reads of ``CTRL`` and unmapped
+       offsets, refused writes, ``MAX_AGE``.
+   * - ``capture_replay``
+     - A capture with N = 1 and ten replays from offsets inside one word,
+       across words, at the end of the capture, of one sample and of length
+       0. Description registers.
+   * - ``reuse_rules``
+     - Reuse three cycles after acceptance with the description's start
+       count, and a new capture for a PRN already served, a larger N, another
+       input, another NCO word, the fresh flag and an age above ``MAX_AGE``.
+       An input number the build lacks is taken as input 0.
+   * - ``abort_cases``
+     - Abort while recording, in each of the first three cycles after
+       acceptance and during a replay, a request in the abort cycle (refused)
+       and in the next cycle (accepted), ``ABORTS``.
+   * - ``invalidate_and_order``
+     - ``INVALIDATE`` when idle, during a capture (refused) and during a
+       replay. A replay request waits for a capture, and a capture request
+       goes first when both are valid.
+   * - ``reset_mid_capture``
+     - Reset in mid-capture, both readies low in the first cycle after the
+       release, description and counters cleared, a new capture and replay.
+   * - ``full_capture``
+     - N = 12 taken as 10 (226,083 samples) and replays across the end of
+       the store.
+   * - ``partial_word_kept``
+     - A capture with N = 0 after one with N = 1, replayed across its end.
+       The 21 lanes after its last sample keep the older capture's samples.
+
+time
+~~~~
+
+The top is ``drn_time``. The model runs in step with the design and checks
+``tick``, ``epoch``, ``pps_out`` and ``evt_pps`` in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``registers``
+     - ID, VERSION, reset values, unlisted bits, refused writes (read-only
+       registers, ``EPOCH_PERIOD`` of 0, ``EPOCH_NEXT`` while enabled,
+       ``EVT_POP`` when empty), unmapped reads.
+   * - ``sample_count``
+     - Ticks and counts over 60,000 cycles of samples with random gaps,
+       ``COUNT``.
+   * - ``epoch_schedule``
+     - Periods of 1, 7 and 50 samples: announcements two samples ahead, no
+       gap and no repeat.
+   * - ``epoch_skip``
+     - A first epoch in the past, ``EPOCH_SKIP``, ``EPOCH_NEXT`` kept while
+       disabled.
+   * - ``adjust_rules``
+     - ``BUSY`` then ``ARMED``, writes refused while either is set, exact
+       application shown by PPS, a late ``ADJ_AT``, cancel while armed and
+       while busy.
+   * - ``adjust_boundary``
+     - Arming answered 80, 66, 65 and 10 cycles before the tick of
+       ``ADJ_AT``. The first two apply on ``ADJ_AT``, the others one sample
+       later.
+   * - ``adjust_epochs``
+     - 24 forward and backward steps at, just before and just after an epoch,
+       and one armed after the announcement. Epoch records carry the offset
+       in force at S, with no epoch skipped or repeated.
+   * - ``pps_seconds``
+     - PPS at seven whole seconds reached by steps both ways with a fine
+       delay of 17 cycles, then a delay of 1,234 cycles with a width of 0,
+       and no pulse with ``PPS_CTRL.EN`` off.
+   * - ``pps_restart``
+     - Two whole seconds 10 samples apart: with a delay of 200 cycles the
+       delay restarts and one pulse follows, with a width of 1,000 cycles the
+       width restarts. ``evt_pps`` on the second rise is not checked.
+   * - ``event_stamps``
+     - An edge before the first tick, edges at every phase including
+       saturation at 15, runs of seven edges against the four-entry FIFO,
+       ``EVT_OVERFLOW``, one ``evt_event`` per stamp.
+   * - ``reset_mid_traffic``
+     - Reset with an adjustment armed, epochs, a PPS and stamps pending,
+       register reads in the first cycle after the release, count restarting
+       at 0.
+
+cgen
+~~~~
+
+The top wraps a 10-slot generator and a one-slot generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``model_table``
+     - The model against the first chips and number of ones of all 63 lines
+       of the code table and against ``drn_code``.
+   * - ``single_slot_prns``
+     - PRNs 1, 2, 30 and 63 for two periods at one chip per cycle, one with
+       random pauses.
+   * - ``slots_interleaved``
+     - Ten slots in turn, each with its own PRN and chip rate, reloads with
+       other PRNs, 240,000 cycles.
+   * - ``random_slot_order``
+     - Random slot order, advances and loads, never selecting a slot in the
+       cycle after its own advance or load.
+   * - ``read_after_advance``
+     - As above, but a slot may be selected without advance or load in the
+       cycle after its own advance or load.
+   * - ``truncation_length``
+     - 14-stage registers, several output taps, trunc1 below, equal to and
+       above the length, lengths of 2, 11, 777, 3,001, 5,000 and 16,383.
+   * - ``reload_mid_code``
+     - Loads in mid-code with other PRNs.
+   * - ``reset_mid_code``
+     - Reset while all slots run, then a load in the first cycle after the
+       release.
+
+Limits
+~~~~~~
+
+The pulse blanker and the notch filters are not built, so DR-6 has no test
+here. ``AGE`` of the snapshot is compared within one sample, and ``BUSY``
+and ``ARMED`` are read at two points of an adjustment only. ``evt_sat`` and
+``evt_event`` are counted, not timed. The chapter does not give the cycle in
+which ``ARMED`` clears, so a new adjustment is armed a few cycles after the
+previous one applied. Register writes are placed away from
+the one or two cycles in which the chapters leave the outcome open, and the
+code generator is never given ``load`` and ``advance`` together. The strobe
+pairing model follows the same chapter as the design, so a rule misread in
+both would pass. The snapshot testbench sends front-end outputs 30 cycles
+apart only.
+
+.. list-table:: Design review rows
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Tests
+   * - DR-3 (in part)
+     - ``time/adjust_epochs``, ``time/adjust_boundary``,
+       ``time/pps_seconds`` at the unit. The top-level test across capture,
+       handover and tracking is not written.
+   * - DR-5
+     - ``snap/reuse_rules``, ``snap/abort_cases``,
+       ``snap/invalidate_and_order``.
+
+Results
+-------
+
+The counts below are from ``make test-host``, ``make test-fsync``,
+``make test-msg``, ``make test-ldpc`` and ``make test-top_smoke`` on the RTL
+of this landing. Every failing test is a known failure, listed in
+``dv/tests/known_failures.txt`` and in the known issues chapter, so each of
+these runs closes with ``0 failed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 14 58
+
+   * - Suite
+     - Passed
+     - Known failures
+     - Failing tests
+   * - ``host``
+     - 18
+     - 0
+     -
+   * - ``fsync``
+     - 10
+     - 1
+     - ``read_out_of_range``
+   * - ``msg``
+     - 8
+     - 0
+     -
+   * - ``ldpc``
+     - 12
+     - 1
+     - ``fer_target``
+   * - ``top_smoke``
+     - 4
+     - 1
+     - ``id_registers``
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Target
+     - Requirement
+     - Measured
+     - Make target
+   * - Decoder latency at 32 iterations
+     - 60,000 cycles
+     - 44,189 cycles
+     - ``make test-ldpc``
+   * - Frame error rate of the decoder at 10^-2, distance to the
+       floating-point model
+     - 0.3 dB
+     - 0.40 dB (2.00 against 1.60 dB), not met
+     - ``make test-ldpc``
+
+The frame error rate figure uses 400 frames per point, so each rate near
+10^-2 rests on about four errors and the distance is known to about 0.1 dB.
+It was measured with ``CONFIG.OFFSET`` at its reset value of 4 and a soft
+scale of 8 per unit of signal amplitude. Neither has been tuned.
+
+Not covered
+-----------
+
+The following is not verified by the suites ``host``, ``fsync``, ``msg``,
+``ldpc`` and ``top_smoke``:
+
+* ``drn_top_large`` is not built by any suite, because its Verilator build
+  takes about eight minutes.
+* No top-level test carries a frame from samples to the message ring. The
+  path is covered only unit by unit.
+* The decoder is compared with the model on 134 jobs, 80 of them of one
+  iteration, and on seven random inputs at 32 iterations. Wider random
+  sweeps have not been run.
+* The register bus time-out of ``drn_host`` is checked with one silent unit.
+  A late answer after the time-out is not driven.
+* Measurement entries are checked for layout and drops in ``host``, but the
+  ``drn_corr`` side of the measurement stream is not part of these suites.
+
+Correlators and tracking
+------------------------
+
+The suites ``corr`` and ``trk`` test ``drn_corr`` and ``drn_trk`` on their
+own, each against a bit-exact model written from its unit and register
+chapters. The tracking loops are closed through a correlation-dump generator
+instead of samples, so a loop runs for seconds of signal in a few seconds of
+simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Content
+   * - ``drn_corr_model``
+     - Every slot of every engine, one sample at a time: mailbox ops, armed
+       start, carrier and code NCOs, the oscillator table, code history and
+       taps, the shared noise register, saturating accumulators, the half
+       latch, dump records, acknowledges and the measurement latch.
+   * - ``drn_trk_model``
+     - The loop processor: host update folding, the CORDIC in circular and
+       linear vectoring, discriminators, gain sets, FLL, PLL and DLL
+       filters, C/N0 with ``log2q``, phase and code lock, the false-lock
+       step, starts, stops, the handover conversion, loss of lock and the
+       re-search request.
+   * - ``drn_dump_gen``
+     - Dumps of one channel for a given C/N0, Doppler, Doppler rate and jerk,
+       computed from the signal and the replica NCO words. Mailbox words are
+       fed back and take effect one integration later, as in the correlator.
+
+The dump generator sums the signal over 32 blocks in each half of the
+integration, with a triangular correlation for the early, prompt and late
+taps. Noise is Gaussian with the variance of a 4-bit quantizer at a gain of
+two noise standard deviations, weighted by the oscillator table (mean power
+51 per component). The early and late noise is correlated with the prompt by
+1 - d/6 for a spacing of d samples. Blanking removes a fraction of the
+samples from signal and noise alike, with no pulse energy left in the
+samples that are kept. The 16-step oscillator is modelled as a gain of 7.095.
+Through the correlator model, a 45 dB-Hz satellite from the signal
+synthesizer gave a mean prompt magnitude of 27,934 over 40 dumps against
+27,958 from the generator, and a noise tap rms of 3,474 against 3,575
+(``corr/signal_level``).
+
+corr
+~~~~
+
+The top wraps ``drn_corr`` with three inputs, two engines and 20 channels, so
+input selection is exercised on a build that simulates quickly. The testbench
+drives a tick every 10 cycles with counts from 0 after reset and random
+4-bit samples with 2 % blanked. It models each tick once every slot has been
+visited, applying a mailbox entry written in cycle w to the first visit of
+its slot whose stage 0 falls in cycle w + 1 or later. Dump and measurement
+outputs are stalled at random. Dumps and acknowledges are compared per
+channel and in order, and measurement entries in stream order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``dump_exact``
+     - 20 slots, each with its own input (input 3 reads input 0), spacing
+       (0 taken as 1), carrier word (one of 0x9000_0000), code word, start
+       and code fraction. Four slots run the full 10,230-chip code and the
+       others shortened codes. Updates every 7,000 to 10,000 samples, one in
+       five with a wrong generation, and a stop and restart of one slot. Every
+       dump over 200,000 samples, then ``CHAN_STATUS``, ``CHAN_EPOCH`` and
+       ``CONFIG``.
+   * - ``ack_order``
+     - In the same run, every acknowledge (generation, op, late) in channel
+       order and at least 4 cycles after the read of its entry.
+   * - ``start_timing``
+     - A start whose sample is already past, a start for sample 0, and two
+       starts about 40 samples ahead on slots of both engines. Late acknowledges,
+       ``LATE_COUNT`` and the dumps of the started slots.
+   * - ``meas_latch``
+     - Four epochs, one on the sample after a start is read. Every entry of
+       every channel against the model, 20 entries per epoch on the same
+       count.
+   * - ``stale_discard``
+     - Updates with another generation and to an idle slot, op
+       ``MBOX_NONE``, an entry for channel 25, and an update after a stop.
+       ``DISCARD_COUNT``, no acknowledge for channel 25, ``CHAN_STATUS``.
+   * - ``meas_cut``
+     - A second epoch 6 samples after the first with ``meas_ready`` low. At
+       most two entries of the first epoch, ``MEAS_DROP_COUNT`` for the
+       rest, and the second epoch complete with ``last``.
+   * - ``reset_traffic``
+     - Reset while ten slots run. Outputs low in reset, ``mbox_ready`` low
+       in the first cycle after it, an ID read started in that cycle and
+       ``CHAN_STATUS``, then two starts compared dump by dump.
+   * - ``signal_level``
+     - A 45 dB-Hz satellite from the signal synthesizer on input 0, aligned
+       with the prompt. Four dumps bit-exact, and their prompt magnitude
+       within 25 % of the dump generator's scale. The same signal through
+       the model alone for 40 ms: prompt magnitude within 6 % and noise tap
+       within 20 % of the generator's values.
+
+trk
+~~~
+
+The top is ``drn_trk`` on the large build. The testbench plays the
+correlator: it accepts mailbox words with ``mbox_ready`` low one cycle in
+eight, acknowledges each word 6 cycles later (a start is late when its
+sample is no later than the current count plus 20), and drives the tick
+with the sample count of the last dump. Every dump, command and handover is
+passed to the model in the order the design takes them (a dump ahead of a
+command taken in the same cycle), and every mailbox word and every symbol to
+``drn_fsync`` is compared with the model field by field. Loops are closed through one dump generator per
+channel, fed with the mailbox words of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``registers``
+     - ID, VERSION and every reset value, answers within one cycle, refused
+       writes to ID, an unmapped offset, ``CHAN_STATUS`` of channel 80, and
+       the width of ``PL_CONFIRM``.
+   * - ``reset_ready``
+     - Reset with a start in flight. Readies and valids low in reset and the
+       readies low in the first cycle after it, ``CHAN_STATUS`` read at
+       once, and the next start carries generation 1.
+   * - ``first_start``
+     - The first start after reset: generation 1, one ``init_valid``,
+       ``CMD_OK`` on the acknowledge.
+   * - ``update_exact``
+     - Four channels at 45, 38, 32 and 27 dB-Hz with start errors of up to
+       40 Hz, 400 epochs. Every mailbox word bit-exact (over 1,500 words).
+   * - ``pull_in_plus``, ``pull_in_minus``
+     - A handover with +300 Hz and +0.25 chip, or -300 Hz and -0.25 chip, of
+       error at 45 dB-Hz. The start word (start sample and code fraction)
+       and every update bit-exact, phase lock within 4 s, and phase and code
+       error below 0.05 cycle and 0.05 chip at the end.
+   * - ``retask``
+     - A locked channel restarted on another PRN and Doppler, with a dump of
+       the old assignment arriving after the start. ``STALE_DUMPS``, lock on
+       the new PRN and every word against a model that starts from a fresh
+       loop state.
+   * - ``host_update``
+     - A 30 Hz step of the satellite and a host update with the new
+       frequency. The next mailbox word is within 15 Hz of it, the loop
+       stays within 3 Hz for 500 ms and the update completes with
+       ``CMD_OK``.
+   * - ``update_stopped``
+     - An update of a channel that never started completes with
+       ``CMD_NOT_RUNNING`` within 20 cycles and writes no mailbox word.
+   * - ``stale_handover``
+     - A handover with generation 0 for a started channel. No mailbox
+       word, ``CMD_STALE`` with ``host`` = 0, ``HO_DISCARDED``.
+   * - ``stale_dump``
+     - Dumps with a wrong generation and for an idle channel. No word, no
+       symbol, ``STALE_DUMPS`` = 2.
+   * - ``deadline``
+     - 80 channels started and one dump of each queued at once, mailbox
+       always ready. Each update within 1,000 cycles and all 80 within
+       80,000.
+   * - ``loss_research``
+     - A channel without signal until loss of lock, with a host update
+       accepted just before the losing dump. One ``MBOX_STOP``, the
+       re-search request against the model, ``CMD_NOT_RUNNING`` for the
+       update, ``ATTEMPTS`` = 1 and ``LOSSES``.
+   * - ``update_retired``
+     - A host update waiting while a handover restarts the channel completes
+       with ``CMD_STALE``.
+   * - ``command_errors``
+     - A command for channel 100 (``CMD_BAD_CHANNEL``), a late host start
+       (``CMD_START_LATE``, channel inactive), handovers with a capture 2^25
+       samples old, one in the future and one for channel 90, and slips of
+       the current and an old generation (``SLIPS``, ``SENSE``).
+   * - ``late_handover``
+     - A handover start acknowledged late: ``CMD_START_LATE`` with ``host``
+       = 0, the stop word of the loss, ``evt_lock_lost`` and a re-search.
+       Then the same with ``MAX_ATTEMPTS`` at 0: ``evt_released``, no
+       re-search, ``RELEASES`` and ``LOSSES``.
+   * - ``false_lock_step``
+     - A locked channel with ``FL_THRESH`` written to 1 and ``FL_CONFIRM``
+       to 3, so noise alone triggers the false-lock step. A carrier step of
+       500 Hz, the phase lock bit cleared, every word bit-exact.
+
+Loop statistics
+~~~~~~~~~~~~~~~
+
+``dv/scripts/run_loop_stats.sh`` builds ``dv/scripts/drn_loop_stats.cpp``
+with the tracking model and the dump generator and runs
+``dv/scripts/loop_theory.py``, which compares the PLL phase jitter with the
+thermal-noise figure of a Costas loop, sqrt(Bn / (C/N0) x (1 + 1 / (2 T
+C/N0))) / 2 pi cycles with Bn = 10 Hz and T = 1 ms. Each run starts a
+channel at 1,234.5 Hz with the register reset values, pulls it in at
+45 dB-Hz for 2 s, holds it at the test level for 1 s and then measures for
+10 s. The jitter is the standard deviation of the true phase error of the
+replica at mid-integration, taken modulo half a cycle. A slip is a change of
+that error by half a cycle or more. The 95 % interval assumes 4 Bn
+independent errors per second. The script needs NumPy and SciPy and runs
+outside ``make test``.
+
+Results
+~~~~~~~
+
+The counts are from ``make test-corr`` and ``make test-trk``. No test of
+these suites is listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 60
+
+   * - Suite
+     - Passed
+     - Failed
+     - Failing tests
+   * - ``corr``
+     - 8
+     - 0
+     -
+   * - ``trk``
+     - 17
+     - 0
+     -
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 34 18 28 20
+
+   * - Target
+     - Requirement
+     - Measured
+     - Command
+   * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
+     - within 20 %
+     - 0.00309 cycle, 1.08
+     - ``dv/scripts/run_loop_stats.sh``
+   * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
+     - within 20 %
+     - 0.00574 cycle, 1.11
+     - ``dv/scripts/run_loop_stats.sh``
+   * - PLL jitter at 35 dB-Hz against theory (0.00963 cycle)
+     - within 20 %
+     - 0.01065 cycle, 1.11
+     - ``dv/scripts/run_loop_stats.sh``
+   * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
+     - within 20 %
+     - 0.02577 cycle, 1.32, not met
+     - ``dv/scripts/run_loop_stats.sh``
+   * - Cycle slips in 10 s at 35 dB-Hz, 5 % of samples blanked
+     - none
+     - none
+     - ``dv/scripts/run_loop_stats.sh``
+   * - Cycles from a dump taken to its mailbox word accepted
+     - 1,000
+     - 53
+     - ``make test-trk``
+   * - 80 dumps of one epoch on the large build
+     - 80,000 cycles
+     - 4,320 cycles
+     - ``make test-trk``
+
+The jitter and slip figures come from the model and the dump generator. The
+RTL matches the model word for word in every closed-loop test of ``trk``,
+over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.
+
+Not covered
+~~~~~~~~~~~
+
+The following is not verified by the suites ``corr`` and ``trk``:
+
+* ``drn_corr`` is built with two engines, so the round robins are seen with
+  two engines only. The large build of ``drn_corr`` is not simulated.
+* A full dump FIFO (``DUMP_DROP_COUNT``) is not driven, because it also
+  fires an assertion of the design.
+* The dump generator is checked against the correlator for its prompt and
+  noise levels at 45 dB-Hz only. Its early and late noise correlation, the
+  prompt halves and its behaviour at low C/N0 are not compared with
+  correlated samples.
+* A real 500 Hz sideband lock is not produced. The false-lock step is
+  forced by register settings only. A release after more than one
+  re-search and a stop meeting a start are not driven.
+* Register writes in the middle of an update and the clear of a counter in
+  the cycle of its increment are not tested.
+* The loop statistics use no Doppler rate and no pulse energy left after
+  blanking.

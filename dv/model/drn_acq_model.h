@@ -1,0 +1,200 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+#include "drn_code.h"
+#include "drn_signal.h"
+
+namespace drn {
+
+constexpr int ACQ_PHASES = 20460;
+constexpr int ACQ_PARTIAL_SAMPLES = 1023;
+constexpr int ACQ_PARTIALS_PER_MS = 20;
+constexpr int ACQ_BINS = 32;
+constexpr int ACQ_OVERLAP = 8;
+constexpr int ACQ_INPUT_PER_MS = 61380;
+constexpr uint32_t ACQ_BIN_WORD = 43733;
+constexpr uint32_t ACQ_HALF_BIN_WORD = 21866;
+constexpr uint32_t ACQ_QUARTER_BIN_WORD = 10933;
+constexpr uint64_t ACQ_SNAP_GROUP_DELAY = 2;
+
+enum AcqOutcome { ACQ_NONE = 0, ACQ_NOT_FOUND, ACQ_FOUND, ACQ_VERIFIED, ACQ_REJECTED, ACQ_STALE, ACQ_ABORTED };
+
+// configuration registers of the region, reset values
+struct AcqSettings {
+  int lanes = 256;
+  int partial_shift = 2;
+  int power_shift = 5;
+  int32_t drift = 5554;
+  uint16_t verify_alpha = 0x0400;
+  uint16_t edge_alpha = 0x0400;
+  int edge_noncoh = 5;
+  uint32_t max_age = 3069000;
+};
+
+// snapshot sample codes, I in bits 3:2 and Q in bits 1:0
+using AcqSnapshot = std::vector<uint8_t>;
+
+inline int snap_level(int code) { return 2 * ((code & 2) ? (code | ~3) : code) + 1; }
+
+// raw 13-bit lane sums indexed by snapshot offset (tau0 + lane) and partial number
+class AcqRaw {
+ public:
+  void build_direct(const AcqSnapshot &samples, const std::vector<uint8_t> &chips, int first_offset, int count,
+                    int partials);
+  void build_fft(const AcqSnapshot &samples, const std::vector<uint8_t> &chips, int partials);
+  int16_t i(int offset, int partial) const { return re_[index(offset, partial)]; }
+  int16_t q(int offset, int partial) const { return im_[index(offset, partial)]; }
+  bool covers(int offset, int partial) const {
+    return offset >= first_ && offset < first_ + count_ && partial < partials_;
+  }
+
+ private:
+  size_t index(int offset, int partial) const { return size_t(offset - first_) * partials_ + partial; }
+  int first_ = 0;
+  int count_ = 0;
+  int partials_ = 0;
+  std::vector<int16_t> re_;
+  std::vector<int16_t> im_;
+};
+
+struct AcqCell {
+  bool valid = false;
+  int address = 0;
+  int bin = 0;
+  uint32_t value = 0;
+};
+
+struct AcqPass {
+  int tau0 = 0;
+  int noncoh = 0;
+  bool dwell = false;
+  // scaled partials [lane][partial], I in the low byte
+  std::vector<std::vector<uint16_t>> partials;
+  // noncoherent RAM after the pass [address * 32 + bin]
+  std::vector<uint32_t> cells;
+  uint64_t floor_sum = 0;
+  uint32_t floor = 0;
+  std::array<AcqCell, 4> list{};
+  AcqCell peak;
+  uint32_t second = 0;
+  AcqCell box;
+  bool passed = false;
+};
+
+int acq_bin_index(int bin);
+int acq_bitrev5(int value);
+int acq_shift(int bin, int window, int32_t drift);
+void acq_fft32(std::array<int64_t, 32> &re, std::array<int64_t, 32> &im);
+bool acq_near(const AcqCell &a, const AcqCell &b);
+
+AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, const AcqSettings &settings, bool dwell,
+                 bool keep_partials = false);
+
+struct AcqCapture {
+  const AcqSnapshot *samples = nullptr;
+  uint64_t start_count = 0;
+  bool reused = false;
+};
+
+struct AcqRequest {
+  int input = 0;
+  int prn = 1;
+  std::vector<uint8_t> chips;
+  bool full = false;
+  int start_phase = 0;
+  int num_passes = 1;
+  int noncoh = 1;
+  uint32_t nco_offset = 0;
+  uint16_t alpha = 0;
+  uint16_t beta = 0;
+  bool verify = false;
+  bool fresh = false;
+  bool handover = false;
+  int channel = 0;
+  int gen = 0;
+  // re-search: nco_offset holds research.doppler, noncoh and the thresholds come from RESEARCH
+  bool research = false;
+  int centre_phase = 0;
+  uint64_t phase_count = 0;
+};
+
+struct AcqDwell {
+  uint32_t frequency = 0;
+  bool propagated = false;
+  int centre = 0;
+  uint64_t capture_count = 0;
+  AcqPass pass;
+  bool passed = false;
+  int step = 0;
+  uint32_t refined = 0;
+};
+
+struct AcqResult {
+  int outcome = ACQ_NONE;
+  bool edge_alias = false;
+  bool reused = false;
+  bool handover = false;
+  int code_phase = 0;
+  uint32_t doppler = 0;
+  uint64_t capture_count = 0;
+  uint32_t peak = 0;
+  uint32_t second = 0;
+  uint32_t floor = 0;
+  bool candidate = false;
+  int candidate_pass = -1;
+  int candidate_phase = 0;
+  int candidate_bin = 0;
+  uint32_t candidate_frequency = 0;
+  uint64_t search_count = 0;
+  std::vector<AcqPass> passes;
+  std::vector<AcqDwell> dwells;
+};
+
+// capture(nco_offset, noncoh, fresh) returns the snapshot drn_snap serves, raw(capture, first, count, partials)
+// builds the lane sums of a pass range from it
+using AcqCaptureFn = std::function<AcqCapture(uint32_t, int, bool)>;
+using AcqRawFn = std::function<void(const AcqCapture &, AcqRaw &, int, int, int)>;
+
+struct AcqSearchOptions {
+  bool keep_passes = false;
+  bool keep_partials = false;
+  // capture age when the record is formed, for the STALE rule
+  std::function<uint64_t(uint64_t)> age;
+};
+
+int acq_pass_count(const AcqRequest &request, const AcqSettings &settings);
+int acq_pass_start(const AcqRequest &request, const AcqSettings &settings, int pass);
+int acq_propagate(int tau_c, uint64_t s0, uint64_t s1, uint32_t frequency, bool *ok);
+AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, const AcqCaptureFn &capture,
+                     const AcqRawFn &raw, const AcqSearchOptions &options);
+
+// lane sums for every phase of a pass range straight from the definition
+void acq_raw_direct(const AcqCapture &capture, const std::vector<uint8_t> &chips, AcqRaw &raw, int first, int count,
+                    int partials);
+
+// one satellite through drn_signal and the snapshot path of drn_fe_model
+struct AcqSignal {
+  bool present = true;
+  double cn0_dbhz = 40.0;
+  double doppler_hz = 0.0;
+  double chip_at_zero = 0.0;
+  double carrier_phase = 0.0;
+  double gain = 2.0;
+  bool data = true;
+  uint32_t data_seed = 1;
+  uint32_t noise_seed = 1;
+  CodeParams code;
+  // further satellites in the same snapshot
+  std::vector<Satellite> others;
+};
+
+AcqSnapshot acq_synthesize(const AcqSignal &signal, uint64_t start_count, uint32_t nco_offset, int count);
+
+// true half-chip phase of the code epoch on the snapshot of a capture at start_count, 0 to 20,459.99
+double acq_true_phase(const AcqSignal &signal, uint64_t start_count);
+
+}  // namespace drn

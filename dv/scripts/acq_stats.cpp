@@ -1,0 +1,254 @@
+#include <atomic>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <mutex>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "drn_acq_model.h"
+#include "drn_code.h"
+
+namespace {
+
+constexpr double HZ_PER_WORD = 61.38e6 / 4294967296.0;
+constexpr double CARRIER_HZ = 1207.14e6;
+
+struct Options {
+  int searches = 500;
+  double cn0 = 40.0;
+  int threads = 8;
+  uint32_t seed = 1;
+  int lanes = 1024;
+  int noncoh = 10;
+  uint16_t alpha = 0x0300;
+  uint16_t beta = 0x0100;
+  uint16_t verify_alpha = 0x0280;
+  uint16_t edge_alpha = 0x0366;
+  int edge_noncoh = 5;
+  std::string codes = "dv/tests/cases/codes.txt";
+  std::string out = "acq_stats.csv";
+};
+
+struct Row {
+  int index = 0;
+  bool signal = false;
+  int prn = 0;
+  double doppler = 0;
+  int outcome = 0;
+  int bin = 0;
+  int dwells = 0;
+  double phase_error = 0;
+  double frequency_error = 0;
+  bool correct = false;
+  uint32_t peak = 0;
+  uint32_t floor = 0;
+};
+
+uint32_t hz_word(double hz) { return uint32_t(int32_t(std::lround(hz / HZ_PER_WORD))); }
+
+Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, int index, bool signal) {
+  std::mt19937_64 rng(options.seed * 1000003ull + uint64_t(index) * 2 + (signal ? 1 : 0));
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  Row row;
+  row.index = index;
+  row.signal = signal;
+  row.prn = 1 + int(rng() % codes.size());
+  row.doppler = signal ? -10000.0 + 20000.0 * uniform(rng) : 0.0;
+
+  drn::AcqSignal source;
+  source.present = signal;
+  source.cn0_dbhz = options.cn0;
+  source.doppler_hz = row.doppler;
+  source.chip_at_zero = 10230.0 * uniform(rng);
+  source.carrier_phase = 2 * 3.14159265358979 * uniform(rng);
+  source.code = codes[row.prn - 1];
+  source.data_seed = uint32_t(rng());
+  source.noise_seed = uint32_t(rng());
+
+  drn::AcqSettings settings;
+  settings.lanes = options.lanes;
+  settings.verify_alpha = options.verify_alpha;
+  settings.edge_alpha = options.edge_alpha;
+  settings.edge_noncoh = options.edge_noncoh;
+
+  drn::AcqRequest request;
+  request.prn = row.prn;
+  request.chips = drn::code_chips(source.code);
+  request.full = true;
+  request.noncoh = options.noncoh;
+  request.alpha = options.alpha;
+  request.beta = options.beta;
+  request.verify = true;
+  request.fresh = true;
+  request.handover = true;
+
+  // each capture starts after the previous one and the search time, as on the large build
+  uint64_t next_start = 1'000'000 + (rng() % 61380);
+  std::vector<std::unique_ptr<drn::AcqSnapshot>> store;
+  auto capture = [&](uint32_t nco, int noncoh, bool) {
+    int length = (noncoh + 1) * drn::ACQ_PHASES + drn::ACQ_PARTIAL_SAMPLES;
+    drn::AcqCapture served;
+    served.start_count = next_start;
+    store.push_back(std::make_unique<drn::AcqSnapshot>(drn::acq_synthesize(source, next_start, nco, length)));
+    served.samples = store.back().get();
+    next_start += uint64_t(3) * length + 460'000 + (rng() % 1000);
+    return served;
+  };
+  const drn::AcqSnapshot *built = nullptr;
+  auto raw = [&](const drn::AcqCapture &served, drn::AcqRaw &table, int, int, int partials) {
+    if (built == served.samples) return;
+    table.build_fft(*served.samples, request.chips, partials);
+    built = served.samples;
+  };
+  drn::AcqSearchOptions search_options;
+  drn::AcqResult result = drn::acq_search(request, settings, capture, raw, search_options);
+
+  row.outcome = result.outcome;
+  row.bin = drn::acq_bin_index(result.candidate_bin);
+  row.dwells = int(result.dwells.size());
+  if (result.outcome == drn::ACQ_VERIFIED) {
+    row.peak = result.peak;
+    row.floor = result.floor;
+    if (signal) {
+      double truth = drn::acq_true_phase(source, result.capture_count);
+      row.phase_error = std::remainder(double(result.code_phase) - truth, double(drn::ACQ_PHASES));
+      row.frequency_error = double(int32_t(result.doppler)) * HZ_PER_WORD - row.doppler;
+      row.correct = std::fabs(row.phase_error) <= 2.0 && std::fabs(row.frequency_error) <= 625.0;
+    }
+  }
+  return row;
+}
+
+// the transform path of the model against the definition on one capture
+bool check_fast_path(const std::vector<drn::CodeParams> &codes) {
+  drn::AcqSignal source;
+  source.cn0_dbhz = 45;
+  source.doppler_hz = 1234;
+  source.chip_at_zero = 4321.5;
+  source.code = codes[4];
+  std::vector<uint8_t> chips = drn::code_chips(source.code);
+  drn::AcqSnapshot samples = drn::acq_synthesize(source, 77777, drn::ACQ_HALF_BIN_WORD, 3 * drn::ACQ_PHASES + 1023);
+  drn::AcqRaw fast;
+  fast.build_fft(samples, chips, 40);
+  int mismatches = 0;
+  for (int first : {0, 9000, 20460 - 64, 20460 + 1023 - 64}) {
+    drn::AcqRaw direct;
+    direct.build_direct(samples, chips, first, 64, 40);
+    for (int o = first; o < first + 64; o++)
+      for (int m = 0; m < 40; m++)
+        if (direct.i(o, m) != fast.i(o, m) || direct.q(o, m) != fast.q(o, m)) mismatches++;
+  }
+  std::printf("transform path against the definition: %d mismatches in %d lane sums\n", mismatches, 4 * 64 * 40);
+  return mismatches == 0;
+}
+
+uint16_t parse_q88(const char *text) { return uint16_t(std::strtoul(text, nullptr, 0)); }
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Options options;
+  for (int i = 1; i + 1 < argc; i += 2) {
+    std::string key = argv[i];
+    const char *value = argv[i + 1];
+    if (key == "--searches") options.searches = std::atoi(value);
+    else if (key == "--cn0") options.cn0 = std::atof(value);
+    else if (key == "--threads") options.threads = std::atoi(value);
+    else if (key == "--seed") options.seed = uint32_t(std::atoi(value));
+    else if (key == "--alpha") options.alpha = parse_q88(value);
+    else if (key == "--beta") options.beta = parse_q88(value);
+    else if (key == "--verify-alpha") options.verify_alpha = parse_q88(value);
+    else if (key == "--edge-alpha") options.edge_alpha = parse_q88(value);
+    else if (key == "--edge-noncoh") options.edge_noncoh = std::atoi(value);
+    else if (key == "--codes") options.codes = value;
+    else if (key == "--out") options.out = value;
+    else {
+      std::fprintf(stderr, "unknown option %s\n", key.c_str());
+      return 2;
+    }
+  }
+  auto codes = drn::load_codes(options.codes);
+  if (!check_fast_path(codes)) return 1;
+
+  // signal searches first, then the same number on noise only
+  int total = 2 * options.searches;
+  std::vector<Row> rows(total);
+  std::atomic<int> next{0};
+  std::mutex progress;
+  int finished = 0;
+  std::vector<std::thread> workers;
+  for (int t = 0; t < options.threads; t++) {
+    workers.emplace_back([&] {
+      for (int job = next++; job < total; job = next++) {
+        bool signal = job < options.searches;
+        rows[job] = run_one(options, codes, signal ? job : job - options.searches, signal);
+        std::lock_guard<std::mutex> lock(progress);
+        if (++finished % 100 == 0) std::fprintf(stderr, "%d of %d searches\n", finished, total);
+      }
+    });
+  }
+  for (auto &worker : workers) worker.join();
+
+  FILE *csv = std::fopen(options.out.c_str(), "w");
+  if (!csv) {
+    std::fprintf(stderr, "cannot write %s\n", options.out.c_str());
+    return 1;
+  }
+  std::fprintf(csv, "index,signal,prn,doppler_hz,outcome,bin,dwells,phase_error,frequency_error_hz,correct,peak,floor\n");
+  int detected = 0;
+  int wrong = 0;
+  int noise_alarms = 0;
+  int noise_first_stage = 0;
+  std::map<int, std::pair<int, int>> by_doppler;
+  for (const auto &row : rows) {
+    std::fprintf(csv, "%d,%d,%d,%.1f,%d,%d,%d,%.2f,%.1f,%d,%u,%u\n", row.index, row.signal, row.prn, row.doppler,
+                 row.outcome, row.bin, row.dwells, row.phase_error, row.frequency_error, row.correct, row.peak,
+                 row.floor);
+    if (row.signal) {
+      int band = int(std::floor((row.doppler + 10000.0) / 2000.0));
+      by_doppler[band].second++;
+      if (row.correct) {
+        detected++;
+        by_doppler[band].first++;
+      } else if (row.outcome == drn::ACQ_VERIFIED) {
+        wrong++;
+      }
+    } else {
+      if (row.outcome == drn::ACQ_VERIFIED) noise_alarms++;
+      if (row.outcome != drn::ACQ_NOT_FOUND) noise_first_stage++;
+    }
+  }
+  std::fclose(csv);
+
+  std::printf("settings: L %d, N %d, alpha 0x%04x, beta 0x%04x, verify alpha 0x%04x, edge alpha 0x%04x, edge N %d, "
+              "%.1f dB-Hz\n",
+              options.lanes, options.noncoh, options.alpha, options.beta, options.verify_alpha, options.edge_alpha,
+              options.edge_noncoh, options.cn0);
+  std::printf("detection: %d of %d searches (%.1f %%, target 90 %%)\n", detected, options.searches,
+              100.0 * detected / options.searches);
+  std::printf("verified at a wrong cell with signal present: %d of %d\n", wrong, options.searches);
+  std::printf("false alarm on noise: %d of %d searches (%.2f %%, target at most 1 %%), first stage passed %d\n",
+              noise_alarms, options.searches, 100.0 * noise_alarms / options.searches, noise_first_stage);
+  std::printf("detection against Doppler:\n");
+  for (const auto &band : by_doppler)
+    std::printf("  %6d to %6d Hz: %3d of %3d\n", -10000 + 2000 * band.first, -8000 + 2000 * band.first,
+                band.second.first, band.second.second);
+
+  // targets of the requirement: 90 % detection, at most 1 % false alarm per search
+  bool detection_met = detected * 10 >= options.searches * 9;
+  bool false_alarm_met = noise_alarms * 100 <= options.searches;
+  std::printf("%s acq_stats/detection%s\n", detection_met ? "PASS" : "FAIL",
+              detection_met ? "" : ": below 90 %");
+  std::printf("%s acq_stats/false_alarm%s\n", false_alarm_met ? "PASS" : "FAIL",
+              false_alarm_met ? "" : ": above 1 %");
+  int failed = int(!detection_met) + int(!false_alarm_met);
+  std::printf("%d passed, %d failed\n", 2 - failed, failed);
+  return failed ? 1 : 0;
+}

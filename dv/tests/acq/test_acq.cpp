@@ -1,0 +1,699 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "Vdrn_acq_tb.h"
+#include "acq_bench.h"
+
+namespace {
+
+using Acq = acq::Harness<Vdrn_acq_tb, 256, 20>;
+using acq::format;
+using acq::Search;
+using acq::Seen;
+using acq::run_search;
+using acq::run_model;
+using acq::compare_result;
+using acq::word_hz;
+using drn::Bits;
+
+constexpr int LANES = Acq::LANES;
+
+std::array<uint32_t, 8> partial_word(const drn::AcqPass &pass, int partial, int group) {
+  std::array<uint32_t, 8> word{};
+  for (int n = 0; n < 16; n++) word[n / 2] |= uint32_t(pass.partials[16 * group + n][partial]) << (16 * (n % 2));
+  return word;
+}
+
+// every partial word written to the partial buffer during the search, as a multiset
+void compare_partials(const drn::AcqResult &model, drn::Checker &check) {
+  std::map<std::array<uint32_t, 8>, int> expected;
+  size_t total = 0;
+  auto add = [&](const drn::AcqPass &pass) {
+    for (int m = 0; m < 20 * pass.noncoh; m++)
+      for (int g = 0; g < LANES / 16; g++) {
+        expected[partial_word(pass, m, g)]++;
+        total++;
+      }
+  };
+  for (const auto &pass : model.passes) add(pass);
+  for (const auto &dwell : model.dwells)
+    if (dwell.propagated) add(dwell.pass);
+  auto rams = acq::probe().find("pbuf");
+  if (!check.expect(!rams.empty(), "no partial buffer RAM found under drn_acq")) return;
+  size_t seen = 0;
+  size_t unexpected = 0;
+  for (int index : rams) {
+    for (const auto &word : acq::probe().rams[index].log) {
+      seen++;
+      auto found = expected.find(word);
+      if (found == expected.end() || found->second == 0) {
+        unexpected++;
+      } else {
+        found->second--;
+      }
+    }
+  }
+  size_t missing = 0;
+  for (const auto &entry : expected) missing += entry.second;
+  check.expect(missing == 0 && unexpected == 0,
+               format("%zu partial words written, %zu expected, %zu missing, %zu unexpected", seen, total, missing,
+                      unexpected));
+}
+
+// the four noncoherent banks after the last pass, each matched to one address parity and bin half
+void compare_cells(const drn::AcqPass &pass, drn::Checker &check) {
+  auto rams = acq::probe().find("ncoh");
+  if (!check.expect(rams.size() == 4, format("%zu noncoherent RAMs found, expected 4 banks", rams.size()))) return;
+  std::vector<bool> used(4, false);
+  int words = LANES / 2;
+  for (int index : rams) {
+    const auto &image = acq::probe().rams[index].words;
+    int matched = -1;
+    int best_errors = 1 << 30;
+    for (int bank = 0; bank < 4 && matched < 0; bank++) {
+      int parity = bank & 1;
+      int half = bank >> 1;
+      int errors = 0;
+      for (int address = parity; address < LANES; address += 2) {
+        for (int bin = 16 * half; bin < 16 * half + 16; bin++) {
+          int word = (bin % 16) * LANES / 32 + (address >> 5);
+          int slot = (address >> 1) % 16;
+          auto found = image.find(word);
+          uint32_t value = found == image.end() ? 0xffffffffu
+                                                : (found->second[slot / 2] >> (16 * (slot % 2))) & 0xffff;
+          if (value != pass.cells[size_t(address) * 32 + bin]) errors++;
+        }
+      }
+      if (errors == 0 && !used[bank]) {
+        matched = bank;
+        used[bank] = true;
+      }
+      best_errors = std::min(best_errors, errors);
+    }
+    check.expect(matched >= 0, format("bank %s matches no parity and bin half (%d of %d cells differ at best)",
+                                      acq::probe().rams[index].path.c_str(), best_errors, words * 16));
+  }
+}
+
+void setup_settings(Acq &a) {
+  a.regs.write(acq::SCALE, uint32_t(a.settings.partial_shift) | uint32_t(a.settings.power_shift) << 8);
+  a.regs.write(acq::DRIFT, uint32_t(uint16_t(a.settings.drift)));
+  a.regs.write(acq::VERIFY, uint32_t(a.settings.verify_alpha) | uint32_t(a.settings.edge_alpha) << 16);
+  a.regs.write(acq::EDGE, uint32_t(a.settings.edge_noncoh));
+}
+
+void registers(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  struct Expect {
+    uint16_t offset;
+    uint32_t value;
+  };
+  const Expect resets[] = {{acq::ID, 0xD7A00006},       {acq::VERSION, 0x00010000},     {acq::STATUS, 0},
+                           {acq::SCALE, 0x0502},         {acq::DRIFT, 0x15B2},           {acq::VERIFY, 0x04000400},
+                           {acq::EDGE, 5},               {acq::MAX_AGE, 3069000},        {acq::RESEARCH, 4},
+                           {acq::RESEARCH_THRESH, 0x01800800}, {acq::CYCLES, 0},         {acq::SEARCHES, 0},
+                           {acq::DROPS, 0},              {acq::RESULT, 0}};
+  for (const auto &e : resets) {
+    auto r = a.regs.read(e.offset);
+    check.expect(r.done && !r.error && r.data == e.value,
+                 format("offset %03x reads %08x (error %d), expected %08x", e.offset, r.data, r.error, e.value));
+  }
+  auto ro = a.regs.write(acq::ID, 0);
+  check.expect(ro.done && ro.error, "write to ID not refused");
+  auto unmapped = a.regs.read(0xFFC);
+  check.expect(unmapped.done && unmapped.error, "unmapped read not refused");
+  auto snap_id = a.snap_access(false, 0x000, 0);
+  check.expect(snap_id.done && snap_id.data == 0xD7A00005, format("snapshot ID %08x", snap_id.data));
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("registers", check.ok(), check.why());
+}
+
+// one pass around the signal, every partial and cell and the result against the model
+void bit_exact(Acq &a, drn::Results &results) {
+  a.signal(0, 3, 48, 2100, 3071.4, 31);
+  Search s = a.search(3, 2, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.handover = true;
+  s.request.channel = 5;
+  s.request.fresh = true;
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  a.set_gen(5, 0x5A);
+  s.request.gen = 0x5A;
+  for (auto &ram : acq::probe().rams) ram.logging = true;
+
+  drn::Checker check;
+  drn::AcqResult model;
+  Seen seen;
+  a.env.clear_log();
+  acq::probe().clear_logs();
+  a.stage(s);
+  auto submitted = a.regs.write(acq::CMD, acq::CMD_SUBMIT);
+  // generation changes after queueing must not reach the record
+  a.set_gen(5, 0x5B);
+  bool ran = check.expect(submitted.done && !submitted.error, "submit refused") &&
+             check.expect(a.wait_done(1, 3'000'000), "no evt_done");
+  if (ran) {
+    a.bench.step(4);
+    seen = a.read_result();
+    try {
+      model = run_model(a, s, check, true);
+    } catch (const std::exception &error) {
+      check.fail(error.what());
+      ran = false;
+    }
+  }
+  if (ran) {
+    drn::Checker partials;
+    compare_partials(model, partials);
+    results.check("bit_exact_partials", partials.ok(), partials.why());
+    drn::Checker cells;
+    compare_cells(model.passes.back(), cells);
+    results.check("bit_exact_cells", cells.ok(), cells.why());
+    compare_result(a, s, model, seen, check);
+    check.expect(model.outcome == drn::ACQ_FOUND, format("model outcome %d, a found signal expected", model.outcome));
+  } else {
+    results.check("bit_exact_partials", false, "search did not finish");
+    results.check("bit_exact_cells", false, "search did not finish");
+  }
+  for (auto &ram : acq::probe().rams) ram.logging = false;
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("bit_exact_result", check.ok(), check.why());
+}
+
+// DR-2: edges of the Doppler range with verification, sign and handover frequency
+void doppler(Acq &a, drn::Results &results, double hz, const char *name, uint32_t seed) {
+  drn::Checker check;
+  a.signal(0, 7, 47, hz, 811.0 + seed, seed);
+  Search s = a.search(7, 2, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.verify = true;
+  s.request.handover = true;
+  s.request.channel = 2;
+  s.request.gen = a.gens[2];
+  s.request.fresh = true;
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  drn::AcqResult model;
+  Seen seen;
+  if (run_search(a, s, check, model, seen)) {
+    double error = word_hz(seen.doppler) - hz;
+    check.expect(seen.outcome() == drn::ACQ_VERIFIED, format("outcome %d", seen.outcome()));
+    check.expect(std::fabs(error) <= 250.0,
+                 format("handover frequency %.1f Hz for %.1f Hz", word_hz(seen.doppler), hz));
+    check.expect(hz == 0 || (word_hz(seen.doppler) > 0) == (hz > 0), "wrong Doppler sign");
+    double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
+    double phase_error = std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES));
+    check.expect(std::fabs(phase_error) <= 2.0,
+                 format("code phase %u, true %.2f half-chips", seen.phase, truth));
+  }
+  results.check(name, check.ok(), check.why());
+}
+
+struct SnapPredict {
+  bool valid = false;
+  int input = 0;
+  int noncoh = 0;
+  uint32_t nco = 0;
+  uint64_t start = 0;
+  uint64_t prns = 0;
+  uint32_t max_age = 30690000;
+
+  bool reuse(const acq::CaptureEvent &event, uint64_t count) const {
+    int noncoh = std::min(event.noncoh, 10);
+    return valid && !event.fresh && event.input == input && event.nco == nco && noncoh <= this->noncoh &&
+           count - start <= max_age && !((prns >> event.prn) & 1);
+  }
+  void served(const acq::CaptureEvent &event) {
+    if (!event.reused) {
+      valid = true;
+      input = event.input;
+      noncoh = std::min(event.noncoh, 10);
+      nco = event.nco;
+      start = event.start_count;
+      prns = 0;
+    }
+    prns |= uint64_t(1) << event.prn;
+  }
+};
+
+// one short search and the reuse decision drn_snap took for it
+void reuse_case(Acq &a, drn::Results &results, SnapPredict &predict, const char *name, Search s, bool expect_reuse) {
+  drn::Checker check;
+  uint32_t reuses_before = a.snap_access(false, acq::SNAP_REUSES, 0).data;
+  drn::AcqResult model;
+  Seen seen;
+  bool ran = run_search(a, s, check, model, seen);
+  if (ran && check.expect(!a.env.captures.empty() && a.env.captures[0].done, "no capture")) {
+    const auto &event = a.env.captures[0];
+    bool predicted = predict.reuse(event, event.start_count + 1);
+    check.expect(predicted == expect_reuse, "test sequence does not set up the intended case");
+    check.expect(event.reused == expect_reuse, format("reused %d, expected %d", event.reused, expect_reuse));
+    check.expect(a.env.starts == (expect_reuse ? 0 : 1), format("%d capture starts", a.env.starts));
+    uint32_t reuses = a.snap_access(false, acq::SNAP_REUSES, 0).data;
+    check.expect(reuses - reuses_before == (expect_reuse ? 1u : 0u), "REUSES counter");
+    predict.served(event);
+  }
+  results.check(name, check.ok(), check.why());
+}
+
+// DR-5: snapshot reuse and the cases that must capture again
+void reuse(Acq &a, drn::Results &results) {
+  SnapPredict predict;
+  a.snap_access(true, acq::SNAP_CTRL, 1);
+  for (int input = 0; input < 3; input++) a.signal(input, 11 + input, 46, -3000 + 2500 * input, 97.0 * input, 50 + input);
+  auto make = [&](int prn, int noncoh, int input, bool fresh) {
+    Search s = a.search(prn, noncoh, 0, 1);
+    s.request.input = input;
+    s.request.fresh = fresh;
+    s.request.start_phase = 1000;
+    return s;
+  };
+
+  reuse_case(a, results, predict, "reuse_first_capture", make(11, 1, 0, false), false);
+  reuse_case(a, results, predict, "reuse_valid", make(12, 1, 0, false), true);
+  reuse_case(a, results, predict, "reuse_prn_searched", make(11, 1, 0, false), false);
+  reuse_case(a, results, predict, "reuse_larger_n", make(12, 2, 0, false), false);
+  reuse_case(a, results, predict, "reuse_smaller_n", make(13, 1, 0, false), true);
+  reuse_case(a, results, predict, "reuse_other_input", make(14, 1, 1, false), false);
+  reuse_case(a, results, predict, "reuse_fresh", make(15, 1, 1, true), false);
+
+  // age: a short MAX_AGE in drn_snap, and a wait past it
+  a.snap_access(true, acq::SNAP_MAX_AGE, 150000);
+  predict.max_age = 150000;
+  a.bench.step(160000);
+  reuse_case(a, results, predict, "reuse_too_old", make(16, 1, 1, false), false);
+  a.snap_access(true, acq::SNAP_MAX_AGE, 30690000);
+  predict.max_age = 30690000;
+
+  // abort in mid-capture clears the description, so the next request captures again
+  {
+    drn::Checker check;
+    a.env.clear_log();
+    uint32_t aborts_before = a.snap_access(false, acq::SNAP_ABORTS, 0).data;
+    auto submitted = a.submit(make(17, 1, 1, true));
+    check.expect(submitted.done && !submitted.error, "submit refused");
+    check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 40000), "capture never started");
+    a.bench.step(20000);
+    a.regs.write(acq::CMD, acq::CMD_ABORT);
+    check.expect(a.wait_done(1, 100000), "no evt_done after abort");
+    a.bench.step(4);
+    Seen seen = a.read_result();
+    check.expect(seen.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", seen.outcome()));
+    check.expect(a.env.abort_pulses == 1, format("%d cap_abort cycles", a.env.abort_pulses));
+    check.expect(a.snap_access(false, acq::SNAP_ABORTS, 0).data - aborts_before == 1, "ABORTS counter");
+    check.expect((a.snap_access(false, acq::SNAP_STATUS, 0).data & 1) == 0, "description still valid");
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    predict.valid = false;
+    results.check("reuse_abort_setup", check.ok(), check.why());
+  }
+  reuse_case(a, results, predict, "reuse_after_abort", make(18, 1, 1, false), false);
+}
+
+// abort while capturing and while replaying, then a submit in the first cycle after the abort write
+void abort_case(Acq &a, drn::Results &results, bool in_replay, const char *name) {
+  drn::Checker check;
+  a.signal(0, 21, 46, 4400, 5100.5, in_replay ? 71 : 72);
+  Search first = a.search(21, 2, 500, 1);
+  first.request.fresh = true;
+  first.request.handover = true;
+  first.request.channel = 1;
+  Search queued = a.search(22, 1, 2000, 1);
+  queued.request.fresh = true;
+  Search next = a.search(21, 1, 0, 1);
+  next.request.fresh = true;
+
+  a.env.clear_log();
+  check.expect(!a.submit(first).error, "first submit refused");
+  check.expect(!a.submit(queued).error, "queued submit refused");
+  if (in_replay) {
+    check.expect(a.bench.wait_for([&] { return !a.env.replays.empty() && a.env.replays[0].samples > 5000; }, 600000),
+                 "replay never started");
+  } else {
+    check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 40000), "capture never started");
+    a.bench.step(30000);
+  }
+    a.stage(next);
+  auto abort = a.regs.write(acq::CMD, acq::CMD_ABORT);
+  auto submit = a.regs.write(acq::CMD, acq::CMD_SUBMIT);
+  check.expect(abort.done && !abort.error && submit.done && !submit.error, "abort or submit refused");
+  check.expect(a.wait_done(1, 600000), "no evt_done after abort");
+  a.bench.step(4);
+  Seen seen = a.read_result();
+  check.expect(seen.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", seen.outcome()));
+  check.expect(a.env.handovers.empty(), "handover after abort");
+  check.expect(a.env.abort_pulses == (in_replay ? 0 : 1), format("%d cap_abort cycles", a.env.abort_pulses));
+  if (in_replay && !a.env.replays.empty())
+    check.expect(a.env.replays[0].samples == uint64_t(a.env.replays[0].length), "aborted replay not read to its end");
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check(name, check.ok(), check.why());
+
+  // the queue is kept: the queued search, then the one submitted after the abort
+  for (int round = 0; round < 2; round++) {
+    drn::Checker after;
+    const Search &s = round == 0 ? queued : next;
+    a.env.clear_log();
+    if (after.expect(a.wait_done(1, 1'500'000), "queued search never finished")) {
+      a.bench.step(4);
+      Seen result = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, s, after, false);
+        compare_result(a, s, model, result, after);
+      } catch (const std::exception &error) {
+        after.fail(error.what());
+      }
+    }
+    after.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check(format("%s_%s", name, round == 0 ? "queued" : "next"), after.ok(), after.why());
+  }
+}
+
+// noise only, verification on: no search may hand over
+void noise_only(Acq &a, drn::Results &results) {
+  for (int run = 0; run < 3; run++) {
+    drn::Checker check;
+    a.signal(0, 30, 0, 0, 0, 900 + run);
+    Search s = a.search(30 + run, 2, 4000 * run, 2);
+    s.request.fresh = true;
+    s.request.verify = true;
+    s.request.handover = true;
+    s.request.channel = 3;
+    s.request.gen = a.gens[3];
+    s.request.alpha = 0x0300;
+    s.request.beta = 0x0100;
+    drn::AcqResult model;
+    Seen seen;
+    if (run_search(a, s, check, model, seen)) {
+      check.expect(a.env.handovers.empty(), "noise handed over");
+      check.expect(seen.outcome() == drn::ACQ_NOT_FOUND || seen.outcome() == drn::ACQ_REJECTED,
+                   format("outcome %d on noise", seen.outcome()));
+    }
+    results.check(format("noise_only_%d", run), check.ok(), check.why());
+  }
+}
+
+// request checks: a full queue and malformed requests are refused with an error
+void queue_full(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 40, 0, 0, 0, 77);
+  Search running = a.search(40, 3, 0, 1);
+  running.request.fresh = true;
+  a.env.clear_log();
+  check.expect(!a.submit(running).error, "first submit refused");
+  check.expect(a.bench.wait_for([&] { return (a.regs.read(acq::STATUS).data & 1) != 0; }, 100), "never busy");
+  for (int n = 0; n < 8; n++) check.expect(!a.submit(a.search(41 + n, 1, 0, 1)).error, format("submit %d refused", n));
+  uint32_t status = a.regs.read(acq::STATUS).data;
+  check.expect((status & 3) == 3 && ((status >> 16) & 15) == 8, format("STATUS %08x with eight queued", status));
+  auto refused = a.submit(a.search(50, 1, 0, 1));
+  check.expect(refused.done && refused.error, "ninth submit accepted");
+  check.expect(((a.regs.read(acq::STATUS).data >> 16) & 15) == 8, "ninth request queued");
+
+  auto flush = a.regs.write(acq::CMD, acq::CMD_FLUSH);
+  check.expect(flush.done && !flush.error, "flush refused");
+  status = a.regs.read(acq::STATUS).data;
+  check.expect((status & 2) == 0 && ((status >> 16) & 15) == 0, format("STATUS %08x after flush", status));
+
+  struct Bad {
+    const char *what;
+    std::function<void(Search &)> edit;
+    uint32_t command;
+  };
+  const Bad bads[] = {
+      {"N of 0", [](Search &s) { s.request.noncoh = 0; }, acq::CMD_SUBMIT},
+      {"N of 11", [](Search &s) { s.request.noncoh = 11; }, acq::CMD_SUBMIT},
+      {"start 20,460", [](Search &s) { s.request.start_phase = 20460; }, acq::CMD_SUBMIT},
+      {"zero passes", [](Search &s) { s.request.num_passes = 0; }, acq::CMD_SUBMIT},
+      {"channel 20", [](Search &s) { s.request.handover = true; s.request.channel = 20; }, acq::CMD_SUBMIT},
+      {"code length 10,229", [](Search &s) { s.code.length = 10229; }, acq::CMD_SUBMIT},
+      {"FLUSH with SUBMIT", [](Search &) {}, acq::CMD_SUBMIT | acq::CMD_FLUSH},
+  };
+  for (const auto &bad : bads) {
+    Search s = a.search(51, 1, 0, 1);
+    bad.edit(s);
+    a.stage(s);
+    auto r = a.regs.write(acq::CMD, bad.command);
+    check.expect(r.done && r.error, format("submit with %s accepted", bad.what));
+    check.expect(((a.regs.read(acq::STATUS).data >> 16) & 15) == 0, format("submit with %s queued", bad.what));
+  }
+
+  a.regs.write(acq::CMD, acq::CMD_ABORT);
+  check.expect(a.wait_done(1, 2'000'000), "no evt_done after abort");
+  a.bench.step(20);
+  check.expect((a.regs.read(acq::STATUS).data & 1) == 0, "busy after abort with an empty queue");
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("queue_full", check.ok(), check.why());
+}
+
+
+void drive_research(Acq &a, const Search &s, uint32_t doppler) {
+  const auto &layout = acq::research_layout();
+  Bits record = layout.make();
+  layout.put(record, "channel", uint64_t(s.request.channel));
+  layout.put(record, "gen", uint64_t(s.request.gen));
+  layout.put(record, "input_sel", uint64_t(s.request.input));
+  layout.put(record, "prn", uint64_t(s.request.prn));
+  const auto &cl = drn::code_layout();
+  Bits code = cl.make();
+  cl.put(code, "taps1", s.code.taps1);
+  cl.put(code, "taps2", s.code.taps2);
+  cl.put(code, "init1", s.code.init1);
+  cl.put(code, "init2", s.code.init2);
+  cl.put(code, "out1", s.code.out1);
+  cl.put(code, "out2", s.code.out2);
+  cl.put(code, "trunc1", uint64_t(s.code.trunc1));
+  cl.put(code, "length", uint64_t(s.code.length));
+  for (int b = 0; b < 112; b++) record.set(layout.lsb("code") + b, code.bit(b));
+  layout.put(record, "centre_phase", uint64_t(s.request.centre_phase));
+  layout.put(record, "doppler", doppler);
+  layout.put(record, "phase_count", s.request.phase_count);
+  drn::to_port(a.bench.top.research, record);
+  a.bench.top.research_valid = 1;
+  a.bench.wait_for([&] { return a.bench.top.research_ready != 0; }, 100);
+  a.bench.step();
+  a.bench.top.research_valid = 0;
+}
+
+Search research_search(Acq &a, int prn, int channel, double hz) {
+  Search s = a.search(prn, 4, 0, 1);
+  s.request.research = true;
+  s.request.handover = true;
+  s.request.channel = channel;
+  s.request.gen = a.gens[channel];
+  s.request.nco_offset = acq::hz_word(hz);
+  s.request.alpha = 0x0800;
+  s.request.beta = 0x0180;
+  s.request.phase_count = a.env.count;
+  s.request.centre_phase = int(std::lround(drn::acq_true_phase(a.env.signals[0], a.env.count))) % drn::ACQ_PHASES;
+  return s;
+}
+
+// re-search from drn_trk: its own generation, stale and duplicate drops
+void research(Acq &a, drn::Results &results) {
+  {
+    drn::Checker check;
+    a.signal(0, 25, 47, 1500.0, 3333.3, 401);
+    a.set_gen(4, 9);
+    Search s = research_search(a, 25, 4, 1500.0);
+    a.env.clear_log();
+    drive_research(a, s, s.request.nco_offset);
+    if (check.expect(a.wait_done(1, 1'000'000), "no evt_done")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, s, check, false);
+        compare_result(a, s, model, seen, check);
+        check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d", seen.outcome()));
+        double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
+        check.expect(std::fabs(std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES))) <= 2.0,
+                     format("phase %u, true %.2f", seen.phase, truth));
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+    }
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check("research_handover", check.ok(), check.why());
+  }
+
+  {
+    drn::Checker check;
+    uint32_t drops = a.regs.read(acq::DROPS).data;
+    a.set_gen(6, 4);
+    Search s = research_search(a, 26, 6, 0.0);
+    s.request.gen = 3;
+    a.env.clear_log();
+    drive_research(a, s, s.request.nco_offset);
+    a.bench.step(20000);
+    check.expect(a.env.captures.empty() && a.env.evt_dones == 0, "stale re-search was searched");
+    uint32_t now = a.regs.read(acq::DROPS).data;
+    check.expect((now >> 16) - (drops >> 16) == 1 && (now & 0xffff) == (drops & 0xffff),
+                 format("DROPS %08x after %08x", now, drops));
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check("research_stale", check.ok(), check.why());
+  }
+
+  {
+    drn::Checker check;
+    uint32_t drops = a.regs.read(acq::DROPS).data;
+    a.signal(0, 27, 0, 0, 0, 403);
+    Search host = a.search(27, 1, 0, 1);
+    host.request.fresh = true;
+    a.env.clear_log();
+    check.expect(!a.submit(host).error, "host submit refused");
+    a.set_gen(7, 2);
+    Search s = research_search(a, 28, 7, -700.0);
+    drive_research(a, s, s.request.nco_offset);
+    drive_research(a, s, s.request.nco_offset);
+    uint32_t status = a.regs.read(acq::STATUS).data;
+    check.expect(((status >> 16) & 15) == 1, format("STATUS %08x with one re-search queued", status));
+    uint32_t now = a.regs.read(acq::DROPS).data;
+    check.expect((now & 0xffff) - (drops & 0xffff) == 1, format("DROPS %08x after %08x", now, drops));
+    check.expect(a.wait_done(2, 2'000'000), "queued re-search never finished");
+    a.bench.step(4);
+    Seen seen = a.read_result();
+    check.expect(((seen.result >> 6) & 1) == 1 && ((seen.result >> 16) & 127) == 7, "last result not the re-search");
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check("research_duplicate", check.ok(), check.why());
+  }
+}
+
+// reset in mid-search, then a register access and a submit in the first cycles after it
+void reset_mid_search(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 33, 46, -2500.0, 777.7, 501);
+  Search first = a.search(33, 2, 0, 1);
+  first.request.fresh = true;
+  a.env.clear_log();
+  check.expect(!a.submit(first).error, "submit refused");
+  check.expect(!a.submit(a.search(34, 1, 0, 1)).error, "second submit refused");
+  check.expect(a.bench.wait_for([&] { return !a.env.replays.empty() && a.env.replays[0].samples > 3000; }, 600000),
+               "replay never started");
+  a.bench.assert_reset();
+  for (int n = 0; n < 6; n++) {
+    a.bench.step();
+    check.expect(a.bench.top.research_ready == 0 && a.bench.top.cap_req_valid == 0 && a.bench.top.handover_valid == 0,
+                 "ready or valid high in reset");
+  }
+  a.bench.top.rst_n = 1;
+  a.bench.top.clk = 0;
+  a.bench.top.eval();
+  check.expect(a.bench.top.research_ready == 0, "research_ready high in the first cycle after reset");
+  auto status = a.regs.read(acq::STATUS);
+  check.expect(status.done && !status.error && status.data == 0, format("STATUS %08x after reset", status.data));
+  check.expect(a.regs.read(acq::RESULT).data == 0 && a.regs.read(acq::SEARCHES).data == 0, "results survive reset");
+  setup_settings(a);
+
+  a.env.clear_log();
+  a.signal(0, 33, 46, -2500.0, 777.7, 502);
+  Search after = a.search(33, 2, 0, 1);
+  after.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  drn::AcqResult model;
+  Seen seen;
+  if (run_search(a, after, check, model, seen)) {
+    check.expect(!model.reused, "capture reused across reset");
+    check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d after reset", seen.outcome()));
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("reset_mid_search", check.ok(), check.why());
+}
+
+
+// DR-10: no handover without a dwell from a capture older than MAX_AGE
+void stale_capture(Acq &a, drn::Results &results) {
+  a.signal(0, 36, 47, 3700.0, 4444.4, 601);
+  drn::Satellite other;
+  other.code = a.code(37);
+  other.cn0_dbhz = 47;
+  other.doppler_hz = -6100.0;
+  other.code_phase_chips = 901.0;
+  a.env.signals[0].others = {other};
+  Search first = a.search(35, 1, 0, 1);
+  first.request.fresh = true;
+  first.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  a.regs.write(acq::MAX_AGE, 100000);
+  a.settings.max_age = 100000;
+  drn::Checker setup;
+  drn::AcqResult model;
+  Seen seen;
+  run_search(a, first, setup, model, seen);
+  a.bench.step(120000);
+
+  for (int verify = 0; verify < 2; verify++) {
+    drn::Checker check;
+    Search s = a.search(verify ? 37 : 36, 1, first.request.start_phase, 1);
+    if (verify) {
+      drn::AcqSignal second = a.env.signals[0];
+      second.code = other.code;
+      second.chip_at_zero = other.code_phase_chips;
+      second.doppler_hz = other.doppler_hz;
+      int phase = int(std::lround(drn::acq_true_phase(second, model.search_count)));
+      s.request.start_phase = (phase - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+    }
+    s.request.handover = true;
+    s.request.channel = 8;
+    s.request.gen = a.gens[8];
+    s.request.verify = verify;
+    check.expect(setup.ok(), setup.why());
+    if (run_search(a, s, check, model, seen)) {
+      check.expect(model.reused, "the search did not reuse the old capture");
+      if (verify) {
+        check.expect(seen.outcome() == drn::ACQ_VERIFIED && a.env.handovers.size() == 1,
+                     format("outcome %d, %zu handovers after a dwell", seen.outcome(), a.env.handovers.size()));
+      } else {
+        check.expect(seen.outcome() == drn::ACQ_STALE && a.env.handovers.empty(),
+                     format("outcome %d, %zu handovers from an old capture", seen.outcome(), a.env.handovers.size()));
+      }
+    }
+    results.check(verify ? "old_capture_verified" : "old_capture_stale", check.ok(), check.why());
+  }
+  a.regs.write(acq::MAX_AGE, 3069000);
+  a.settings.max_age = 3069000;
+  a.env.signals[0].others.clear();
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  Acq a;
+  a.bench.arm_watchdog(60'000'000);
+  std::string only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : "";
+  auto want = [&](const char *name) { return only.empty() || only == name; };
+  try {
+    a.reset();
+    a.bench.step(200);
+    results.check("reset_quiet", a.bench.new_errors() == 0, "assertion failed in the design after reset");
+    registers(a, results);
+    setup_settings(a);
+    if (want("bit_exact")) bit_exact(a, results);
+    if (want("doppler")) {
+      doppler(a, results, -10000.0, "doppler_m10000", 1);
+      doppler(a, results, -9800.0, "doppler_m9800", 2);
+      doppler(a, results, 0.0, "doppler_0", 3);
+      doppler(a, results, 9800.0, "doppler_p9800", 4);
+      doppler(a, results, 10000.0, "doppler_p10000", 5);
+    }
+    if (want("reuse")) reuse(a, results);
+    if (want("abort")) {
+      abort_case(a, results, false, "abort_capture");
+      abort_case(a, results, true, "abort_replay");
+    }
+    if (want("noise")) noise_only(a, results);
+    if (want("queue")) queue_full(a, results);
+    if (want("research")) research(a, results);
+    if (want("stale")) stale_capture(a, results);
+    if (want("reset")) reset_mid_search(a, results);
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  } catch (const std::exception &error) {
+    results.check("harness", false, error.what());
+  }
+  a.bench.top.final();
+  return 0;
+}

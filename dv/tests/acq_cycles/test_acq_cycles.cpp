@@ -1,0 +1,63 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+
+#include "../acq/acq_bench.h"
+#include "Vdrn_acq_tb.h"
+
+namespace {
+
+using Acq = acq::Harness<Vdrn_acq_tb, 1024, 80>;
+using acq::format;
+
+constexpr uint32_t CYCLE_TARGET = 4'600'000;
+
+// full search with verification on the large build: the cycle count and the model's result
+void full_search(Acq &a, drn::Results &results, const char *name, int prn, double hz, uint32_t seed) {
+  drn::Checker check;
+  a.signal(0, prn, 45, hz, 2000.0 + 977.0 * seed, seed);
+  acq::Search s = a.search(prn, 10, 0, 1);
+  s.request.full = true;
+  s.request.verify = true;
+  s.request.fresh = true;
+  s.request.handover = true;
+  s.request.channel = 42;
+  s.request.gen = a.gens[42];
+  s.request.alpha = 0x0300;
+  s.request.beta = 0x0100;
+  drn::AcqResult model;
+  acq::Seen seen;
+  bool ran = acq::run_search(a, s, check, model, seen, false, 12'000'000, true);
+  bool edge = model.candidate_bin == 15 || model.candidate_bin == 16;
+  std::printf("  %s: outcome %d, bin %d, CYCLES %u (target %u)\n", name, seen.outcome(),
+              drn::acq_bin_index(model.candidate_bin), seen.cycles, CYCLE_TARGET);
+  results.check(format("%s_model", name), ran && check.ok(), check.why());
+  drn::Checker cycles;
+  cycles.expect(ran && seen.outcome() == drn::ACQ_VERIFIED, format("outcome %d, a verified search expected", seen.outcome()));
+  cycles.expect(ran && seen.cycles <= CYCLE_TARGET, format("CYCLES %u above %u", seen.cycles, CYCLE_TARGET));
+  cycles.expect(!ran || edge == (std::fabs(hz) > 9500), format("candidate bin %d", drn::acq_bin_index(model.candidate_bin)));
+  results.check(format("%s_cycles", name), cycles.ok(), cycles.why());
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  Acq a;
+  a.bench.arm_watchdog(40'000'000);
+  try {
+    a.reset();
+    a.bench.step(16);
+    a.bench.new_errors();
+    full_search(a, results, "full_search", 9, 3100.0, 1);
+    full_search(a, results, "full_search_edge", 10, -9900.0, 2);
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  } catch (const std::exception &error) {
+    results.check("harness", false, error.what());
+  }
+  a.bench.top.final();
+  return 0;
+}

@@ -1,0 +1,56 @@
+module drn_tb_corr
+  import drn_pkg::*;
+#(
+    // three inputs on two engines, so input selection is seen on a build that simulates fast
+    parameter drn_cfg_t Cfg = '{
+        num_inputs: 3,
+        num_engines: 2,
+        num_channels: 20,
+        num_lanes: 256,
+        axi_addr_width: 40
+    }
+) (
+    input logic clk,
+    input logic rst_n,
+    input drn_tick_t tick,
+    input drn_sample_t [Cfg.num_inputs-1:0] samples,
+    input drn_epoch_t epoch,
+    input logic mbox_valid,
+    output logic mbox_ready,
+    input drn_mbox_t mbox,
+    output logic mbox_ack_valid,
+    output drn_mbox_ack_t mbox_ack,
+    output logic dump_valid,
+    input logic dump_ready,
+    output drn_dump_t dump,
+    output logic meas_valid,
+    input logic meas_ready,
+    output drn_meas_t meas,
+    input drn_reg_req_t reg_req,
+    output drn_reg_rsp_t reg_rsp
+);
+
+  drn_corr #(
+      .Cfg(Cfg)
+  ) u_corr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tick(tick),
+      .samples(samples),
+      .epoch(epoch),
+      .mbox_valid(mbox_valid),
+      .mbox_ready(mbox_ready),
+      .mbox(mbox),
+      .mbox_ack_valid(mbox_ack_valid),
+      .mbox_ack(mbox_ack),
+      .dump_valid(dump_valid),
+      .dump_ready(dump_ready),
+      .dump(dump),
+      .meas_valid(meas_valid),
+      .meas_ready(meas_ready),
+      .meas(meas),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp)
+  );
+
+endmodule

@@ -1,0 +1,698 @@
+#include <cmath>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+
+#include "Vdrn_tb_corr.h"
+#include "chan_records.h"
+#include "drn_bench.h"
+#include "drn_code.h"
+#include "drn_corr_model.h"
+#include "drn_dump_gen.h"
+#include "drn_regbus.h"
+#include "drn_signal.h"
+
+using namespace drn;
+
+namespace {
+
+constexpr int CHANNELS = 20;
+constexpr int INPUTS = 3;
+constexpr uint32_t CODE_NOMINAL = 715827883;
+
+using Top = Vdrn_tb_corr;
+
+struct Tick {
+  uint64_t cycle = 0;
+  uint64_t count = 0;
+  std::vector<CorrSample> samples;
+  bool measure = false;
+  int64_t offset = 0;
+};
+
+struct Written {
+  uint64_t cycle = 0;
+  MboxWord word;
+  bool applied = false;
+  uint64_t read_cycle = 0;
+};
+
+struct SeenAck {
+  uint64_t cycle = 0;
+  MboxAck ack;
+};
+
+class Harness {
+ public:
+  explicit Harness(uint32_t seed) : model(CHANNELS, INPUTS), regs(bench), rng(seed) {
+    bench.before_edge = [this] { drive(); };
+    bench.at_edge = [this] { sample(); };
+  }
+
+  void restart() {
+    ticking = false;
+    hold_meas = false;
+    source = nullptr;
+    bench.step(12);
+    bench.assert_reset();
+    idle_inputs();
+    bench.step(4);
+    bench.top.rst_n = 1;
+    bench.step(2);
+    clear();
+  }
+
+  void clear() {
+    model.reset();
+    count = 0;
+    ticking = true;
+    tick_phase = 0;
+    pending_ticks.clear();
+    to_send.clear();
+    written.clear();
+    acks.clear();
+    rtl_dumps.clear();
+    rtl_meas.clear();
+    dropped_channels = 0;
+    epoch_at.clear();
+  }
+
+  void idle_inputs() {
+    to_port(bench.top.tick, tick_layout().make());
+    to_port(bench.top.epoch, epoch_layout().make());
+    to_port(bench.top.mbox, mbox_layout().make());
+    bench.top.samples = 0;
+    bench.top.mbox_valid = 0;
+    bench.top.dump_ready = 1;
+    bench.top.meas_ready = 1;
+  }
+
+  void drive() {
+    auto &top = bench.top;
+    Bits tick = tick_layout().make();
+    if (ticking && top.rst_n && tick_phase == 0) {
+      Tick record;
+      record.count = count;
+      uint32_t packed = 0;
+      for (int n = 0; n < INPUTS; n++) {
+        CorrSample s;
+        s.i = int(rng() % 16) - 8;
+        s.q = int(rng() % 16) - 8;
+        s.blank = rng() % 50 == 0;
+        if (source) s = source(n, count);
+        record.samples.push_back(s);
+        uint32_t bits = (uint32_t(s.i & 15) << 5) | (uint32_t(s.q & 15) << 1) | uint32_t(s.blank);
+        packed |= bits << (9 * n);
+      }
+      auto it = epoch_at.find(count);
+      if (it != epoch_at.end()) {
+        record.measure = true;
+        record.offset = it->second;
+      }
+      tick_layout().put(tick, "valid", 1);
+      tick_layout().put(tick, "count", count);
+      top.samples = packed;
+      current_tick = record;
+      tick_driven = true;
+    } else {
+      tick_driven = false;
+    }
+    to_port(top.tick, tick);
+
+    Bits epoch = epoch_layout().make();
+    auto announce = announce_at.find(bench.cycle);
+    if (announce != announce_at.end()) {
+      epoch_layout().put(epoch, "valid", 1);
+      epoch_layout().put(epoch, "count", announce->second.first);
+      epoch_layout().put(epoch, "offset", uint64_t(announce->second.second));
+    }
+    to_port(top.epoch, epoch);
+
+    top.mbox_valid = !to_send.empty() && top.rst_n;
+    if (!to_send.empty()) to_port(top.mbox, pack_mbox(to_send.front()));
+    top.dump_ready = stall_outputs ? (rng() % 4 != 0) : 1;
+    top.meas_ready = hold_meas ? 0 : stall_outputs ? (rng() % 3 != 0) : 1;
+  }
+
+  void sample() {
+    auto &top = bench.top;
+    uint64_t cycle = bench.cycle;
+    if (!top.rst_n) return;
+
+    if (top.mbox_valid && top.mbox_ready) {
+      MboxWord word = to_send.front();
+      to_send.pop_front();
+      if (word.channel >= CHANNELS)
+        dropped_channels++;
+      else
+        written.push_back(Written{cycle, word, false, 0});
+    }
+    if (top.dump_valid && top.dump_ready) rtl_dumps.push_back(unpack_dump(from_port(top.dump, dump_layout().width())));
+    if (top.mbox_ack_valid) {
+      Bits bits = from_port(top.mbox_ack, mbox_ack_layout().width());
+      const Layout &l = mbox_ack_layout();
+      MboxAck ack{int(l.get(bits, "channel")), int(l.get(bits, "gen")), int(l.get(bits, "op")),
+                  l.get(bits, "late") != 0};
+      acks.push_back(SeenAck{cycle, ack});
+    }
+    if (top.meas_valid && top.meas_ready) {
+      Bits bits = from_port(top.meas, meas_layout().width());
+      rtl_meas.push_back(bits);
+    }
+
+    if (tick_driven) {
+      current_tick.cycle = cycle;
+      pending_ticks.push_back(current_tick);
+      count++;
+    }
+    tick_phase = (tick_phase + 1) % tick_period;
+
+    // a tick is modelled once every slot of it has been visited
+    while (!pending_ticks.empty() && pending_ticks.front().cycle + 10 <= cycle) {
+      Tick &t = pending_ticks.front();
+      std::vector<const MboxWord *> entries(CHANNELS, nullptr);
+      for (auto &w : written) {
+        if (w.applied) continue;
+        int slot = w.word.channel % 10;
+        if (w.cycle <= t.cycle + slot && !entries[w.word.channel]) {
+          entries[w.word.channel] = &w.word;
+          w.applied = true;
+          w.read_cycle = t.cycle + 1 + slot;
+        }
+      }
+      model.process(t.count, t.samples, entries, t.measure, t.offset);
+      pending_ticks.pop_front();
+    }
+  }
+
+  void run(uint64_t cycles) { bench.step(cycles); }
+
+  // runs until the sample count reaches the target
+  void run_to(uint64_t target) {
+    while (count < target) bench.step(10);
+  }
+
+  void send(const MboxWord &word) { to_send.push_back(word); }
+
+  void announce(uint64_t sample, int64_t offset, uint64_t lead_cycles = 40) {
+    uint64_t ticks_ahead = sample - count;
+    announce_at[bench.cycle + ticks_ahead * tick_period - lead_cycles] = {sample, offset};
+    epoch_at[sample] = offset;
+  }
+
+  // compares everything seen so far against the model
+  void compare(Checker &check, bool dumps = true, bool ack_checks = true, bool meas = true) {
+    if (dumps) {
+      std::map<int, std::deque<CorrDump>> expected;
+      for (const auto &d : model.dumps) expected[d.channel].push_back(d);
+      std::map<int, std::deque<CorrDump>> seen;
+      for (const auto &d : rtl_dumps) seen[d.channel].push_back(d);
+      for (int c = 0; c < CHANNELS; c++) {
+        auto &e = expected[c];
+        auto &s = seen[c];
+        size_t n = std::min(e.size(), s.size());
+        for (size_t k = 0; k < n; k++)
+          if (!same_dump(e[k], s[k]))
+            check.fail(format("dump %zu of channel %d: expected %s, seen %s", k, c, describe(e[k]).c_str(),
+                              describe(s[k]).c_str()));
+        // the last model dump may still be in the pipeline
+        if (s.size() > e.size() || e.size() > s.size() + 1)
+          check.fail(format("channel %d: %zu dumps expected, %zu seen", c, e.size(), s.size()));
+      }
+    }
+    if (ack_checks) {
+      std::map<int, std::deque<MboxAck>> expected;
+      for (const auto &a : model.acks) expected[a.channel].push_back(a);
+      std::map<int, std::deque<SeenAck>> seen;
+      for (const auto &a : acks) seen[a.ack.channel].push_back(a);
+      std::map<int, std::deque<uint64_t>> reads;
+      for (const auto &w : written)
+        if (w.applied) reads[w.word.channel].push_back(w.read_cycle);
+      for (int c = 0; c < CHANNELS; c++) {
+        auto &e = expected[c];
+        auto &s = seen[c];
+        if (e.size() != s.size() && e.size() != s.size() + 1)
+          check.fail(format("channel %d: %zu acknowledges expected, %zu seen", c, e.size(), s.size()));
+        size_t n = std::min(e.size(), s.size());
+        for (size_t k = 0; k < n; k++) {
+          const MboxAck &x = e[k];
+          const MboxAck &y = s[k].ack;
+          if (x.gen != y.gen || x.op != y.op || x.late != y.late)
+            check.fail(format("ack %zu of channel %d: expected gen %d op %d late %d, seen gen %d op %d late %d", k, c,
+                              x.gen, x.op, x.late, y.gen, y.op, y.late));
+          if (k < reads[c].size() && s[k].cycle < reads[c][k] + 4)
+            check.fail(format("ack %zu of channel %d %llu cycles after its read", k, c,
+                              (unsigned long long)(s[k].cycle - reads[c][k])));
+        }
+      }
+    }
+    if (meas) {
+      const Layout &l = meas_layout();
+      size_t n = std::min(model.meas.size(), rtl_meas.size());
+      if (rtl_meas.size() != model.meas.size())
+        check.fail(format("%zu measurement entries expected, %zu seen", model.meas.size(), rtl_meas.size()));
+      for (size_t k = 0; k < n; k++) {
+        const MeasEntry &m = model.meas[k];
+        const Bits &b = rtl_meas[k];
+        bool ok = l.get(b, "channel") == uint64_t(m.channel) && l.get(b, "gen") == uint64_t(m.gen) &&
+                  l.get(b, "active") == uint64_t(m.active) && l.get(b, "last") == uint64_t(m.last) &&
+                  l.get(b, "count") == m.count && int64_t(l.get(b, "offset")) == m.offset &&
+                  l.get(b, "epoch") == m.epoch && l.get(b, "chip") == uint64_t(m.chip) &&
+                  l.get(b, "code_fraction") == m.code_fraction && l.get(b, "carrier_cycles") == m.carrier_cycles &&
+                  l.get(b, "carrier_fraction") == m.carrier_fraction &&
+                  l.get(b, "carrier_word") == m.carrier_word && l.get(b, "cn0") == uint64_t(m.cn0) &&
+                  l.get(b, "lock") == uint64_t(m.lock);
+        if (!ok)
+          check.fail(format("measurement %zu (channel %d, count %llu): expected active %d E %u chip %d phi %08x K %u "
+                            "theta %08x W %08x, seen active %d E %u chip %d phi %08x K %u theta %08x W %08x count %llu",
+                            k, m.channel, (unsigned long long)m.count, m.active, m.epoch, m.chip, m.code_fraction,
+                            m.carrier_cycles, m.carrier_fraction, m.carrier_word, int(l.get(b, "active")),
+                            uint32_t(l.get(b, "epoch")), int(l.get(b, "chip")), uint32_t(l.get(b, "code_fraction")),
+                            uint32_t(l.get(b, "carrier_cycles")), uint32_t(l.get(b, "carrier_fraction")),
+                            uint32_t(l.get(b, "carrier_word")), (unsigned long long)l.get(b, "count")));
+      }
+    }
+  }
+
+  Bench<Top> bench;
+  CorrModel model;
+  RegBus<Top> regs;
+  std::mt19937 rng;
+
+  uint64_t count = 0;
+  bool ticking = false;
+  int tick_phase = 0;
+  int tick_period = 10;
+  bool tick_driven = false;
+  bool stall_outputs = true;
+  bool hold_meas = false;
+  std::function<CorrSample(int, uint64_t)> source;
+  Tick current_tick;
+  std::deque<Tick> pending_ticks;
+  std::deque<MboxWord> to_send;
+  std::vector<Written> written;
+  std::vector<SeenAck> acks;
+  std::vector<CorrDump> rtl_dumps;
+  std::vector<Bits> rtl_meas;
+  std::map<uint64_t, std::pair<uint64_t, int64_t>> announce_at;
+  std::map<uint64_t, int64_t> epoch_at;
+  int dropped_channels = 0;
+};
+
+std::vector<CodeParams> codes;
+
+MboxWord start_word(int channel, int gen, int input, int spacing, int32_t doppler_word, int32_t code_offset,
+                    uint64_t start, uint32_t fraction, int prn, int length) {
+  MboxWord w;
+  w.op = MBOX_START;
+  w.channel = channel;
+  w.gen = gen;
+  w.input = input;
+  w.code = codes[prn - 1];
+  if (length) {
+    w.code.length = length;
+    w.code.trunc1 = std::min(w.code.trunc1, length - 7);
+  }
+  w.carrier_word = uint32_t(doppler_word);
+  w.code_word = CODE_NOMINAL + uint32_t(code_offset);
+  w.start_count = start;
+  w.code_fraction = fraction;
+  w.spacing = spacing;
+  w.cn0 = 100 + channel;
+  w.lock = channel & 3;
+  return w;
+}
+
+MboxWord simple(int op, int channel, int gen) {
+  MboxWord w;
+  w.op = op;
+  w.channel = channel;
+  w.gen = gen;
+  return w;
+}
+
+int bench_errors(Harness &h) { return h.bench.new_errors(); }
+
+void test_dump_exact(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  std::mt19937 rng(11);
+
+  // every slot with its own input, spacing, doppler and start; four slots run the full code
+  for (int c = 0; c < CHANNELS; c++) {
+    int32_t doppler = int32_t(rng() % 1400000) - 700000;
+    if (c == 7) doppler = int32_t(0x9000'0000u);
+    int32_t code_offset = int32_t(rng() % 8000) - 4000;
+    int length = (c % 5 == 0) ? 0 : 1023 + 37 * c;
+    MboxWord w = start_word(c, 1 + c, c % 4, c == 13 ? 0 : 1 + c % 3, doppler, code_offset, 60 + 7 * c,
+                            uint32_t(rng()), 1 + c, length);
+    h.send(w);
+  }
+
+  // updates while running, some with the wrong generation, and a stop and restart
+  uint64_t next_update = 9000;
+  int round = 0;
+  while (h.count < 200000) {
+    h.run_to(next_update);
+    int c = int(rng() % CHANNELS);
+    MboxWord u = simple(MBOX_UPDATE, c, round % 5 == 4 ? 200 : 1 + c);
+    u.carrier_word = uint32_t(int32_t(rng() % 1400000) - 700000);
+    u.code_word = CODE_NOMINAL + uint32_t(int32_t(rng() % 8000) - 4000);
+    u.cn0 = int(rng() % 256);
+    u.lock = int(rng() % 4);
+    h.send(u);
+    if (round == 6) {
+      h.send(simple(MBOX_STOP, 3, 50));
+      MboxWord again = start_word(3, 51, 2, 2, 300000, 1000, h.count + 400, 0, 9, 2046);
+      h.send(again);
+    }
+    next_update += 7000 + rng() % 3000;
+    round++;
+  }
+  h.run(2000);
+  h.compare(check, true, false, false);
+
+  // status copies are at most a sample old and the model lags the design by up to two ticks
+  for (int c = 0; c < CHANNELS; c++) {
+    RegResult st = h.regs.read(uint16_t(0x100 + 8 * c));
+    RegResult ep = h.regs.read(uint16_t(0x104 + 8 * c));
+    int64_t diff = int64_t(ep.data) - int64_t(h.model.epoch(c));
+    check.expect(st.done && !st.error && int(st.data & 3) == h.model.state(c) &&
+                     int((st.data >> 8) & 0xff) == h.model.gen(c) && diff >= -1 && diff <= 1,
+                 format("channel %d status %08x epoch %u, model state %d gen %d epoch %u", c, st.data, ep.data,
+                        h.model.state(c), h.model.gen(c), h.model.epoch(c)));
+  }
+  RegResult config = h.regs.read(0x008);
+  check.expect(config.data == (20u | (2u << 8) | (3u << 12)), format("CONFIG %08x", config.data));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  size_t dumps = h.rtl_dumps.size();
+  check.expect(dumps > 100, format("only %zu dumps seen", dumps));
+  results.check("dump_exact", check.ok(), check.why());
+
+  Checker acks;
+  h.compare(acks, false, true, false);
+  results.check("ack_order", acks.ok(), acks.why());
+}
+
+void test_start_timing(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  h.run_to(500);
+
+  // a start already past, one at the sample of the read and one just after
+  h.send(start_word(0, 5, 0, 1, 1000, 0, 100, 0, 1, 1023));
+  h.run_to(1000);
+  h.send(start_word(1, 6, 1, 2, 1000, 0, 0, 0, 2, 1023));
+  h.run_to(1500);
+  uint64_t near = h.count + 40;
+  h.send(start_word(2, 7, 2, 3, -2000, 0, near, 0x8000'0000u, 3, 1023));
+  h.send(start_word(12, 8, 0, 3, 2000, 0, near + 1, 0x4000'0000u, 4, 1023));
+  h.run_to(15000);
+  h.run(200);
+
+  h.compare(check, true, true, false);
+  int late = 0;
+  for (const auto &a : h.acks) late += a.ack.late;
+  check.expect(late == 2, format("%d late acknowledges, 2 expected", late));
+  RegResult r = h.regs.read(0x014);
+  check.expect(r.done && !r.error && r.data == h.model.late_count,
+               format("LATE_COUNT %u, model %u", r.data, h.model.late_count));
+  check.expect(h.model.state(2) == SLOT_RUNNING && h.model.state(12) == SLOT_RUNNING, "model slots not running");
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("start_timing", check.ok(), check.why());
+}
+
+void test_measurement(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  std::mt19937 rng(5);
+  for (int c = 0; c < CHANNELS; c += 1) {
+    if (c == 4 || c == 15) continue;
+    MboxWord w = start_word(c, 9, c % 3, 1 + c % 3, int32_t(rng() % 1000000) - 500000, int32_t(rng() % 2000) - 1000,
+                            100 + 11 * c, uint32_t(rng()), 1 + c, 1023 + c);
+    h.send(w);
+  }
+  h.run_to(400);
+
+  // epochs while the slots run, one right after a start is read
+  h.announce(3000, 12345);
+  h.announce(9000, -77);
+  h.run_to(20000);
+  h.send(start_word(4, 3, 1, 2, 5000, 0, 20400, 0, 30, 1023));
+  h.announce(20020, 1);
+  h.run_to(26000);
+  h.announce(26100, 99);
+  h.run_to(30000);
+  h.run(400);
+
+  h.compare(check, true, false, true);
+  std::map<uint64_t, int> per_count;
+  for (const auto &b : h.rtl_meas) per_count[meas_layout().get(b, "count")]++;
+  for (const auto &[count, n] : per_count)
+    check.expect(n == CHANNELS, format("epoch %llu has %d entries", (unsigned long long)count, n));
+  check.expect(per_count.size() == 4, format("%zu epochs streamed, 4 expected", per_count.size()));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("meas_latch", check.ok(), check.why());
+}
+
+void test_discards(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  h.send(start_word(5, 20, 0, 2, 10000, 0, 200, 0, 5, 1023));
+  h.run_to(1000);
+
+  // updates with another generation, to an idle slot, op none, and a channel beyond the build
+  MboxWord wrong = simple(MBOX_UPDATE, 5, 19);
+  wrong.carrier_word = 123456;
+  h.send(wrong);
+  MboxWord idle = simple(MBOX_UPDATE, 6, 0);
+  idle.carrier_word = 5;
+  h.send(idle);
+  h.send(simple(MBOX_NONE, 5, 20));
+  h.send(simple(MBOX_UPDATE, 25, 1));
+  h.send(simple(MBOX_STOP, 5, 21));
+  MboxWord after = simple(MBOX_UPDATE, 5, 20);
+  after.carrier_word = 77;
+  h.send(after);
+  h.run_to(3000);
+  h.run(100);
+
+  h.compare(check, true, true, false);
+  uint32_t expected = h.model.discard_count + uint32_t(h.dropped_channels);
+  RegResult r = h.regs.read(0x010);
+  check.expect(r.done && !r.error && r.data == expected, format("DISCARD_COUNT %u, expected %u", r.data, expected));
+  check.expect(h.dropped_channels == 1, "entry beyond the build not accepted");
+  bool beyond = false;
+  for (const auto &a : h.acks) beyond |= a.ack.channel >= CHANNELS;
+  check.expect(!beyond, "acknowledge for a channel beyond the build");
+  RegResult status = h.regs.read(0x100 + 8 * 5);
+  check.expect(status.done && (status.data & 3) == 0 && ((status.data >> 8) & 0xff) == 21,
+               format("CHAN_STATUS[5] %08x after the stop", status.data));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("stale_discard", check.ok(), check.why());
+}
+
+// the second epoch arrives while the first still waits for meas_ready
+void test_meas_cut(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  for (int c = 0; c < CHANNELS; c++) h.send(start_word(c, 2, c % 3, 2, 1000 * c, 0, 100 + c, 0, 1 + c, 1023));
+  h.run_to(2000);
+  h.hold_meas = true;
+  h.announce(3000, 5);
+  h.run_to(3001);
+  h.announce(3006, 6);
+  h.run_to(3008);
+  h.hold_meas = false;
+  h.run_to(3100);
+
+  size_t total = h.rtl_meas.size();
+  size_t first = total >= 20 ? total - 20 : 0;
+  RegResult drops = h.regs.read(0x01C);
+  check.expect(first <= 2, format("%zu entries of the cut epoch delivered", first));
+  check.expect(drops.data == 20 - first, format("MEAS_DROP_COUNT %u with %zu entries delivered", drops.data, first));
+  const Layout &l = meas_layout();
+  for (size_t k = 0; k < total; k++) {
+    const Bits &b = h.rtl_meas[k];
+    bool second = k >= first;
+    size_t index = second ? 20 + (k - first) : k;
+    if (index >= h.model.meas.size()) {
+      check.fail("more measurement entries than the model");
+      break;
+    }
+    const MeasEntry &m = h.model.meas[index];
+    bool ok = l.get(b, "channel") == uint64_t(m.channel) && l.get(b, "count") == m.count &&
+              l.get(b, "last") == uint64_t(m.last) && l.get(b, "carrier_fraction") == m.carrier_fraction &&
+              l.get(b, "code_fraction") == m.code_fraction && l.get(b, "chip") == uint64_t(m.chip);
+    check.expect(ok, format("entry %zu: channel %d count %llu last %d, expected channel %d count %llu last %d", k,
+                            int(l.get(b, "channel")), (unsigned long long)l.get(b, "count"), int(l.get(b, "last")),
+                            m.channel, (unsigned long long)m.count, m.last));
+  }
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("meas_cut", check.ok(), check.why());
+}
+
+// reset while slots run: outputs quiet, mailbox refused for one more cycle, registers answer at once
+void test_reset_traffic(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  for (int c = 0; c < CHANNELS; c += 2) h.send(start_word(c, 4, c % 3, 1, 2000 * c, 0, 100 + c, 0, 1 + c, 1100));
+  h.run_to(15000);
+
+  auto &top = h.bench.top;
+  h.ticking = false;
+  h.bench.step(12);
+  h.bench.assert_reset();
+  h.idle_inputs();
+  bool busy = false;
+  for (int k = 0; k < 5; k++) {
+    top.clk = 0;
+    top.mbox_valid = 0;
+    top.eval();
+    busy |= top.dump_valid || top.meas_valid || top.mbox_ack_valid || top.mbox_ready;
+    h.bench.step();
+  }
+  top.rst_n = 1;
+  top.clk = 0;
+  top.eval();
+  bool ready_first = top.mbox_ready;
+  check.expect(!busy, "valid or mbox_ready high during reset");
+  check.expect(!ready_first, "mbox_ready high in the first cycle after reset");
+  h.clear();
+  h.ticking = false;
+  RegResult id = h.regs.read(0x000);
+  check.expect(id.done && !id.error && id.data == 0xD7A00007, format("ID %08x right after reset", id.data));
+  RegResult status = h.regs.read(0x100 + 8 * 4);
+  check.expect(status.data == 0, format("CHAN_STATUS[4] %08x after reset", status.data));
+  h.bench.step(12);
+  h.count = 0;
+  h.tick_phase = 0;
+  h.ticking = true;
+
+  h.send(start_word(4, 1, 1, 3, -30000, 100, 300, 0, 10, 1023));
+  h.send(start_word(15, 1, 2, 2, 30000, -100, 320, 0, 11, 1023));
+  h.run_to(30000);
+  h.run(200);
+  h.compare(check, true, true, false);
+  check.expect(h.rtl_dumps.size() >= 8, format("%zu dumps after reset", h.rtl_dumps.size()));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("reset_traffic", check.ok(), check.why());
+}
+
+// a satellite from the synthesizer through the correlator, against the dump generator's scaling
+void test_signal_level(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  const double doppler = 1000.0;
+  const uint64_t start = 1000;
+  const double rate = SignalSynth::CHIP_RATE * (1.0 + doppler / SignalSynth::CARRIER_HZ);
+
+  // the signal is half a chip behind the early replica at the start, so it lines up with the prompt
+  SignalSynth synth(3);
+  synth.gain = 2.0;
+  Satellite sat;
+  sat.code = codes[0];
+  sat.cn0_dbhz = 45.0;
+  sat.doppler_hz = doppler;
+  double at_start = rate * double(start) / SignalSynth::SAMPLE_RATE;
+  sat.code_phase_chips = std::fmod(10 * 10230.0 - 0.5 - at_start, 10230.0);
+  synth.satellites.push_back(sat);
+  std::mt19937 noise(4);
+  h.source = [&](int input, uint64_t) {
+    CorrSample s;
+    if (input == 0) {
+      IqCode c = synth.next();
+      s.i = c.i;
+      s.q = c.q;
+    } else {
+      s.i = int(noise() % 16) - 8;
+      s.q = int(noise() % 16) - 8;
+    }
+    return s;
+  };
+
+  MboxWord w = start_word(0, 1, 0, 3, int32_t(std::lround(doppler / SignalSynth::SAMPLE_RATE * 4294967296.0)), 0,
+                          start, 0, 1, 0);
+  w.code_word = uint32_t(std::lround(rate / SignalSynth::SAMPLE_RATE * 4294967296.0));
+  h.send(w);
+  h.run_to(start + 4 * 61380 + 100);
+  h.run(200);
+  h.compare(check, true, true, false);
+
+  double expected = std::sqrt(2.0 * std::pow(10.0, 4.5) / SignalSynth::SAMPLE_RATE) * synth.gain * 7.095 * 61380;
+  double sum = 0.0;
+  int n = 0;
+  for (const auto &d : h.rtl_dumps) {
+    if (d.channel != 0) continue;
+    sum += std::hypot(double(d.ip), double(d.qp));
+    n++;
+  }
+  double level = n ? sum / n : 0.0;
+  check.expect(n >= 3, format("%d dumps of channel 0", n));
+  // four dumps at 45 dB-Hz leave about 6 % of noise on the mean magnitude
+  check.expect(std::fabs(level / expected - 1.0) < 0.25,
+               format("prompt magnitude %.0f, dump generator scale %.0f", level, expected));
+
+  // the same signal for 40 ms through the model alone
+  SignalSynth long_synth(3);
+  long_synth.gain = 2.0;
+  long_synth.satellites.push_back(sat);
+  CorrModel model(1, 1);
+  std::vector<const MboxWord *> entries(1, nullptr);
+  for (uint64_t c = 0; c < 61380ull * 41; c++) {
+    IqCode code = long_synth.next();
+    entries[0] = c == 10 ? &w : nullptr;
+    model.process(c, {CorrSample{code.i, code.q, false}}, entries);
+  }
+  double model_sum = 0.0;
+  double noise_power = 0.0;
+  for (const auto &d : model.dumps) {
+    model_sum += std::hypot(double(d.ip), double(d.qp));
+    noise_power += double(d.inoise) * d.inoise + double(d.qnoise) * d.qnoise;
+  }
+  size_t count = model.dumps.size();
+  double model_level = count ? model_sum / count : 0.0;
+  double noise_rms = count ? std::sqrt(noise_power / count / 2) : 0.0;
+  double noise_expected = std::sqrt((4.0 + 1.0 / 12.0) * 51.0 * 61380);
+  check.expect(count == 40 && std::fabs(model_level / expected - 1.0) < 0.06,
+               format("model prompt magnitude %.0f over %zu dumps, dump generator %.0f", model_level, count, expected));
+  check.expect(std::fabs(noise_rms / noise_expected - 1.0) < 0.2,
+               format("noise tap rms %.0f, dump generator %.0f", noise_rms, noise_expected));
+  std::printf("signal_level: prompt magnitude %.0f (design, %d dumps) and %.0f (model, %zu dumps), dump generator "
+              "%.0f, noise rms %.0f against %.0f\n",
+              level, n, model_level, count, expected, noise_rms, noise_expected);
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("signal_level", check.ok(), check.why());
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Results results;
+  try {
+    codes = load_codes("dv/tests/cases/codes.txt");
+    auto h = std::make_unique<Harness>(1);
+    h->bench.arm_watchdog(40'000'000);
+    test_dump_exact(results, *h);
+    test_start_timing(results, *h);
+    test_measurement(results, *h);
+    test_discards(results, *h);
+    test_meas_cut(results, *h);
+    test_reset_traffic(results, *h);
+    test_signal_level(results, *h);
+  } catch (const std::exception &e) {
+    results.check("harness", false, e.what());
+  }
+  std::printf("%d passed, %d failed\n", results.passed, results.failed);
+  return 0;
+}

@@ -1,0 +1,963 @@
+#include <array>
+#include <cmath>
+#include <cstdlib>
+#include <initializer_list>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vdrn_tb_fe.h"
+#include "drn_bench.h"
+#include "drn_code.h"
+#include "drn_fe_model.h"
+#include "drn_pack.h"
+#include "drn_regbus.h"
+#include "drn_signal.h"
+#include "verilated.h"
+
+namespace {
+
+using Top = Vdrn_tb_fe;
+using drn::format;
+using drn::IqCode;
+
+constexpr int PORTS = 3;
+constexpr uint64_t SAMPLE_DELAY = 14;
+constexpr uint64_t SNAP_DELAY = 13;
+
+enum FeReg : uint16_t {
+  ID = 0x000,
+  VERSION = 0x004,
+  CTRL = 0x008,
+  IF_WORD = 0x00C,
+  STAT_LEN = 0x010,
+  SAT_LIMIT = 0x014,
+  NCO_OFFSET = 0x018,
+  EARLY = 0x020,
+  STALE = 0x024,
+  UNDERRUN = 0x028,
+  DC_I = 0x030,
+  DC_Q = 0x034,
+  SNAP_MAG = 0x038,
+  SNAP_THRESH = 0x03C,
+  STAT_SEQ = 0x040,
+  STAT_MAG = 0x044,
+  STAT_POW = 0x048,
+  STAT_SAT = 0x04C,
+  STAT_BLANK = 0x050,
+  CLEAN_CTRL = 0x060,
+  BLANK_THRESH = 0x064,
+  BLANK_SHIFT = 0x068,
+  BLANK_WINDOW = 0x06C,
+  BLANK_CAP = 0x070,
+  BLANK_SETTLE = 0x074,
+  BLANK_EST = 0x078,
+  BLANK_CAPS = 0x07C,
+  NOTCH_CFG = 0x080,
+  NOTCH0_ZI = 0x088,
+  HIST_I = 0x100,
+  HIST_Q = 0x140,
+};
+
+struct Seen {
+  uint64_t cycle;
+  int i;
+  int q;
+  int blank;
+  bool operator==(const Seen &other) const {
+    return cycle == other.cycle && i == other.i && q == other.q && blank == other.blank;
+  }
+};
+
+int sign4(uint32_t bits) { return int(bits & 7) - int(bits & 8); }
+int sign2(uint32_t bits) { return int(bits & 1) - int(bits & 2); }
+
+class Fe {
+ public:
+  Fe() : regs(bench) {
+    bench.before_edge = [this] { drive(); };
+    bench.at_edge = [this] { observe(); };
+    idle();
+  }
+
+  void idle() {
+    auto &top = bench.top;
+    top.in_valid = 0;
+    top.in_i = 0;
+    top.in_q = 0;
+    top.cap_ctl = 0;
+    top.reg_sel = 0;
+  }
+
+  void reset(uint64_t cycles = 4) {
+    idle();
+    for (auto &port : schedule) port.clear();
+    for (auto &port : changes) port.clear();
+    captures.clear();
+    bench.reset(cycles);
+    clear_observed();
+    sat_pulses = {};
+    blank_pulses = {};
+    for (auto &model : models) model = drn::FeModel();
+    totals = {};
+    any_accepted = {};
+    bench.new_errors();
+  }
+
+  void clear_observed() {
+    for (int port = 0; port < PORTS; port++) {
+      samples_seen[port].clear();
+      snaps_seen[port].clear();
+      strobes_seen[port].clear();
+      accepted[port].clear();
+    }
+  }
+
+  void drive() {
+    auto &top = bench.top;
+    uint32_t valid = 0;
+    uint32_t i_bits = 0;
+    uint32_t q_bits = 0;
+    for (int port = 0; port < PORTS; port++) {
+      auto strobe = schedule[port].find(bench.cycle);
+      if (strobe == schedule[port].end()) continue;
+      valid |= 1u << port;
+      i_bits |= uint32_t(strobe->second.i & 15) << (4 * port);
+      q_bits |= uint32_t(strobe->second.q & 15) << (4 * port);
+    }
+    top.in_valid = valid;
+    top.in_i = i_bits;
+    top.in_q = q_bits;
+    auto capture = captures.find(bench.cycle);
+    top.cap_ctl = capture == captures.end()
+                      ? 0
+                      : (uint64_t(1) << 34) | (uint64_t(capture->second.first) << 32) | capture->second.second;
+  }
+
+  void observe() {
+    auto &top = bench.top;
+    if (!top.rst_n) return;
+    for (int port = 0; port < PORTS; port++) {
+      uint32_t sample_bits = (top.sample >> (9 * port)) & 0x1ff;
+      uint32_t snap_bits = (top.snap_sample >> (4 * port)) & 15;
+      if ((top.sample_valid >> port) & 1) {
+        samples_seen[port].push_back({bench.cycle, sign4(sample_bits >> 5), sign4(sample_bits >> 1),
+                                      int(sample_bits & 1)});
+      } else if (check_hold && !samples_seen[port].empty()) {
+        const Seen &held = samples_seen[port].back();
+        check.expect(sign4(sample_bits >> 5) == held.i && sign4(sample_bits >> 1) == held.q,
+                     format("cycle %llu: input %d sample not held", (unsigned long long)bench.cycle, port));
+      }
+      if ((top.snap_valid >> port) & 1) {
+        snaps_seen[port].push_back({bench.cycle, sign2(snap_bits >> 2), sign2(snap_bits), 0});
+      } else if (check_hold && !snaps_seen[port].empty()) {
+        const Seen &held = snaps_seen[port].back();
+        check.expect(sign2(snap_bits >> 2) == held.i && sign2(snap_bits) == held.q,
+                     format("cycle %llu: input %d snap_sample not held", (unsigned long long)bench.cycle, port));
+      }
+      if ((top.strobe >> port) & 1) strobes_seen[port].push_back(bench.cycle);
+      if ((top.evt_sat >> port) & 1) sat_pulses[port]++;
+      if ((top.evt_blank_cap >> port) & 1) blank_pulses[port]++;
+    }
+  }
+
+  // runs the scheduled strobes, then checks every output of the segment against the models
+  void run_segment(const std::string &label) {
+    uint64_t end = bench.cycle;
+    for (auto &port : schedule)
+      if (!port.empty()) end = std::max(end, port.rbegin()->first);
+    bench.step(end + 60 - bench.cycle);
+
+    drn::FeAlignModel align(PORTS);
+    std::map<uint64_t, std::vector<int>> order;
+    for (int port = 0; port < PORTS; port++)
+      for (const auto &strobe : schedule[port]) order[strobe.first].push_back(port);
+    for (const auto &[cycle, ports] : order) {
+      for (int port : ports) {
+        // the first strobe after reset is always accepted, the spacing rule spans segments
+        if (!any_accepted[port] || cycle - last_accepted[port] >= 10) {
+          any_accepted[port] = true;
+          last_accepted[port] = cycle;
+          accepted[port].push_back(cycle + 1);
+        } else {
+          totals.early[port]++;
+          continue;
+        }
+        align.strobe(port, cycle);
+      }
+    }
+    align.finish();
+    for (int port = 0; port < PORTS; port++) {
+      totals.stale[port] += align.stale[port];
+      totals.underrun[port] += align.underrun[port];
+    }
+
+    for (int port = 0; port < PORTS; port++) {
+      std::vector<Seen> expect_samples;
+      std::vector<Seen> expect_snaps;
+      uint64_t previous_tick = 0;
+      for (const auto &tick : align.ticks) {
+        while (!changes[port].empty() && changes[port].begin()->first <= tick.cycle + SAMPLE_DELAY + 1) {
+          changes[port].begin()->second(models[port]);
+          changes[port].erase(changes[port].begin());
+        }
+        IqCode x{};
+        if (tick.paired[port]) x = schedule[port].at(tick.strobe_cycle[port]);
+        uint64_t valid_cycle = tick.cycle + SAMPLE_DELAY;
+        auto capture = captures.find(valid_cycle + 1);
+        bool restart = capture != captures.end() && capture->second.first == port;
+        if (restart && !expect_snaps.empty() && expect_snaps.back().cycle == previous_tick + SNAP_DELAY)
+          expect_snaps.pop_back();
+        drn::FeSampleOut out = models[port].process(x.i, x.q, restart, restart ? capture->second.second : 0);
+        expect_samples.push_back({valid_cycle, out.i, out.q, int(out.blank)});
+        if (out.snap) expect_snaps.push_back({valid_cycle + SNAP_DELAY, out.snap_i, out.snap_q, 0});
+        previous_tick = valid_cycle;
+      }
+      check.expect(strobes_seen[port] == accepted[port],
+                   format("%s input %d: %zu strobe pulses, %zu accepted strobes", label.c_str(), port,
+                          strobes_seen[port].size(), accepted[port].size()));
+      strobes_seen[port].clear();
+      accepted[port].clear();
+      compare(label + format(" input %d samples", port), samples_seen[port], expect_samples);
+      compare(label + format(" input %d snapshot", port), snaps_seen[port], expect_snaps);
+      samples_seen[port].clear();
+      snaps_seen[port].clear();
+      schedule[port].clear();
+    }
+    captures.clear();
+  }
+
+  void compare(const std::string &what, const std::vector<Seen> &seen, const std::vector<Seen> &expect) {
+    check.expect(seen.size() == expect.size(), format("%s: %zu outputs, %zu expected", what.c_str(), seen.size(),
+                                                      expect.size()));
+    size_t n = std::min(seen.size(), expect.size());
+    for (size_t k = 0; k < n; k++) {
+      if (seen[k] == expect[k]) continue;
+      check.fail(format("%s %zu: cycle %llu (%d, %d, %d), expected cycle %llu (%d, %d, %d)", what.c_str(), k,
+                        (unsigned long long)seen[k].cycle, seen[k].i, seen[k].q, seen[k].blank,
+                        (unsigned long long)expect[k].cycle, expect[k].i, expect[k].q, expect[k].blank));
+      if (!std::getenv("DRN_VERBOSE")) break;
+    }
+  }
+
+  // count strobes at one period on a port, each carrying a value from the source
+  void periodic(int port, uint64_t first, int count, uint64_t period,
+                const std::function<IqCode(int)> &value) {
+    for (int k = 0; k < count; k++) schedule[port][first + k * period] = value(k);
+  }
+
+  uint32_t read(int port, uint16_t offset) {
+    bench.top.reg_sel = port;
+    drn::RegResult r = regs.read(offset);
+    check.expect(r.done && !r.error && r.cycles == 1,
+                 format("input %d read 0x%03x: done %d error %d after %d cycles", port, offset, r.done, r.error,
+                        r.cycles));
+    return r.data;
+  }
+
+  void write(int port, uint16_t offset, uint32_t data) {
+    bench.top.reg_sel = port;
+    drn::RegResult r = regs.write(offset, data);
+    check.expect(r.done && !r.error && r.cycles == 1,
+                 format("input %d write 0x%03x: done %d error %d", port, offset, r.done, r.error));
+  }
+
+  void refused(int port, uint16_t offset, bool write_access) {
+    bench.top.reg_sel = port;
+    drn::RegResult r = write_access ? regs.write(offset, 1) : regs.read(offset);
+    check.expect(r.done && r.error, format("input %d %s 0x%03x not refused", port, write_access ? "write" : "read",
+                                           offset));
+  }
+
+  void check_counters() {
+    for (int port = 0; port < PORTS; port++) {
+      uint32_t early = read(port, EARLY);
+      uint32_t stale = read(port, STALE);
+      uint32_t underrun = read(port, UNDERRUN);
+      check.expect(early == totals.early[port] && stale == totals.stale[port] && underrun == totals.underrun[port],
+                   format("input %d counters early %u stale %u underrun %u, expected %u %u %u", port, early, stale,
+                          underrun, totals.early[port], totals.stale[port], totals.underrun[port]));
+    }
+  }
+
+  void check_estimates() {
+    for (int port = 0; port < PORTS; port++) {
+      const drn::FeModel &m = models[port];
+      uint32_t dc_i = read(port, DC_I);
+      uint32_t dc_q = read(port, DC_Q);
+      uint32_t mag = read(port, SNAP_MAG);
+      uint32_t thresh = read(port, SNAP_THRESH);
+      check.expect(int32_t(dc_i) == m.dc_i && int32_t(dc_q) == m.dc_q && mag == m.magnitude_estimate &&
+                       thresh == m.threshold,
+                   format("input %d DC %d %d M %u T %u, expected %d %d %u %u", port, int32_t(dc_i), int32_t(dc_q),
+                          mag, thresh, m.dc_i, m.dc_q, m.magnitude_estimate, m.threshold));
+    }
+  }
+
+  void finish(drn::Results &results, const std::string &name) {
+    int errors = bench.new_errors();
+    if (errors) check.fail(format("%d assertion failures", errors));
+    results.check(name, check.ok(), check.why());
+    check = drn::Checker();
+  }
+
+  struct Totals {
+    std::array<uint32_t, PORTS> early{};
+    std::array<uint32_t, PORTS> stale{};
+    std::array<uint32_t, PORTS> underrun{};
+  };
+
+  drn::Bench<Top> bench;
+  drn::RegBus<Top> regs;
+  std::array<drn::FeModel, PORTS> models;
+  std::array<std::map<uint64_t, IqCode>, PORTS> schedule;
+  std::map<uint64_t, std::pair<int, uint32_t>> captures;
+  // model updates keyed by the first tick cycle they apply to
+  std::array<std::multimap<uint64_t, std::function<void(drn::FeModel &)>>, PORTS> changes;
+  std::array<std::vector<Seen>, PORTS> samples_seen;
+  std::array<std::vector<Seen>, PORTS> snaps_seen;
+  std::array<std::vector<uint64_t>, PORTS> strobes_seen;
+  std::array<std::vector<uint64_t>, PORTS> accepted;
+  bool check_hold = false;
+  std::array<uint32_t, PORTS> sat_pulses{};
+  std::array<uint32_t, PORTS> blank_pulses{};
+  std::array<bool, PORTS> any_accepted{};
+  std::array<uint64_t, PORTS> last_accepted{};
+  Totals totals;
+  drn::Checker check;
+};
+
+std::function<IqCode(int)> random_codes(std::mt19937 &rng) {
+  return [&rng](int) { return IqCode{int(rng() % 16) - 8, int(rng() % 16) - 8}; };
+}
+
+void registers(Fe &f, drn::Results &results) {
+  f.reset();
+  for (int port = 0; port < PORTS; port++) {
+    f.check.expect(f.read(port, ID) == 0xD7A00002u + port, format("input %d ID", port));
+    f.check.expect(f.read(port, VERSION) == 0x00010000u, format("input %d VERSION", port));
+    f.check.expect(f.read(port, CTRL) == 0xA1, format("input %d CTRL reset value", port));
+    f.check.expect(f.read(port, IF_WORD) == 0, "IF_WORD reset value");
+    f.check.expect(f.read(port, STAT_LEN) == 61380, "STAT_LEN reset value");
+    f.check.expect(f.read(port, SAT_LIMIT) == 0xfffff, "SAT_LIMIT reset value");
+    for (uint16_t offset : std::initializer_list<uint16_t>{NCO_OFFSET, EARLY, STALE, UNDERRUN, DC_I, DC_Q, SNAP_MAG, SNAP_THRESH, STAT_SEQ,
+                            STAT_MAG, STAT_POW, STAT_SAT, STAT_BLANK, HIST_I, uint16_t(HIST_Q + 60)})
+      f.check.expect(f.read(port, offset) == 0, format("input %d offset 0x%03x not 0 after reset", port, offset));
+    f.refused(port, ID, true);
+    f.refused(port, NCO_OFFSET, true);
+    f.refused(port, STAT_MAG, true);
+    f.refused(port, uint16_t(HIST_I + 8), true);
+    f.refused(port, 0x01C, false);
+    f.refused(port, 0x054, false);
+    f.refused(port, 0x180, false);
+    f.write(port, CTRL, 0xffffffffu);
+    f.check.expect(f.read(port, CTRL) == 0x7f1, "CTRL keeps bits 0, 7:4 and 10:8 only");
+    f.write(port, STAT_LEN, 0xffffffffu);
+    f.check.expect(f.read(port, STAT_LEN) == 0xfffff, "STAT_LEN keeps bits 19:0");
+    f.write(port, CTRL, 0xA1);
+    f.write(port, STAT_LEN, 61380);
+  }
+  f.finish(results, "registers");
+}
+
+// inputs 1 and 2 behind input 0 by every skew from 0 to 9 cycles
+void align_skew(Fe &f, drn::Results &results) {
+  std::mt19937 rng(3);
+  for (int skew = 0; skew < 10; skew++) {
+    f.reset();
+    uint64_t start = f.bench.cycle + 7;
+    f.periodic(0, start, 300, 10, random_codes(rng));
+    f.periodic(1, start + skew, 300, 10, random_codes(rng));
+    f.periodic(2, start + 9 - skew, 300, 10, random_codes(rng));
+    f.run_segment(format("skew %d", skew));
+    f.check_counters();
+  }
+  f.finish(results, "align_skew");
+}
+
+// an input lagging by 3 cycles, reset released at each phase: every sample meets its own tick
+void align_lag3_reset_phase(Fe &f, drn::Results &results) {
+  std::mt19937 rng(4);
+  for (int phase = 0; phase < 10; phase++) {
+    f.reset(4 + phase);
+    uint64_t base = (f.bench.cycle / 10 + 1) * 10;
+    f.periodic(0, base + 2, 200, 10, [](int k) { return IqCode{k % 8, -(k % 7)}; });
+    f.periodic(1, base + 5, 200, 10, [](int k) { return IqCode{(k + 3) % 8, -((k + 3) % 7)}; });
+    f.periodic(2, base + 11, 199, 10, [](int k) { return IqCode{(k + 5) % 8, 1}; });
+    f.run_segment(format("phase %d", phase));
+    f.check_counters();
+  }
+  f.finish(results, "align_lag3_reset_phase");
+}
+
+// an input ahead of input 0 lines up one sample late and underruns once
+void align_ahead(Fe &f, drn::Results &results) {
+  std::mt19937 rng(5);
+  f.reset();
+  uint64_t start = f.bench.cycle + 12;
+  f.periodic(0, start, 400, 10, random_codes(rng));
+  f.periodic(1, start - 2, 400, 10, random_codes(rng));
+  f.periodic(2, start - 9, 400, 10, random_codes(rng));
+  f.run_segment("ahead");
+  f.check_counters();
+  f.check.expect(f.totals.underrun[1] == 0 || f.totals.underrun[1] == 1, "input 1 ahead underruns more than once");
+  f.finish(results, "align_ahead");
+}
+
+// early strobes, a silent master, an input that goes missing, irregular master periods
+void early_stale_underrun(Fe &f, drn::Results &results) {
+  std::mt19937 rng(6);
+  f.reset();
+  uint64_t cycle = f.bench.cycle + 5;
+  for (int k = 0; k < 3000; k++) {
+    uint64_t period = 10 + (rng() % 5 == 0 ? rng() % 25 : 0);
+    bool master_silent = k % 500 > 480;
+    if (!master_silent) f.schedule[0][cycle] = random_codes(rng)(0);
+    for (int port = 1; port < PORTS; port++) {
+      int skew = port == 1 ? 4 : 8;
+      if (k % 300 > 290 && port == 2) continue;
+      f.schedule[port][cycle + skew] = random_codes(rng)(0);
+      if (rng() % 40 == 0) f.schedule[port][cycle + skew + 3 + rng() % 6] = random_codes(rng)(0);
+    }
+    if (rng() % 60 == 0) f.schedule[0][cycle + 4] = random_codes(rng)(0);
+    cycle += period;
+  }
+  f.run_segment("irregular");
+  f.check_counters();
+  for (int port = 0; port < PORTS; port++)
+    f.check.expect(f.totals.early[port] > 0, format("input %d saw no early strobe", port));
+  f.check.expect(f.totals.stale[1] > 0 && f.totals.underrun[2] > 0, "no stale or underrun case was made");
+
+  // a counter write clears it
+  f.write(1, STALE, 0);
+  f.write(2, UNDERRUN, 0);
+  f.write(0, EARLY, 0);
+  f.check.expect(f.read(1, STALE) == 0 && f.read(2, UNDERRUN) == 0 && f.read(0, EARLY) == 0,
+                 "counters not cleared by a write");
+  f.check.expect(f.read(0, STALE) == 0 && f.read(0, UNDERRUN) == 0, "input 0 counted stale or underrun");
+  f.finish(results, "early_stale_underrun");
+}
+
+// dc estimate and requantization over every shift, dc removal switched off and on
+void dc_requant(Fe &f, drn::Results &results) {
+  std::mt19937 rng(7);
+  f.reset();
+  for (int round = 0; round < 12; round++) {
+    int requant = round % 8;
+    int dc_shift = 4 + round % 9;
+    bool dc_enable = round % 5 != 3;
+    uint32_t ctrl = uint32_t(dc_enable) | uint32_t(dc_shift) << 4 | uint32_t(requant) << 8;
+    for (int port = 0; port < PORTS; port++) {
+      f.write(port, CTRL, ctrl);
+      f.models[port].config.requant_shift = requant;
+      f.models[port].config.dc_shift = dc_shift;
+      f.models[port].set_dc_enable(dc_enable);
+    }
+    int bias_i = int(rng() % 7) - 3;
+    int bias_q = int(rng() % 7) - 3;
+    auto biased = [&rng, bias_i, bias_q](int) {
+      auto clamp = [](int v) { return v < -8 ? -8 : v > 7 ? 7 : v; };
+      return IqCode{clamp(bias_i + int(rng() % 5) - 2), clamp(bias_q + int(rng() % 5) - 2)};
+    };
+    uint64_t start = f.bench.cycle + 5;
+    for (int port = 0; port < PORTS; port++) f.periodic(port, start + port, 1500, 10, biased);
+    f.run_segment(format("round %d", round));
+    f.check_estimates();
+  }
+  f.finish(results, "dc_requant");
+}
+
+// window sums, histograms, sequence number and the saturation event
+void statistics(Fe &f, drn::Results &results) {
+  std::mt19937 rng(8);
+  f.reset();
+  uint32_t lengths[PORTS] = {1000, 777, 0};
+  uint32_t limits[PORTS] = {30, 0xfffff, 0};
+  for (int port = 0; port < PORTS; port++) {
+    f.write(port, STAT_LEN, lengths[port]);
+    f.write(port, SAT_LIMIT, limits[port]);
+    f.models[port].config.stat_length = lengths[port];
+    f.models[port].config.sat_limit = limits[port];
+    f.models[port].restart_stats();
+    f.sat_pulses[port] = 0;
+  }
+  uint64_t start = f.bench.cycle + 5;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + 2 * port, 2600, 10, [&rng](int k) {
+      int heavy = (k / 500) % 2;
+      auto pick = [&rng, heavy] { return heavy && rng() % 8 == 0 ? (rng() % 2 ? 7 : -8) : int(rng() % 13) - 6; };
+      return IqCode{pick(), pick()};
+    });
+  f.run_segment("statistics");
+  for (int port = 0; port < PORTS; port++) {
+    const drn::FeModel &m = f.models[port];
+    uint32_t seq = f.read(port, STAT_SEQ);
+    f.check.expect(seq == m.stat_seq, format("input %d STAT_SEQ %u, expected %u", port, seq, m.stat_seq));
+    uint32_t mag = f.read(port, STAT_MAG);
+    uint32_t pow = f.read(port, STAT_POW);
+    uint32_t sat = f.read(port, STAT_SAT);
+    uint32_t blank = f.read(port, STAT_BLANK);
+    f.check.expect(mag == m.last_window.magnitude && pow == m.last_window.power && sat == m.last_window.saturated &&
+                       blank == 0,
+                   format("input %d window mag %u pow %u sat %u blank %u, expected %u %u %u 0", port, mag, pow, sat,
+                          blank, m.last_window.magnitude, m.last_window.power, m.last_window.saturated));
+    for (int bin = 0; bin < 16; bin++) {
+      uint32_t hi = f.read(port, uint16_t(HIST_I + 4 * bin));
+      uint32_t hq = f.read(port, uint16_t(HIST_Q + 4 * bin));
+      f.check.expect(hi == m.last_window.hist_i[bin] && hq == m.last_window.hist_q[bin],
+                     format("input %d bin %d: %u %u, expected %u %u", port, bin, hi, hq, m.last_window.hist_i[bin],
+                            m.last_window.hist_q[bin]));
+    }
+    f.check.expect(f.sat_pulses[port] == m.sat_events,
+                   format("input %d: %u evt_sat pulses, expected %u", port, f.sat_pulses[port], m.sat_events));
+  }
+  f.check.expect(f.models[0].sat_events > 0, "no window crossed the saturation limit");
+
+  // a STAT_LEN write restarts the window and keeps the last one readable
+  uint32_t kept = f.read(0, STAT_MAG);
+  int before = f.bench.new_errors();
+  if (before) f.check.fail(format("%d assertion failures before the STAT_LEN write", before));
+  f.write(0, STAT_LEN, 50);
+  f.bench.step(2);
+  int at_write = f.bench.new_errors();
+  if (at_write) f.check.fail(format("%d assertion failures at a STAT_LEN write below the running count", at_write));
+  f.models[0].config.stat_length = 50;
+  f.models[0].restart_stats();
+  f.check.expect(f.read(0, STAT_MAG) == kept, "STAT_LEN write changed the readable window");
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, f.bench.cycle + 5 + port, 120, 10, [](int k) { return IqCode{k % 16 - 8, 3}; });
+  f.run_segment("restart");
+  f.check.expect(f.read(0, STAT_MAG) == f.models[0].last_window.magnitude, "window after a STAT_LEN write");
+  f.check.expect(f.read(0, STAT_SEQ) == f.models[0].stat_seq, "STAT_SEQ after a STAT_LEN write");
+  f.finish(results, "statistics");
+}
+
+// register writes that meet running samples, answered at chosen cycles against the ticks
+void register_write_timing(Fe &f, drn::Results &results) {
+  std::mt19937 rng(10);
+  f.reset();
+  uint64_t start = f.bench.cycle + 6;
+  for (int port = 0; port < PORTS; port++) {
+    f.write(port, STAT_LEN, 100);
+    f.write(port, IF_WORD, 0x0100'0000u * (port + 1));
+    f.models[port].config.stat_length = 100;
+    f.models[port].config.if_word = 0x0100'0000u * (port + 1);
+  }
+  start = f.bench.cycle + 6;
+  for (int port = 0; port < PORTS; port++) f.periodic(port, start + 2 * port, 3000, 10, random_codes(rng));
+  auto tick_cycle = [start](int k) { return start + 10 * uint64_t(k) + SAMPLE_DELAY + 1; };
+
+  // presents the write one cycle ahead, so it is answered in cycle w
+  auto write_at = [&f](int port, uint64_t w, uint16_t offset, uint32_t data) {
+    f.bench.step(w - 1 - f.bench.cycle);
+    f.write(port, offset, data);
+    f.check.expect(f.bench.cycle - 1 == w, format("write 0x%03x answered at %llu, wanted %llu", offset,
+                                                   (unsigned long long)(f.bench.cycle - 1), (unsigned long long)w));
+  };
+
+  uint64_t w = tick_cycle(200) + 5;
+  write_at(1, w, CTRL, 1 | 6 << 4 | 3 << 8);
+  f.changes[1].insert({w + 3, [](drn::FeModel &m) {
+                         m.config.dc_shift = 6;
+                         m.config.requant_shift = 3;
+                       }});
+  w = tick_cycle(400) + 5;
+  write_at(2, w, CTRL, 0 | 10 << 4 | 1 << 8);
+  f.changes[2].insert({w + 3, [](drn::FeModel &m) {
+                         m.set_dc_enable(false);
+                         m.config.requant_shift = 1;
+                       }});
+  w = tick_cycle(600) + 5;
+  write_at(2, w, CTRL, 1 | 10 << 4 | 1 << 8);
+  f.changes[2].insert({w + 3, [](drn::FeModel &m) { m.set_dc_enable(true); }});
+
+  // IF_WORD answered two cycles after a tick takes the step after that sample, later ones the next step
+  w = tick_cycle(800) + 2;
+  write_at(0, w, IF_WORD, 0x3333'3333u);
+  f.changes[0].insert({w - 2, [](drn::FeModel &m) { m.config.if_word = 0x3333'3333u; }});
+  w = tick_cycle(1000) + 5;
+  write_at(1, w, IF_WORD, 0x0777'0000u);
+  f.changes[1].insert({w + 3, [](drn::FeModel &m) { m.config.if_word = 0x0777'0000u; }});
+
+  // STAT_LEN answered in a tick cycle drops that sample, otherwise the next tick opens the window
+  w = tick_cycle(1234);
+  write_at(0, w, STAT_LEN, 333);
+  f.changes[0].insert({w, [](drn::FeModel &m) {
+                         m.config.stat_length = 333;
+                         m.restart_stats();
+                         m.count_stats = false;
+                       }});
+  f.changes[0].insert({w + 1, [](drn::FeModel &m) { m.count_stats = true; }});
+  w = tick_cycle(1500) + 5;
+  write_at(2, w, STAT_LEN, 250);
+  f.changes[2].insert({w + 1, [](drn::FeModel &m) {
+                         m.config.stat_length = 250;
+                         m.restart_stats();
+                       }});
+  f.run_segment("register writes");
+  f.check_estimates();
+  for (int port = 0; port < PORTS; port++) {
+    const drn::FeModel &m = f.models[port];
+    uint32_t seq = f.read(port, STAT_SEQ);
+    uint32_t mag = f.read(port, STAT_MAG);
+    uint32_t pow = f.read(port, STAT_POW);
+    f.check.expect(seq == m.stat_seq && mag == m.last_window.magnitude && pow == m.last_window.power,
+                   format("input %d STAT_SEQ %u mag %u pow %u, expected %u %u %u", port, seq, mag, pow, m.stat_seq,
+                          m.last_window.magnitude, m.last_window.power));
+  }
+  f.finish(results, "register_write_timing");
+}
+
+// signal with doppler and noise through the mixer, filter, decimator and quantizer, captures on each input
+void snapshot_path(Fe &f, drn::Results &results) {
+  f.reset();
+  auto codes = drn::load_codes("dv/tests/cases/codes.txt");
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(11), drn::SignalSynth(12), drn::SignalSynth(13)};
+  const uint32_t if_words[PORTS] = {0, 0x0123'4567u, 0xfedc'ba98u};
+  for (int port = 0; port < PORTS; port++) {
+    drn::Satellite sat;
+    sat.code = codes[port * 5];
+    sat.cn0_dbhz = 60.0 - 5 * port;
+    sat.doppler_hz = -4000.0 + 3500.0 * port;
+    sat.doppler_rate_hz_s = 500.0;
+    sat.symbols = {0, 1, 1, 0};
+    synth[port].satellites.push_back(sat);
+    synth[port].if_hz = 1.0e6 * port;
+    synth[port].tones.push_back({250e3, 0.4 * port, 0.0});
+    synth[port].gain = 2.5;
+    synth[port].pulses.push_back({30e-6 + 20e-6 * port, 6.0, 100e3});
+    f.write(port, IF_WORD, if_words[port]);
+    f.models[port].config.if_word = if_words[port];
+  }
+  uint64_t start = f.bench.cycle + 5;
+  const int count = 6000;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + 3 * port, count, 10, [&synth, port](int) { return synth[port].next(); });
+
+  // capture starts on each input at chosen ticks, in the tick cycle
+  const uint32_t offsets[] = {0x1000'0000u, 0x8000'0001u, 0x0000'0400u, 0x7fff'ffffu, 0};
+  const int tick_index[] = {1000, 1601, 2302, 3003, 4500};
+  const int inputs[] = {0, 1, 2, 1, 0};
+  for (int c = 0; c < 5; c++)
+    f.captures[start + 10 * uint64_t(tick_index[c]) + SAMPLE_DELAY + 1] = {inputs[c], offsets[c]};
+  f.run_segment("snapshot");
+  f.check_estimates();
+  for (int port = 0; port < PORTS; port++) {
+    uint32_t offset = f.read(port, NCO_OFFSET);
+    f.check.expect(offset == f.models[port].nco_offset,
+                   format("input %d NCO_OFFSET %08x, expected %08x", port, offset, f.models[port].nco_offset));
+  }
+  for (int port = 0; port < PORTS; port++)
+    f.check.expect(f.blank_pulses[port] == 0, format("input %d: evt_blank_cap pulsed", port));
+  f.finish(results, "snapshot_path");
+}
+
+// blanker and notch registers, written while both are disabled
+void clean_setup(Fe &f, int port, const drn::FeConfig &c) {
+  f.write(port, BLANK_THRESH, c.blank_thresh);
+  f.write(port, BLANK_SHIFT, uint32_t(c.est_shift) | uint32_t(c.slow_shift) << 8);
+  f.write(port, BLANK_WINDOW, uint32_t(c.blank_pre) | uint32_t(c.blank_post) << 8);
+  f.write(port, BLANK_CAP, c.blank_cap);
+  f.write(port, BLANK_SETTLE, c.blank_settle);
+  f.write(port, NOTCH_CFG, uint32_t(c.notch_pole) | uint32_t(c.notch_step) << 8);
+  f.write(port, CLEAN_CTRL, uint32_t(c.clean_enable) | uint32_t(c.blank_enable) << 1 |
+                                uint32_t(c.notch_enable[0]) << 2 | uint32_t(c.notch_enable[1]) << 3);
+  drn::FeConfig &m = f.models[port].config;
+  m.clean_enable = c.clean_enable;
+  m.blank_enable = c.blank_enable;
+  m.notch_enable = c.notch_enable;
+  m.blank_thresh = c.blank_thresh;
+  m.est_shift = c.est_shift;
+  m.slow_shift = c.slow_shift;
+  m.blank_pre = c.blank_pre;
+  m.blank_post = c.blank_post;
+  m.blank_cap = c.blank_cap;
+  m.blank_settle = c.blank_settle;
+  m.notch_pole = c.notch_pole;
+  m.notch_step = c.notch_step;
+}
+
+void check_clean_state(Fe &f) {
+  for (int port = 0; port < PORTS; port++) {
+    const drn::FeModel &m = f.models[port];
+    uint32_t estimate = f.read(port, BLANK_EST);
+    uint32_t caps = f.read(port, BLANK_CAPS);
+    f.check.expect(estimate == m.blank_estimate && caps == m.blank_caps,
+                   format("input %d BLANK_EST %u BLANK_CAPS %u, expected %llu %u", port, estimate, caps,
+                          (unsigned long long)m.blank_estimate, m.blank_caps));
+    f.check.expect(f.blank_pulses[port] == m.cap_events,
+                   format("input %d: %u evt_blank_cap pulses, expected %u", port, f.blank_pulses[port], m.cap_events));
+    // the chapter does not say which sample the zero registers follow, so the zero after the last
+    // presented sample and the one after the next sample, already in the delay line, both pass
+    std::array<drn::Notch, 2> ahead = m.notches_ahead();
+    for (int k = 0; k < 2; k++) {
+      int32_t zi = int32_t(f.read(port, uint16_t(NOTCH0_ZI + 8 * k)));
+      int32_t zq = int32_t(f.read(port, uint16_t(NOTCH0_ZI + 8 * k + 4)));
+      bool now = zi == m.notches[k].w_i && zq == m.notches[k].w_q;
+      bool next = zi == ahead[k].w_i && zq == ahead[k].w_q;
+      f.check.expect(now || next, format("input %d notch %d zero (%d, %d), expected (%lld, %lld) or (%lld, %lld)",
+                                         port, k, zi, zq, (long long)m.notches[k].w_i, (long long)m.notches[k].w_q,
+                                         (long long)ahead[k].w_i, (long long)ahead[k].w_q));
+    }
+  }
+}
+
+// reset values and field widths of the blanker and notch registers
+void clean_registers(Fe &f, drn::Results &results) {
+  f.reset();
+  for (int port = 0; port < PORTS; port++) {
+    f.check.expect(f.read(port, CLEAN_CTRL) == 0, "CLEAN_CTRL reset value");
+    f.check.expect(f.read(port, BLANK_THRESH) == 192, "BLANK_THRESH reset value");
+    f.check.expect(f.read(port, BLANK_SHIFT) == (10u | 16u << 8), "BLANK_SHIFT reset value");
+    f.check.expect(f.read(port, BLANK_WINDOW) == (2u | 8u << 8), "BLANK_WINDOW reset value");
+    f.check.expect(f.read(port, BLANK_CAP) == 1024, "BLANK_CAP reset value");
+    f.check.expect(f.read(port, BLANK_SETTLE) == 4096, "BLANK_SETTLE reset value");
+    f.check.expect(f.read(port, BLANK_EST) == 0 && f.read(port, BLANK_CAPS) == 0, "blanker state after reset");
+    f.check.expect(f.read(port, NOTCH_CFG) == (4u | 14u << 8), "NOTCH_CFG reset value");
+    for (uint16_t offset = NOTCH0_ZI; offset <= NOTCH0_ZI + 12; offset += 4)
+      f.check.expect(f.read(port, offset) == 0, format("offset 0x%03x not 0 after reset", offset));
+    f.refused(port, BLANK_EST, true);
+    f.refused(port, NOTCH0_ZI, true);
+    f.refused(port, 0x084, false);
+    f.write(port, BLANK_WINDOW, 0xffffffffu);
+    f.check.expect(f.read(port, BLANK_WINDOW) == 0xff0fu, "BLANK_WINDOW keeps bits 3:0 and 15:8");
+    f.write(port, NOTCH_CFG, 0xffffffffu);
+    f.check.expect(f.read(port, NOTCH_CFG) == 0x1f0fu, "NOTCH_CFG keeps bits 3:0 and 12:8");
+    f.write(port, CLEAN_CTRL, 0xffffffffu);
+    f.check.expect(f.read(port, CLEAN_CTRL) == 0xfu, "CLEAN_CTRL keeps bits 3:0");
+    f.write(port, CLEAN_CTRL, 0);
+    f.write(port, BLANK_WINDOW, 2u | 8u << 8);
+    f.write(port, NOTCH_CFG, 4u | 14u << 8);
+  }
+  f.finish(results, "clean_registers");
+}
+
+// dme pulse pairs, a power step and a cw jammer that reaches the cap, with the 17-sample delay
+void blank_pulses(Fe &f, drn::Results &results) {
+  f.reset();
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(31), drn::SignalSynth(32), drn::SignalSynth(33)};
+  std::array<drn::SignalSynth, PORTS> jammed{drn::SignalSynth(34), drn::SignalSynth(35), drn::SignalSynth(36)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.blank_settle = 300;
+    if (port == 1) {
+      c.blank_pre = 15;
+      c.blank_post = 20;
+      c.blank_thresh = 100;
+      c.notch_enable = {true, false};
+    }
+    if (port == 2) c.blank_cap = 64;
+    clean_setup(f, port, c);
+    f.write(port, STAT_LEN, 2000);
+    f.models[port].config.stat_length = 2000;
+    f.models[port].restart_stats();
+    synth[port].gain = 2.0;
+    synth[port].pulses.push_back({20e-6, 1.5 + port, 50e3});
+    synth[port].pulses.push_back({60e-6, 4.0, -300e3});
+    jammed[port] = synth[port];
+    jammed[port].tones.push_back({700e3, 3.2, 0.0});
+  }
+  uint64_t start = f.bench.cycle + 5;
+  const int count = 8000;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + port, count, 10, [&synth, &jammed, port](int k) {
+      drn::IqCode a = synth[port].next();
+      drn::IqCode b = jammed[port].next();
+      return k >= 5000 && port != 0 ? b : a;
+    });
+  f.run_segment("blank");
+  check_clean_state(f);
+  for (int port = 0; port < PORTS; port++) {
+    uint32_t blanked = f.read(port, STAT_BLANK);
+    f.check.expect(blanked == f.models[port].last_window.blanked,
+                   format("input %d STAT_BLANK %u, expected %u", port, blanked, f.models[port].last_window.blanked));
+  }
+  f.check.expect(f.models[2].blank_caps > 0, "no run reached the cap on input 2");
+  f.finish(results, "blank_pulses");
+}
+
+// two tones through the adaptive notches, zeros read back
+void notch_tones(Fe &f, drn::Results &results) {
+  f.reset();
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(41), drn::SignalSynth(42), drn::SignalSynth(43)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.notch_enable = {port != 1, true};
+    if (port == 2) {
+      c.blank_enable = true;
+      c.blank_settle = 100;
+      c.notch_step = 8;
+      c.notch_pole = 6;
+    }
+    clean_setup(f, port, c);
+    synth[port].gain = 1.5;
+    synth[port].tones.push_back({1.2e6, 2.5, 0.1});
+    synth[port].tones.push_back({-4.0e6, 1.5, 0.7});
+  }
+  uint64_t start = f.bench.cycle + 5;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + 2 * port, 8000, 10, [&synth, port](int) { return synth[port].next(); });
+  f.run_segment("notch");
+  check_clean_state(f);
+  const drn::Notch &fast = f.models[2].notches[0];
+  f.check.expect(fast.w_i != 0 || fast.w_q != 0, "notch zero never moved");
+  f.finish(results, "notch_tones");
+}
+
+// sample and snap_sample hold between their valid pulses, also across capture starts
+void outputs_held(Fe &f, drn::Results &results) {
+  std::mt19937 rng(12);
+  f.reset();
+  f.check_hold = true;
+  uint64_t start = f.bench.cycle + 5;
+  for (int port = 0; port < PORTS; port++) f.periodic(port, start + port, 3000, 10, random_codes(rng));
+  for (int c = 0; c < 12; c++)
+    f.captures[start + 10 * uint64_t(200 + 230 * c) + SAMPLE_DELAY + 1] = {c % 3, uint32_t(rng())};
+  f.run_segment("held");
+  f.check_hold = false;
+  f.finish(results, "outputs_held");
+}
+
+// reset while samples flow, registers in the first cycle after release, then a clean restart
+void reset_mid_traffic(Fe &f, drn::Results &results) {
+  std::mt19937 rng(9);
+  f.reset();
+  for (int port = 0; port < PORTS; port++) f.write(port, CTRL, 0x0341);
+  uint64_t start = f.bench.cycle + 5;
+  for (int port = 0; port < PORTS; port++) f.periodic(port, start + port, 500, 10, random_codes(rng));
+  f.schedule[1][start + 2000] = IqCode{1, 1};
+  f.bench.step(2503);
+  f.bench.assert_reset();
+  f.idle();
+  for (auto &port : f.schedule) port.clear();
+  f.bench.step(3);
+  f.bench.top.rst_n = 1;
+  f.clear_observed();
+  for (int port = 0; port < PORTS; port++) {
+    f.check.expect(f.read(port, ID) == 0xD7A00002u + port, format("input %d ID right after reset", port));
+    f.check.expect(f.read(port, CTRL) == 0xA1, "CTRL not reset");
+    f.check.expect(f.read(port, DC_I) == 0 && f.read(port, EARLY) == 0 && f.read(port, STAT_SEQ) == 0,
+                   "state kept over reset");
+  }
+  for (auto &model : f.models) model = drn::FeModel();
+  f.any_accepted = {};
+  f.totals = {};
+  start = f.bench.cycle + 4;
+  for (int port = 0; port < PORTS; port++) f.periodic(port, start + 3 * port, 600, 10, random_codes(rng));
+  f.run_segment("after reset");
+  f.check_counters();
+  f.check_estimates();
+  f.finish(results, "reset_mid_traffic");
+}
+
+// the synthesizer itself: carrier power against the noise, data signs, code doppler, pulses and clamping
+void signal_synth(Fe &f, drn::Results &results) {
+  auto codes = drn::load_codes("dv/tests/cases/codes.txt");
+  const double cn0 = 45.0;
+  const int per_ms = 61380;
+  drn::Satellite sat;
+  sat.code = codes[2];
+  sat.cn0_dbhz = cn0;
+  sat.doppler_hz = 1500.0;
+  sat.code_phase_chips = 1234.25;
+  sat.symbols = {0, 1, 1, 0, 1, 0, 0, 0, 1, 1};
+  drn::SignalSynth synth(21);
+  synth.satellites.push_back(sat);
+  std::vector<uint8_t> chips = drn::code_chips(sat.code);
+
+  // one 1 ms prompt per symbol, replica from the synthesizer's own phase laws
+  double sum_power = 0.0;
+  int sign_errors = 0;
+  for (int ms = 0; ms < 10; ms++) {
+    double acc_i = 0.0;
+    double acc_q = 0.0;
+    for (int n = 0; n < per_ms; n++) {
+      synth.next();
+      double t = double(synth.index - 1) / drn::SignalSynth::SAMPLE_RATE;
+      double phase = drn::SignalSynth::code_phase(sat, t);
+      long chip = long(std::fmod(phase, double(sat.code.length)));
+      double replica = chips[size_t(chip)] ? -1.0 : 1.0;
+      double angle = 6.283185307179586 * drn::SignalSynth::carrier_cycles(sat, t);
+      acc_i += replica * (synth.last_i * std::cos(angle) + synth.last_q * std::sin(angle));
+      acc_q += replica * (synth.last_q * std::cos(angle) - synth.last_i * std::sin(angle));
+    }
+    int sign = acc_i < 0 ? 1 : 0;
+    if (sign != sat.symbols[size_t(ms)]) sign_errors++;
+    sum_power += (acc_i * acc_i + acc_q * acc_q) / (double(per_ms) * per_ms);
+  }
+  // the prompt power per ms is A^2 plus 2 / N of noise
+  double carrier = sum_power / 10.0 - 2.0 / per_ms;
+  double measured = 10.0 * std::log10(carrier * drn::SignalSynth::SAMPLE_RATE / 2.0);
+  f.check.expect(std::fabs(measured - cn0) < 1.0, format("C/N0 %.2f dB-Hz from the prompts, set %.1f", measured, cn0));
+  f.check.expect(sign_errors == 0, format("%d data symbols with the wrong sign", sign_errors));
+
+  // code doppler: 1.5 kHz at 1,207.14 MHz moves the code by 12.7 chips per second
+  double drift = drn::SignalSynth::code_phase(sat, 1.0) - sat.code_phase_chips - drn::SignalSynth::CHIP_RATE;
+  f.check.expect(std::fabs(drift - 1500.0 * 10.23e6 / 1207.14e6) < 1e-6, format("code doppler %.4f chips", drift));
+
+  // a strong pulse pair clamps to the 4-bit range, and its peaks are 12 us apart
+  drn::SignalSynth pulsed(22);
+  pulsed.noise = false;
+  pulsed.pulses.push_back({10e-6, 20.0, 0.0});
+  int low = 0;
+  int high = 0;
+  for (int n = 0; n < 3000; n++) {
+    drn::IqCode x = pulsed.next();
+    if (x.i == 7) high++;
+    if (x.i < -8 || x.i > 7 || x.q < -8 || x.q > 7) low++;
+  }
+  double peak_gap = 0.0;
+  {
+    drn::PulsePair pair{10e-6, 1.0, 0.0};
+    double best = 0.0;
+    for (double t = 18e-6; t < 26e-6; t += 1e-8) {
+      double e = drn::SignalSynth::pulse_envelope(pair, t);
+      if (e > best) {
+        best = e;
+        peak_gap = t - 10e-6;
+      }
+    }
+  }
+  f.check.expect(low == 0 && high > 100, format("pulse codes out of range %d, saturated %d", low, high));
+  f.check.expect(std::fabs(peak_gap - 12e-6) < 0.1e-6, format("pulse spacing %.2f us", peak_gap * 1e6));
+  f.finish(results, "signal_synth");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  Fe fe;
+  fe.bench.arm_watchdog(50'000'000);
+  try {
+    registers(fe, results);
+    align_skew(fe, results);
+    align_lag3_reset_phase(fe, results);
+    align_ahead(fe, results);
+    early_stale_underrun(fe, results);
+    dc_requant(fe, results);
+    statistics(fe, results);
+    register_write_timing(fe, results);
+    snapshot_path(fe, results);
+    reset_mid_traffic(fe, results);
+    outputs_held(fe, results);
+    clean_registers(fe, results);
+    blank_pulses(fe, results);
+    notch_tones(fe, results);
+    signal_synth(fe, results);
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  } catch (const std::exception &error) {
+    results.check("harness", false, error.what());
+  }
+  fe.bench.top.final();
+  return 0;
+}

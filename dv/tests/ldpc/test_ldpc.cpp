@@ -1,0 +1,802 @@
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vdrn_ldpc.h"
+#include "drn_bench.h"
+#include "drn_crc.h"
+#include "drn_frame.h"
+#include "drn_gf64.h"
+#include "drn_ldpc_code.h"
+#include "drn_ldpc_model.h"
+#include "drn_pack.h"
+#include "drn_regbus.h"
+#include "verilated.h"
+
+namespace {
+
+using Top = Vdrn_ldpc;
+using drn::Bits;
+using drn::format;
+using Soft = std::vector<std::array<int, 6>>;
+
+constexpr int CHANNELS = 80;
+constexpr int ITERATION_CYCLES = 1375;
+constexpr int FIXED_LATENCY = 185;
+constexpr int LATENCY_LIMIT = 60000;
+
+enum LdpcReg : uint16_t {
+  ID_OFFSET = 0x000,
+  VERSION_OFFSET = 0x004,
+  CTRL = 0x008,
+  CONFIG = 0x00C,
+  STATUS = 0x010,
+  COMMAND = 0x014,
+  JOBS = 0x020,
+  DECODED = 0x024,
+  CONVERGED = 0x028,
+  DROP_FULL = 0x02C,
+  DROP_STALE = 0x030,
+  DROP_INVALID = 0x034,
+  DROP_FLUSH = 0x038,
+  LAST_CYCLES = 0x03C,
+  LAST_RESULT = 0x040,
+  TABLE = 0x400,
+};
+
+constexpr uint32_t STATUS_BUSY = 1;
+constexpr uint32_t STATUS_TABLE_READY = 2;
+constexpr uint32_t STATUS_TABLE_ERROR = 4;
+constexpr uint32_t STATUS_CHECKING = 8;
+
+struct Job {
+  int channel = 0;
+  int gen = 0;
+  uint16_t seq = 0;
+  int position = 0;
+  int polarity = 0;
+  uint16_t status = 0;
+  uint64_t rx_count = 0;
+};
+
+// what the decoder must output for one job
+struct Expected {
+  Job job;
+  drn::EmsDecoder::Result result;
+  uint64_t first_request = 0;
+  bool requested = false;
+};
+
+class Ldpc : public drn::Agent {
+ public:
+  Ldpc() : regs(bench), code(drn::LdpcCode::load("dv/tests/cases/ldpc_h.txt")), model(code) {
+    bench.add(*this);
+    codewords = drn::load_codewords("dv/tests/cases/ldpc_codewords.txt");
+    gens.fill(0);
+    idle();
+  }
+
+  void idle() {
+    auto &top = bench.top;
+    top.job_valid = 0;
+    top.cw_rsp_valid = 0;
+    top.frame_ready = 1;
+    put_gens();
+  }
+
+  void put_gens() {
+    Bits value(CHANNELS * 8);
+    for (int c = 0; c < CHANNELS; c++) value.put(8 * c, 8, uint64_t(gens[c]));
+    drn::to_port(bench.top.chan_gen, value);
+  }
+
+  void drive() override {
+    auto &top = bench.top;
+    put_gens();
+    top.frame_ready = frame_ready_percent >= 100 || int(rng() % 100) < frame_ready_percent;
+
+    top.job_valid = 0;
+    offering_ = !offers.empty() && offers.front().first <= bench.cycle;
+    if (offering_) {
+      const Job &job = offers.front().second;
+      const auto &layout = drn::job_layout();
+      Bits record = layout.make();
+      layout.put(record, "channel", job.channel);
+      layout.put(record, "gen", job.gen);
+      layout.put(record, "seq", job.seq);
+      layout.put(record, "position", job.position);
+      layout.put(record, "polarity", job.polarity);
+      layout.put(record, "status", job.status);
+      layout.put(record, "rx_count", job.rx_count);
+      drn::to_port(top.job, record);
+      top.job_valid = 1;
+    }
+
+    // codeword responses in request order
+    top.cw_rsp_valid = 0;
+    if (!responses_.empty() && responses_.front().first <= bench.cycle) {
+      drn::to_port(top.cw_rsp, responses_.front().second);
+      top.cw_rsp_valid = 1;
+      responses_.pop_front();
+    }
+  }
+
+  void sample() override {
+    auto &top = bench.top;
+    if (!top.rst_n) {
+      if (top.cw_rd_valid || top.frame_valid) check.fail("request or frame during reset");
+      return;
+    }
+    if (offering_) {
+      check.expect(top.job_ready, "job_ready low");
+      offers.pop_front();
+      jobs_offered++;
+    }
+    drops += top.evt_drop;
+
+    if (top.cw_rd_valid) {
+      const auto &layout = drn::cw_rd_req_layout();
+      Bits request = drn::from_port(top.cw_rd, layout.width());
+      int channel = int(layout.get(request, "channel"));
+      uint16_t seq = uint16_t(layout.get(request, "seq"));
+      int position = int(layout.get(request, "position"));
+      int symbol = int(layout.get(request, "symbol"));
+      bool last = layout.get(request, "last");
+      auto key = std::make_pair(channel, seq);
+      auto found = stored.find(key);
+      Bits response = drn::cw_rd_rsp_layout().make();
+      bool intact = found != stored.end() && symbol < 162;
+      if (found == stored.end()) check.fail(format("read of an unknown codeword ch %d seq %u", channel, seq));
+      if (intact) {
+        const auto &soft = found->second.soft;
+        for (int b = 0; b < 6; b++) response.put(1 + 6 * b, 6, uint64_t(soft[symbol][b]) & 63);
+        intact = !found->second.broken.count(symbol);
+        check.expect(position == found->second.position, "request carries the wrong position");
+      }
+      response.put(0, 1, intact);
+
+      // requests of one job come in 162 consecutive cycles
+      if (symbol == 0) {
+        read_symbol_ = 0;
+        read_key_ = key;
+        for (auto &expect : pending)
+          if (!expect.requested && expect.job.channel == channel && expect.job.seq == seq) {
+            expect.requested = true;
+            expect.first_request = bench.cycle;
+            break;
+          }
+      } else {
+        check.expect(key == read_key_ && symbol == read_symbol_ + 1 && bench.cycle == last_request_ + 1,
+                     format("request of symbol %d out of sequence", symbol));
+        read_symbol_ = symbol;
+      }
+      check.expect(last == (symbol == 161), "last flag on the wrong symbol");
+      last_request_ = bench.cycle;
+      int latency = latency_min + (latency_max > latency_min ? int(rng() % (latency_max - latency_min + 1)) : 0);
+      uint64_t due = std::max<uint64_t>(bench.cycle + latency, responses_.empty() ? 0 : responses_.back().first + 1);
+      responses_.push_back({due, response});
+    }
+
+    // frames in model order
+    if (top.frame_valid) {
+      Bits frame = drn::from_port(top.frame, drn::frame_layout().width());
+      if (!frame_waiting_) {
+        frame_waiting_ = true;
+        frame_first_cycle_ = bench.cycle;
+        held_frame_ = frame;
+      } else {
+        bool same = true;
+        for (int b = 0; b < drn::frame_layout().width(); b++) same = same && frame.bit(b) == held_frame_.bit(b);
+        check.expect(same, "frame changed while frame_ready was low");
+      }
+      if (top.frame_ready) {
+        frame_waiting_ = false;
+        compare_frame(frame);
+      }
+    }
+  }
+
+  void compare_frame(const Bits &frame) {
+    const auto &layout = drn::frame_layout();
+    frames_seen++;
+    if (pending.empty()) {
+      check.fail("frame the model does not expect");
+      return;
+    }
+    Expected expect = pending.front();
+    pending.pop_front();
+    const Job &job = expect.job;
+    int channel = int(layout.get(frame, "channel"));
+    int iterations = int(layout.get(frame, "iterations"));
+    bool converged = layout.get(frame, "converged");
+    check.expect(channel == job.channel && int(layout.get(frame, "gen")) == job.gen &&
+                     layout.get(frame, "seq") == job.seq && int(layout.get(frame, "polarity")) == job.polarity &&
+                     layout.get(frame, "status") == job.status && layout.get(frame, "rx_count") == job.rx_count,
+                 format("frame header of ch %d seq %u differs from its job", job.channel, job.seq));
+    check.expect(iterations == expect.result.iterations && converged == expect.result.converged,
+                 format("ch %d seq %u: %d iterations converged %d, model %d converged %d", job.channel, job.seq,
+                        iterations, converged, expect.result.iterations, expect.result.converged));
+    int lsb = layout.lsb("bits");
+    int wrong = 0;
+    for (int i = 0; i < drn::MESSAGE_BITS; i++) wrong += frame.bit(lsb + 485 - i) != expect.result.bits[i];
+    check.expect(wrong == 0, format("ch %d seq %u: %d decoded bits differ from the model", job.channel, job.seq, wrong));
+    if (expect.requested) {
+      uint64_t cycles = frame_first_cycle_ - expect.first_request;
+      last_latency = cycles;
+      if (check_latency) {
+        uint64_t formula = FIXED_LATENCY + latency_min + uint64_t(ITERATION_CYCLES) * iterations;
+        check.expect(cycles == formula, format("latency %llu cycles for %d iterations, the chapter gives %llu",
+                                               (unsigned long long)cycles, iterations, (unsigned long long)formula));
+      }
+      max_latency = std::max(max_latency, cycles);
+    }
+    if (converged) converged_seen++;
+  }
+
+  void reset() override {
+    offers.clear();
+    responses_.clear();
+    pending.clear();
+    frame_waiting_ = false;
+  }
+
+  // a stored codeword and the job for it, and the model's expected frame
+  void submit(const Job &job, const Soft &soft, uint64_t delay, bool expect_frame = true,
+              std::set<int> broken = {}) {
+    stored[{job.channel, job.seq}] = {soft, job.position, broken};
+    offers.push_back({bench.cycle + delay, job});
+    if (expect_frame) {
+      Expected expect;
+      expect.job = job;
+      model.offset = offset;
+      model.limit = limit;
+      expect.result = model.decode(soft, job.polarity);
+      pending.push_back(expect);
+    }
+  }
+
+  Soft noisy(const drn::Symbols &codeword, double ebn0, double scale, int polarity) {
+    std::vector<double> received;
+    drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, noise_rng, &received);
+    Soft soft = drn::soft_from_received(received, scale);
+    if (polarity)
+      for (auto &symbol : soft)
+        for (auto &value : symbol) value = -value;
+    return soft;
+  }
+
+  Soft random_soft() {
+    Soft soft(162);
+    for (auto &symbol : soft)
+      for (auto &value : symbol) value = int(noise_rng() % 64) - 32;
+    return soft;
+  }
+
+  Job make_job(int channel, uint16_t seq) {
+    Job job;
+    job.channel = channel;
+    job.gen = gens[channel];
+    job.seq = seq;
+    job.position = int(rng() % 1000);
+    job.polarity = 0;
+    job.status = uint16_t(rng() & 0xfff);
+    job.rx_count = (uint64_t(rng()) << 24) ^ rng();
+    return job;
+  }
+
+  bool load_table() {
+    bool ok = true;
+    for (int e = 0; e < 324; e++) {
+      const auto &entry = code.rows[e / 4][e % 4];
+      auto result = regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+      ok = ok && result.done && !result.error;
+    }
+    return ok;
+  }
+
+  // the check takes 327 cycles, its result counts once CHECKING has cleared
+  bool enable() {
+    regs.write(CTRL, 1);
+    for (int n = 0; n < 100; n++) {
+      bench.step(8);
+      uint32_t status = reg(STATUS);
+      if (status & STATUS_CHECKING) continue;
+      if (status & STATUS_TABLE_READY) return true;
+      if (status & STATUS_TABLE_ERROR) return false;
+    }
+    return false;
+  }
+
+  void begin(bool load = true) {
+    idle();
+    bench.reset(6);
+    bench.step(2);
+    check = drn::Checker();
+    stored.clear();
+    frames_seen = 0;
+    converged_seen = 0;
+    jobs_offered = 0;
+    drops = 0;
+    max_latency = 0;
+    frame_ready_percent = 100;
+    latency_min = 4;
+    latency_max = 4;
+    check_latency = true;
+    offset = 4;
+    limit = 32;
+    bench.new_errors();
+    if (load) {
+      check.expect(load_table(), "table write refused");
+      check.expect(enable(), "table check did not pass");
+    }
+  }
+
+  void configure(int new_limit, int new_offset) {
+    limit = new_limit;
+    offset = new_offset;
+    auto result = regs.write(CONFIG, uint32_t(new_limit) | uint32_t(new_offset) << 8);
+    check.expect(result.done && !result.error, "CONFIG write refused");
+  }
+
+  void run_out(uint64_t limit_cycles = 3'000'000) {
+    uint64_t end = bench.cycle + limit_cycles;
+    while ((!offers.empty() || !pending.empty() || !responses_.empty()) && bench.cycle < end) bench.step(64);
+    bench.step(64);
+    check.expect(pending.empty(), format("%zu expected frames never came", pending.size()));
+  }
+
+  uint32_t reg(uint16_t offset_value) {
+    auto result = regs.read(offset_value);
+    if (!result.done || result.error) check.fail(format("register %03x not readable", offset_value));
+    return result.data;
+  }
+
+  // every job ends in exactly one counter
+  void compare_counters(uint32_t decoded, uint32_t full, uint32_t stale, uint32_t invalid, uint32_t flush) {
+    uint32_t jobs = reg(JOBS);
+    uint32_t seen[5] = {reg(DECODED), reg(DROP_FULL), reg(DROP_STALE), reg(DROP_INVALID), reg(DROP_FLUSH)};
+    uint32_t expect[5] = {decoded, full, stale, invalid, flush};
+    const char *names[5] = {"DECODED", "DROP_FULL", "DROP_STALE", "DROP_INVALID", "DROP_FLUSH"};
+    uint32_t sum = 0;
+    for (int k = 0; k < 5; k++) {
+      sum += seen[k];
+      check.expect(seen[k] == expect[k], format("%s %u, expected %u", names[k], seen[k], expect[k]));
+    }
+    check.expect(jobs == uint32_t(jobs_offered) && jobs == sum,
+                 format("JOBS %u, offered %d, sum of outcomes %u", jobs, jobs_offered, sum));
+    check.expect(reg(CONVERGED) == uint32_t(converged_seen), "CONVERGED differs from the frames seen");
+  }
+
+  void finish(drn::Results &results, const std::string &name) {
+    check.expect(bench.new_errors() == 0, "assertion failed in the design");
+    results.check(name, check.ok(), check.why());
+  }
+
+  struct Stored {
+    Soft soft;
+    int position;
+    std::set<int> broken;
+  };
+
+  drn::Bench<Top> bench;
+  drn::RegBus<Top> regs;
+  drn::LdpcCode code;
+  drn::EmsDecoder model;
+  drn::Checker check;
+  std::vector<drn::CaseCodeword> codewords;
+  std::array<int, CHANNELS> gens;
+  std::deque<std::pair<uint64_t, Job>> offers;
+  std::deque<Expected> pending;
+  std::map<std::pair<int, uint16_t>, Stored> stored;
+  std::mt19937 rng{41};
+  std::mt19937 noise_rng{42};
+  int frame_ready_percent = 100;
+  int latency_min = 4;
+  int latency_max = 4;
+  bool check_latency = true;
+  int offset = 4;
+  int limit = 32;
+  int frames_seen = 0;
+  int converged_seen = 0;
+  int jobs_offered = 0;
+  int drops = 0;
+  uint64_t max_latency = 0;
+  uint64_t last_latency = 0;
+
+ private:
+  bool offering_ = false;
+  std::deque<std::pair<uint64_t, Bits>> responses_;
+  int read_symbol_ = 0;
+  std::pair<int, uint16_t> read_key_;
+  uint64_t last_request_ = 0;
+  bool frame_waiting_ = false;
+  uint64_t frame_first_cycle_ = 0;
+  Bits held_frame_;
+};
+
+// independent checks of the model's inputs: galois codewords, CRC and the encoder
+void model_tables(Ldpc &l, drn::Results &results) {
+  drn::Checker check;
+  std::vector<uint8_t> ascii;
+  for (char c : std::string("123456789"))
+    for (int b = 7; b >= 0; b--) ascii.push_back((c >> b) & 1);
+  check.expect(drn::crc24q(ascii, ascii.size()) == 0xCDE703, "CRC-24Q of \"123456789\" is not 0xCDE703");
+  for (int a = 1; a < 64; a++) check.expect(drn::Gf64::mul(uint8_t(a), drn::Gf64::inv(uint8_t(a))) == 1, "GF(64) inverse");
+  check.expect(drn::Gf64::exp(63) == 1 && drn::Gf64::mul(32, 2) == 3, "GF(64) is not over x^6 + x + 1");
+  int frames = 0;
+  for (const auto &codeword : l.codewords) {
+    drn::Symbols message(codeword.symbols.begin(), codeword.symbols.begin() + drn::LDPC_K);
+    check.expect(l.code.syndrome_zero(codeword.symbols), "galois codeword fails the parity checks");
+    check.expect(l.code.encode(message) == codeword.symbols, "model encoder differs from galois");
+    check.expect(drn::crc_ok(drn::symbols_to_bits(message)) == codeword.crc_ok, "CRC flag of a codeword differs");
+    frames += codeword.crc_ok;
+  }
+  check.expect(l.codewords.size() == 48 && frames == 24, "codeword table incomplete");
+  results.check("model_tables", check.ok(), check.why());
+}
+
+void table_load(Ldpc &l, drn::Results &results) {
+  l.begin(false);
+  auto &check = l.check;
+  check.expect(l.reg(ID_OFFSET) == 0xD7A0000A && l.reg(VERSION_OFFSET) == 0x00010000, "ID or VERSION");
+  check.expect(l.reg(CONFIG) == (32u | 4u << 8), format("CONFIG reset value %08x", l.reg(CONFIG)));
+
+  // a check after reset fails until every entry has been written
+  for (int e = 0; e < 300; e++) {
+    const auto &entry = l.code.rows[e / 4][e % 4];
+    l.regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+  }
+  check.expect(!l.enable() && (l.reg(STATUS) & STATUS_TABLE_ERROR), "partly written table accepted");
+  l.regs.write(CTRL, 0);
+  check.expect(l.load_table(), "table write refused while disabled");
+  check.expect(l.enable(), "complete table rejected");
+
+  // no table access while enabled
+  auto write = l.regs.write(TABLE + 4 * 7, 5 | 9 << 8);
+  auto read = l.regs.read(TABLE + 4 * 7);
+  check.expect(write.done && write.error, "table write accepted while enabled");
+  check.expect(read.done && read.error, "table read accepted while enabled");
+  l.regs.write(CTRL, 0);
+  check.expect(!(l.reg(STATUS) & STATUS_TABLE_READY), "TABLE_READY still set after disable");
+  const auto &entry = l.code.rows[1][3];
+  check.expect(l.reg(TABLE + 4 * 7) == (uint32_t(entry.column) | uint32_t(entry.coeff) << 8),
+               "refused write changed the entry");
+  auto column = l.regs.write(TABLE + 4 * 7, 162 | 9 << 8);
+  auto coeff = l.regs.write(TABLE + 4 * 7, 5);
+  check.expect(column.error && coeff.error, "column 162 or coefficient 0 accepted");
+
+  // a column used three times is rejected
+  const auto &other = l.code.rows[2][0];
+  l.regs.write(TABLE + 4 * 7, uint32_t(other.column) | uint32_t(entry.coeff) << 8);
+  check.expect(!l.enable() && (l.reg(STATUS) & STATUS_TABLE_ERROR), "table with a column of weight 3 accepted");
+  l.regs.write(CTRL, 0);
+  l.regs.write(TABLE + 4 * 7, uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+  check.expect(l.enable(), "repaired table rejected");
+  auto limit = l.regs.write(CONFIG, 33);
+  check.expect(limit.error && l.reg(CONFIG) == (32u | 4u << 8), "ITER_LIMIT 33 accepted");
+  l.finish(results, "table_load");
+}
+
+// galois codewords through AWGN at several Eb/N0, bit-exact against the model
+void decode_awgn(Ldpc &l, drn::Results &results) {
+  l.begin();
+  int frames = 0;
+  for (double ebn0 : {1.0, 1.5, 2.0, 3.0}) {
+    for (int n = 0; n < 6; n++) {
+      const auto &codeword = l.codewords[(frames * 7) % l.codewords.size()];
+      int channel = (frames * 13) % CHANNELS;
+      Job job = l.make_job(channel, uint16_t(frames));
+      job.polarity = n % 3 == 2;
+      l.submit(job, l.noisy(codeword.symbols, ebn0, 8.0, job.polarity), 10);
+      frames++;
+    }
+  }
+  l.run_out();
+  l.compare_counters(uint32_t(frames), 0, 0, 0, 0);
+  l.check.expect(l.converged_seen >= 12 && l.converged_seen < frames, format("%d of %d converged", l.converged_seen, frames));
+  l.finish(results, "decode_awgn");
+}
+
+// other limits and offsets, saturated soft values and a varying response latency
+void decode_config(Ldpc &l, drn::Results &results) {
+  l.begin();
+  l.check_latency = false;
+  l.latency_min = 2;
+  l.latency_max = 9;
+  l.frame_ready_percent = 30;
+  int frames = 0;
+  for (auto setting : {std::make_pair(5, 4), std::make_pair(32, 1), std::make_pair(12, 9), std::make_pair(1, 15)}) {
+    l.run_out();
+    l.configure(setting.first, setting.second);
+    for (int n = 0; n < 4; n++) {
+      const auto &codeword = l.codewords[(frames * 5 + 3) % l.codewords.size()];
+      Job job = l.make_job((frames * 11) % CHANNELS, uint16_t(500 + frames));
+      Soft soft = l.noisy(codeword.symbols, 1.2 + 0.3 * n, 14.0, 0);
+      if (n == 1)
+        for (auto &symbol : soft) symbol[l.rng() % 6] = -32;
+      l.submit(job, soft, 5);
+      frames++;
+    }
+  }
+  l.run_out();
+  l.compare_counters(uint32_t(frames), 0, 0, 0, 0);
+  l.finish(results, "decode_config");
+}
+
+// table writes refused while a failed check still runs, a re-enable during the check, then a reset
+void table_check_overlap(Ldpc &l, drn::Results &results) {
+  l.begin(false);
+  for (int e = 0; e < 300; e++) {
+    const auto &entry = l.code.rows[e / 4][e % 4];
+    l.regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+  }
+  l.regs.write(CTRL, 1);
+  l.bench.step(20);
+  l.regs.write(CTRL, 0);
+  int refused = 0;
+  for (int e = 0; e < 324; e++) {
+    const auto &entry = l.code.rows[e / 4][e % 4];
+    refused += l.regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8).error;
+  }
+  l.regs.write(CTRL, 1);
+  l.bench.step(1000);
+  l.check.expect(refused > 0, "no table write was refused while the check ran");
+  l.bench.reset(6);
+  l.bench.step(2);
+  l.check.expect(l.load_table(), "table write refused after reset");
+  l.check.expect(l.enable(), "table check failed after reset");
+  for (int input = 0; input < 3; input++) l.submit(l.make_job(input, uint16_t(input)), l.random_soft(), 1);
+  l.run_out();
+  l.compare_counters(3, 0, 0, 0, 0);
+  l.finish(results, "table_check_overlap");
+}
+
+// random input at the limit of 32, then a search for the first limit at which a mismatch shows
+void decode_random(Ldpc &l, drn::Results &results) {
+  l.begin();
+  for (int input = 0; input < 4; input++) {
+    Soft soft = l.random_soft();
+    l.configure(32, 4);
+    l.submit(l.make_job(input, uint16_t(100 * input)), soft, 1);
+    l.run_out();
+    if (l.check.ok()) continue;
+    int good = 0;
+    int bad = 32;
+    while (bad - good > 1) {
+      int limit = (good + bad) / 2;
+      drn::Checker saved = l.check;
+      l.check = drn::Checker();
+      l.configure(limit, 4);
+      l.submit(l.make_job(input, uint16_t(100 * input + limit)), soft, 1);
+      l.run_out();
+      (l.check.ok() ? good : bad) = limit;
+      l.check = saved;
+    }
+    l.check.fail(format("random input %d first differs at a limit of %d iterations", input, bad));
+  }
+  l.finish(results, "decode_random");
+}
+
+// non-converging input at the iteration limit of 32
+void latency_worst_case(Ldpc &l, drn::Results &results) {
+  l.begin();
+  for (int n = 0; n < 3; n++) l.submit(l.make_job(n * 30, uint16_t(n)), l.random_soft(), 5);
+  l.run_out();
+  l.compare_counters(3, 0, 0, 0, 0);
+  uint32_t cycles = l.reg(LAST_CYCLES);
+  uint32_t last = l.reg(LAST_RESULT);
+  l.check.expect(l.converged_seen == 0, "random input converged");
+  l.check.expect(l.max_latency <= LATENCY_LIMIT, format("worst latency %llu cycles", (unsigned long long)l.max_latency));
+  l.check.expect(cycles == l.last_latency && (last & 0x3f) == 32 && !(last & 0x100),
+                 format("LAST_CYCLES %u LAST_RESULT %03x, seen %llu", cycles, last, (unsigned long long)l.last_latency));
+  std::printf("latency at 32 iterations: %llu cycles (limit %d)\n", (unsigned long long)l.max_latency, LATENCY_LIMIT);
+  l.finish(results, "latency_worst_case");
+}
+
+// decoder disabled: the queue fills and drops, then drains in order
+void queue_full(Ldpc &l, drn::Results &results) {
+  l.begin();
+  l.configure(1, 4);
+  l.regs.write(CTRL, 0);
+  for (int n = 0; n < CHANNELS + 6; n++) {
+    Job job = l.make_job(n % CHANNELS, uint16_t(n));
+    l.submit(job, l.random_soft(), 1, n < CHANNELS);
+  }
+  l.bench.step(CHANNELS + 40);
+  uint32_t status = l.reg(STATUS);
+  l.check.expect(((status >> 16) & 0xff) == CHANNELS, format("QUEUE_COUNT %u", (status >> 16) & 0xff));
+  l.check.expect(l.reg(DROP_FULL) == 6 && l.drops == 6, format("DROP_FULL %u, %d evt_drop pulses", l.reg(DROP_FULL), l.drops));
+  l.check.expect(l.frames_seen == 0, "a frame came out of a disabled decoder");
+  l.check.expect(l.enable(), "table check failed on re-enable");
+  l.run_out(CHANNELS * 3000);
+  l.compare_counters(CHANNELS, 6, 0, 0, 0);
+  l.finish(results, "queue_full");
+}
+
+// stale at start, stale at output, out-of-range channel, change while waiting at the output
+void stale_jobs(Ldpc &l, drn::Results &results) {
+  l.begin();
+  l.configure(3, 4);
+  l.gens[5] = 7;
+  Job stale = l.make_job(5, 1);
+  stale.gen = 6;
+  l.submit(stale, l.random_soft(), 1, false);
+  Job bad = l.make_job(0, 2);
+  bad.channel = 90;
+  l.stored[{90, 2}] = {l.random_soft(), bad.position, {}};
+  l.offers.push_back({l.bench.cycle + 3, bad});
+  l.run_out();
+  l.compare_counters(0, 0, 2, 0, 0);
+
+  // generation changes while the job decodes
+  Job during = l.make_job(9, 3);
+  l.submit(during, l.random_soft(), 1, false);
+  l.bench.step(1000);
+  l.gens[9]++;
+  l.bench.step(4 * ITERATION_CYCLES);
+  l.gens[9]++;
+  l.run_out();
+  l.check.expect(l.frames_seen == 0, "frame of a job that went stale during decoding");
+  l.compare_counters(0, 0, 3, 0, 0);
+
+  // a frame already in the output register is still delivered
+  l.frame_ready_percent = 0;
+  Job waiting = l.make_job(12, 4);
+  l.submit(waiting, l.random_soft(), 1);
+  l.bench.step(300 + 3 * ITERATION_CYCLES);
+  l.gens[12]++;
+  l.bench.step(50);
+  l.frame_ready_percent = 100;
+  l.run_out();
+  l.compare_counters(1, 0, 3, 0, 0);
+  l.finish(results, "stale_jobs");
+}
+
+void invalid_codeword(Ldpc &l, drn::Results &results) {
+  l.begin();
+  l.configure(2, 4);
+  l.submit(l.make_job(3, 10), l.random_soft(), 1, false, {0});
+  l.submit(l.make_job(4, 11), l.random_soft(), 1, false, {77});
+  l.submit(l.make_job(5, 12), l.random_soft(), 1, false, {161});
+  l.submit(l.make_job(6, 13), l.random_soft(), 1);
+  l.run_out();
+  l.compare_counters(1, 0, 0, 3, 0);
+  l.check.expect(l.drops == 3, format("%d evt_drop pulses", l.drops));
+  l.finish(results, "invalid_codeword");
+}
+
+void flush(Ldpc &l, drn::Results &results) {
+  l.begin();
+  for (int n = 0; n < 6; n++) l.submit(l.make_job(n, uint16_t(n)), l.random_soft(), 1, false);
+  l.bench.step(400 + ITERATION_CYCLES);
+  l.regs.write(COMMAND, 1);
+  l.bench.step(200);
+  l.check.expect(!(l.reg(STATUS) & STATUS_BUSY) && ((l.reg(STATUS) >> 16) & 0xff) == 0, "decoder busy after flush");
+  l.pending.clear();
+  l.compare_counters(0, 0, 0, 0, 6);
+  l.check.expect(l.frames_seen == 0, "frame of a flushed job");
+  l.configure(4, 4);
+  l.submit(l.make_job(40, 99), l.noisy(l.codewords[3].symbols, 3.0, 8.0, 0), 1);
+  l.run_out();
+  l.compare_counters(1, 0, 0, 0, 6);
+  l.regs.write(COMMAND, 2);
+  l.check.expect(l.reg(JOBS) == 0 && l.reg(DECODED) == 0 && l.reg(LAST_CYCLES) == 0, "COMMAND.CLEAR left counters");
+  l.finish(results, "flush");
+}
+
+void reset_mid_traffic(Ldpc &l, drn::Results &results) {
+  l.begin();
+  for (int n = 0; n < 3; n++) l.submit(l.make_job(n, uint16_t(n)), l.random_soft(), 1);
+  l.bench.step(300 + 2 * ITERATION_CYCLES);
+  l.bench.assert_reset();
+  l.bench.step(4);
+  auto &top = l.bench.top;
+  top.eval();
+  l.check.expect(!top.cw_rd_valid && !top.frame_valid, "request or frame in reset");
+  top.rst_n = 1;
+  auto first = l.regs.read(ID_OFFSET);
+  l.check.expect(first.done && !first.error && first.data == 0xD7A0000A, "first-cycle register read failed");
+  l.check.expect(l.reg(JOBS) == 0 && l.reg(CTRL) == 0 && l.reg(CONFIG) == (32u | 4u << 8), "state survived reset");
+  l.check.expect(!l.enable(), "table check passed after reset without a reload");
+  l.regs.write(CTRL, 0);
+  l.check.expect(l.load_table() && l.enable(), "reloaded table rejected");
+  l.jobs_offered = 0;
+  l.frames_seen = 0;
+  l.converged_seen = 0;
+  l.configure(3, 4);
+  l.submit(l.make_job(7, 70), l.noisy(l.codewords[5].symbols, 3.0, 8.0, 0), 1);
+  l.run_out();
+  l.compare_counters(1, 0, 0, 0, 0);
+  l.finish(results, "reset_mid_traffic");
+}
+
+// Eb/N0 at a frame error rate of 1e-2 by log-linear interpolation, or NAN
+double crossing(const std::vector<double> &ebn0, const std::vector<double> &fer) {
+  for (size_t k = 1; k < fer.size(); k++) {
+    if (fer[k - 1] >= 1e-2 && fer[k] < 1e-2) {
+      double high = std::log10(std::max(fer[k - 1], 1e-6));
+      double low = std::log10(std::max(fer[k], 1e-6));
+      return ebn0[k - 1] + (ebn0[k] - ebn0[k - 1]) * (high + 2.0) / (high - low);
+    }
+  }
+  return NAN;
+}
+
+// frame error rate of the fixed-point model against the floating-point decoder, same noise for both
+void fer_target(Ldpc &l, drn::Results &results, int frames) {
+  drn::Checker check;
+  drn::EmsDecoder fixed(l.code);
+  fixed.offset = 4;
+  fixed.limit = 32;
+  std::vector<double> points;
+  std::vector<double> fer_fixed;
+  std::vector<double> fer_float;
+  for (int k = 0; k < 6; k++) {
+    double ebn0 = 1.25 + 0.25 * k;
+    std::mt19937 rng(1000 + k);
+    int errors_fixed = 0;
+    int errors_float = 0;
+    for (int f = 0; f < frames; f++) {
+      drn::Symbols message(drn::LDPC_K);
+      for (auto &symbol : message) symbol = rng() & 63;
+      auto codeword = l.code.encode(message);
+      std::vector<double> received;
+      auto llrs = drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, rng, &received);
+      errors_fixed += fixed.decode(drn::soft_from_received(received, 8.0), false).decisions != codeword;
+      errors_float += drn::decode_float(l.code, llrs, 32).symbols != codeword;
+    }
+    points.push_back(ebn0);
+    fer_fixed.push_back(double(errors_fixed) / frames);
+    fer_float.push_back(double(errors_float) / frames);
+    std::printf("fer at %.2f dB over %d frames: fixed %.4f, float %.4f\n", ebn0, frames, fer_fixed.back(),
+                fer_float.back());
+  }
+  double at_fixed = crossing(points, fer_fixed);
+  double at_float = crossing(points, fer_float);
+  std::printf("Eb/N0 at FER 1e-2: fixed %.2f dB, float %.2f dB, gap %.2f dB (limit 0.3 dB)\n", at_fixed, at_float,
+              at_fixed - at_float);
+  check.expect(!std::isnan(at_fixed) && !std::isnan(at_float), "FER 1e-2 not crossed between 1.25 and 2.5 dB");
+  check.expect(at_fixed - at_float <= 0.3, format("fixed-point decoder %.2f dB behind the floating-point one",
+                                                  at_fixed - at_float));
+  results.check("fer_target", check.ok(), check.why());
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  Ldpc ldpc;
+  ldpc.bench.arm_watchdog(100'000'000);
+  try {
+    model_tables(ldpc, results);
+    table_load(ldpc, results);
+    decode_awgn(ldpc, results);
+    decode_config(ldpc, results);
+    table_check_overlap(ldpc, results);
+    decode_random(ldpc, results);
+    latency_worst_case(ldpc, results);
+    queue_full(ldpc, results);
+    stale_jobs(ldpc, results);
+    invalid_codeword(ldpc, results);
+    flush(ldpc, results);
+    reset_mid_traffic(ldpc, results);
+    const char *frames = Verilated::commandArgsPlusMatch("fer_frames=");
+    fer_target(ldpc, results, *frames ? std::atoi(frames + std::strlen("+fer_frames=")) : 400);
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  } catch (const std::exception &error) {
+    results.check("harness", false, error.what());
+  }
+  ldpc.bench.top.final();
+  return 0;
+}

@@ -1,0 +1,684 @@
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <initializer_list>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vdrn_snap.h"
+#include "drn_bench.h"
+#include "drn_pack.h"
+#include "drn_regbus.h"
+#include "drn_snap_model.h"
+#include "verilated.h"
+
+namespace {
+
+using Top = Vdrn_snap;
+using drn::format;
+using drn::SnapModel;
+using drn::SnapRequest;
+
+constexpr int INPUTS = 3;
+constexpr uint64_t COUNT_BASE = 0xfffe'0000ull;
+constexpr uint64_t SNAP_DELAY = 12;
+
+enum SnapReg : uint16_t {
+  ID = 0x000,
+  VERSION = 0x004,
+  CTRL = 0x008,
+  MAX_AGE = 0x00C,
+  STATUS = 0x010,
+  START_LO = 0x014,
+  START_HI = 0x018,
+  NCO = 0x01C,
+  LENGTH = 0x020,
+  AGE = 0x024,
+  PRN_LO = 0x028,
+  PRN_HI = 0x02C,
+  CAPTURES = 0x030,
+  REUSES = 0x034,
+  ABORTS = 0x038,
+};
+
+const drn::Layout &tick_layout() {
+  static const drn::Layout layout{{"valid", 1}, {"count", 64}};
+  return layout;
+}
+const drn::Layout &cap_req_layout() {
+  static const drn::Layout layout{{"input_sel", 2}, {"prn", 6}, {"noncoh", 4}, {"nco_offset", 32}, {"fresh", 1}};
+  return layout;
+}
+const drn::Layout &cap_rsp_layout() {
+  static const drn::Layout layout{{"reused", 1}, {"start_count", 64}};
+  return layout;
+}
+
+// the front end's snapshot sample formed at input sample count, as a 4-bit code
+int snap_value(int input, uint64_t count) {
+  uint64_t x = count * 0x9e3779b97f4a7c15ull + uint64_t(input) * 0xbf58476d1ce4e5b9ull;
+  x ^= x >> 29;
+  x *= 0x94d049bb133111ebull;
+  return int((x >> 40) & 15);
+}
+
+struct Completion {
+  bool done = false;
+  bool reused = false;
+  uint64_t start = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t done_cycle = 0;
+};
+
+class Snap {
+ public:
+  Snap() : regs(bench) {
+    bench.before_edge = [this] { drive(); };
+    bench.at_edge = [this] { observe(); };
+    idle();
+  }
+
+  void idle() {
+    auto &top = bench.top;
+    top.snap_valid = 0;
+    top.snap_sample = 0;
+    top.cap_req_valid = 0;
+    top.cap_req = 0;
+    top.cap_abort = 0;
+    top.replay_req_valid = 0;
+    top.replay_req = 0;
+    drn::to_port(top.tick, tick_layout().make());
+  }
+
+  void reset() {
+    idle();
+    cap_pending = false;
+    replay_pending = false;
+    abort_at = ~0ull;
+    bench.reset();
+    model = SnapModel(INPUTS);
+    pending_outputs.clear();
+    next_output = {};
+    ticks = 0;
+    next_tick = bench.cycle + 3;
+    bench.new_errors();
+  }
+
+  void drive() {
+    auto &top = bench.top;
+    drn::Bits tick = tick_layout().make();
+    tick_on = bench.cycle >= next_tick;
+    if (tick_on) {
+      tick_count = COUNT_BASE + ticks;
+      ticks++;
+      next_tick = bench.cycle + 10;
+    }
+    tick_layout().put(tick, "valid", tick_on);
+    tick_layout().put(tick, "count", tick_count);
+    drn::to_port(top.tick, tick);
+    if (!top.rst_n) return;
+
+    uint32_t valid = 0;
+    uint32_t samples = 0;
+    while (!pending_outputs.empty() && pending_outputs.front().cycle < bench.cycle) pending_outputs.pop_front();
+    for (const auto &out : pending_outputs) {
+      if (out.cycle != bench.cycle) continue;
+      valid |= 1u << out.input;
+      samples |= uint32_t(out.value) << (4 * out.input);
+    }
+    top.snap_valid = valid;
+    top.snap_sample = samples;
+
+    top.cap_req_valid = cap_pending;
+    drn::Bits request = cap_req_layout().make();
+    cap_req_layout().put(request, "input_sel", cap_request.input);
+    cap_req_layout().put(request, "prn", cap_request.prn);
+    cap_req_layout().put(request, "noncoh", cap_request.noncoh);
+    cap_req_layout().put(request, "nco_offset", cap_request.nco_offset);
+    cap_req_layout().put(request, "fresh", cap_request.fresh);
+    drn::to_port(top.cap_req, request);
+    top.replay_req_valid = replay_pending;
+    top.replay_req = (uint64_t(replay_start) << 18) | replay_length;
+    top.cap_abort = bench.cycle == abort_at;
+  }
+
+  void observe() {
+    auto &top = bench.top;
+    if (!top.rst_n) return;
+    uint64_t cycle = bench.cycle;
+
+    // the emulated front ends form an output every third sample, restarted by cap_ctl
+    uint64_t cap_ctl = top.cap_ctl;
+    bool start = (cap_ctl >> 34) & 1;
+    if (start) {
+      int input = int((cap_ctl >> 32) & 3);
+      uint32_t offset = uint32_t(cap_ctl);
+      check.expect(tick_on, format("cycle %llu: cap_ctl.start outside a tick cycle", (unsigned long long)cycle));
+      check.expect(capture_input == -2 && input == wanted.input && offset == wanted.nco_offset,
+                   format("cycle %llu: cap_ctl.start input %d offset %08x unexpected", (unsigned long long)cycle,
+                          input, offset));
+      capture_input = input;
+      capture_start = tick_count;
+      model.capture_start(tick_count);
+      for (auto it = pending_outputs.begin(); it != pending_outputs.end();)
+        it = it->input == input && it->count + 1 == tick_count ? pending_outputs.erase(it) : it + 1;
+      next_output[input] = tick_count + 4;
+    }
+    if (tick_on) {
+      for (int input = 0; input < INPUTS; input++) {
+        if (next_output[input] == 0 || next_output[input] < tick_count) next_output[input] = tick_count + 1;
+        if (next_output[input] == tick_count) {
+          pending_outputs.push_back({cycle + SNAP_DELAY, input, tick_count, snap_value(input, tick_count)});
+          next_output[input] += 3;
+        }
+      }
+    }
+    if (capture_input >= 0 && ((top.snap_valid >> capture_input) & 1)) {
+      int value = int((top.snap_sample >> (4 * capture_input)) & 15);
+      if (captured < model.capture_length(wanted.noncoh)) {
+        model.capture_sample(value);
+        captured++;
+        if (captured == model.capture_length(wanted.noncoh)) done_expected = cycle + 3;
+      }
+    }
+
+    // decision two cycles after acceptance
+    if (cycle == decision_at) {
+      decision_at = ~0ull;
+      bool reuse = model.decide(wanted, tick_count);
+      if (reuse) {
+        done_expected = cycle + 1;
+        expect_reused = true;
+        expect_start = model.description.start;
+      } else {
+        expect_reused = false;
+        capture_input = -2;
+        captured = 0;
+        done_expected = ~0ull;
+      }
+    }
+
+    if (top.cap_done || cycle == done_expected) {
+      drn::Bits rsp = drn::from_port(top.cap_rsp, cap_rsp_layout().width());
+      bool reused = cap_rsp_layout().get(rsp, "reused");
+      uint64_t start_count = cap_rsp_layout().get(rsp, "start_count");
+      if (!expect_reused && capture_input >= 0) expect_start = capture_start;
+      check.expect(top.cap_done && cycle == done_expected && reused == expect_reused && start_count == expect_start,
+                   format("cycle %llu: cap_done %d reused %d start %llu, expected at %llu reused %d start %llu",
+                          (unsigned long long)cycle, top.cap_done, reused, (unsigned long long)start_count,
+                          (unsigned long long)done_expected, expect_reused, (unsigned long long)expect_start));
+      if (top.cap_done) {
+        completion.done = true;
+        completion.reused = reused;
+        completion.start = start_count;
+        completion.done_cycle = cycle;
+        if (!expect_reused && capture_input >= 0) model.capture_end();
+        capture_input = -1;
+      }
+      done_expected = ~0ull;
+    }
+
+    // handshakes
+    if (cap_pending && top.cap_req_ready) {
+      cap_pending = false;
+      completion = Completion();
+      completion.accept_cycle = cycle;
+      wanted = model.normalize(cap_request);
+      decision_at = cycle + 2;
+      check.expect(!top.cap_abort, "capture request accepted in an abort cycle");
+    }
+    if (replay_pending && top.replay_req_ready) {
+      replay_pending = false;
+      replay_expect = model.replay(replay_start, replay_length);
+      uint32_t first_word = replay_start / 64;
+      uint32_t last_word = ((replay_start + replay_length - 1) % SnapModel::STORE) / 64;
+      replay_first = cycle + (first_word == last_word ? 4 : 5);
+      replay_index = 0;
+      replay_accept = cycle;
+      check.expect(!top.cap_abort, "replay request accepted in an abort cycle");
+    }
+
+    // replay stream
+    if (top.replay_valid) {
+      uint64_t want = replay_first + replay_index;
+      bool in_stream = replay_index < replay_expect.size() && cycle == want;
+      int value = int(top.replay_sample & 15);
+      int expect = in_stream ? replay_expect[replay_index] : -1;
+      check.expect(in_stream && (expect < 0 || value == expect),
+                   format("cycle %llu: replay sample %zu = %d, expected %d at cycle %llu", (unsigned long long)cycle,
+                          replay_index, value, expect, (unsigned long long)want));
+      replay_index++;
+      replay_seen++;
+    } else if (replay_index < replay_expect.size() && cycle >= replay_first) {
+      check.fail(format("cycle %llu: replay_valid low at sample %zu of %zu", (unsigned long long)cycle, replay_index,
+                        replay_expect.size()));
+      replay_expect.clear();
+    }
+
+    // an abort ends everything after its own cycle
+    if (top.cap_abort) {
+      aborts++;
+      if (model.capturing) model.abort();
+      else model.clear();
+      decision_at = ~0ull;
+      done_expected = ~0ull;
+      replay_expect.resize(replay_index);
+      capture_input = -1;
+    }
+  }
+
+  Completion capture(SnapRequest request, uint64_t limit = 8'000'000) {
+    cap_request = request;
+    cap_pending = true;
+    completion = Completion();
+    bool ok = bench.wait_for([this] { return completion.done; }, limit);
+    check.expect(ok, format("capture request prn %d got no cap_done", request.prn));
+    bench.step(2);
+    return completion;
+  }
+
+  void replay(uint32_t start, uint32_t length) {
+    replay_start = start;
+    replay_length = length;
+    replay_pending = true;
+    replay_seen = 0;
+    bench.wait_for([this] { return !replay_pending; }, 1000);
+    bench.step(length + 12);
+    check.expect(replay_index == length && replay_seen == length,
+                 format("replay %u+%u: %zu samples", start, length, replay_seen));
+    replay_expect.clear();
+  }
+
+  uint32_t read(uint16_t offset) {
+    drn::RegResult r = regs.read(offset);
+    check.expect(r.done && !r.error && r.cycles == 1, format("read 0x%03x: done %d error %d", offset, r.done,
+                                                             r.error));
+    return r.data;
+  }
+
+  void write(uint16_t offset, uint32_t data) {
+    drn::RegResult r = regs.write(offset, data);
+    check.expect(r.done && !r.error && r.cycles == 1, format("write 0x%03x: done %d error %d", offset, r.done,
+                                                             r.error));
+  }
+
+  void check_description() {
+    const drn::SnapDescription &d = model.description;
+    uint32_t status = read(STATUS);
+    check.expect((status & 1) == uint32_t(d.valid), format("STATUS valid %u, expected %d", status & 1, d.valid));
+    if (d.valid) {
+      check.expect(((status >> 4) & 3) == uint32_t(d.input) && ((status >> 8) & 15) == uint32_t(d.noncoh),
+                   format("STATUS input %u N %u, expected %d %d", (status >> 4) & 3, (status >> 8) & 15, d.input,
+                          d.noncoh));
+      uint64_t start = read(START_LO) | uint64_t(read(START_HI)) << 32;
+      check.expect(start == d.start, format("START %llx, expected %llx", (unsigned long long)start,
+                                            (unsigned long long)d.start));
+      check.expect(read(NCO) == d.nco_offset, "NCO");
+      check.expect(read(LENGTH) == d.length, format("LENGTH, expected %u", d.length));
+    }
+    uint64_t map = read(PRN_LO) | uint64_t(read(PRN_HI)) << 32;
+    check.expect(map == model.prn_map, format("PRN map %llx, expected %llx", (unsigned long long)map,
+                                              (unsigned long long)model.prn_map));
+  }
+
+  void finish(drn::Results &results, const std::string &name) {
+    int errors = bench.new_errors();
+    if (errors) check.fail(format("%d assertion failures", errors));
+    results.check(name, check.ok(), check.why());
+    check = drn::Checker();
+  }
+
+  struct Output {
+    uint64_t cycle;
+    int input;
+    uint64_t count;
+    int value;
+  };
+
+  drn::Bench<Top> bench;
+  drn::RegBus<Top> regs;
+  SnapModel model{INPUTS};
+  drn::Checker check;
+
+  bool tick_on = false;
+  uint64_t tick_count = 0;
+  uint64_t ticks = 0;
+  uint64_t next_tick = 0;
+  std::deque<Output> pending_outputs;
+  std::array<uint64_t, INPUTS> next_output{};
+
+  bool cap_pending = false;
+  SnapRequest cap_request;
+  SnapRequest wanted;
+  Completion completion;
+  uint64_t decision_at = ~0ull;
+  uint64_t done_expected = ~0ull;
+  bool expect_reused = false;
+  uint64_t expect_start = 0;
+  int capture_input = -1;
+  uint64_t capture_start = 0;
+  uint32_t captured = 0;
+  uint64_t abort_at = ~0ull;
+  uint32_t aborts = 0;
+
+  bool replay_pending = false;
+  uint32_t replay_start = 0;
+  uint32_t replay_length = 0;
+  std::vector<int> replay_expect;
+  uint64_t replay_first = 0;
+  uint64_t replay_accept = 0;
+  size_t replay_index = 0;
+  size_t replay_seen = 0;
+};
+
+SnapRequest request(int input, int prn, int noncoh, uint32_t offset, bool fresh = false) {
+  SnapRequest r;
+  r.input = input;
+  r.prn = prn;
+  r.noncoh = noncoh;
+  r.nco_offset = offset;
+  r.fresh = fresh;
+  return r;
+}
+
+void registers(Snap &s, drn::Results &results) {
+  s.reset();
+  s.check.expect(s.read(ID) == 0xD7A00005u, "ID");
+  s.check.expect(s.read(VERSION) == 0x00010000u, "VERSION");
+  s.check.expect(s.read(MAX_AGE) == 30690000u, "MAX_AGE reset value");
+  for (uint16_t offset : {STATUS, START_LO, START_HI, NCO, LENGTH, PRN_LO, PRN_HI, CAPTURES, REUSES, ABORTS})
+    s.check.expect(s.read(offset) == 0, format("offset 0x%03x not 0 after reset", offset));
+  for (uint16_t offset : {ID, STATUS, START_LO, LENGTH, AGE, PRN_HI}) {
+    drn::RegResult r = s.regs.write(offset, 1);
+    s.check.expect(r.done && r.error, format("write 0x%03x not refused", offset));
+  }
+  for (uint16_t offset : std::initializer_list<uint16_t>{CTRL, 0x03C, 0x100}) {
+    drn::RegResult r = s.regs.read(offset);
+    s.check.expect(r.done && r.error, format("read 0x%03x not refused", offset));
+  }
+  s.write(MAX_AGE, 12345);
+  s.check.expect(s.read(MAX_AGE) == 12345, "MAX_AGE write");
+  s.write(MAX_AGE, 30690000);
+  s.write(CTRL, 1);
+  s.finish(results, "registers");
+}
+
+// capture of (N + 1) ms + 1,023 samples, replayed from several offsets
+void capture_replay(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(100);
+  Completion c = s.capture(request(1, 7, 1, 0x1234'5678u));
+  s.check.expect(c.done && !c.reused, "first capture reused");
+  s.check_description();
+  s.check.expect(s.read(CAPTURES) == 1, "CAPTURES");
+  uint32_t length = SnapModel::capture_length(1);
+  struct Span {
+    uint32_t start;
+    uint32_t length;
+  };
+  for (Span span : {Span{0, 3000}, Span{1, 64}, Span{63, 2}, Span{64, 64}, Span{100, 20}, Span{5000, 1},
+                    Span{20460, 20460 + 1023}, Span{length - 700, 700}, Span{777, 0}, Span{12345, 4000}}) {
+    s.replay(span.start, span.length);
+  }
+  s.check.expect(s.read(STATUS) == (1u | 1u << 4 | 1u << 8), "STATUS after replays");
+  s.finish(results, "capture_replay");
+}
+
+// reuse only when the description covers the request
+void reuse_rules(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(50);
+  Completion c = s.capture(request(0, 1, 1, 0xabc));
+  uint64_t first_start = c.start;
+  c = s.capture(request(0, 2, 1, 0xabc));
+  s.check.expect(c.reused && c.start == first_start && c.done_cycle == c.accept_cycle + 3,
+                 format("same input, offset and N not reused in 3 cycles (%d, %llu cycles)", c.reused,
+                        (unsigned long long)(c.done_cycle - c.accept_cycle)));
+  c = s.capture(request(0, 3, 0, 0xabc));
+  s.check.expect(c.reused, "smaller N not reused");
+  s.check_description();
+  c = s.capture(request(0, 2, 1, 0xabc));
+  s.check.expect(!c.reused, "PRN already served was reused");
+  c = s.capture(request(0, 4, 1, 0xabc));
+  s.check.expect(c.reused, "fresh capture not reused");
+  c = s.capture(request(0, 5, 2, 0xabc));
+  s.check.expect(!c.reused, "larger N reused");
+  c = s.capture(request(1, 6, 1, 0xabc));
+  s.check.expect(!c.reused, "other input reused");
+  c = s.capture(request(1, 7, 1, 0xabd));
+  s.check.expect(!c.reused, "other NCO word reused");
+  c = s.capture(request(1, 8, 0, 0xabd, true));
+  s.check.expect(!c.reused, "fresh request reused");
+  c = s.capture(request(1, 9, 0, 0xabd));
+  s.check.expect(c.reused, "valid reuse refused");
+
+  // age limit, in input samples since the capture's first sample
+  uint32_t limit = uint32_t(s.model.age(s.tick_count)) + 25000;
+  s.write(MAX_AGE, limit);
+  s.model.max_age = limit;
+  s.bench.step(10 * 20000);
+  c = s.capture(request(1, 10, 0, 0xabd));
+  s.check.expect(c.reused, "capture younger than MAX_AGE not reused");
+  s.bench.step(10 * 12000);
+  c = s.capture(request(1, 11, 0, 0xabd));
+  s.check.expect(!c.reused, "capture older than MAX_AGE reused");
+  s.write(MAX_AGE, 30690000);
+  s.model.max_age = 30690000;
+  uint32_t age = s.read(AGE);
+  s.check.expect(age <= 1 + s.model.age(s.tick_count) && age + 1 >= s.model.age(s.tick_count),
+                 format("AGE %u, about %llu expected", age, (unsigned long long)s.model.age(s.tick_count)));
+
+  // out-of-range N and input are taken as 10 and input 0
+  c = s.capture(request(3, 12, 0, 0xabd));
+  s.check.expect(!c.reused, "input 3 taken as input 1");
+  s.check_description();
+  s.replay(100, 2000);
+  s.check.expect(s.read(CAPTURES) == s.model.captures && s.read(REUSES) == s.model.reuses,
+                 format("CAPTURES or REUSES differ, expected %u %u", s.model.captures, s.model.reuses));
+  s.finish(results, "reuse_rules");
+}
+
+// abort in each phase, a request in the abort cycle and in the first cycle after it
+void abort_cases(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(40);
+  s.capture(request(2, 1, 0, 5));
+
+  // abort while recording: no cap_done, description cleared
+  s.cap_request = request(2, 2, 0, 6);
+  s.cap_pending = true;
+  s.bench.step(30000);
+  s.abort_at = s.bench.cycle + 1;
+  s.bench.step(3);
+  s.bench.step(2000);
+  s.check.expect(!s.completion.done, "cap_done after an abort");
+  s.check_description();
+
+  // whole words of the aborted capture were stored, the word being filled was not
+  s.replay(0, 1500);
+
+  // a request in the abort cycle is refused, one in the next cycle accepted
+  s.cap_request = request(2, 3, 0, 6);
+  s.completion = Completion();
+  s.abort_at = s.bench.cycle;
+  s.cap_pending = true;
+  s.bench.step(1);
+  s.check.expect(s.cap_pending, "request accepted in the abort cycle");
+  s.bench.step(1);
+  s.check.expect(!s.cap_pending && s.completion.accept_cycle == s.bench.cycle - 1,
+                 "request in the first cycle after an abort not accepted");
+  s.bench.wait_for([&s] { return s.completion.done; }, 1'000'000);
+  s.check.expect(s.completion.done && !s.completion.reused, "capture after an abort");
+
+  // abort during the decision and during the wait for the tick
+  for (int delay : {1, 2, 3}) {
+    s.cap_request = request(2, 20 + delay, 0, 6);
+    s.cap_pending = true;
+    s.bench.wait_for([&s] { return !s.cap_pending; }, 100);
+    s.abort_at = s.bench.cycle + delay - 1;
+    s.bench.step(200);
+    s.check.expect(!s.completion.done, format("cap_done after an abort %d cycles after acceptance", delay));
+  }
+  s.check_description();
+
+  // abort during a replay
+  s.capture(request(0, 30, 0, 1));
+  s.replay_start = 0;
+  s.replay_length = 5000;
+  s.replay_pending = true;
+  s.bench.wait_for([&s] { return !s.replay_pending; }, 100);
+  s.bench.step(500);
+  s.abort_at = s.bench.cycle;
+  s.bench.step(1);
+  s.bench.top.clk = 0;
+  s.bench.top.eval();
+  s.check.expect(!s.bench.top.replay_valid, "replay_valid high after the abort cycle");
+  s.replay_expect.clear();
+  s.bench.step(100);
+  s.check_description();
+  uint32_t aborts = s.read(ABORTS);
+  s.check.expect(aborts == s.aborts, format("ABORTS %u, expected %u", aborts, s.aborts));
+  s.write(ABORTS, 0);
+  s.check.expect(s.read(ABORTS) == 0, "ABORTS not cleared");
+  s.finish(results, "abort_cases");
+}
+
+// invalidate rules and requests that meet
+void invalidate_and_order(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(20);
+  s.capture(request(0, 1, 0, 0));
+  s.write(CTRL, 1);
+  s.model.clear();
+  s.check_description();
+  Completion c = s.capture(request(0, 2, 0, 0));
+  s.check.expect(!c.reused, "reuse after INVALIDATE");
+
+  // INVALIDATE refused while a capture is in progress
+  s.cap_request = request(0, 3, 0, 9);
+  s.cap_pending = true;
+  s.bench.step(200);
+  drn::RegResult r = s.regs.write(CTRL, 1);
+  s.check.expect(r.done && r.error, "INVALIDATE accepted during a capture");
+
+  // a replay request during the capture waits for it
+  s.replay_start = 10;
+  s.replay_length = 300;
+  s.replay_pending = true;
+  s.bench.wait_for([&s] { return s.completion.done; }, 1'000'000);
+  s.bench.wait_for([&s] { return !s.replay_pending; }, 100);
+  s.check.expect(s.replay_accept >= s.completion.done_cycle, "replay accepted during a capture");
+  s.bench.wait_for([&s] { return !s.replay_pending; }, 100);
+  s.bench.step(320);
+
+  // both valid in an idle cycle: the capture goes first
+  s.cap_request = request(0, 3, 0, 9);
+  s.cap_pending = true;
+  s.replay_start = 50;
+  s.replay_length = 100;
+  s.replay_pending = true;
+  s.bench.step(2);
+  s.check.expect(!s.cap_pending && s.replay_pending, "capture request not preferred over replay");
+  s.bench.wait_for([&s] { return s.completion.done; }, 1'000'000);
+  s.bench.wait_for([&s] { return !s.replay_pending; }, 100);
+  s.check.expect(!s.replay_pending, "replay request still waiting after the capture");
+  s.bench.step(120);
+
+  // INVALIDATE accepted during a replay
+  s.replay_start = 0;
+  s.replay_length = 1000;
+  s.replay_pending = true;
+  s.bench.wait_for([&s] { return !s.replay_pending; }, 100);
+  s.bench.step(20);
+  r = s.regs.write(CTRL, 1);
+  s.check.expect(r.done && !r.error, "INVALIDATE refused during a replay");
+  if (!r.error) s.model.clear();
+  s.bench.step(1000);
+  s.check_description();
+  s.finish(results, "invalidate_and_order");
+}
+
+// reset in mid-capture: ready low in the first cycle after, nothing kept
+void reset_mid_capture(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(30);
+  s.capture(request(1, 1, 0, 3));
+  s.cap_request = request(1, 2, 0, 4);
+  s.cap_pending = true;
+  s.bench.step(300000);
+  s.bench.assert_reset();
+  s.idle();
+  s.bench.step(3);
+  s.bench.top.rst_n = 1;
+  s.bench.top.clk = 0;
+  s.bench.top.eval();
+  s.check.expect(!s.bench.top.cap_req_ready && !s.bench.top.replay_req_ready,
+                 "ready high in the first cycle after reset");
+  s.bench.step(1);
+  s.cap_pending = false;
+  s.completion = Completion();
+  s.model = SnapModel(INPUTS);
+  s.capture_input = -1;
+  s.decision_at = ~0ull;
+  s.done_expected = ~0ull;
+  s.check_description();
+  s.check.expect(s.read(CAPTURES) == 0 && s.read(AGE) == 0, "counters or age kept over reset");
+  Completion c = s.capture(request(1, 2, 0, 4));
+  s.check.expect(c.done && !c.reused, "capture after reset");
+  s.replay(0, 3000);
+  s.finish(results, "reset_mid_capture");
+}
+
+// the longest capture and a replay across the end of the store
+void full_capture(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(20);
+  Completion c = s.capture(request(2, 63, 12, 0xffffffffu), 8'000'000);
+  s.check.expect(c.done && !c.reused, "N = 10 capture");
+  s.check_description();
+  s.check.expect(s.model.description.length == 226083, "N above 10 not taken as 10");
+  s.replay(226083 - 5000, 5000);
+  s.replay(229376 - 300, 700);
+  s.replay(0, 262143 % 64 + 64);
+  s.finish(results, "full_capture");
+}
+
+// a shorter capture leaves the lanes after its last sample in the last word as they were
+void partial_word_kept(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(20);
+  Completion c = s.capture(request(0, 1, 1, 0));
+  c = s.capture(request(1, 2, 0, 0));
+  s.check.expect(c.done && !c.reused, "N = 0 capture after N = 1");
+  s.replay(21483 - 100, 400);
+  s.finish(results, "partial_word_kept");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  Snap snap;
+  snap.bench.arm_watchdog(80'000'000);
+  try {
+    registers(snap, results);
+    capture_replay(snap, results);
+    reuse_rules(snap, results);
+    abort_cases(snap, results);
+    invalidate_and_order(snap, results);
+    reset_mid_capture(snap, results);
+    full_capture(snap, results);
+    partial_word_kept(snap, results);
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  } catch (const std::exception &error) {
+    results.check("harness", false, error.what());
+  }
+  snap.bench.top.final();
+  return 0;
+}

@@ -1,0 +1,622 @@
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vdrn_time.h"
+#include "drn_bench.h"
+#include "drn_pack.h"
+#include "drn_regbus.h"
+#include "drn_time_model.h"
+#include "verilated.h"
+
+namespace {
+
+using Top = Vdrn_time;
+using drn::format;
+
+constexpr uint64_t SECOND = 61380000;
+
+enum TimeReg : uint16_t {
+  ID = 0x000,
+  VERSION = 0x004,
+  COUNT_LO = 0x008,
+  COUNT_HI = 0x00C,
+  OFFSET_LO = 0x010,
+  OFFSET_HI = 0x014,
+  ADJ_AT_LO = 0x018,
+  ADJ_AT_HI = 0x01C,
+  ADJ_OFFSET_LO = 0x020,
+  ADJ_OFFSET_HI = 0x024,
+  ADJ_CTRL = 0x028,
+  EPOCH_CTRL = 0x030,
+  EPOCH_PERIOD = 0x034,
+  EPOCH_NEXT_LO = 0x038,
+  EPOCH_NEXT_HI = 0x03C,
+  EPOCH_SKIP = 0x040,
+  PPS_CTRL = 0x050,
+  PPS_DELAY = 0x054,
+  PPS_WIDTH = 0x058,
+  EVT_STATUS = 0x060,
+  EVT_COUNT_LO = 0x064,
+  EVT_COUNT_HI = 0x068,
+  EVT_PHASE = 0x06C,
+  EVT_POP = 0x070,
+  EVT_OVERFLOW = 0x074,
+};
+
+const drn::Layout &tick_layout() {
+  static const drn::Layout layout{{"valid", 1}, {"count", 64}};
+  return layout;
+}
+
+const drn::Layout &epoch_layout() {
+  static const drn::Layout layout{{"valid", 1}, {"count", 64}, {"offset", 64}};
+  return layout;
+}
+
+class Time {
+ public:
+  Time() : regs(bench) {
+    bench.before_edge = [this] { drive(); };
+    bench.at_edge = [this] { compare(); };
+    bench.top.sample_valid = 0;
+    bench.top.event_in = 0;
+  }
+
+  void reset() {
+    sampling = false;
+    event_level = false;
+    event_changes.clear();
+    bench.reset();
+    model.reset();
+    model.now = bench.cycle;
+    bench.new_errors();
+    event_pulses = 0;
+  }
+
+  void drive() {
+    auto &top = bench.top;
+    top.sample_valid = top.rst_n && sampling && bench.cycle >= next_sample;
+    if (top.sample_valid) next_sample = bench.cycle + (gap ? gap() : 10);
+    auto change = event_changes.find(bench.cycle);
+    if (change != event_changes.end()) event_level = change->second;
+    top.event_in = event_level;
+  }
+
+  void compare() {
+    auto &top = bench.top;
+    if (!top.rst_n) return;
+    model.cycle(top.sample_valid, top.event_in);
+    drn::Bits tick = drn::from_port(top.tick, tick_layout().width());
+    drn::Bits epoch = drn::from_port(top.epoch, epoch_layout().width());
+    bool tick_valid = tick_layout().get(tick, "valid");
+    uint64_t tick_count = tick_layout().get(tick, "count");
+    bool epoch_valid = epoch_layout().get(epoch, "valid");
+    uint64_t cycle = bench.cycle;
+    check.expect(tick_valid == model.tick_valid && (!tick_valid || tick_count == model.tick_count),
+                 format("cycle %llu: tick %d count %llu, expected %d %llu", (unsigned long long)cycle, tick_valid,
+                        (unsigned long long)tick_count, model.tick_valid, (unsigned long long)model.tick_count));
+    if (epoch_valid || model.epoch_valid) {
+      uint64_t count = epoch_layout().get(epoch, "count");
+      int64_t offset = int64_t(epoch_layout().get(epoch, "offset"));
+      check.expect(epoch_valid == model.epoch_valid && count == model.epoch_count && offset == model.epoch_offset,
+                   format("cycle %llu: epoch %d count %llu offset %lld, expected %d %llu %lld",
+                          (unsigned long long)cycle, epoch_valid, (unsigned long long)count, (long long)offset,
+                          model.epoch_valid, (unsigned long long)model.epoch_count, (long long)model.epoch_offset));
+      if (epoch_valid) epochs_seen.push_back({count, offset});
+    }
+    // the chapter does not say whether a rise while high pulses evt_pps again
+    bool event_open = loose_pps_event && model.pps_event && previous_pps;
+    previous_pps = model.pps_out;
+    check.expect(bool(top.pps_out) == model.pps_out && (event_open || bool(top.evt_pps) == model.pps_event),
+                 format("cycle %llu: pps %d evt_pps %d, expected %d %d", (unsigned long long)cycle, top.pps_out,
+                        top.evt_pps, model.pps_out, model.pps_event));
+    if (top.evt_pps) pps_seen.push_back(cycle);
+    if (top.evt_event) event_pulses++;
+  }
+
+  void start_samples(uint64_t delay = 1) {
+    sampling = true;
+    next_sample = bench.cycle + delay;
+  }
+
+  // stop the samples and let the last tick pass, so a write cannot meet a tick
+  void pause() {
+    sampling = false;
+    bench.step(4);
+  }
+
+  uint32_t read(uint16_t offset) {
+    drn::RegResult r = regs.read(offset);
+    check.expect(r.done && !r.error && r.cycles == 1,
+                 format("read 0x%03x: done %d error %d after %d cycles", offset, r.done, r.error, r.cycles));
+    return r.data;
+  }
+
+  uint64_t read64(uint16_t low) {
+    uint64_t value = read(low);
+    return value | (uint64_t(read(uint16_t(low + 4))) << 32);
+  }
+
+  void write(uint16_t offset, uint32_t data) {
+    drn::RegResult r = regs.write(offset, data);
+    check.expect(r.done && !r.error && r.cycles == 1,
+                 format("write 0x%03x: done %d error %d after %d cycles", offset, r.done, r.error, r.cycles));
+  }
+
+  void refused(uint16_t offset, uint32_t data, bool write_access = true) {
+    drn::RegResult r = write_access ? regs.write(offset, data) : regs.read(offset);
+    check.expect(r.done && r.error && r.cycles == 1,
+                 format("%s 0x%03x not refused (done %d error %d)", write_access ? "write" : "read", offset, r.done,
+                        r.error));
+  }
+
+  void write64(uint16_t low, uint64_t value) {
+    write(low, uint32_t(value));
+    write(uint16_t(low + 4), uint32_t(value >> 32));
+  }
+
+  // adjustment armed by register writes, the model told the cycle of the arming answer
+  void arm(uint64_t at, int64_t new_offset) {
+    write64(ADJ_AT_LO, at);
+    write64(ADJ_OFFSET_LO, uint64_t(new_offset));
+    write(ADJ_CTRL, 1);
+    model.arm(at, new_offset, bench.cycle - 1);
+  }
+
+  void set_epochs(uint64_t next, uint32_t period) {
+    pause();
+    write(EPOCH_CTRL, 0);
+    write64(EPOCH_NEXT_LO, next);
+    write(EPOCH_PERIOD, period);
+    write(EPOCH_CTRL, 1);
+    model.set_epochs(true, next, period);
+  }
+
+  void set_pps(bool enable, uint32_t delay, uint32_t width) {
+    pause();
+    write(PPS_DELAY, delay);
+    write(PPS_WIDTH, width);
+    write(PPS_CTRL, enable);
+    model.set_pps(enable, delay, width);
+  }
+
+  void finish(drn::Results &results, const std::string &name) {
+    int errors = bench.new_errors();
+    if (errors) check.fail(format("%d assertion failures", errors));
+    results.check(name, check.ok(), check.why());
+    check = drn::Checker();
+  }
+
+  drn::Bench<Top> bench;
+  drn::RegBus<Top> regs;
+  drn::TimeModel model;
+  drn::Checker check;
+  bool sampling = false;
+  uint64_t next_sample = 0;
+  std::function<uint64_t()> gap;
+  bool event_level = false;
+  std::map<uint64_t, bool> event_changes;
+  std::vector<std::pair<uint64_t, int64_t>> epochs_seen;
+  std::vector<uint64_t> pps_seen;
+  uint64_t event_pulses = 0;
+  bool loose_pps_event = false;
+  bool previous_pps = false;
+};
+
+void registers(Time &t, drn::Results &results) {
+  t.reset();
+  t.check.expect(t.read(ID) == 0xD7A00001u, "ID");
+  t.check.expect(t.read(VERSION) == 0x00010000u, "VERSION");
+  t.check.expect(t.read64(COUNT_LO) == 0, "COUNT reset value");
+  t.check.expect(t.read64(OFFSET_LO) == 0, "OFFSET reset value");
+  t.check.expect(t.read(ADJ_CTRL) == 0, "ADJ_CTRL reset value");
+  t.check.expect(t.read(EPOCH_CTRL) == 0, "EPOCH_CTRL reset value");
+  t.check.expect(t.read(EPOCH_PERIOD) == 6138000, "EPOCH_PERIOD reset value");
+  t.check.expect(t.read64(EPOCH_NEXT_LO) == 0, "EPOCH_NEXT reset value");
+  t.check.expect(t.read(PPS_CTRL) == 0, "PPS_CTRL reset value");
+  t.check.expect(t.read(PPS_DELAY) == 0, "PPS_DELAY reset value");
+  t.check.expect(t.read(PPS_WIDTH) == 61380000, "PPS_WIDTH reset value");
+  t.check.expect(t.read(EVT_STATUS) == 0, "EVT_STATUS reset value");
+  t.check.expect(t.read(EVT_OVERFLOW) == 0, "EVT_OVERFLOW reset value");
+
+  // unlisted bits, refused accesses
+  t.write(PPS_DELAY, 0xffffffffu);
+  t.check.expect(t.read(PPS_DELAY) == 0x00ffffffu, "PPS_DELAY keeps bits 23:0 only");
+  t.write(PPS_WIDTH, 0xffffffffu);
+  t.check.expect(t.read(PPS_WIDTH) == 0x3fffffffu, "PPS_WIDTH keeps bits 29:0 only");
+  t.refused(ID, 1);
+  t.refused(COUNT_LO, 1);
+  t.refused(EVT_STATUS, 1);
+  t.refused(0x044, 0, false);
+  t.refused(0x07C, 0, false);
+  t.refused(EVT_POP, 0, false);
+  t.refused(EVT_POP, 1);
+  t.refused(EPOCH_PERIOD, 0);
+  t.check.expect(t.read(EPOCH_PERIOD) == 6138000, "EPOCH_PERIOD changed by a refused write");
+  t.write(EPOCH_NEXT_LO, 1234);
+  t.write(EPOCH_CTRL, 1);
+  t.refused(EPOCH_NEXT_LO, 99);
+  t.check.expect(t.read(EPOCH_NEXT_LO) == 1234, "EPOCH_NEXT changed while enabled");
+  t.write(EPOCH_CTRL, 0);
+  t.finish(results, "registers");
+}
+
+void sample_count(Time &t, drn::Results &results) {
+  t.reset();
+  std::mt19937 rng(5);
+  t.gap = [&rng] { return uint64_t(10 + (rng() % 4 == 0 ? rng() % 40 : 0)); };
+  t.start_samples(3);
+  t.bench.step(60000);
+  t.pause();
+  uint64_t count = t.read64(COUNT_LO);
+  t.check.expect(count == t.model.tick_count, format("COUNT %llu, last tick %llu", (unsigned long long)count,
+                                                     (unsigned long long)t.model.tick_count));
+  t.check.expect(t.model.samples > 2000, "too few samples");
+  t.gap = nullptr;
+  t.finish(results, "sample_count");
+}
+
+// announcements two ticks ahead, one per period, with periods of 1, 7 and 50 samples
+void epoch_schedule(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(200);
+  for (uint32_t period : {1u, 7u, 50u}) {
+    t.epochs_seen.clear();
+    uint64_t first = t.model.samples + 10;
+    t.set_epochs(first, period);
+    t.start_samples(5);
+    t.bench.step(10 * 400);
+    t.pause();
+    size_t expected = 0;
+    for (size_t k = 0; k < t.epochs_seen.size(); k++) {
+      t.check.expect(t.epochs_seen[k].first == first + k * period,
+                     format("period %u: epoch %zu at %llu", period, k, (unsigned long long)t.epochs_seen[k].first));
+    }
+    expected = (t.model.samples + 1 - first) / period;
+    t.check.expect(t.epochs_seen.size() + 1 >= expected && t.epochs_seen.size() <= expected + 1,
+                   format("period %u: %zu epochs, about %zu expected", period, t.epochs_seen.size(), expected));
+  }
+  t.check.expect(t.read(EPOCH_SKIP) == 0, "epochs skipped on a schedule set ahead");
+  t.finish(results, "epoch_schedule");
+}
+
+// a first epoch in the past is skipped one period per sample until the schedule is ahead
+void epoch_skip(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(3000);
+  uint64_t now = t.model.samples;
+  t.set_epochs(now - 100, 10);
+  t.start_samples(5);
+  t.bench.step(10 * 100);
+  t.pause();
+  uint32_t skips = t.read(EPOCH_SKIP);
+  t.check.expect(skips == t.model.epoch_skips && skips >= 10,
+                 format("EPOCH_SKIP %u, expected %u", skips, t.model.epoch_skips));
+  t.write(EPOCH_SKIP, 0);
+  t.check.expect(t.read(EPOCH_SKIP) == 0, "EPOCH_SKIP not cleared by a write");
+  t.write(EPOCH_CTRL, 0);
+  t.model.epoch_enable = false;
+  uint64_t next = t.read64(EPOCH_NEXT_LO);
+  t.check.expect(next == t.model.epoch_next,
+                 format("EPOCH_NEXT %llu, expected %llu", (unsigned long long)next,
+                        (unsigned long long)t.model.epoch_next));
+  t.start_samples(5);
+  t.bench.step(500);
+  t.check.expect(t.read64(EPOCH_NEXT_LO) == next, "EPOCH_NEXT moved while disabled");
+  t.finish(results, "epoch_skip");
+}
+
+// busy, armed, refused writes, exact application and a late one, cancel
+void adjust_rules(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 0, 4);
+  t.start_samples(2);
+  t.bench.step(500);
+
+  // applies exactly at ADJ_AT, shown by a pps on that very sample
+  uint64_t at = t.model.samples + 30;
+  int64_t offset = int64_t(5 * SECOND) - int64_t(at);
+  t.arm(at, offset);
+  uint32_t ctrl = t.read(ADJ_CTRL);
+  t.check.expect(ctrl == 2, format("ADJ_CTRL %u right after arming, BUSY expected", ctrl));
+  drn::RegResult r = t.regs.write(ADJ_AT_LO, 5);
+  t.check.expect(r.error, "ADJ_AT written while BUSY");
+  t.bench.step(80);
+  ctrl = t.read(ADJ_CTRL);
+  t.check.expect(ctrl == 1, format("ADJ_CTRL %u after the busy time, ARMED expected", ctrl));
+  r = t.regs.write(ADJ_CTRL, 1);
+  t.check.expect(r.error, "ARM accepted while ARMED");
+  r = t.regs.write(ADJ_OFFSET_LO, 5);
+  t.check.expect(r.error, "ADJ_OFFSET written while ARMED");
+  t.bench.step(400);
+  t.check.expect(t.read(ADJ_CTRL) == 0, "ARMED still set after ADJ_AT");
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "OFFSET does not show the new offset");
+  t.check.expect(t.pps_seen.size() == 2, format("%zu pps pulses, 2 expected (sample 0 and ADJ_AT)", t.pps_seen.size()));
+
+  // ADJ_AT already passed: applies at the first tick after the busy time
+  at = t.model.samples - 50;
+  uint64_t second_sample = t.model.samples + 9;
+  offset = int64_t(6 * SECOND) - int64_t(second_sample);
+  t.arm(at, offset);
+  t.bench.step(300);
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "late adjustment not applied");
+
+  // cancel while armed keeps the offset
+  t.arm(t.model.samples + 1000, -12345);
+  t.bench.step(100);
+  t.write(ADJ_CTRL, 2);
+  t.model.cancel();
+  t.check.expect(t.read(ADJ_CTRL) == 0, "cancel left BUSY or ARMED");
+  t.bench.step(10 * 1100);
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "cancelled adjustment applied");
+
+  // cancel while busy
+  t.arm(t.model.samples + 3, 777);
+  t.write(ADJ_CTRL, 2);
+  t.model.cancel();
+  t.bench.step(300);
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "adjustment cancelled while busy was applied");
+  t.check.expect(t.model.adjustments_applied == 2, "model applied a cancelled adjustment");
+  t.finish(results, "adjust_rules");
+}
+
+// arming answered 66 and 65 cycles before the tick of ADJ_AT: the first applies on it, the second one sample later
+void adjust_boundary(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 0, 3);
+  for (int lead : {66, 65, 80, 10}) {
+    t.pause();
+    uint64_t base = t.model.samples;
+    uint64_t first_tick = t.bench.cycle + 5 + 1;
+    t.start_samples(5);
+    uint64_t at = base + 30;
+    uint64_t tick_at = first_tick + 10 * (at - base);
+    int64_t offset = int64_t(2 * SECOND) - int64_t(at);
+    t.write64(ADJ_AT_LO, at);
+    t.write64(ADJ_OFFSET_LO, uint64_t(offset));
+    uint64_t w = tick_at - uint64_t(lead);
+    t.bench.step(w - 1 - t.bench.cycle);
+    t.write(ADJ_CTRL, 1);
+    t.check.expect(t.bench.cycle - 1 == w, "arming write not answered at the planned cycle");
+    t.model.arm(at, offset, w);
+    t.pps_seen.clear();
+    t.bench.step(10 * 50);
+    // a pps shows the adjustment landed exactly on ADJ_AT
+    size_t expected = lead >= 66 ? 1 : 0;
+    t.check.expect(t.pps_seen.size() == expected,
+                   format("lead %d: %zu pps pulses, expected %zu", lead, t.pps_seen.size(), expected));
+    t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, format("lead %d: offset not applied", lead));
+  }
+  t.finish(results, "adjust_boundary");
+}
+
+// forward and backward steps around epochs: no epoch skipped or repeated, records carry the offset at S
+void adjust_epochs(Time &t, drn::Results &results) {
+  t.reset();
+  t.epochs_seen.clear();
+  t.start_samples(2);
+  t.bench.step(300);
+  const uint32_t period = 60;
+  uint64_t first = t.model.samples + 20;
+  t.set_epochs(first, period);
+  t.start_samples(3);
+  std::mt19937 rng(7);
+  int64_t offset = 0;
+  for (int round = 0; round < 24; round++) {
+    // the next epoch not yet announced
+    uint64_t next = t.model.epoch_next;
+    while (next < t.model.samples + 12) next += period;
+    int choice = round % 4;
+    uint64_t at = choice == 0 ? next - 1 : choice == 1 ? next : choice == 2 ? next + 1 : next - 30;
+    int64_t step = (rng() % 2 ? 1 : -1) * int64_t(1 + rng() % 5000000);
+    offset += step;
+    if (at <= t.model.samples + 9) at = t.model.samples + 9;
+    t.arm(at, offset);
+    t.bench.step(10 * (at - t.model.samples + 15));
+  }
+
+  // an adjustment armed after the announcement of S for a sample at S
+  uint64_t next = t.model.epoch_next;
+  t.bench.step(10 * (next - t.model.samples) - 5);
+  uint64_t announced = next;
+  offset += 1000;
+  t.arm(announced, offset);
+  t.bench.step(10 * 3 * period);
+  t.pause();
+
+  size_t repeats = 0;
+  for (size_t k = 1; k < t.epochs_seen.size(); k++)
+    if (t.epochs_seen[k].first != t.epochs_seen[k - 1].first + period) repeats++;
+  t.check.expect(repeats == 0 && t.epochs_seen.size() > 20,
+                 format("%zu breaks in %zu epochs", repeats, t.epochs_seen.size()));
+  t.check.expect(t.read(EPOCH_SKIP) == 0, "epochs skipped across time steps");
+  t.finish(results, "adjust_epochs");
+}
+
+// pps at whole seconds of receiver time, stepped forwards and backwards, with a fine delay
+void pps_seconds(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 17, 53);
+  t.start_samples(2);
+  t.bench.step(300);
+  t.pps_seen.clear();
+  int64_t seconds[] = {3, 4, 4, 2, 1000, 999, 604800};
+  for (int64_t second : seconds) {
+    uint64_t at = t.model.samples + 20;
+    int64_t offset = second * int64_t(SECOND) - int64_t(at) - 40;
+    t.arm(at, offset);
+    t.bench.step(10 * 80);
+  }
+  t.check.expect(t.pps_seen.size() == 7, format("%zu pps pulses, 7 expected", t.pps_seen.size()));
+
+  // width 0 gives the event only, a long fine delay crosses several samples
+  t.set_pps(true, 1234, 0);
+  t.start_samples(2);
+  uint64_t at = t.model.samples + 20;
+  t.arm(at, int64_t(7 * SECOND) - int64_t(at) - 30);
+  t.bench.step(10 * 200);
+  t.set_pps(false, 5, 5);
+  t.start_samples(2);
+  at = t.model.samples + 20;
+  t.arm(at, int64_t(8 * SECOND) - int64_t(at) - 30);
+  t.bench.step(10 * 100);
+  t.check.expect(t.pps_seen.size() == 8, format("%zu pps pulses, 8 expected", t.pps_seen.size()));
+  t.finish(results, "pps_seconds");
+}
+
+// a second found while the delay runs restarts the delay, a rise while high restarts the width
+void pps_restart(Time &t, drn::Results &results) {
+  t.reset();
+  struct Case {
+    uint32_t delay;
+    uint32_t width;
+    size_t pulses;
+  };
+  for (Case c : {Case{200, 20, 1}, Case{3, 1000, 2}}) {
+    t.set_pps(true, c.delay, c.width);
+    t.start_samples(2);
+    t.bench.step(1500);
+    t.pps_seen.clear();
+    t.loose_pps_event = true;
+    uint64_t at = t.model.samples + 20;
+    uint64_t applied = t.model.adjustments_applied;
+    t.arm(at, int64_t(9 * SECOND) - int64_t(at));
+    t.bench.wait_for([&t, applied] { return t.model.adjustments_applied > applied; }, 1000);
+    // the chapter does not give the cycle in which ARMED clears, so leave a few
+    t.bench.step(4);
+    uint64_t again = at + 10;
+    t.arm(again, int64_t(10 * SECOND) - int64_t(again));
+    t.bench.step(10 * 20 + c.width + c.delay);
+    t.loose_pps_event = false;
+    t.check.expect(t.model.adjustments_applied == applied + 2, "second adjustment not applied");
+    t.check.expect(t.pps_seen.size() >= 1 && t.pps_seen.size() <= c.pulses,
+                   format("delay %u width %u: %zu pps events", c.delay, c.width, t.pps_seen.size()));
+  }
+  t.finish(results, "pps_restart");
+}
+
+// stamps of edges at every phase, before the first tick, fifo overflow, pop
+void event_stamps(Time &t, drn::Results &results) {
+  t.reset();
+  std::mt19937 rng(9);
+
+  // an edge before any sample
+  t.event_changes[t.bench.cycle + 3] = true;
+  t.event_changes[t.bench.cycle + 6] = false;
+  t.bench.step(10);
+  t.start_samples(2);
+  t.bench.step(55);
+
+  uint64_t checked = 0;
+  for (int round = 0; round < 40; round++) {
+    int edges = round % 10 == 9 ? 7 : 1 + int(rng() % 3);
+    uint64_t when = t.bench.cycle + 3;
+    for (int e = 0; e < edges; e++) {
+      when += rng() % 17;
+      t.event_changes[when] = true;
+      when += 2 + rng() % 4;
+      t.event_changes[when] = false;
+      when += 2 + rng() % 3;
+    }
+    if (round % 13 == 5) t.sampling = false;
+    t.bench.step(when - t.bench.cycle + 10);
+    if (round % 13 == 5) t.start_samples(2);
+
+    // drain through the registers
+    uint32_t fill = t.read(EVT_STATUS);
+    t.check.expect(fill == t.model.events.size(), format("EVT_STATUS %u, expected %zu", fill, t.model.events.size()));
+    while (!t.model.events.empty()) {
+      uint64_t count = t.read64(EVT_COUNT_LO);
+      uint32_t phase = t.read(EVT_PHASE);
+      const drn::EventStamp &stamp = t.model.events.front();
+      t.check.expect(count == stamp.count && int(phase) == stamp.phase,
+                     format("stamp %llu phase %u, expected %llu %d", (unsigned long long)count, phase,
+                            (unsigned long long)stamp.count, stamp.phase));
+      t.write(EVT_POP, 1);
+      t.model.pop_event();
+      checked++;
+    }
+  }
+  uint32_t overflow = t.read(EVT_OVERFLOW);
+  t.check.expect(overflow == t.model.event_overflows && overflow > 0,
+                 format("EVT_OVERFLOW %u, expected %u", overflow, t.model.event_overflows));
+  t.write(EVT_OVERFLOW, 0);
+  t.check.expect(t.read(EVT_OVERFLOW) == 0, "EVT_OVERFLOW not cleared");
+  t.check.expect(t.event_pulses == checked, format("%llu evt_event pulses for %llu stamps",
+                                                   (unsigned long long)t.event_pulses, (unsigned long long)checked));
+  t.finish(results, "event_stamps");
+}
+
+// reset with samples, epochs, an armed adjustment, a pps running and stamps queued
+void reset_mid_traffic(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 3, 200);
+  t.start_samples(2);
+  t.bench.step(100);
+  t.set_epochs(t.model.samples + 5, 3);
+  t.start_samples(2);
+  uint64_t at = t.model.samples + 10;
+  t.arm(at, int64_t(SECOND) - int64_t(at));
+  for (int e = 0; e < 3; e++) {
+    t.event_changes[t.bench.cycle + 20 + 10 * e] = true;
+    t.event_changes[t.bench.cycle + 25 + 10 * e] = false;
+  }
+  t.bench.step(10 * 50 + 4);
+
+  t.sampling = false;
+  t.bench.assert_reset();
+  t.bench.step(3);
+  t.bench.top.rst_n = 1;
+  t.model.reset();
+  t.model.now = t.bench.cycle;
+  t.event_level = false;
+  t.event_changes.clear();
+  t.bench.top.event_in = 0;
+
+  // first cycle after reset
+  t.check.expect(t.read(ID) == 0xD7A00001u, "ID in the first cycle after reset");
+  t.check.expect(t.read(EVT_STATUS) == 0, "event fifo kept over reset");
+  t.check.expect(t.read(ADJ_CTRL) == 0, "adjustment kept over reset");
+  t.check.expect(t.read(EPOCH_CTRL) == 0, "epochs enabled after reset");
+  t.check.expect(t.read(PPS_CTRL) == 0, "pps enabled after reset");
+  t.check.expect(t.read64(OFFSET_LO) == 0, "offset kept over reset");
+  t.check.expect(!t.bench.top.pps_out, "pps_out high after reset");
+  t.start_samples(1);
+  t.bench.step(200);
+  t.finish(results, "reset_mid_traffic");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  Time time;
+  time.bench.arm_watchdog(50'000'000);
+  try {
+    registers(time, results);
+    sample_count(time, results);
+    epoch_schedule(time, results);
+    epoch_skip(time, results);
+    adjust_rules(time, results);
+    adjust_boundary(time, results);
+    adjust_epochs(time, results);
+    pps_seconds(time, results);
+    pps_restart(time, results);
+    event_stamps(time, results);
+    reset_mid_traffic(time, results);
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  } catch (const std::exception &error) {
+    results.check("harness", false, error.what());
+  }
+  time.bench.top.final();
+  return 0;
+}

@@ -1,0 +1,989 @@
+#include <cmath>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+
+#include "../corr/chan_records.h"
+#include "Vdrn_trk.h"
+#include "drn_bench.h"
+#include "drn_code.h"
+#include "drn_dump_gen.h"
+#include "drn_regbus.h"
+#include "drn_trk_model.h"
+
+using namespace drn;
+
+namespace {
+
+constexpr int CHANNELS = 80;
+constexpr double NCO_HZ = 61.38e6 / 4294967296.0;
+
+using Top = Vdrn_trk;
+
+std::vector<CodeParams> codes;
+
+struct Done {
+  uint64_t cycle = 0;
+  int channel = 0;
+  int status = 0;
+  bool host = false;
+};
+
+struct SentWord {
+  uint64_t cycle = 0;
+  MboxWord word;
+};
+
+struct Expected {
+  MboxWord word;
+  uint64_t dump_cycle = 0;
+};
+
+class Harness {
+ public:
+  Harness() : model(CHANNELS), regs(bench) {
+    bench.before_edge = [this] { drive(); };
+    bench.at_edge = [this] { sample(); };
+  }
+
+  void restart() {
+    on_word = nullptr;
+    bench.assert_reset();
+    clear_inputs();
+    bench.step(4);
+    bench.top.rst_n = 1;
+    // wait for a tick so the design has latched a sample count before the first handover
+    bench.step(12);
+    model = TrkModel(CHANNELS);
+    dumps.clear();
+    cmd_pending = false;
+    ho_pending = false;
+    acks_due.clear();
+    expected.clear();
+    seen.clear();
+    done.clear();
+    research.clear();
+    symbols = 0;
+    inits = 0;
+    lock_lost = 0;
+    released = 0;
+    handed_over.clear();
+    mismatches = 0;
+    first_mismatch.clear();
+    late_next.clear();
+    slips_to_send.clear();
+    symbols_expected.clear();
+    bench.new_errors();
+  }
+
+  void clear_inputs() {
+    auto &top = bench.top;
+    top.cmd_valid = 0;
+    top.handover_valid = 0;
+    top.dump_valid = 0;
+    top.mbox_ready = 0;
+    top.mbox_ack_valid = 0;
+    top.slip_valid = 0;
+    top.research_ready = 0;
+    to_port(top.tick, tick_layout().make());
+  }
+
+  void drive() {
+    auto &top = bench.top;
+    Bits tick = tick_layout().make();
+    if (top.rst_n && bench.cycle % 10 == 0) {
+      tick_layout().put(tick, "valid", 1);
+      tick_layout().put(tick, "count", now);
+      latched = now;
+    }
+    to_port(top.tick, tick);
+
+    top.dump_valid = top.rst_n && !dumps.empty();
+    if (!dumps.empty()) to_port(top.dump, pack_dump(dumps.front()));
+
+    top.cmd_valid = top.rst_n && cmd_pending;
+    if (cmd_pending) to_port(top.cmd, pack_cmd(cmd));
+    top.handover_valid = top.rst_n && ho_pending;
+    if (ho_pending) to_port(top.handover, pack_handover(ho));
+
+    top.mbox_ready = top.rst_n && (mbox_stall == 0 || rng() % mbox_stall != 0);
+    top.research_ready = top.rst_n;
+
+    top.mbox_ack_valid = 0;
+    if (!acks_due.empty() && acks_due.front().first <= bench.cycle) {
+      const MboxAck &a = acks_due.front().second;
+      Bits bits = mbox_ack_layout().make();
+      mbox_ack_layout().put(bits, "channel", a.channel);
+      mbox_ack_layout().put(bits, "gen", a.gen);
+      mbox_ack_layout().put(bits, "op", a.op);
+      mbox_ack_layout().put(bits, "late", a.late);
+      to_port(top.mbox_ack, bits);
+      top.mbox_ack_valid = 1;
+    }
+    top.slip_valid = 0;
+    if (top.rst_n && !slips_to_send.empty()) {
+      Bits bits = slip_layout().make();
+      slip_layout().put(bits, "channel", slips_to_send.front().first);
+      slip_layout().put(bits, "gen", slips_to_send.front().second);
+      to_port(top.slip, bits);
+      top.slip_valid = 1;
+    }
+  }
+
+  void sample() {
+    auto &top = bench.top;
+    uint64_t cycle = bench.cycle;
+    if (!top.rst_n) return;
+
+    // the dump goes to the sequencer ahead of a command taken in the same cycle
+    if (top.dump_valid && top.dump_ready) {
+      CorrDump d = dumps.front();
+      dumps.pop_front();
+      MboxWord word;
+      SymbolOut symbol;
+      bool loss = false;
+      if (model.update(d, word, symbol, loss)) {
+        if (loss) {
+          bool again = false;
+          expect(model.lose(d.channel, again), cycle);
+          if (again) research_expected.push_back(model.research(d.channel));
+        } else {
+          expect(word, cycle);
+          symbols_expected.push_back(symbol);
+        }
+      }
+    }
+    if (top.cmd_valid && top.cmd_ready) {
+      cmd_pending = false;
+      bool in_range = cmd.channel < CHANNELS;
+      if (in_range && cmd.op == 1) expect(model.start(cmd), cycle);
+      if (in_range && cmd.op == 2) expect(model.stop(cmd.channel), cycle);
+      if (in_range && cmd.op == 3) model.host_update(cmd.channel, cmd.carrier_word);
+    }
+    if (top.handover_valid && top.handover_ready) {
+      ho_pending = false;
+      MboxWord word;
+      if (model.handover(ho, latched, word) == HO_STARTED) {
+        expect(word, cycle);
+        handed_over.insert(ho.channel);
+      }
+    }
+    if (top.mbox_valid && top.mbox_ready) {
+      MboxWord w = unpack_mbox(from_port(top.mbox, mbox_layout().width()));
+      seen.push_back(SentWord{cycle, w});
+      check_word(w, cycle);
+      MboxAck a{w.channel, w.gen, w.op, false};
+      if (w.op == MBOX_START && w.start_count <= now + 20) a.late = true;
+      if (w.op == MBOX_START && late_next.count(w.channel)) {
+        a.late = true;
+        late_next.erase(w.channel);
+      }
+      acks_due.push_back({cycle + ack_delay, a});
+    }
+    if (top.mbox_ack_valid) {
+      const MboxAck &a = acks_due.front().second;
+      if (a.late && a.op == MBOX_START) {
+        bool host = !handed_over.count(a.channel);
+        model.start_late(a.channel, host);
+        if (!host) {
+          bool again = false;
+          expect(model.lose(a.channel, again), cycle);
+          if (again) research_expected.push_back(model.research(a.channel));
+        }
+      }
+      if (a.op == MBOX_START) handed_over.erase(a.channel);
+      acks_due.pop_front();
+    }
+    if (top.cmd_done_valid) {
+      Bits bits = from_port(top.cmd_done, cmd_done_layout().width());
+      done.push_back(Done{cycle, int(cmd_done_layout().get(bits, "channel")),
+                          int(cmd_done_layout().get(bits, "status")), cmd_done_layout().get(bits, "host") != 0});
+    }
+    if (top.research_valid && top.research_ready)
+      research.push_back(from_port(top.research, research_layout().width()));
+    if (top.slip_valid) {
+      model.slip(slips_to_send.front().first, slips_to_send.front().second);
+      slips_to_send.pop_front();
+    }
+    if (top.sym_valid) {
+      symbols++;
+      const Layout &l = symbol_layout();
+      Bits bits = from_port(top.sym, l.width());
+      if (symbols_expected.empty()) {
+        note("symbol without an update");
+      } else {
+        const SymbolOut &e = symbols_expected.front();
+        if (l.get(bits, "channel") != uint64_t(e.channel) || l.get(bits, "gen") != uint64_t(e.gen) ||
+            l.get_signed(bits, "prompt") != e.prompt || l.get(bits, "lock") != uint64_t(e.lock) ||
+            l.get(bits, "epoch_count") != e.epoch_count)
+          note(format("symbol of channel %d: expected prompt %d lock %d at %llu, seen prompt %lld lock %d at %llu",
+                      e.channel, e.prompt, e.lock, (unsigned long long)e.epoch_count,
+                      (long long)l.get_signed(bits, "prompt"), int(l.get(bits, "lock")),
+                      (unsigned long long)l.get(bits, "epoch_count")));
+        symbols_expected.pop_front();
+      }
+    }
+    if (top.evt_lock_lost) lock_lost++;
+    if (top.evt_released) released++;
+    if (top.init_valid) inits++;
+  }
+
+  void expect(const MboxWord &word, uint64_t cycle) { expected.push_back(Expected{word, cycle}); }
+
+  void check_word(const MboxWord &w, uint64_t cycle) {
+    if (expected.empty()) {
+      note(format("unexpected mailbox word %s", describe(w).c_str()));
+      return;
+    }
+    Expected e = expected.front();
+    expected.pop_front();
+    if (!same_mbox(e.word, w))
+      note(format("mailbox word: expected %s, seen %s", describe(e.word).c_str(), describe(w).c_str()));
+    if (w.op == MBOX_UPDATE) {
+      uint64_t latency = cycle - e.dump_cycle;
+      worst_latency = std::max(worst_latency, latency);
+    }
+    if (on_word) on_word(w);
+  }
+
+  void note(const std::string &why) {
+    mismatches++;
+    if (first_mismatch.size() < 3) first_mismatch.push_back(why);
+    if (std::getenv("DRN_VERBOSE")) std::printf("  %s\n", why.c_str());
+  }
+
+  static Bits pack_cmd(const ChanCommand &c) {
+    const Layout &l = chan_cmd_layout();
+    Bits b = l.make();
+    l.put(b, "op", c.op);
+    l.put(b, "channel", c.channel);
+    l.put(b, "input_sel", c.input);
+    l.put(b, "prn", c.prn);
+    put_code(l, b, c.code);
+    l.put(b, "carrier_word", c.carrier_word);
+    l.put(b, "code_word", c.code_word);
+    l.put(b, "start_count", c.start_count);
+    l.put(b, "code_fraction", c.code_fraction);
+    l.put(b, "spacing", c.spacing);
+    return b;
+  }
+
+  static Bits pack_handover(const Handover &h) {
+    const Layout &l = handover_layout();
+    Bits b = l.make();
+    l.put(b, "channel", h.channel);
+    l.put(b, "gen", h.gen);
+    l.put(b, "input_sel", h.input);
+    l.put(b, "prn", h.prn);
+    put_code(l, b, h.code);
+    l.put(b, "code_phase", h.code_phase);
+    l.put(b, "doppler", uint32_t(h.doppler));
+    l.put(b, "capture_count", h.capture_count);
+    return b;
+  }
+
+  void command(const ChanCommand &c) {
+    cmd = c;
+    cmd_pending = true;
+    bench.wait_for([this] { return !cmd_pending; }, 20000);
+  }
+
+  void hand_over(const Handover &h) {
+    ho = h;
+    ho_pending = true;
+    bench.wait_for([this] { return !ho_pending; }, 20000);
+  }
+
+  void settle(uint64_t cycles = 200) {
+    if (!bench.wait_for([this] { return dumps.empty() && expected.empty() && acks_due.empty(); }, 50000))
+      note(format("%zu dumps, %zu mailbox words and %zu acknowledges outstanding after 50,000 cycles", dumps.size(),
+                  expected.size(), acks_due.size()));
+    bench.step(cycles);
+  }
+
+  std::string why() const {
+    std::string text;
+    for (const auto &r : first_mismatch) text += (text.empty() ? "" : "; ") + r;
+    if (mismatches > 3) text += format(" (%d mismatches)", mismatches);
+    return text;
+  }
+
+  Bench<Top> bench;
+  TrkModel model;
+  RegBus<Top> regs;
+  std::mt19937 rng{7};
+
+  uint64_t now = 1'000'000;
+  uint64_t latched = 0;
+  std::deque<CorrDump> dumps;
+  bool cmd_pending = false;
+  ChanCommand cmd;
+  bool ho_pending = false;
+  Handover ho;
+  int mbox_stall = 8;
+  uint64_t ack_delay = 6;
+  std::deque<std::pair<uint64_t, MboxAck>> acks_due;
+  std::deque<Expected> expected;
+  std::vector<SentWord> seen;
+  std::vector<Done> done;
+  std::vector<Bits> research;
+  std::vector<ResearchRequest> research_expected;
+  std::map<int, int> late_next;
+  std::deque<std::pair<int, int>> slips_to_send;
+  std::deque<SymbolOut> symbols_expected;
+  int symbols = 0;
+  int inits = 0;
+  int lock_lost = 0;
+  int released = 0;
+  std::set<int> handed_over;
+  int mismatches = 0;
+  std::vector<std::string> first_mismatch;
+  uint64_t worst_latency = 0;
+  std::function<void(const MboxWord &)> on_word;
+};
+
+ChanCommand host_start(int channel, int prn, double doppler_hz, uint64_t start) {
+  ChanCommand c;
+  c.op = 1;
+  c.channel = channel;
+  c.input = channel % 3;
+  c.prn = prn;
+  c.code = codes[prn - 1];
+  c.carrier_word = uint32_t(int32_t(std::lround(doppler_hz / NCO_HZ)));
+  c.code_word = uint32_t(715827883 + trk::rnd(int64_t(int32_t(c.carrier_word)) * 35545, 22));
+  c.start_count = start;
+  c.spacing = 3;
+  return c;
+}
+
+// one tracked channel: a dump generator fed back from the mailbox words of the design
+struct Track {
+  DumpGen gen;
+  bool started = false;
+  bool locked = false;
+  int lock_at = -1;
+  int dumps = 0;
+};
+
+// runs the channels' dump streams for a number of epochs, one dump per channel per epoch
+void run_epochs(Harness &h, std::map<int, Track> &tracks, int epochs) {
+  for (int k = 0; k < epochs; k++) {
+    uint64_t epoch_count = 0;
+    for (auto &[channel, t] : tracks) {
+      if (!t.started) continue;
+      CorrDump d = t.gen.next();
+      epoch_count = std::max(epoch_count, d.epoch_count);
+      h.dumps.push_back(d);
+      t.dumps++;
+    }
+    if (epoch_count) h.now = epoch_count + 5;
+    if (!h.bench.wait_for([&h] { return h.dumps.empty() && h.expected.empty(); }, 20000)) {
+      h.note(format("epoch %d: dumps or mailbox words still outstanding after 20,000 cycles", k));
+      return;
+    }
+    h.bench.step(20);
+  }
+}
+
+void connect(Harness &h, std::map<int, Track> &tracks) {
+  h.on_word = [&tracks](const MboxWord &w) {
+    auto it = tracks.find(w.channel);
+    if (it == tracks.end()) return;
+    Track &t = it->second;
+    if (w.op == MBOX_START) {
+      t.gen.start(w, w.start_count + 3);
+      t.started = true;
+    } else if (w.op == MBOX_UPDATE && w.gen == t.gen.gen) {
+      t.gen.apply(w);
+      if ((w.lock & 2) && t.lock_at < 0) t.lock_at = t.dumps;
+      t.locked = (w.lock & 2) != 0;
+    } else if (w.op == MBOX_STOP) {
+      t.started = false;
+    }
+  };
+}
+
+void test_first_start(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.command(host_start(0, 1, 1000.0, h.now + 50000));
+  h.settle();
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.seen.size() == 1 && h.seen[0].word.gen == 1, "first start does not carry generation 1");
+  check.expect(h.inits == 1, format("%d init pulses", h.inits));
+  check.expect(h.done.size() == 1 && h.done[0].status == CMD_OK && h.done[0].host, "start not completed with CMD_OK");
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("first_start", check.ok(), check.why());
+}
+
+void test_update_exact(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const double cn0[4] = {45, 38, 32, 27};
+  const double err[4] = {40, -25, 10, 0};
+  for (int c = 0; c < 4; c++) {
+    int channel = c * 17;
+    Track &t = tracks[channel];
+    t.gen = DumpGen(100 + c);
+    t.gen.cn0_dbhz = cn0[c];
+    t.gen.doppler_hz = -3000 + 1500 * c;
+    t.gen.code_offset_chips = 0.1 * c;
+    h.command(host_start(channel, 3 + c, t.gen.doppler_hz + err[c], h.now + 10000));
+  }
+  h.settle();
+  run_epochs(h, tracks, 400);
+  h.settle();
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.seen.size() > 1500, format("only %zu mailbox words", h.seen.size()));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("update_exact", check.ok(), check.why());
+}
+
+void pull_in(Results &results, Harness &h, const char *name, double hz, double chips) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+
+  // the handover carries the acquisition's error; the generation is the channel's current one
+  int channel = 42;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(9);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 2345.0;
+  t.gen.code_offset_chips = chips;
+  Handover ho;
+  ho.channel = channel;
+  ho.gen = 0;
+  ho.prn = 7;
+  ho.code = codes[6];
+  ho.code_phase = 1000;
+  ho.doppler = int32_t(std::lround((t.gen.doppler_hz + hz) / NCO_HZ));
+  ho.capture_count = h.now - 200000;
+  h.hand_over(ho);
+  h.settle();
+  check.expect(t.started, "handover did not start the channel");
+  run_epochs(h, tracks, 4000);
+  h.settle();
+  double phase = std::fabs(t.gen.phase_error_cycles - std::nearbyint(t.gen.phase_error_cycles * 2) / 2);
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(t.locked, format("no phase lock after 4 s (frequency error %.1f Hz, code error %.3f chip)",
+                                t.gen.frequency_error_hz, t.gen.code_error_chips));
+  check.expect(phase < 0.05 && std::fabs(t.gen.code_error_chips) < 0.05,
+               format("residual phase %.3f cycle, code %.3f chip", phase, t.gen.code_error_chips));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  std::printf("%s: phase lock after %d updates\n", name, t.lock_at);
+  results.check(name, check.ok(), check.why());
+}
+
+void test_retask(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 5;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(21);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 1500;
+  h.command(host_start(channel, 1, 1510, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 1500);
+  check.expect(t.locked, "first PRN never locked");
+
+  // retask to another satellite: a dump of the old assignment still arrives afterwards
+  CorrDump old = t.gen.next();
+  t.gen = DumpGen(22);
+  t.gen.cn0_dbhz = 42;
+  t.gen.doppler_hz = -4200;
+  t.lock_at = -1;
+  t.locked = false;
+  t.dumps = 0;
+  h.command(host_start(channel, 2, -4190, h.now + 10000));
+  h.dumps.push_back(old);
+  h.settle();
+  uint32_t stale_before = h.model.stale_dumps;
+  run_epochs(h, tracks, 1500);
+  h.settle();
+  RegResult r = h.regs.read(0x0A0);
+  check.expect(r.done && r.data == h.model.stale_dumps && stale_before >= 1,
+               format("STALE_DUMPS %u, model %u", r.data, h.model.stale_dumps));
+  check.expect(t.locked, "second PRN never locked");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("retask", check.ok(), check.why());
+}
+
+void test_host_update(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 63;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(31);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 800;
+  h.command(host_start(channel, 11, 800, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 300);
+
+  // the satellite steps by 30 Hz and the host tells the loop
+  t.gen.doppler_hz += 30;
+  ChanCommand u;
+  u.op = 3;
+  u.channel = channel;
+  u.carrier_word = uint32_t(int32_t(std::lround((t.gen.doppler_hz) / NCO_HZ)));
+  size_t done_before = h.done.size();
+  size_t seen_before = h.seen.size();
+  h.command(u);
+  run_epochs(h, tracks, 3);
+  check.expect(h.seen.size() > seen_before, "no update after the host command");
+  if (h.seen.size() > seen_before) {
+    int64_t word = int32_t(h.seen[seen_before].word.carrier_word);
+    check.expect(std::fabs(word * NCO_HZ - t.gen.doppler_hz) < 15,
+                 format("first word after the host update at %.1f Hz", word * NCO_HZ));
+  }
+  run_epochs(h, tracks, 500);
+  h.settle();
+  int64_t last = int32_t(h.seen.back().word.carrier_word);
+  check.expect(std::fabs(last * NCO_HZ - t.gen.doppler_hz) < 3, format("loop at %.1f Hz", last * NCO_HZ));
+  bool ok_done = false;
+  for (size_t k = done_before; k < h.done.size(); k++)
+    ok_done |= h.done[k].channel == channel && h.done[k].status == CMD_OK && h.done[k].host;
+  check.expect(ok_done, "host update not completed with CMD_OK");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("host_update", check.ok(), check.why());
+}
+
+void test_update_stopped(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  ChanCommand u;
+  u.op = 3;
+  u.channel = 9;
+  u.carrier_word = 1234;
+  uint64_t at = h.bench.cycle;
+  h.command(u);
+  h.bench.step(50);
+  check.expect(h.done.size() == 1 && h.done[0].status == CMD_NOT_RUNNING && h.done[0].host,
+               "update of a stopped channel not answered with CMD_NOT_RUNNING");
+  if (!h.done.empty())
+    check.expect(h.done[0].cycle - at < 20, format("CMD_NOT_RUNNING after %llu cycles",
+                                                   (unsigned long long)(h.done[0].cycle - at)));
+  check.expect(h.seen.empty(), "mailbox word written for a stopped channel");
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("update_stopped", check.ok(), check.why());
+}
+
+void test_stale_handover(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.command(host_start(3, 4, 0, h.now + 10000));
+  h.settle();
+  Handover ho;
+  ho.channel = 3;
+  ho.gen = 0;
+  ho.prn = 5;
+  ho.code = codes[4];
+  ho.capture_count = h.now - 1000;
+  size_t words = h.seen.size();
+  h.hand_over(ho);
+  h.settle();
+  check.expect(h.seen.size() == words, "stale handover wrote a mailbox word");
+  bool reported = false;
+  for (const auto &d : h.done) reported |= d.channel == 3 && !d.host && d.status == CMD_STALE;
+  check.expect(reported, "stale handover not reported with CMD_STALE");
+  RegResult r = h.regs.read(0x0A4);
+  check.expect(r.done && r.data == 1, format("HO_DISCARDED %u", r.data));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("stale_handover", check.ok(), check.why());
+}
+
+void test_stale_dump(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.command(host_start(20, 4, 0, h.now + 10000));
+  h.settle();
+  CorrDump d;
+  d.channel = 20;
+  d.gen = 7;
+  d.ip = 1000;
+  d.epoch_count = h.now;
+  h.dumps.push_back(d);
+  d.channel = 21;
+  d.gen = 0;
+  h.dumps.push_back(d);
+  h.settle();
+  check.expect(h.seen.size() == 1, "stale dump wrote a mailbox word");
+  RegResult r = h.regs.read(0x0A0);
+  check.expect(r.done && r.data == 2, format("STALE_DUMPS %u", r.data));
+  check.expect(h.symbols == 0, "symbol sent for a stale dump");
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("stale_dump", check.ok(), check.why());
+}
+
+void test_deadline(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.mbox_stall = 0;
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  for (int c = 0; c < CHANNELS; c++) {
+    Track &t = tracks[c];
+    t.gen = DumpGen(500 + c);
+    t.gen.cn0_dbhz = 40;
+    t.gen.doppler_hz = -5000 + 125 * c;
+    h.command(host_start(c, 1 + c % 63, t.gen.doppler_hz, h.now + 10000));
+  }
+  h.settle();
+
+  // 80 dumps of one epoch queued together
+  h.worst_latency = 0;
+  for (auto &[c, t] : tracks) h.dumps.push_back(t.gen.next());
+  uint64_t begin = h.bench.cycle;
+  h.bench.wait_for([&h] { return h.dumps.empty() && h.expected.empty(); }, 200000);
+  uint64_t total = h.bench.cycle - begin;
+  h.settle();
+  check.expect(h.worst_latency <= 1000, format("an update took %llu cycles", (unsigned long long)h.worst_latency));
+  check.expect(total <= 80000, format("80 updates took %llu cycles", (unsigned long long)total));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  std::printf("deadline: worst update %llu cycles, 80 updates in %llu cycles\n", (unsigned long long)h.worst_latency,
+              (unsigned long long)total);
+  results.check("deadline", check.ok(), check.why());
+  h.mbox_stall = 8;
+}
+
+// a channel that never sees a signal loses lock, stops and asks for a re-search
+void test_loss(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 77;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(41);
+  t.gen.cn0_dbhz = 0;
+  h.command(host_start(channel, 12, 700, h.now + 10000));
+  h.settle();
+
+  // noise crosses the C/N0 threshold now and then, so the model says when the next update is the loss
+  for (int k = 0; k < 5000 && h.model.channel(channel).low_count < h.model.regs.cl_limit - 1; k++)
+    run_epochs(h, tracks, 1);
+  ChanCommand u;
+  u.op = 3;
+  u.channel = channel;
+  u.carrier_word = 5000;
+  size_t done_before = h.done.size();
+  h.command(u);
+  run_epochs(h, tracks, 4);
+  h.settle(2000);
+
+  int stops = 0;
+  for (const auto &w : h.seen) stops += w.word.op == MBOX_STOP && w.word.channel == channel;
+  check.expect(stops == 1, format("%d stop words after the loss", stops));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.research.size() == 1 && h.research_expected.size() == 1,
+               format("%zu re-search requests, %zu expected", h.research.size(), h.research_expected.size()));
+  if (h.research.size() == 1 && h.research_expected.size() == 1) {
+    const Layout &l = research_layout();
+    const Bits &b = h.research[0];
+    const ResearchRequest &e = h.research_expected[0];
+    bool same = l.get(b, "channel") == uint64_t(e.channel) && l.get(b, "gen") == uint64_t(e.gen) &&
+                l.get(b, "input_sel") == uint64_t(e.input) && l.get(b, "prn") == uint64_t(e.prn) &&
+                same_code(get_code(l, b), e.code) && l.get(b, "centre_phase") == 0 &&
+                int32_t(l.get(b, "doppler")) == e.doppler && l.get(b, "phase_count") == e.phase_count;
+    check.expect(same, format("re-search request: expected gen %d doppler %d count %llu, seen gen %d doppler %d "
+                              "count %llu",
+                              e.gen, e.doppler, (unsigned long long)e.phase_count, int(l.get(b, "gen")),
+                              int32_t(l.get(b, "doppler")), (unsigned long long)l.get(b, "phase_count")));
+  }
+  bool answered = false;
+  for (size_t k = done_before; k < h.done.size(); k++)
+    answered |= h.done[k].channel == channel && h.done[k].host && h.done[k].status == CMD_NOT_RUNNING;
+  check.expect(answered, "host update pending at the loss not answered with CMD_NOT_RUNNING");
+  RegResult status = h.regs.read(0x400 + 4 * channel);
+  check.expect(status.done && ((status.data >> 8) & 1) == 0 && ((status.data >> 12) & 15) == 1,
+               format("CHAN_STATUS %08x after the loss", status.data));
+  RegResult losses = h.regs.read(0x0AC);
+  check.expect(losses.done && losses.data == 1, format("LOSSES %u", losses.data));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("loss_research", check.ok(), check.why());
+}
+
+// a handover that restarts a channel retires the host update waiting for it
+void test_update_retired(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  int channel = 30;
+  h.command(host_start(channel, 8, 100, h.now + 10000));
+  h.settle();
+  ChanCommand u;
+  u.op = 3;
+  u.channel = channel;
+  u.carrier_word = 999;
+  size_t done_before = h.done.size();
+  h.command(u);
+  Handover ho;
+  ho.channel = channel;
+  ho.gen = h.model.channel(channel).gen;
+  ho.prn = 8;
+  ho.code = codes[7];
+  ho.code_phase = 5;
+  ho.doppler = 7000;
+  ho.capture_count = h.now - 5000;
+  h.hand_over(ho);
+  h.settle();
+  bool stale = false;
+  for (size_t k = done_before; k < h.done.size(); k++)
+    stale |= h.done[k].channel == channel && h.done[k].host && h.done[k].status == CMD_STALE;
+  check.expect(stale, "host update not retired with CMD_STALE by the handover start");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("update_retired", check.ok(), check.why());
+}
+
+void test_registers(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  struct Expect {
+    uint16_t offset;
+    uint32_t value;
+  };
+  const Expect values[] = {{0x000, 0xD7A00008}, {0x004, 0x00010000}, {0x010, 34251},
+                           {0x014, (8u << 16) | 51227}, {0x018, (14u << 16) | 37992}, {0x01C, (3u << 16) | 47791},
+                           {0x020, (13u << 16) | 65301}, {0x03C, (11u << 16) | 61173}, {0x040, (28u << 16) | 53495},
+                           {0x050, (24u << 16) | 35826}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
+                           {0x070, 200}, {0x074, 131072}, {0x078, 50}, {0x07C, 3}, {0x080, 122760}, {0x084, 3},
+                           {0x088, 715827883}, {0x090, 0}, {0x0A0, 0}, {0x400, 0}, {0x400 + 4 * 79, 0}};
+  for (const auto &v : values) {
+    RegResult r = h.regs.read(v.offset);
+    check.expect(r.done && !r.error && r.data == v.value,
+                 format("offset %03x read %08x (error %d), expected %08x", v.offset, r.data, r.error, v.value));
+    check.expect(r.cycles <= 1, format("offset %03x answered after %d cycles", v.offset, r.cycles));
+  }
+  RegResult ro = h.regs.write(0x000, 1);
+  check.expect(ro.done && ro.error, "write to ID not refused");
+  RegResult unmapped = h.regs.read(0x00C);
+  check.expect(unmapped.done && unmapped.error, "unmapped offset not refused");
+  RegResult beyond = h.regs.read(0x400 + 4 * 80);
+  check.expect(beyond.done && beyond.error, "CHAN_STATUS of channel 80 not refused");
+  RegResult w = h.regs.write(0x068, 0x1234);
+  RegResult back = h.regs.read(0x068);
+  check.expect(w.done && !w.error && back.data == 0x34, format("PL_CONFIRM read back %08x", back.data));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("registers", check.ok(), check.why());
+}
+
+// ready outputs low in reset and in the first cycle after it, and a register answer right after
+void test_reset_ready(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.command(host_start(1, 2, 0, h.now + 10000));
+  h.bench.assert_reset();
+  h.clear_inputs();
+  h.bench.top.cmd_valid = 0;
+  bool ready_in_reset = false;
+  for (int k = 0; k < 4; k++) {
+    h.bench.top.clk = 0;
+    h.bench.top.eval();
+    ready_in_reset |= h.bench.top.cmd_ready || h.bench.top.handover_ready || h.bench.top.dump_ready ||
+                      h.bench.top.mbox_valid || h.bench.top.research_valid || h.bench.top.cmd_done_valid;
+    h.bench.step();
+  }
+  h.bench.top.rst_n = 1;
+  h.bench.top.clk = 0;
+  h.bench.top.eval();
+  bool ready_first = h.bench.top.cmd_ready || h.bench.top.handover_ready || h.bench.top.dump_ready;
+  check.expect(!ready_in_reset, "a ready or valid output high during reset");
+  check.expect(!ready_first, "a ready output high in the first cycle after reset");
+  h.model = TrkModel(CHANNELS);
+  h.expected.clear();
+  h.acks_due.clear();
+  RegResult r = h.regs.read(0x400 + 4 * 1);
+  check.expect(r.done && !r.error && r.data == 0, format("CHAN_STATUS[1] %08x right after reset", r.data));
+  h.bench.step(2);
+  h.command(host_start(1, 2, 0, h.now + 10000));
+  h.settle();
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(!h.seen.empty() && h.seen.back().word.gen == 1,
+               format("start after reset does not carry generation 1 (%zu words, last %s)", h.seen.size(),
+                      h.seen.empty() ? "none" : describe(h.seen.back().word).c_str()));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("reset_ready", check.ok(), check.why());
+}
+
+// commands refused at once, a late start, an old capture and slips
+void test_command_errors(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  ChanCommand bad = host_start(0, 1, 0, h.now + 10000);
+  bad.channel = 100;
+  h.command(bad);
+  h.bench.step(20);
+  check.expect(!h.done.empty() && h.done.back().status == CMD_BAD_CHANNEL && h.done.back().host,
+               "command for channel 100 not answered with CMD_BAD_CHANNEL");
+
+  h.command(host_start(4, 1, 0, h.now - 100));
+  h.settle();
+  check.expect(!h.done.empty() && h.done.back().status == CMD_START_LATE && h.done.back().host,
+               "late start not answered with CMD_START_LATE");
+  RegResult status = h.regs.read(0x400 + 4 * 4);
+  check.expect(status.done && ((status.data >> 8) & 1) == 0 && (status.data & 0xff) == 1,
+               format("CHAN_STATUS[4] %08x after a late start", status.data));
+
+  Handover old;
+  old.channel = 6;
+  old.gen = 0;
+  old.prn = 3;
+  old.code = codes[2];
+  old.capture_count = h.now - (uint64_t(1) << 25);
+  h.hand_over(old);
+  Handover future = old;
+  future.capture_count = h.now + 1000;
+  h.hand_over(future);
+  Handover beyond = old;
+  beyond.channel = 90;
+  beyond.capture_count = h.now - 100;
+  h.hand_over(beyond);
+  h.settle();
+  RegResult too_old = h.regs.read(0x0A8);
+  RegResult discarded = h.regs.read(0x0A4);
+  check.expect(too_old.data == 2 && discarded.data == 1,
+               format("HO_TOO_OLD %u and HO_DISCARDED %u, expected 2 and 1", too_old.data, discarded.data));
+  int stale = 0;
+  for (const auto &d : h.done) stale += !d.host && d.status == CMD_STALE;
+  check.expect(stale == 3, format("%d handovers reported stale, 3 expected", stale));
+
+  h.command(host_start(8, 2, 0, h.now + 10000));
+  h.settle();
+  h.slips_to_send.push_back({8, 1});
+  h.slips_to_send.push_back({8, 0});
+  h.slips_to_send.push_back({8, 1});
+  h.slips_to_send.push_back({8, 1});
+  h.slips_to_send.push_back({9, 0});
+  h.bench.step(20);
+  RegResult slips = h.regs.read(0x0B4);
+  RegResult sense = h.regs.read(0x400 + 4 * 8);
+  check.expect(slips.data == h.model.slips && h.model.slips == 3, format("SLIPS %u, 3 expected", slips.data));
+  check.expect(((sense.data >> 11) & 1) == 1, format("SENSE of CHAN_STATUS[8] %08x after three slips", sense.data));
+  check.expect(h.seen.size() == 1 + 1, format("%zu mailbox words", h.seen.size()));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("command_errors", check.ok(), check.why());
+}
+
+// a late handover start is a loss, and with MAX_ATTEMPTS at 0 a loss releases the channel
+void test_late_handover(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  Handover ho;
+  ho.channel = 50;
+  ho.gen = 0;
+  ho.prn = 20;
+  ho.code = codes[19];
+  ho.code_phase = 300;
+  ho.doppler = -90000;
+  ho.capture_count = h.now - 70000;
+  h.late_next[50] = 1;
+  h.hand_over(ho);
+  h.settle(2000);
+  bool late = false;
+  for (const auto &d : h.done) late |= d.channel == 50 && !d.host && d.status == CMD_START_LATE;
+  check.expect(late, "late handover start not reported with CMD_START_LATE and host 0");
+  check.expect(h.lock_lost == 1, format("%d lock-lost events", h.lock_lost));
+  check.expect(h.research.size() == 1, format("%zu re-search requests", h.research.size()));
+  check.expect(h.mismatches == 0, h.why());
+
+  h.regs.write(0x07C, 0);
+  h.model.regs.max_attempts = 0;
+  ho.channel = 51;
+  h.late_next[51] = 1;
+  h.hand_over(ho);
+  h.settle(2000);
+  check.expect(h.released == 1, format("%d release events with MAX_ATTEMPTS 0", h.released));
+  check.expect(h.research.size() == 1, "re-search sent for a released channel");
+  RegResult releases = h.regs.read(0x0B0);
+  RegResult losses = h.regs.read(0x0AC);
+  check.expect(releases.data == 1 && losses.data == 2,
+               format("RELEASES %u and LOSSES %u, expected 1 and 2", releases.data, losses.data));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("late_handover", check.ok(), check.why());
+}
+
+// a low false-lock threshold forces the 500 Hz step on a locked channel
+void test_false_lock_step(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 12;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(61);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 321;
+  h.command(host_start(channel, 14, 321, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked, "no phase lock before the step");
+
+  h.regs.write(0x074, 1);
+  h.regs.write(0x078, 3);
+  h.model.regs.fl_thresh = 1;
+  h.model.regs.fl_confirm = 3;
+  size_t before = h.seen.size();
+  run_epochs(h, tracks, 6);
+  h.settle();
+  bool dropped = false;
+  double jump = 0.0;
+  for (size_t k = before + 1; k < h.seen.size(); k++) {
+    double previous = int32_t(h.seen[k - 1].word.carrier_word) * NCO_HZ;
+    double current = int32_t(h.seen[k].word.carrier_word) * NCO_HZ;
+    if (std::fabs(current - previous) > std::fabs(jump)) jump = current - previous;
+    dropped |= (h.seen[k].word.lock & 2) == 0;
+  }
+  check.expect(std::fabs(std::fabs(jump) - 500.0) < 20.0, format("largest carrier step %.1f Hz", jump));
+  check.expect(dropped, "phase lock bit not cleared by the step");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("false_lock_step", check.ok(), check.why());
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Results results;
+  try {
+    codes = load_codes("dv/tests/cases/codes.txt");
+    auto h = std::make_unique<Harness>();
+    h->bench.arm_watchdog(200'000'000);
+    test_registers(results, *h);
+    test_reset_ready(results, *h);
+    test_first_start(results, *h);
+    test_update_exact(results, *h);
+    pull_in(results, *h, "pull_in_plus", 300.0, 0.25);
+    pull_in(results, *h, "pull_in_minus", -300.0, -0.25);
+    test_retask(results, *h);
+    test_host_update(results, *h);
+    test_update_stopped(results, *h);
+    test_stale_handover(results, *h);
+    test_stale_dump(results, *h);
+    test_deadline(results, *h);
+    test_loss(results, *h);
+    test_update_retired(results, *h);
+    test_command_errors(results, *h);
+    test_late_handover(results, *h);
+    test_false_lock_step(results, *h);
+  } catch (const std::exception &e) {
+    results.check("harness", false, e.what());
+  }
+  std::printf("%d passed, %d failed\n", results.passed, results.failed);
+  return 0;
+}
