@@ -1,0 +1,547 @@
+drn_trk
+=======
+
+``drn_trk`` closes the carrier and code loops of every channel and owns every
+channel command. One loop processor serves all channels. It runs a fixed
+sequence of steps for each correlator dump on a datapath made of one
+pipelined CORDIC, one two-stage multiplier (``drn_mult``, 24 x 24 bits
+signed) and a few adders, and it keeps the loop state of each channel in a
+single-port RAM of one word per channel. The same sequencer executes channel
+commands between dump updates, so the loop-state RAM, the generations and the
+mailbox writes have a single owner. A small converter with a multiplier of
+its own turns acquisition handovers into armed starts.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Use
+   * - ``tick``
+     - in
+     - Sample count. ``tick.count`` is latched on every ``tick.valid`` and is
+       the time base of the handover arithmetic.
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - Host channel command (``drn_chan_cmd_t``). One command is held at a
+       time. ``cmd_ready`` is low from acceptance until the command's
+       ``cmd_done``.
+   * - ``cmd_done_valid``, ``cmd_done``
+     - out
+     - One-cycle completion report (``drn_cmd_done_t``).
+   * - ``handover_valid``, ``handover_ready``, ``handover``
+     - in, out, in
+     - Handover from ``drn_acq``. One handover is held at a time.
+   * - ``research_valid``, ``research_ready``, ``research``
+     - out, in, out
+     - Re-search request to ``drn_acq``. Held stable until accepted.
+   * - ``dump_valid``, ``dump_ready``, ``dump``
+     - in, out, in
+     - Correlator dumps. ``dump_ready`` is high while the sequencer can take
+       a dump (see Sequencer).
+   * - ``mbox_valid``, ``mbox_ready``, ``mbox``
+     - out, in, out
+     - Mailbox writes to ``drn_corr``. Held stable until accepted.
+   * - ``mbox_ack_valid``, ``mbox_ack``
+     - in
+     - One acknowledge per mailbox word read by the slot.
+   * - ``sym_valid``, ``sym``
+     - out
+     - Prompt of every completed update to ``drn_fsync``, one-cycle pulse.
+   * - ``slip_valid``, ``slip``
+     - in
+     - Half-cycle slip reported by ``drn_fsync``.
+   * - ``init_valid``, ``init``
+     - out
+     - Channel start notice to ``drn_fsync`` and ``drn_msg``, one-cycle pulse.
+   * - ``chan_gen``
+     - out
+     - Current generation of every channel, from flops.
+   * - ``reg_req``, ``reg_rsp``
+     - in, out
+     - Register region 8 (see the register chapter).
+   * - ``evt_lock_lost``, ``evt_released``
+     - out
+     - One-cycle interrupt events.
+
+Channel state
+-------------
+
+Each channel has a few bits in reset flops and one word in the loop-state RAM.
+The flops are the generation (8 bits, 0 after reset), the active bit, the code
+lock and phase lock bits, the carrier sense bit, the latest C/N0, the
+re-search attempt count, a re-search pending bit, a loss pending bit and a
+two-bit count of mailbox words written but not yet acknowledged. All of them
+are 0 after reset. The RAM word is read only while the active bit is set or
+the re-search pending bit is set, and both are set only by a step that has
+written the word first, so no RAM content from before reset or from an older
+assignment is ever used.
+
+The RAM word holds the input, PRN, code parameters and spacing of the
+assignment, the loop filter state, the C/N0 and lock filters, the lock
+counters, the update count, a primed bit, the last code word and the sample count of the last
+dump's epoch.
+
+Sequencer
+---------
+
+The sequencer takes one job at a time and runs it to the end. When it is idle
+it picks the first ready job in this order:
+
+1. a host stop,
+2. a channel whose loss pending bit is set (lowest channel number first),
+3. a host start,
+4. a handover,
+5. a host update or a host command with op ``CMD_NONE``,
+6. a dump,
+7. a channel whose re-search pending bit is set (lowest channel number first),
+   when the re-search output is empty.
+
+A job is not picked while a completion report of the sequencer is still
+waiting for the ``cmd_done`` port. ``dump_ready`` is high exactly when the
+sequencer is idle, has no such report waiting and has no command, handover or
+loss to run, so it never depends on ``dump_valid``.
+
+A dump update has a fixed length. The mailbox word is offered 53 cycles after
+the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
+after the mailbox accepts it, so an update with ``mbox_ready`` high takes 54
+cycles. That is well inside the budget of 1,000 cycles per update, and 80
+dumps of one epoch clear in fewer than 5,000 cycles when the mailboxes do not
+stall. A stale dump takes one cycle.
+
+Dump update
+-----------
+
+A dump is stale when its channel is not active or when ``dump.gen`` differs
+from the channel's generation. A stale dump is counted (``STALE_DUMPS``) and
+dropped without touching the RAM. Otherwise the update below runs on the
+channel's RAM word. All arithmetic is two's complement. ``>>>`` is an
+arithmetic shift right (floor), and ``rnd(x, s)`` is ``(x + 2^(s-1)) >>> s``
+for s > 0 and x for s = 0. ``sat(x, n)`` clamps x to the n-bit signed range.
+The steps are listed in their order of dependence, and the result does not
+depend on how the hardware overlaps them.
+
+Host update folding
+~~~~~~~~~~~~~~~~~~~
+
+If a host update is pending for the channel, it is folded in first:
+``F = sext48((carrier_word - IF[input]) mod 2^32 as signed 32 bits,
+clamped to 24 bits) << 24`` and ``A = 0``, where F and A are the frequency and
+rate state below. The loop then runs normally on the folded state, so the
+mailbox word of this update already contains the host's frequency.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+The correlator forms the prompt as the signal times the conjugate of the
+replica, so a positive angle means that the signal leads the replica. The
+second half of the prompt is ``i2 = ip - ip_half`` and ``q2 = qp - qp_half``
+(25 bits).
+
+The CORDIC (section CORDIC) gives:
+
+* ``phi = angle_costas(ip, qp)``, the Costas phase error, 20 bits in units of
+  2^-20 cycle, within +/-0.25 cycle;
+* ``t1 = angle(ip_half, qp_half)`` and ``t2 = angle(i2, q2)``, four-quadrant
+  angles, 20 bits in units of 2^-20 cycle;
+* ``me = mag(ie, qe)`` and ``ml = mag(il, ql)``, magnitudes;
+* ``dll = ratio((me - ml) >>> 1, (me + ml) >>> 1)``, 20 bits in units of
+  2^-16, the normalized early-minus-late envelope. When ``me + ml`` is 0,
+  ``dll`` is 0.
+
+The FLL discriminator is ``dt = (t2 - t1) mod 2^20`` as a signed 20-bit
+value, the angle turned in half an integration (0.5 ms), so one LSB is
+2,000 x 2^-20 Hz and the range is +/-1 kHz.
+
+Gains
+~~~~~
+
+A gain G is a 16-bit unsigned mantissa ``G.m`` and a 5-bit shift ``G.s`` and
+is applied as ``G(x) = rnd(x * G.m, G.s)``, where x is a signed value of at
+most 24 bits and the product is exact (48 bits). The PLL and FLL gains come
+from set 0 while the channel's phase lock bit is 0 and from set 1 while it is
+1. The phase lock bit used is the one from before this update.
+
+Loop filter
+~~~~~~~~~~~
+
+F is the frequency state, 48 bits signed, and A the rate state, 40 bits
+signed, both in units of 2^-24 of a carrier NCO LSB (one NCO LSB is
+61.38 MHz / 2^32, about 0.01429 Hz). The update is:
+
+.. code-block:: text
+
+   A'  = sat(A + PLL_A(phi) + FLL_A(dt), 40)
+   F1  = sat(F + A' + PLL_W(phi) + FLL_W(dt), 48)
+   F'  = sat(F1 + step, 48)
+   C   = sat(F' + PLL_P(phi), 48)
+   d   = sat(rnd(C, 24), 24)
+   carrier_word = (IF[input] + sext32(d)) mod 2^32
+
+step is the false-lock correction (section Lock detectors) and is 0 in
+normal operation. The sums inside one ``sat`` are taken at full width and
+saturated once.
+
+The code loop is a first-order DLL aided by the carrier:
+
+.. code-block:: text
+
+   aid = rnd(d * 35,545, 22)                (d / 118 in code NCO LSBs)
+   code_word = (CODE_NOMINAL + aid + DLL(dll)) mod 2^32
+
+where 118 is the ratio of the carrier frequency (1,207.14 MHz) to the chip
+rate (10.23 Mcps).
+
+Power and C/N0
+~~~~~~~~~~~~~~
+
+The powers of this dump are ``P = ip^2 + qp^2``, ``D = ip^2 - qp^2`` and
+``N = inoise^2 + qnoise^2``, exact (49 bits signed). The filters use the
+shifts ``CN0_K`` and ``PL_K``:
+
+.. code-block:: text
+
+   if not primed:
+     avg_p = P; avg_n = N; lp_d = D; lp_p = P; primed = 1
+   else:
+     avg_p = avg_p + ((P - avg_p) >>> CN0_K)
+     avg_n = avg_n + ((N - avg_n) >>> CN0_K)
+     lp_d  = lp_d  + ((D - lp_d)  >>> PL_K)
+     lp_p  = lp_p  + ((P - lp_p)  >>> PL_K)
+
+The stored filter values are 48 bits (``lp_d`` signed, the others
+unsigned) and the differences are taken at 49 bits.
+
+``log2q(v)`` for v > 0 is a 14-bit value in units of 2^-8: with e the index of
+the most significant one of v and m the 8 bits of v just below it (zero-filled
+when e < 8), ``log2q(v) = 256 e + m + LOG_CORR[m >> 4]``, with
+``LOG_CORR = {3, 9, 14, 17, 20, 21, 22, 22, 21, 20, 18, 16, 13, 10, 6, 2}``.
+
+C/N0 is kept in units of 0.25 dB-Hz (8 bits):
+
+.. code-block:: text
+
+   if avg_n == 0 or avg_p <= avg_n:
+     cn0 = 0
+   else:
+     x   = log2q(avg_p - avg_n) - log2q(avg_n)      (15 bits signed)
+     cn0 = clamp(rnd(x * 3,083, 16) + 120, 0, 255)
+
+3,083 is 10 log10(2) x 4 x 256 and 120 adds 30 dB for the 1 ms integration.
+
+Lock detectors
+~~~~~~~~~~~~~~
+
+Phase lock compares the filtered ``lp_d`` with ``PL_THRESH`` (unsigned,
+units of 2^-16) times ``lp_p``. With e the index of the most significant one
+of ``lp_p`` and ``sh = max(e - 22, 0)``:
+
+.. code-block:: text
+
+   pl_ok = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_THRESH)
+
+``pl_ok`` is 0 when ``lp_p`` is 0, and also while the update count u (see
+code lock below) is below ``2^(PL_K + 1)`` (255 when ``PL_K`` is 7 or more),
+because the filters are primed from a single dump. The phase lock counter (8 bits) moves up by
+one when ``pl_ok`` is 1 and down by one when it is 0, held within 0 and
+``PL_CONFIRM`` (a counter above ``PL_CONFIRM`` after a register write is first
+brought down to it). The phase lock bit is set when the new counter equals
+``PL_CONFIRM`` and otherwise cleared when it is 0 and kept when it is not, so
+a ``PL_CONFIRM`` of 0 keeps the bit set.
+
+Code lock uses the cn0 of this update and the update count u (8 bits, the
+number of earlier updates of this assignment, saturating at 255). Because the
+averages are primed from a single dump, cn0 counts as high only when
+``cn0 >= CL_THRESH`` and u is at least ``2^(CN0_K + 1)`` (255 when ``CN0_K``
+is 7 or more). When it is high, the code lock bit is set and the low C/N0
+counter (10 bits) is cleared. The counter also stays 0 while u is below that
+bound. Otherwise the counter is incremented (saturating at 1,023), and when
+it is at or above ``CL_LIMIT`` the channel has lost lock (section Loss of
+lock), so a channel that never locks is stopped after ``2^(CN0_K + 1) +
+CL_LIMIT`` updates. A ``CL_LIMIT`` of 0 is treated as 1. The
+code lock bit stays set until the channel stops. u is incremented at the end
+of every update.
+
+The channel's re-search attempt count is cleared by an update that sets the
+phase lock bit. Code lock alone does not clear it, because noise alone
+reaches the C/N0 threshold now and then.
+
+False lock on a 500 Hz sideband shows as a persistent bias of ``dt``. The
+detector filters it and counts persistent bias while the phase lock bit is
+set:
+
+.. code-block:: text
+
+   fl_avg = fl_avg + ((sext24(dt) - fl_avg) >>> FL_K)      (24 bits signed)
+   if phase lock bit (before this update) and |fl_avg| > FL_THRESH:
+     fl_count = min(fl_count + 1, 255)
+   else:
+     fl_count = 0
+   if fl_count == FL_CONFIRM and FL_CONFIRM != 0:
+     step = +FL_STEP if fl_avg > 0 else -FL_STEP
+     fl_avg = 0; fl_count = 0; phase lock counter = 0; phase lock bit = 0
+   else:
+     step = 0
+
+``FL_STEP`` is 586,979,423,574 (500 Hz in units of 2^-24 NCO LSB). The
+estimated offset is the sideband itself (half the 1 kHz symbol rate) with the
+sign of the bias. A positive bias means that the signal is above the replica,
+so the frequency moves up. The phase lock counter and bit cleared by a step
+are the new values of this update and also take effect for the gain set of
+the next update.
+
+Outputs of an update
+~~~~~~~~~~~~~~~~~~~~
+
+An update that does not end in a loss of lock writes one mailbox word
+(``MBOX_UPDATE`` with channel, generation, input, code, ``carrier_word``,
+``code_word``, spacing, cn0 and lock, with ``start_count`` and
+``code_fraction`` 0), and in the cycle that the mailbox accepts it the RAM
+word is written back and ``sym_valid`` pulses with ``prompt = ip``, the new
+lock state and ``epoch_count`` of the dump. The lock field is bit 0 code lock,
+bit 1 phase lock. The status flops (cn0, lock bits) take the new values in
+the same cycle.
+
+Channel commands
+----------------
+
+Host commands come one at a time through ``cmd``. Handovers come one at a
+time through ``handover``. Both are held in their own input register and
+executed by the sequencer between dump updates in the order of the
+sequencer's list. A command with a channel number at or above the build's
+channel count completes at once with ``CMD_BAD_CHANNEL``.
+
+Start
+~~~~~
+
+A host start bumps the channel's generation, sets the active bit, clears the
+lock bits, the carrier sense bit, the cn0, the attempt count and the
+re-search and loss pending bits, and writes the RAM word with the
+assignment from the command and an initial loop state: ``F`` from the
+command's carrier word as in host update folding, ``A = 0``, every filter
+and counter 0, primed 0, ``code_word`` from the command and the last epoch
+equal to ``start_count``. It then pulses ``init_valid`` (channel, new
+generation, PRN) and writes an ``MBOX_START`` word with the command's
+carrier word, code word, start count, code fraction, code and spacing. The
+command completes when the slot acknowledges that word: ``CMD_OK``, or
+``CMD_START_LATE`` when ``mbox_ack.late`` is 1, in which case the active bit
+is cleared.
+
+A start retires a pending host update of the same channel with
+``CMD_STALE``, which can only happen for a handover because the host holds
+one command at a time.
+
+Stop
+~~~~
+
+A host stop bumps the generation, clears the active bit, the lock bits, the
+cn0 and the re-search and loss pending bits and writes ``MBOX_STOP`` (channel
+and new generation, other fields 0). It completes with ``CMD_OK`` when the slot acknowledges that
+word. A stop of a channel that is not running does the same.
+
+Update
+~~~~~~
+
+A host update to a channel that is not active completes at once with
+``CMD_NOT_RUNNING``. Otherwise it is held as the pending update and is
+folded into the channel's next dump update. It completes with ``CMD_OK`` when
+the slot acknowledges the mailbox word of that update. To match that
+acknowledge among earlier ones of the same generation, the sequencer notes
+how many words of the channel were still unacknowledged when it wrote the
+update and skips that many acknowledges. Only the carrier word of an update
+is used. The other fields are ignored.
+
+A pending update is retired with ``CMD_NOT_RUNNING`` when its channel loses
+lock or its handover start fails before the update is folded, and with
+``CMD_STALE`` when a handover restarts the channel.
+
+Handover
+~~~~~~~~
+
+A handover whose channel number is out of range, or whose generation
+differs from the channel's generation when the sequencer executes it, is
+discarded, counted in ``HO_DISCARDED`` and reported on ``cmd_done`` with
+``host = 0`` and ``CMD_STALE``. A handover whose capture is 2^25 samples
+(about 0.55 s) or more older than the latched sample count, or whose
+``capture_count`` is later than it, is discarded the same way and counted in
+``HO_TOO_OLD`` instead.
+
+Otherwise it becomes a start as above, with these values:
+
+* ``code_phase`` is the number of half-chips from the capture's first sample
+  (``capture_count``) to the first code epoch of the capture. Because the
+  snapshot runs at two samples per chip and the snapshot path delays the
+  signal by ``SNAP_GROUP_DELAY`` samples, that epoch is at sample count
+  ``E0 = capture_count + 3 code_phase + SNAP_GROUP_DELAY`` (64 bits).
+* ``d = sat(doppler, 24)``, ``carrier_word = (IF[input] + doppler) mod
+  2^32`` and ``code_word = (CODE_NOMINAL + rnd(d * 35,545, 22)) mod 2^32``.
+* The code period in samples, in units of 2^-32 sample, is
+  ``period = 61,380 x 2^32 - rnd(d * 798,980, 8)``. 798,980 is
+  61,380 x 3 / 59 x 256 rounded, and 3/59 is 61.38 MHz over the carrier
+  frequency, so the code Doppler shortens the period.
+* With ``now`` the ``tick.count`` latched when the conversion starts, the
+  target is ``now + HO_MARGIN`` and ``r = target - E0`` (32 bits signed). The
+  converter finds the smallest n >= 0 with ``n x period >= r x 2^32`` by
+  adding ``period`` to an accumulator that starts at 0, one addition per two
+  cycles, so a conversion takes 2n + 11 cycles.
+  With ``acc = n x period = acc_int x 2^32 + acc_frac``, the start is
+  ``S = E0 + acc_int + (acc_frac != 0)``.
+* ``code_fraction`` is 0 when ``acc_frac`` is 0 and otherwise
+  ``(((2^32 - acc_frac) >> 9) * (code_word >> 9)) >> 14``, the code phase
+  that the signal has reached at sample S, in units of 2^-32 chip.
+
+The start keeps the channel's re-search attempt count. The loop state is
+initialized from the handover's doppler as in host update folding (``F =
+sat(doppler, 24) << 24``) and the spacing is ``HO_SPACING``. The handover
+start completes silently on ``CMD_OK``. A late handover start
+(``mbox_ack.late`` = 1) reports ``CMD_START_LATE`` with ``host = 0`` and is
+treated as a loss of lock.
+
+Outcomes when requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A stop and a start for the same channel waiting together: the stop runs
+  first, then the start (the start gets the generation after the stop's).
+* A host start and a handover for the same channel: the host start runs
+  first and bumps the generation, so the handover is then discarded as
+  stale.
+* A dump and a command for the same channel: the command runs first, so the
+  dump is stale if the command changed the generation.
+* A slip and an update of the same channel in one cycle: the slip toggles the
+  sense flop and the update does not use it, so the order is free.
+* An acknowledge completion and a sequencer completion in one cycle: the
+  acknowledge completion goes out first and the other one cycle later.
+
+Loss of lock and re-search
+--------------------------
+
+A dump update that reaches ``CL_LIMIT`` writes its RAM word back (including
+the last epoch and F), clears the active bit and sets the channel's loss
+pending bit instead of writing a mailbox word or a symbol. The loss job then
+bumps the generation, clears the lock bits and the cn0, writes
+``MBOX_STOP``, pulses ``evt_lock_lost``, counts
+the loss (``LOSSES``) and retires a pending update of the channel. If the
+attempt count is below ``MAX_ATTEMPTS`` the count is incremented and the
+re-search pending bit is set, otherwise ``evt_released`` pulses and the
+release is counted (``RELEASES``).
+
+The re-search job reads the RAM word and sends ``drn_research_t`` with the
+channel, its current generation, input, PRN, code, ``centre_phase = 0``,
+``doppler = rnd(F, 24)`` (sign-extended to 32 bits) and ``phase_count`` equal
+to the last epoch minus ``SNAP_GROUP_DELAY``. The last epoch is the
+``epoch_count`` of the channel's last dump, or the start count when no dump has
+been processed. A code epoch of the signal is expected there, and in the
+snapshot convention of the handover (code epoch at ``capture_count + 3
+code_phase + SNAP_GROUP_DELAY``) that is a centre phase of 0 at
+``phase_count``. A start or stop of the channel clears
+the re-search pending bit, so a request is never sent for an older
+assignment. The resulting handover carries the generation of the request and
+therefore matches unless the channel was commanded in between.
+
+Slips
+-----
+
+A slip whose generation is the channel's current one and whose channel is
+active toggles the channel's carrier sense bit and is counted (``SLIPS``). The
+sense bit shows that the carrier phase of the channel has moved by half a
+cycle an odd number of times since its start, so software adds half a cycle
+to the measured carrier phase when it is set. The loops are not disturbed,
+because the Costas discriminator is blind to a half-cycle turn. Other slips
+are ignored.
+
+CORDIC
+------
+
+The CORDIC has 16 iterations, one per pipeline stage, after one input stage,
+so a result appears 17 cycles after its operands. It works on 30-bit signed
+x and y. An input (at most 26 bits signed) enters as ``x0 = X << 2`` and
+``y0 = Y << 2``.
+
+Circular vectoring: the input stage turns a vector with ``x0 < 0`` by half a
+cycle (``x0 = -x0``, ``y0 = -y0``) and starts the angle at ``z0 = -2^19``
+(0.5 cycle), or at 0 for the Costas angle, which ignores the half cycle. It
+starts at ``z0 = 0`` when ``x0 >= 0``. Iteration i (0 to 15) then does, with
+``>>>`` on x and y:
+
+.. code-block:: text
+
+   if y >= 0: x' = x + (y >>> i); y' = y - (x >>> i); z' = z + ATAN[i]
+   else:      x' = x - (y >>> i); y' = y + (x >>> i); z' = z - ATAN[i]
+
+with z 20 bits wrapping and ``ATAN = {131072, 77376, 40884, 20753, 10417,
+5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5}``
+(``round(atan(2^-i) / 2 pi x 2^20)``). The angle is z and the magnitude is
+``x >>> 2`` after iteration 15 (about 1.6468 times the true magnitude).
+
+Linear vectoring (ratio) starts with ``z0 = 0`` and does:
+
+.. code-block:: text
+
+   if y >= 0: y' = y - (x >>> i); z' = z + (2^16 >> i)
+   else:      y' = y + (x >>> i); z' = z - (2^16 >> i)
+
+and the ratio is z, which is y0 / x0 in units of 2^-16 for ``|y0| <= x0``.
+
+Reset
+-----
+
+``rst_n`` clears every flop listed under Channel state, the input registers,
+the pending update, the sequencer, the output valids and the counters, and
+sets the registers to their reset values. RAM content is kept but never read
+before it is written again. ``cmd_ready``, ``handover_ready`` and
+``dump_ready`` are low while ``rst_n`` is low and go high after the first
+clock edge that follows its release, so that edge accepts nothing. A register
+request is answered in the cycle after it is first seen, also right after
+reset.
+
+Assertions
+----------
+
+The RTL checks these properties in simulation:
+
+* every mailbox word is written by the sequencer with the channel's current
+  generation and is held stable until accepted;
+* an update's mailbox word is accepted before the sample count reaches the
+  dump's ``epoch_count`` plus 61,380 (the channel's next epoch);
+* ``cmd_valid`` and ``handover_valid`` payloads are stable until accepted,
+  and the research output is stable until accepted;
+* ``cmd_done_valid`` is never raised for a host command that is not in
+  flight.
+
+Known issues
+------------
+
+These come from a scratch closed-loop testbench (dumps synthesized from a
+signal with noise, data bits and code and carrier errors, fed back through
+the mailbox) and a floating-point model of the loop equations. Neither is a
+committed test, and the jitter and slip targets of the requirements have not
+been measured.
+
+* With the shipped gains, a channel locked at 40 dB-Hz and then held at
+  30 dB-Hz lost lock within 7 s in one run out of six alone and in the one
+  run of the longer sequence, and held in six runs out of six with a second
+  channel running. When the phase lock bit drops, the set-0 FLL (1 Hz) comes
+  back, and at 30 dB-Hz the 0.5 ms FLL discriminator is noisy enough to pull
+  the loop off. The PLL alone (FLL gains 0) held in every run.
+* Any FLL gain in lock raises the PLL jitter above the thermal figure,
+  because the discriminator noise is injected into both integrators. The
+  floating-point model gave about twice the thermal jitter with a 0.05 Hz
+  in-lock FLL and close to the thermal jitter with 0.005 Hz, which is the
+  shipped set 1.
+* Pull-in with the set-0 FLL of 1 Hz from 150 Hz (a quarter bin of the
+  acquisition grid) failed in two of four runs of the floating-point model
+  at 40 dB-Hz.
+* The datapath has 48- and 50-bit additions and a 48-bit leading-one search
+  with a barrel shift in single cycles. It has not been synthesized for
+  timing at 613.8 MHz.
+
+Not built
+---------
+
+* The DLL has one gain set, used before and after phase lock.
+* The carrier sense bit is not applied to the measurement output. Software
+  applies it.

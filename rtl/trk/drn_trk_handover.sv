@@ -1,0 +1,238 @@
+module drn_trk_handover
+  import drn_pkg::*;
+  import drn_trk_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic          [        31:0] code_nominal,
+    input  logic          [MARGIN_W-1:0] margin,
+    input  logic          [        31:0] if_word,
+    input  logic          [ COUNT_W-1:0] now,
+    input  logic                         start,
+    // verilator lint_off UNUSEDSIGNAL
+    // peak metrics, age and assignment fields are not needed for the start time
+    input  drn_handover_t                handover,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                         too_old,
+    output logic          [ COUNT_W-1:0] start_count,
+    output logic          [        31:0] code_fraction,
+    output logic          [        31:0] carrier_word,
+    output logic          [        31:0] code_word,
+    output logic signed   [  FREQ_W-1:0] start_freq,
+    output logic                         done
+);
+
+  typedef enum logic [3:0] {
+    H_IDLE,
+    H_COUNTS_LOW,
+    H_COUNTS_HIGH,
+    H_MARGIN,
+    H_TARGET,
+    H_PERIOD,
+    H_STEP_LOW,
+    H_STEP_HIGH,
+    H_START_LOW,
+    H_START_HIGH,
+    H_FRACTION_WAIT,
+    H_FRACTION
+  } step_e;
+
+  localparam int unsigned PERIOD_INT_W = 17;
+  localparam logic [PERIOD_INT_W-1:0] PERIOD_SAMPLES = PERIOD_INT_W'(SAMPLES_PER_MS);
+  localparam logic signed [31:0] DOPPLER_MAX = (32'sd1 <<< (DOPPLER_W - 1)) - 1;
+  localparam logic signed [PRODUCT_W-1:0] HALF_PERIOD_LSB = 48'sd128;
+  localparam logic signed [PRODUCT_W-1:0] HALF_AID_LSB = 48'sd2097152;
+
+  step_e step;
+  logic [1:0] wait_count;
+  logic [COUNT_W-1:0] capture_count;
+  logic [PHASE_W-1:0] code_phase;
+  logic signed [31:0] doppler_in;
+  logic signed [DOPPLER_W-1:0] doppler;
+  logic signed [31:0] epoch_offset;
+  logic [31:0] age_low;
+  logic age_borrow;
+  logic [31:0] age_high;
+  logic [31:0] epoch_low;
+  logic epoch_carry;
+  logic [31:0] epoch_high;
+  logic signed [31:0] reach;
+  logic signed [31:0] acc_int;
+  logic [31:0] acc_frac;
+  logic acc_carry;
+  logic [PERIOD_INT_W-1:0] period_int;
+  logic [31:0] period_frac;
+  logic start_carry;
+
+  logic signed [OPERAND_W-1:0] mult_a;
+  logic signed [OPERAND_W-1:0] mult_b;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [PRODUCT_W-1:0] period_adjust;
+  logic signed [PRODUCT_W-1:0] aid;
+
+  always_comb begin
+    if (doppler_in > DOPPLER_MAX) begin
+      doppler = DOPPLER_W'(DOPPLER_MAX);
+    end else if (doppler_in < -DOPPLER_MAX - 1) begin
+      doppler = DOPPLER_W'(-DOPPLER_MAX - 1);
+    end else begin
+      doppler = DOPPLER_W'(doppler_in);
+    end
+  end
+
+  assign epoch_offset = (32'(code_phase) << 1) + 32'(code_phase) + 32'(SNAP_GROUP_DELAY);
+
+  // three products per handover on a multiplier of its own
+  drn_mult #(
+      .A_W   (OPERAND_W),
+      .B_W   (OPERAND_W),
+      .SIGNED(1'b1)
+  ) u_mult (
+      .clk(clk),
+      .a  (mult_a),
+      .b  (mult_b),
+      .p  (product)
+  );
+
+  always_comb begin
+    mult_a = doppler;
+    mult_b = PERIOD_DOPPLER;
+    case (step)
+      H_COUNTS_HIGH: mult_b = OPERAND_W'(AID_MANT);
+      H_START_LOW, H_START_HIGH, H_FRACTION_WAIT, H_FRACTION: begin
+        mult_a = OPERAND_W'((33'h1_0000_0000 - 33'(acc_frac)) >> 9);
+        mult_b = OPERAND_W'(code_word >> 9);
+      end
+      default: ;
+    endcase
+  end
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= H_IDLE;
+      wait_count <= '0;
+      done <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      case (step)
+        H_IDLE: begin
+          if (start) begin
+            step <= H_COUNTS_LOW;
+          end
+        end
+        H_COUNTS_LOW: step <= H_COUNTS_HIGH;
+        H_COUNTS_HIGH: step <= H_MARGIN;
+        H_MARGIN: step <= H_TARGET;
+        H_TARGET: step <= H_PERIOD;
+        H_PERIOD: step <= H_STEP_LOW;
+        H_STEP_LOW: begin
+          if (too_old) begin
+            step <= H_IDLE;
+            done <= 1'b1;
+          end else if (acc_int >= reach) begin
+            step <= H_START_LOW;
+          end else begin
+            step <= H_STEP_HIGH;
+          end
+        end
+        H_STEP_HIGH: step <= H_STEP_LOW;
+        H_START_LOW: step <= H_START_HIGH;
+        H_START_HIGH: begin
+          step <= H_FRACTION_WAIT;
+          wait_count <= '0;
+        end
+        H_FRACTION_WAIT: begin
+          wait_count <= wait_count + 1'b1;
+          if (wait_count == 2'd1) begin
+            step <= H_FRACTION;
+          end
+        end
+        H_FRACTION: begin
+          step <= H_IDLE;
+          done <= 1'b1;
+        end
+        default: step <= H_IDLE;
+      endcase
+    end
+  end
+
+  // datapath
+  always_ff @(posedge clk) begin
+    case (step)
+      H_IDLE: begin
+        if (start) begin
+          capture_count <= handover.capture_count;
+          code_phase <= handover.code_phase;
+          doppler_in <= handover.doppler;
+          carrier_word <= if_word + handover.doppler;
+        end
+      end
+
+      // age and first epoch
+      H_COUNTS_LOW: begin
+        {age_borrow, age_low} <= {1'b0, now[31:0]} - {1'b0, capture_count[31:0]};
+        {epoch_carry, epoch_low} <= {1'b0, capture_count[31:0]} + {1'b0, epoch_offset};
+        start_freq <= FREQ_W'(doppler) <<< FREQ_FRAC;
+      end
+
+      H_COUNTS_HIGH: begin
+        age_high   <= now[COUNT_W-1:32] - capture_count[COUNT_W-1:32] - 32'(age_borrow);
+        epoch_high <= capture_count[COUNT_W-1:32] + 32'(epoch_carry);
+      end
+
+      H_MARGIN: begin
+        too_old <= age_high != '0 || age_low[31:AGE_LIMIT_W] != '0;
+        reach <= age_low + 32'(margin);
+        period_adjust <= product;
+      end
+
+      // products appear two cycles after their operands
+      H_TARGET: begin
+        reach <= reach - epoch_offset;
+        aid   <= product;
+      end
+
+      H_PERIOD: begin
+        {period_int, period_frac} <= {PERIOD_SAMPLES, 32'd0} -
+            (PERIOD_INT_W + 32)'((period_adjust + HALF_PERIOD_LSB) >>> 8);
+        code_word <= code_nominal + 32'((aid + HALF_AID_LSB) >>> AID_SHIFT);
+        acc_int <= '0;
+        acc_frac <= '0;
+      end
+
+      // one code period per two cycles until the target is reached
+      H_STEP_LOW: begin
+        if (acc_int < reach) begin
+          {acc_carry, acc_frac} <= {1'b0, acc_frac} + {1'b0, period_frac};
+        end
+      end
+
+      H_STEP_HIGH: begin
+        acc_int <= acc_int + 32'(period_int) + 32'(acc_carry);
+      end
+
+      H_START_LOW: begin
+        {start_carry, start_count[31:0]} <= {1'b0, epoch_low} + {1'b0, acc_int} +
+            33'(acc_frac != '0);
+      end
+
+      H_START_HIGH: begin
+        start_count[COUNT_W-1:32] <= epoch_high + 32'(start_carry);
+      end
+
+      H_FRACTION: begin
+        code_fraction <= (acc_frac == '0) ? '0 : 32'(product >>> 14);
+      end
+
+      default: ;
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> step == H_IDLE)
+  else $error("drn_trk_handover: start while busy");
+`endif
+
+endmodule

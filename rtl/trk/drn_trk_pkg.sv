@@ -1,0 +1,172 @@
+package drn_trk_pkg;
+
+  import drn_pkg::*;
+
+  localparam int unsigned ANGLE_W = 20;
+  localparam int unsigned RATIO_W = 20;
+  localparam int unsigned MAG_W = 28;
+  localparam int unsigned CORDIC_IN_W = 26;
+  localparam int unsigned CORDIC_STAGES = 16;
+  localparam int unsigned TAG_W = 3;
+
+  localparam int unsigned OPERAND_W = 24;
+  localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
+  localparam int unsigned WIDE_W = 50;
+  localparam int unsigned FREQ_W = 48;
+  localparam int unsigned RATE_W = 40;
+  localparam int unsigned POWER_W = 48;
+  localparam int unsigned FLL_AVG_W = 24;
+  localparam int unsigned LOG_W = 14;
+  localparam int unsigned PL_COUNT_W = 8;
+  localparam int unsigned CL_COUNT_W = 10;
+  localparam int unsigned FL_COUNT_W = 8;
+  localparam int unsigned UPDATE_COUNT_W = 8;
+  localparam int unsigned ATTEMPT_W = 4;
+  localparam int unsigned FREQ_FRAC = 24;
+  localparam int unsigned DOPPLER_W = 24;
+
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned MANT_W = 16;
+  localparam int unsigned FILTER_SHIFT_W = 4;
+  localparam int unsigned MARGIN_W = 24;
+  localparam int unsigned AGE_LIMIT_W = 25;
+
+  // carrier aiding and code period constants (carrier / chip rate = 118)
+  localparam logic [MANT_W-1:0] AID_MANT = 16'd35545;
+  localparam logic [SHIFT_W-1:0] AID_SHIFT = 5'd22;
+  localparam logic [OPERAND_W-1:0] PERIOD_DOPPLER = 24'd798980;
+  localparam logic [MANT_W-1:0] CN0_SCALE = 16'd3083;
+  localparam int unsigned CN0_OFFSET = 120;
+  localparam logic signed [FREQ_W-1:0] FL_STEP = 48'sd586979423574;
+
+  typedef struct packed {
+    logic [SHIFT_W-1:0] shift;
+    logic [MANT_W-1:0]  mant;
+  } trk_gain_t;
+
+  typedef struct packed {
+    trk_gain_t pll_p;
+    trk_gain_t pll_w;
+    trk_gain_t pll_a;
+    trk_gain_t fll_w;
+    trk_gain_t fll_a;
+  } trk_gain_set_t;
+
+  typedef struct packed {
+    trk_gain_set_t [1:0] gains;
+    trk_gain_t dll;
+    logic [FILTER_SHIFT_W-1:0] cn0_k;
+    logic [FILTER_SHIFT_W-1:0] pl_k;
+    logic [FILTER_SHIFT_W-1:0] fl_k;
+    logic [15:0] pl_thresh;
+    logic [PL_COUNT_W-1:0] pl_confirm;
+    logic [CN0_W-1:0] cl_thresh;
+    logic [CL_COUNT_W-1:0] cl_limit;
+    logic [ANGLE_W-1:0] fl_thresh;
+    logic [FL_COUNT_W-1:0] fl_confirm;
+    logic [ATTEMPT_W-1:0] max_attempts;
+    logic [MARGIN_W-1:0] ho_margin;
+    logic [1:0] ho_spacing;
+    logic [31:0] code_nominal;
+    logic [MAX_INPUTS-1:0][31:0] if_word;
+  } trk_cfg_t;
+
+  // one loop-state RAM word per channel
+  typedef struct packed {
+    logic [INPUT_W-1:0] input_sel;
+    logic [PRN_W-1:0] prn;
+    drn_code_t code;
+    logic [1:0] spacing;
+    logic signed [FREQ_W-1:0] freq;
+    logic signed [RATE_W-1:0] rate;
+    logic [POWER_W-1:0] avg_p;
+    logic [POWER_W-1:0] avg_n;
+    logic signed [POWER_W-1:0] lp_d;
+    logic [POWER_W-1:0] lp_p;
+    logic signed [FLL_AVG_W-1:0] fl_avg;
+    logic [PL_COUNT_W-1:0] pl_count;
+    logic [CL_COUNT_W-1:0] cl_count;
+    logic [FL_COUNT_W-1:0] fl_count;
+    logic [UPDATE_COUNT_W-1:0] updates;
+    logic primed;
+    logic [31:0] code_word;
+    logic [COUNT_W-1:0] last_epoch;
+  } trk_state_t;
+
+  // counters kept in the register block
+  typedef enum logic [2:0] {
+    CNT_STALE_DUMPS  = 3'd0,
+    CNT_HO_DISCARDED = 3'd1,
+    CNT_HO_TOO_OLD   = 3'd2,
+    CNT_LOSSES       = 3'd3,
+    CNT_RELEASES     = 3'd4,
+    CNT_SLIPS        = 3'd5
+  } trk_counter_e;
+  localparam int unsigned NUM_COUNTERS = 6;
+
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;
+    logic active;
+    logic code_lock;
+    logic phase_lock;
+    logic sense;
+    logic [ATTEMPT_W-1:0] attempts;
+    logic [CN0_W-1:0] cn0;
+    logic research;
+    logic loss;
+  } trk_status_t;
+
+  // sequencer actions on the channel flops in one cycle
+  typedef struct packed {
+    logic bump;
+    logic bump_start;
+    logic [CHANNEL_W-1:0] bump_channel;
+    logic start_host;
+    logic loss_take;
+    logic update_write;
+    logic update_loss;
+    logic [CHANNEL_W-1:0] job_channel;
+    logic [CN0_W-1:0] cn0;
+    logic code_lock;
+    logic phase_lock;
+    logic research_take;
+    logic [CHANNEL_W-1:0] research_channel;
+    logic mbox_fire;
+    logic [CHANNEL_W-1:0] mbox_channel;
+  } trk_chan_action_t;
+
+  // host command waiting for its acknowledge
+  typedef struct packed {
+    logic valid;
+    drn_mbox_op_e op;
+    logic [CHANNEL_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [1:0] skip;
+  } trk_host_wait_t;
+
+  typedef struct packed {
+    logic valid;
+    drn_cmd_done_t done;
+  } trk_done_slot_t;
+
+  // carrier word relative to the IF, clamped to 24 bits, as a frequency state
+  function automatic logic signed [FREQ_W-1:0] freq_from_word(logic signed [31:0] word);
+    logic signed [DOPPLER_W-1:0] doppler;
+    if (word > 32'sd8388607) begin
+      doppler = 24'sd8388607;
+    end else if (word < -32'sd8388608) begin
+      doppler = -24'sd8388608;
+    end else begin
+      doppler = DOPPLER_W'(word);
+    end
+    return FREQ_W'(doppler) <<< FREQ_FRAC;
+  endfunction
+
+  // rnd(freq, 24) as a signed carrier word offset
+  function automatic logic signed [31:0] doppler_word(logic signed [FREQ_W-1:0] freq);
+    logic signed [FREQ_W:0] rounded;
+    rounded = (FREQ_W + 1)'(freq) + (FREQ_W + 1)'(1 << (FREQ_FRAC - 1));
+    return 32'(rounded >>> FREQ_FRAC);
+  endfunction
+
+endpackage
