@@ -38,7 +38,7 @@ $(addprefix test-,$(SUITES)): test-%: | $(BUILD)
 	@dv/scripts/run_tests.sh $(BUILD)/test $*
 
 coverage: | $(BUILD)
-	@COVERAGE=1 dv/scripts/run_tests.sh $(BUILD)/coverage $(SUITES)
+	@dv/scripts/run_coverage.sh $(BUILD)/coverage $(SUITES)
 
 formal: | $(BUILD)
 	@dv/scripts/run_formal.sh $(BUILD)/formal

@@ -5,11 +5,6 @@ Each entry is a test that fails and stays in its suite, a missed target or a
 feature not yet built, with its reason. Failing tests are also listed in
 ``dv/tests/known_failures.txt``, so they do not fail ``make test``.
 
-* ``snap/partial_word_kept``: when a capture ends inside a word, the lanes
-  after its last sample take the same lanes of the capture's previous word
-  instead of keeping their old contents (capture N = 0 after N = 1,
-  snapshot samples 21,483 to 21,503). Replays inside a capture's length are
-  not affected.
 * ``fsync/read_out_of_range``: the assertion ``a_read_in_range`` in
   ``drn_fsync_ring`` fires on codeword reads of channel 85 and of position
   1,005, which the frame sync chapter answers with ``intact`` at 0. The
@@ -66,3 +61,19 @@ feature not yet built, with its reason. Failing tests are also listed in
   when it is folded into the very update that loses lock, which writes no
   mailbox word to acknowledge. ``trk/loss_research`` expects
   ``CMD_NOT_RUNNING`` there, and the design answers so.
+* ``fe/blank_cw_jammer``: a CW jammer that saturates the ADC on part of its
+  samples (tone 3.2 times the noise deviation, quantizer step half a
+  deviation) keeps 9,613 of the last 10,000 samples blanked. Saturated
+  samples are candidates whatever the power estimate, so runs end on short
+  unsaturated gaps and each new run blanks up to ``BLANK_CAP`` samples
+  again. The design and the model agree, so this is a weakness of the
+  blanker as specified against the review case of a CW jammer with blanking
+  on. A 10 dB step without saturation and a jammer that saturates nearly
+  every sample stop being blanked.
+* The acquisition model has not been matched with the RTL on 20 of the 500
+  detection statistics searches, as the Targets of the requirements ask. It
+  matches on 27 searches of ``acq`` and the two full searches of
+  ``acq_cycles``, which are other draws under the same synthesizer.
+* Acquisition detection at 40 dB-Hz is 27 of 49 searches between -10 and
+  -8 kHz, against 93.6 % over the whole range. The 90 % target is met only
+  as the average over uniform Doppler.

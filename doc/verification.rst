@@ -578,9 +578,10 @@ output is compared in the cycle the chapter gives for it.
    * - File
      - Content
    * - ``drn_fe_model``
-     - Strobe acceptance and pairing to the master windows, DC removal,
-       requantization, window statistics, and the snapshot mixer, filter,
-       decimator and quantizer with its magnitude estimate.
+     - Strobe acceptance and pairing to the master windows, DC removal, the
+       17-sample delay line, pulse blanker and both notches, requantization,
+       window statistics, and the snapshot mixer, filter, decimator and
+       quantizer with its magnitude estimate.
    * - ``drn_snap_model``
      - Capture description, PRN map, age, the reuse decision and the sample
        store, written a word at a time, so an abort loses the word being
@@ -658,14 +659,30 @@ with the model.
      - A satellite with Doppler rate, a CW tone and a saturating pulse pair
        on each input at its own ``IF_WORD``, five capture starts with
        different offsets. Snapshot samples bit-exact, ``SNAP_MAG``,
-       ``SNAP_THRESH``, ``NCO_OFFSET``, ``sample.blank`` and
-       ``evt_blank_cap`` at 0.
+       ``SNAP_THRESH``, ``NCO_OFFSET``, and with cleaning off
+       ``sample.blank`` and ``evt_blank_cap`` at 0.
    * - ``reset_mid_traffic``
      - Reset while samples flow, register reads in the first cycle after the
        release, then a clean run from the first strobe.
    * - ``outputs_held``
      - ``sample`` and ``snap_sample`` hold their values between valid
        pulses, across twelve capture starts on all inputs.
+   * - ``clean_registers``
+     - Reset values and field widths of the blanker and notch registers,
+       refused writes to ``BLANK_EST`` and the zero registers.
+   * - ``blank_pulses``
+     - DME pulse pairs on every input with different thresholds, windows
+       (``BLANK_PRE`` 15, ``BLANK_POST`` 20) and a cap of 64 that a jammer
+       reaches, one notch on input 1. Samples and blank flags bit-exact,
+       ``BLANK_EST``, ``BLANK_CAPS``, ``STAT_BLANK``, ``evt_blank_cap``.
+   * - ``blank_cw_jammer``
+     - A 10 dB step without saturation, a jammer that saturates part of its
+       samples and one that saturates nearly all, 20,000 samples after the
+       onset. Fewer than 100 of the last 10,000 samples may be blanked.
+   * - ``notch_tones``
+     - Tones at +1.2 MHz and -4 MHz through both notches, notch 1 alone, and
+       a fast notch (``STEP`` 8, ``POLE`` 6) with the blanker on. Samples
+       bit-exact and the zero registers.
    * - ``signal_synth``
      - The synthesizer alone: C/N0 measured from 1 ms prompts within 1 dB
        of the set 45 dB-Hz, data signs, code Doppler, pulse spacing and the
@@ -809,8 +826,11 @@ The top wraps a 10-slot generator and a one-slot generator.
 Limits
 ~~~~~~
 
-The pulse blanker and the notch filters are not built, so DR-6 has no test
-here. ``AGE`` of the snapshot is compared within one sample, and ``BUSY``
+Blanker and notch settings are written only while the blanker and notches
+are disabled, and ``CLEAN_EN`` is set before the first sample, as the chapter
+asks for a bit-exact comparison. The chapter does not say which sample the
+notch zero registers follow, and the design shows the zero one sample ahead
+of the last presented sample, so either value passes. ``AGE`` of the snapshot is compared within one sample, and ``BUSY``
 and ``ARMED`` are read at two points of an adjustment only. ``evt_sat`` and
 ``evt_event`` are counted, not timed. The chapter does not give the cycle in
 which ``ARMED`` clears, so a new adjustment is armed a few cycles after the
@@ -834,6 +854,11 @@ apart only.
    * - DR-5
      - ``snap/reuse_rules``, ``snap/abort_cases``,
        ``snap/invalidate_and_order``.
+   * - DR-6 (in part)
+     - ``fe/blank_pulses`` (DME pulses, cap), ``fe/blank_cw_jammer`` (power
+       step and CW jammers with blanking on, settle time after reset).
+       Blanking enabled in lock and 5% duty in a top-level run are not
+       written here.
 
 Results
 -------
@@ -1198,3 +1223,316 @@ The following is not verified by the suites ``corr`` and ``trk``:
   the cycle of its increment are not tested.
 * The loop statistics use no Doppler rate and no pulse energy left after
   blanking.
+
+Acquisition
+-----------
+
+The suites ``acq`` and ``acq_cycles`` test ``drn_acq`` together with
+``drn_snap``. The top is the wrapper ``drn_acq_tb`` in ``dv/tests/acq``,
+which connects the two units by name. ``acq`` builds it with 256 lanes, 20
+channels and three inputs, so that reuse across inputs can be tested.
+``acq_cycles`` builds it with ``DRN_CFG_LARGE``. Expected values come from
+``drn_acq_model``, which is written from the drn_acq chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Content
+   * - ``drn_acq_model``
+     - The search as the chapter states it: lane sums, partial rounding and
+       saturation, the 32-point transform with its twiddles and rounding,
+       cell values, accumulation with the per-bin drift shift, the floor,
+       the peak list and second peak, the alpha and beta tests, the
+       verification dwells with phase propagation and edge aliases, the
+       quarter-bin refinement, re-searches and the result and handover
+       record. Lane sums are taken either from the definition or, for full
+       searches, from one FFT correlation per partial over every phase of
+       the capture.
+   * - ``acq_synthesize`` (in ``drn_acq_model``)
+     - A snapshot of one or more satellites made by ``drn_signal`` and the
+       snapshot path of ``drn_fe_model``, restarted at the capture count with
+       the capture's NCO offset after a warm-up of 12,288 input samples.
+
+The testbench drives a tick every 10 cycles, as drn_time does, and emulates
+the front ends. On ``cap_ctl.start`` the selected input restarts, and
+snapshot sample k of the restart at count S0 is sent 12 cycles after the tick
+of count S0 + 4 + 3k, so outputs are 30 cycles apart and outputs still in the
+pipeline at the restart are dropped. A capture of N = 1 takes about 1.26
+million cycles. The model is given the snapshot that the emulator sent for
+the capture count that ``cap_rsp`` reports, so a reuse replays the same
+samples in both.
+
+A module bound into every ``drn_ram_sp`` reports each write of a 256-bit RAM
+to the testbench, which keeps its own image of each RAM. The partial buffer
+and the noncoherent banks are found by their instance paths (``pbuf`` and
+``ncoh``). Because the chapter does not give the word address of a partial,
+the partial words written during a search are compared with the model as a
+multiset. Each of the four noncoherent banks must equal exactly one of the
+four bank images (address parity, bin bit 4) that the chapter's word and slot
+rule gives for the model's last pass.
+
+Every search of the suites that runs to its end is run again on the model and
+compared field by field: the capture requests (NCO word, N, fresh, input,
+PRN), each replay request and its sample count, ``RESULT`` and its flags,
+the result phase, frequency, peak, second, floor and capture count, the
+handover record with its generation and age, and the number of ``evt_done``
+and ``evt_handover`` pulses. The reuse decision of drn_snap is predicted by
+the testbench from the snapshot chapter.
+
+Tests and model searches use these settings unless a test states otherwise.
+The reset values of ``VERIFY`` and the thresholds are placeholders in the
+chapter, so the statistics settings below are test settings, not tuned
+defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Setting
+     - ``acq`` suite
+     - ``acq_cycles`` and statistics
+   * - Lanes, N
+     - 256, 1 to 4
+     - 1,024, 10
+   * - Alpha, beta (Q8.8)
+     - 0x0300 or 0x0400, 0x0100 or 0x0180
+     - 0x0300, 0x0100
+   * - ``VERIFY`` alpha, edge alpha
+     - 0x0400, 0x0400 (reset values)
+     - 0x0280, 0x0366 (statistics), reset values (``acq_cycles``)
+   * - ``EDGE.NONCOH``, ``SCALE``, ``DRIFT``
+     - reset values
+     - reset values
+
+acq
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``reset_quiet``
+     - No assertion of the design fires in the 200 cycles after the first
+       reset from random initial state.
+   * - ``registers``
+     - ID, VERSION and every reset value of the region, refused write to ID
+       and unmapped read, snapshot ID.
+   * - ``bit_exact_partials``
+     - One pass of N = 2 around a 48 dB-Hz signal at 2,100 Hz. Every one of
+       the 640 partial words written equals the model's.
+   * - ``bit_exact_cells``
+     - The same search. All 8,192 cells in the four noncoherent banks equal
+       the model's after the pass.
+   * - ``bit_exact_result``
+     - The same search, found and handed over to channel 5. The generation
+       is stamped when the request is queued (0x5A, changed to 0x5B after the
+       submit).
+   * - ``doppler_m10000``, ``doppler_m9800``, ``doppler_0``,
+       ``doppler_p9800``, ``doppler_p10000``
+     - Verified searches of a 47 dB-Hz signal at -10,000, -9,800, 0, +9,800
+       and +10,000 Hz. Edge candidates get both alias dwells. Result against
+       the model, correct sign, handover frequency within 250 Hz and code
+       phase within 2 half-chips of the truth at the dwell capture.
+   * - ``reuse_first_capture``, ``reuse_valid``, ``reuse_prn_searched``,
+       ``reuse_larger_n``, ``reuse_smaller_n``, ``reuse_other_input``,
+       ``reuse_fresh``, ``reuse_too_old``, ``reuse_after_abort``
+     - A sequence of one-pass searches on one capture and its successors.
+       Each must reuse or capture as the snapshot chapter decides (capture
+       starts, ``cap_rsp.reused``, ``REUSES``, ``RESULT.REUSED``), and each
+       result matches the model on the snapshot actually served.
+   * - ``reuse_abort_setup``
+     - Abort while capturing: ABORTED, one ``cap_abort`` cycle, ``ABORTS``
+       and the description cleared.
+   * - ``abort_capture``, ``abort_replay``
+     - Abort while capturing and while replaying, with a second request
+       queued and a submit in the first cycle after the abort write. ABORTED,
+       no handover, ``cap_abort`` only for the capture, an aborted replay read
+       to its end.
+   * - ``abort_capture_queued``, ``abort_capture_next``,
+       ``abort_replay_queued``, ``abort_replay_next``
+     - The queued search and the search submitted after the abort run next,
+       in that order, and match the model.
+   * - ``noise_only_0`` to ``noise_only_2``
+     - Noise only, two passes, verification and handover requested. No
+       handover, NOT_FOUND or REJECTED, result against the model.
+   * - ``queue_full``
+     - Eight requests queue behind a running search and the ninth is
+       refused with an error (``PSLVERR`` at the top). ``STATUS`` FULL and
+       count, FLUSH, and the refused submits of the request checks (N of 0
+       and 11, start phase 20,460, zero passes, handover channel 20, code
+       length 10,229, FLUSH with SUBMIT).
+   * - ``research_handover``
+     - A re-search from the ``research`` port centred on the signal's phase
+       at an earlier count. FOUND, handed over with the re-search's
+       generation, ``RESULT.RESEARCH``, result against the model.
+   * - ``research_stale``, ``research_duplicate``
+     - A re-search with an old generation is dropped without a capture
+       (``DROPS.STALE``). A second re-search for a channel with one pending
+       is dropped (``DROPS.DUPLICATE``), and the pending one runs after the
+       host search.
+   * - ``old_capture_stale``, ``old_capture_verified``
+     - With ``MAX_AGE`` at 100,000 samples, a PRN found on a reused capture
+       older than that ends STALE without a handover, and with verification
+       it is handed over from the dwell's fresh capture.
+   * - ``reset_mid_search``
+     - Reset during a replay with a request queued. Ready and valid outputs
+       low in reset, ``research_ready`` low in the first cycle after it, a
+       register read in that cycle, ``STATUS``, ``RESULT`` and ``SEARCHES``
+       cleared, and a search after the reset that captures again and matches
+       the model.
+
+acq_cycles
+~~~~~~~~~~
+
+``acq_cycles`` runs full searches of one PRN with verification on the large
+build, at 45 dB-Hz, and reads ``CYCLES``. Each search is also compared with
+the model (``full_search_model``, ``full_search_edge_model``).
+
+.. list-table:: Measured by ``make test-acq_cycles``
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Search
+     - ``CYCLES``
+     - Plan budget
+     - Requirement
+   * - PRN 9 at +3,100 Hz (bin 4, one dwell)
+     - 4,565,133
+     - 4,566,704
+     - 4,600,000
+   * - PRN 10 at -9,900 Hz (bin -16, two edge dwells)
+     - 4,581,691
+     - 4,584,111
+     - 4,600,000
+
+Both searches also match the model. The suite runs for about 6 minutes of
+processor time (38 minutes on a loaded host) after a build of about 4
+minutes, so it is kept apart from ``acq``.
+
+Detection statistics
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/run_acq_stats.sh <folder>`` builds ``dv/scripts/acq_stats.cpp``
+with the model and runs 500 full searches with a signal and 500 on noise
+only, at the large build's settings in the table above. Each signal search
+draws its PRN, a Doppler uniform over +/-10 kHz, a code phase uniform over
+the code and a carrier phase, with data symbols on. A detection is a
+VERIFIED search whose handover code phase lies within 2 half-chips and whose
+frequency lies within 625 Hz of the truth at the winning dwell's capture. A
+false alarm is a VERIFIED search on noise. The program checks its FFT path
+against the definition on 10,240 lane sums before it starts and ends with
+the line ``N passed, N failed`` for the two targets. ``dv/scripts/acq_theory.py``
+then prints the theoretical detection against Doppler and the false-alarm
+rate for the same thresholds (noncentral chi-square cells, with the losses
+named in the script).
+
+.. list-table:: Measured by ``dv/scripts/run_acq_stats.sh`` (40 dB-Hz, 500 searches each)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Model
+     - Theory
+     - Requirement
+   * - Detection
+     - 468 (93.6 %)
+     - 91.8 %
+     - at least 90 %
+   * - False alarm per search (noise only)
+     - 2 (0.40 %)
+     - 0.34 %
+     - at most 1 %
+   * - Verified at a wrong cell with signal present
+     - 0
+     -
+     -
+
+.. list-table:: Detection against Doppler
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Doppler (Hz)
+     - Model
+     - Theory
+   * - -10,000 to -8,000
+     - 27 of 49
+     - 0.67
+   * - -8,000 to -6,000
+     - 51 of 53
+     - 0.89
+   * - -6,000 to +6,000
+     - 303 of 303
+     - 0.98 to 1.00
+   * - +6,000 to +8,000
+     - 50 of 51
+     - 0.93
+   * - +8,000 to +10,000
+     - 37 of 44
+     - 0.76
+
+Every missed search ended REJECTED: the first stage chose a noise cell over
+the weakened signal and the dwell refused it. Detection is lowest at the
+negative edge because the capture NCO's half bin puts -10 kHz at a residual
+of -10,312.5 Hz, where the 50 us partials lose 4.2 dB. The first stage
+passed on 498 of the 500 noise searches, as intended for a threshold set at
+the largest noise cell. The run takes about 45 minutes of processor time,
+spread over ``nproc`` threads.
+
+Limits
+~~~~~~
+
+Handover ages are checked against the chapter's rule (the count three cycles
+before ``handover_valid`` rises), and ages near ``MAX_AGE`` are avoided. The
+RAM probe finds the partial buffer and the noncoherent banks by instance
+names seen when the design runs, and the partial words are compared without
+their addresses. ``CYCLES`` is read, not modelled, so only the target is
+checked. ``acq_cycles`` ignores assertion reports of its first reset, which
+``acq/reset_quiet`` covers, and fails on any report during its searches.
+
+Not tested: ``handover_ready`` held low (and the cycles it must leave out of
+``CYCLES``), a re-search too old to propagate, a host submit and a re-search
+in the same cycle, ``RESEARCH`` and ``RESEARCH_THRESH`` changed after a
+re-search is queued, a ``cap_done`` in the cycle after an abort write, and
+``DRIFT`` and ``SCALE`` values other than their reset values. The model reads
+"the pass is centred on" for a re-search as for a dwell, tau0 = (tau' - L/2)
+mod 20,460. The noise-only tests use three seeds and say nothing about the
+false-alarm rate, which only the statistics run measures.
+
+The requirement asks for the bit-exact model to match the RTL on 20 of the
+500 statistics searches. That run is not done: the RTL has been matched to
+the model on the 27 searches of ``acq`` (256 lanes, N of 1 to 4) and the two
+full searches of ``acq_cycles`` (1,024 lanes, N = 10, verification on), which
+use the same synthesizer and settings but other draws.
+
+.. list-table:: Design review rows
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Tests
+   * - DR-2
+     - ``acq``: ``doppler_m10000``, ``doppler_m9800``, ``doppler_0``,
+       ``doppler_p9800``, ``doppler_p10000``. ``acq_cycles/full_search_edge``
+       on the large build.
+   * - DR-5
+     - ``acq``: the ``reuse_*`` tests, with ``reuse_valid`` and
+       ``reuse_smaller_n`` served without a capture.
+   * - DR-8
+     - ``dv/scripts/run_acq_stats.sh`` (model only, see Detection
+       statistics). The RTL match on 20 of those searches is not run.
+   * - DR-10 (in part)
+     - ``acq``: ``old_capture_stale`` (STALE and no handover from a reused
+       capture older than ``MAX_AGE``), ``old_capture_verified`` (handover
+       from the dwell's own capture with its age). The top-level test with a
+       late PRN locking is not written.
+   * - DR-11
+     - Not covered here. It needs synthesis timing of drn_acq.
+   * - DR-12
+     - ``acq/bit_exact_cells``.
+   * - DR-13
+     - ``acq_cycles``: ``full_search_cycles`` and ``full_search_edge_cycles``
+       on the large build with verification on.

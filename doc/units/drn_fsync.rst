@@ -207,8 +207,8 @@ symbols after a confirming job is queued. A decoder that has read a codeword
 with ``intact`` at 1 for every symbol has read exactly what was stored.
 drn_ldpc drops a job when any response has ``intact`` at 0. Every response
 with ``last`` set and ``intact`` at 0 is counted in ``INVALID_COUNT``. An
-out-of-range request is a protocol error of the decoder and also fails an
-assertion.
+out-of-range request is a protocol error of the decoder. It is answered with
+``intact`` at 0, and drn_ldpc asserts that it never issues one.
 
 The ring is two single-port RAM banks, one for even and one for odd words.
 Word 124 is kept in both banks, so the two words of any request are always in

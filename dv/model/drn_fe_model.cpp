@@ -233,6 +233,7 @@ FeSampleOut FeModel::process(int x_i, int x_q, bool restart, uint32_t restart_of
   out.i = requantize(int32_t(e_i));
   out.q = requantize(int32_t(e_q));
   out.blank = blank;
+  if (blank) blanked_samples++;
 
   // statistics on the aligned codes, with the blank flag of the same tick
   if (count_stats) update_stats(x_i, x_q, blank);

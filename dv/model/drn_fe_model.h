@@ -75,6 +75,7 @@ class FeModel {
   uint64_t blank_estimate = 0;
   uint32_t blank_caps = 0;
   uint32_t cap_events = 0;
+  uint64_t blanked_samples = 0;
   std::array<Notch, 2> notches;
   // the notches after the next output sample, whose input is already in the delay line
   std::array<Notch, 2> notches_ahead() const;

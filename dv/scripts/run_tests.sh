@@ -20,7 +20,7 @@ for suite in "$@"; do
   fi
   top=$(sed -n 's/^SUITE_TOP *:\?= *//p' "dv/tests/$suite/suite.mk")
   args=$(sed -n 's/^SUITE_ARGS *:\?= *//p' "dv/tests/$suite/suite.mk")
-  timeout 1200 "$out/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1
+  DRN_COVERAGE_FILE="$out_root/$suite.dat" timeout 1200 "$out/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1
   status=$?
   grep -E "^(PASS|FAIL) " "$log" | sed -E "s#^(PASS|FAIL) #\1 $suite/#"
   while read -r verdict name _; do

@@ -317,7 +317,7 @@ module drn_acq
   // disable iff samples the asynchronous reset, which is no synchronous use of it
   a_fft_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid == fft_out_valid_b && fft_out_pos == fft_out_pos_b)
+      fft_out_valid == fft_out_valid_b && (!fft_out_valid || fft_out_pos == fft_out_pos_b))
   else $error("drn_acq: FFTs out of step");
   a_desc_queue :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_push_ready)

@@ -67,6 +67,7 @@ module drn_fe
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH0_ZQ = 12'h08C;
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH1_ZI = 12'h090;
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH1_ZQ = 12'h094;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_RESUME = 12'h098;
   localparam logic [REG_ADDR_W-1:0] REG_HIST_I = 12'h100;
   localparam logic [REG_ADDR_W-1:0] REG_HIST_Q = 12'h140;
 
@@ -94,6 +95,7 @@ module drn_fe
     logic [7:0]  post;
     logic [15:0] cap;
     logic [15:0] settle;
+    logic [15:0] resume;
     logic [3:0]  pole_shift;
     logic [4:0]  step_shift;
   } clean_cfg_t;
@@ -106,6 +108,7 @@ module drn_fe
       post: 8'd8,
       cap: 16'd1024,
       settle: 16'd4096,
+      resume: 16'd1024,
       pole_shift: 4'd4,
       step_shift: 5'd14
   };
@@ -240,6 +243,7 @@ module drn_fe
       .post      (clean_cfg.post),
       .cap       (clean_cfg.cap),
       .settle    (clean_cfg.settle),
+      .resume    (clean_cfg.resume),
       .x_valid   (y_valid),
       .x_i       (y_i),
       .x_q       (y_q),
@@ -482,6 +486,10 @@ module drn_fe
         read_data = 32'(clean_cfg.settle);
         write_hit = 1'b1;
       end
+      REG_BLANK_RESUME: begin
+        read_data = 32'(clean_cfg.resume);
+        write_hit = 1'b1;
+      end
       REG_BLANK_EST: read_data = 32'(blank_est);
       REG_BLANK_CAPS: begin
         read_data = cap_count;
@@ -545,6 +553,7 @@ module drn_fe
           end
           REG_BLANK_CAP: clean_cfg.cap <= reg_req.wdata[15:0];
           REG_BLANK_SETTLE: clean_cfg.settle <= reg_req.wdata[15:0];
+          REG_BLANK_RESUME: clean_cfg.resume <= reg_req.wdata[15:0];
           REG_NOTCH_CFG: begin
             clean_cfg.pole_shift <= reg_req.wdata[3:0];
             clean_cfg.step_shift <= reg_req.wdata[12:8];

@@ -21,6 +21,7 @@ module drn_fe_blank
     input  logic        [ POST_W-1:0] post,
     input  logic        [LIMIT_W-1:0] cap,
     input  logic        [LIMIT_W-1:0] settle,
+    input  logic        [LIMIT_W-1:0] resume,
     input  logic                      x_valid,
     input  logic signed [    Y_W-1:0] x_i,
     input  logic signed [    Y_W-1:0] x_q,
@@ -58,7 +59,8 @@ module drn_fe_blank
   logic armed;
   logic suspended;
   logic [LIMIT_W-1:0] run;
-  logic [POST_W-1:0] gap;
+  logic [LIMIT_W-1:0] gap;
+  logic [LIMIT_W-1:0] gap_limit;
   logic [LIMIT_W-1:0] settled;
   logic pulse;
   logic slow;
@@ -134,9 +136,13 @@ module drn_fe_blank
   end
 
   // pulse decision
-  assign over  = (EST_W + THR_W)'({power, 12'd0}) > limit;
+  assign over = (EST_W + THR_W)'({power, 12'd0}) > limit;
   assign armed = settled >= settle;
-  assign raw   = enable && armed && (over_q || sat_stage);
+  assign raw = enable && armed && (over_q || sat_stage);
+
+  // A suspended run ends only after a longer quiet spell, because a jammer that saturates
+  // some of its samples leaves short gaps that would otherwise restart the cap every time.
+  assign gap_limit = suspended ? resume : LIMIT_W'(post);
 
   always_comb begin
     pulse = 1'b0;
@@ -171,7 +177,7 @@ module drn_fe_blank
         end
         // a run survives gaps up to the post count, as its blank windows merge
         if (!raw) begin
-          if (gap == post) begin
+          if (gap >= gap_limit) begin
             run <= '0;
             gap <= '0;
             suspended <= 1'b0;

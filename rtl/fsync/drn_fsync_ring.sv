@@ -114,6 +114,7 @@ module drn_fsync_ring
   logic                   access_first_odd;
   logic [            2:0] access_offset;
   logic                   access_intact;
+  logic                   access_read;
   logic                   access_last;
   logic [BANK_ADDR_W-1:0] access_even_addr;
   logic [BANK_ADDR_W-1:0] access_odd_addr;
@@ -131,6 +132,7 @@ module drn_fsync_ring
       access_first_odd <= first_odd;
       access_offset <= start[2:0];
       access_intact <= intact;
+      access_read <= in_range;
       access_last <= req.last;
       access_even_addr <= BANK_ADDR_W'({req.channel, even_row});
       access_odd_addr <= BANK_ADDR_W'({req.channel, odd_row});
@@ -152,8 +154,9 @@ module drn_fsync_ring
   assign write_addr = BANK_ADDR_W'({wr_channel, wr_word[WORD_W-1:1]});
   assign write_even = wr_valid && wr_ready && (!wr_word[0] || wr_word == LAST_WORD);
   assign write_odd = wr_valid && wr_ready && (wr_word[0] || wr_word == LAST_WORD);
-  assign even_en = access_valid || write_even;
-  assign odd_en = access_valid || write_odd;
+  // an out-of-range request is answered with intact low and leaves the banks alone
+  assign even_en = (access_valid && access_read) || write_even;
+  assign odd_en = (access_valid && access_read) || write_odd;
   assign even_addr = access_valid ? access_even_addr : write_addr;
   assign odd_addr = access_valid ? access_odd_addr : write_addr;
 
@@ -228,9 +231,6 @@ module drn_fsync_ring
   end
 
 `ifndef SYNTHESIS
-  a_read_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> in_range)
-  else $error("drn_fsync_ring: codeword read out of range");
   a_write_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid && !wr_ready |=> wr_valid && $stable(

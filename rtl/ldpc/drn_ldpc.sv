@@ -553,6 +553,11 @@ module drn_ldpc
   end
 
 `ifndef SYNTHESIS
+  a_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_rd_valid |-> 32'(cw_rd.channel) < Cfg.num_channels
+      && 32'(cw_rd.position) < FRAME_SYMBOLS && 32'(cw_rd.symbol) < LDPC_N)
+  else $error("drn_ldpc: codeword read out of range");
   a_frame_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_valid && !frame_ready |=> frame_valid && $stable(

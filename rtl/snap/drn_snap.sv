@@ -305,11 +305,13 @@ module drn_snap
     end
   end
 
+  // a sample taken in the fill cycle lands on top of the read-back word
   always_ff @(posedge clk) begin
+    if (preload_fill) begin
+      word_buffer <= rd_data;
+    end
     if (capture_take) begin
       word_buffer[captured[LANE_W-1:0]*SAMPLE_W+:SAMPLE_W] <= sample;
-    end else if (preload_fill) begin
-      word_buffer <= rd_data;
     end
   end
 
@@ -465,8 +467,10 @@ module drn_snap
       preload_rd |-> !rd_en && !write_word && !capture_take)
   else $error("drn_snap: last-word read back meets another access");
   a_preload_before_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) preload_fill |-> !capture_take)
-  else $error("drn_snap: last-word read back lands on a sample");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preload_rd || (state == ST_CAPTURE && write_word && capture_word == last_word)
+      |-> !capture_take)
+  else $error("drn_snap: sample taken before the last-word read back");
   a_rsp_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.ready |=> !reg_rsp.ready)
   else $error("drn_snap: response held");

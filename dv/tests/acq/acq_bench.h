@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -159,6 +160,12 @@ struct ReplayEvent {
 // tick source, front-end snapshot emulator and monitors of the acquisition handshakes
 template <class Top>
 class Env : public drn::Agent {
+  struct Output {
+    uint64_t due;
+    int input;
+    uint8_t code;
+  };
+
  public:
   static constexpr int INPUTS = 3;
 
@@ -171,22 +178,21 @@ class Env : public drn::Agent {
 
   void drive() override {
     auto &top = bench_.top;
+    bool ticking = phase_ == 0;
+    if (ticking) count = next_count_++;
     Bits tick = tick_layout().make();
-    tick_layout().put(tick, "valid", 1);
+    tick_layout().put(tick, "valid", ticking);
     tick_layout().put(tick, "count", count);
     drn::to_port(top.tick, tick);
 
+    // a filter output leaves the front end 12 cycles after its tick
     uint32_t valid = 0;
     uint32_t codes = 0;
-    for (int input = 0; input < INPUTS; input++) {
-      auto &stream = streams[input];
-      if (!stream.samples || count < stream.start + 5) continue;
-      uint64_t offset = count - stream.start - 5;
-      if (offset % 3) continue;
-      uint64_t k = offset / 3;
-      uint8_t code = k < stream.samples->size() ? (*stream.samples)[k] : 0;
-      valid |= 1u << input;
-      codes |= uint32_t(code) << (4 * input);
+    while (!outputs_.empty() && outputs_.front().due <= cycle) {
+      const auto &out = outputs_.front();
+      valid |= 1u << out.input;
+      codes |= uint32_t(out.code) << (4 * out.input);
+      outputs_.pop_front();
     }
     top.snap_valid = valid;
     top.snap_sample = codes;
@@ -195,11 +201,12 @@ class Env : public drn::Agent {
 
   void sample() override {
     auto &top = bench_.top;
+    bool ticking = phase_ == 0;
+    phase_ = (phase_ + 1) % TICK_PERIOD;
+    for (int k = 3; k > 0; k--) recent_[k] = recent_[k - 1];
+    recent_[0] = count;
     cycle++;
-    if (!top.rst_n) {
-      count++;
-      return;
-    }
+    if (!top.rst_n) return;
 
     // capture start restarts the selected input's stream
     Bits ctl = drn::from_port(top.cap_ctl, cap_ctl_layout().width());
@@ -208,6 +215,15 @@ class Env : public drn::Agent {
       uint32_t nco = uint32_t(cap_ctl_layout().get(ctl, "nco_offset"));
       restart(input, count, nco);
       starts++;
+    }
+    if (ticking) {
+      for (int input = 0; input < INPUTS; input++) {
+        auto &stream = streams[input];
+        if (!stream.samples || count < stream.start + 4 || (count - stream.start - 4) % 3) continue;
+        uint64_t k = (count - stream.start - 4) / 3;
+        uint8_t code = k < stream.samples->size() ? (*stream.samples)[k] : 0;
+        outputs_.push_back(Output{cycle - 1 + 12, input, code});
+      }
     }
 
     if (top.cap_req_valid && top.cap_req_ready) {
@@ -241,17 +257,21 @@ class Env : public drn::Agent {
     if (top.replay_valid && !replays.empty()) replays.back().samples++;
     if (top.handover_valid && top.handover_ready) {
       handovers.push_back(drn::from_port(top.handover, handover_layout().width()));
-      handover_counts.push_back(count);
+      handover_counts.push_back(recent_[3]);
     }
     if (top.evt_handover) evt_handovers++;
     if (top.evt_done) {
       evt_dones++;
       done_cycle = cycle;
     }
-    count++;
   }
 
   void restart(int input, uint64_t start, uint32_t nco) {
+    // outputs still in the front-end pipeline at a restart never appear
+    std::deque<Output> kept;
+    for (const auto &out : outputs_)
+      if (out.input != input) kept.push_back(out);
+    outputs_.swap(kept);
     Stream stream;
     stream.start = start;
     stream.nco = nco;
@@ -280,7 +300,8 @@ class Env : public drn::Agent {
   int snapshot_length = 11 * 20460 + 1023;
   bool handover_hold = false;
 
-  uint64_t count = 1000;
+  static constexpr int TICK_PERIOD = 10;
+  uint64_t count = 0;
   uint64_t cycle = 0;
   std::vector<CaptureEvent> captures;
   std::vector<ReplayEvent> replays;
@@ -295,6 +316,10 @@ class Env : public drn::Agent {
 
  private:
   drn::Bench<Top> &bench_;
+  int phase_ = 0;
+  uint64_t next_count_ = 1000;
+  std::array<uint64_t, 4> recent_{};
+  std::deque<Output> outputs_;
 };
 
 
@@ -439,7 +464,7 @@ class Harness {
   }
 
   // the predicted code phase at a capture starting now plus the code fill
-  int predicted_phase(int input, uint64_t delay = 10230 + 40) const {
+  int predicted_phase(int input, uint64_t delay = 1030) const {
     return int(std::lround(drn::acq_true_phase(env.signals[input], env.count + delay))) % drn::ACQ_PHASES;
   }
 
@@ -569,8 +594,7 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                  format("handover peak %llu second %llu floor %llu, model %u %u %u",
                         (unsigned long long)h.get(bits, "peak"), (unsigned long long)h.get(bits, "second"),
                         (unsigned long long)h.get(bits, "floor"), model.peak, model.second, model.floor));
-    uint64_t tick = a.env.handover_counts[0] - 3;
-    uint64_t age = tick - model.capture_count;
+    uint64_t age = a.env.handover_counts[0] - model.capture_count;
     check.expect(h.get(bits, "age") == age && seen.age == uint32_t(age),
                  format("age %llu (register %u), expected %llu", (unsigned long long)h.get(bits, "age"), seen.age,
                         (unsigned long long)age));
@@ -580,7 +604,7 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
 
 template <class A>
 bool run_search(A &a, const Search &s, drn::Checker &check, drn::AcqResult &model, Seen &seen, bool keep = false,
-                uint64_t limit = 4'000'000, bool fast = false) {
+                uint64_t limit = 40'000'000, bool fast = false) {
   a.env.clear_log();
   acq::probe().clear_logs();
   auto submitted = a.submit(s);

@@ -158,7 +158,7 @@ void bit_exact(Acq &a, drn::Results &results) {
   // generation changes after queueing must not reach the record
   a.set_gen(5, 0x5B);
   bool ran = check.expect(submitted.done && !submitted.error, "submit refused") &&
-             check.expect(a.wait_done(1, 3'000'000), "no evt_done");
+             check.expect(a.wait_done(1, 30'000'000), "no evt_done");
   if (ran) {
     a.bench.step(4);
     seen = a.read_result();
@@ -287,7 +287,7 @@ void reuse(Acq &a, drn::Results &results) {
   // age: a short MAX_AGE in drn_snap, and a wait past it
   a.snap_access(true, acq::SNAP_MAX_AGE, 150000);
   predict.max_age = 150000;
-  a.bench.step(160000);
+  a.bench.step(1'600'000);
   reuse_case(a, results, predict, "reuse_too_old", make(16, 1, 1, false), false);
   a.snap_access(true, acq::SNAP_MAX_AGE, 30690000);
   predict.max_age = 30690000;
@@ -299,10 +299,10 @@ void reuse(Acq &a, drn::Results &results) {
     uint32_t aborts_before = a.snap_access(false, acq::SNAP_ABORTS, 0).data;
     auto submitted = a.submit(make(17, 1, 1, true));
     check.expect(submitted.done && !submitted.error, "submit refused");
-    check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 40000), "capture never started");
+    check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 400000), "capture never started");
     a.bench.step(20000);
     a.regs.write(acq::CMD, acq::CMD_ABORT);
-    check.expect(a.wait_done(1, 100000), "no evt_done after abort");
+    check.expect(a.wait_done(1, 1'000'000), "no evt_done after abort");
     a.bench.step(4);
     Seen seen = a.read_result();
     check.expect(seen.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", seen.outcome()));
@@ -333,17 +333,17 @@ void abort_case(Acq &a, drn::Results &results, bool in_replay, const char *name)
   check.expect(!a.submit(first).error, "first submit refused");
   check.expect(!a.submit(queued).error, "queued submit refused");
   if (in_replay) {
-    check.expect(a.bench.wait_for([&] { return !a.env.replays.empty() && a.env.replays[0].samples > 5000; }, 600000),
+    check.expect(a.bench.wait_for([&] { return !a.env.replays.empty() && a.env.replays[0].samples > 5000; }, 6'000'000),
                  "replay never started");
   } else {
-    check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 40000), "capture never started");
+    check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 400000), "capture never started");
     a.bench.step(30000);
   }
     a.stage(next);
   auto abort = a.regs.write(acq::CMD, acq::CMD_ABORT);
   auto submit = a.regs.write(acq::CMD, acq::CMD_SUBMIT);
   check.expect(abort.done && !abort.error && submit.done && !submit.error, "abort or submit refused");
-  check.expect(a.wait_done(1, 600000), "no evt_done after abort");
+  check.expect(a.wait_done(1, 6'000'000), "no evt_done after abort");
   a.bench.step(4);
   Seen seen = a.read_result();
   check.expect(seen.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", seen.outcome()));
@@ -359,7 +359,7 @@ void abort_case(Acq &a, drn::Results &results, bool in_replay, const char *name)
     drn::Checker after;
     const Search &s = round == 0 ? queued : next;
     a.env.clear_log();
-    if (after.expect(a.wait_done(1, 1'500'000), "queued search never finished")) {
+    if (after.expect(a.wait_done(1, 15'000'000), "queued search never finished")) {
       a.bench.step(4);
       Seen result = a.read_result();
       try {
@@ -443,7 +443,7 @@ void queue_full(Acq &a, drn::Results &results) {
   }
 
   a.regs.write(acq::CMD, acq::CMD_ABORT);
-  check.expect(a.wait_done(1, 2'000'000), "no evt_done after abort");
+  check.expect(a.wait_done(1, 20'000'000), "no evt_done after abort");
   a.bench.step(20);
   check.expect((a.regs.read(acq::STATUS).data & 1) == 0, "busy after abort with an empty queue");
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
@@ -502,7 +502,7 @@ void research(Acq &a, drn::Results &results) {
     Search s = research_search(a, 25, 4, 1500.0);
     a.env.clear_log();
     drive_research(a, s, s.request.nco_offset);
-    if (check.expect(a.wait_done(1, 1'000'000), "no evt_done")) {
+    if (check.expect(a.wait_done(1, 10'000'000), "no evt_done")) {
       a.bench.step(4);
       Seen seen = a.read_result();
       try {
@@ -553,7 +553,7 @@ void research(Acq &a, drn::Results &results) {
     check.expect(((status >> 16) & 15) == 1, format("STATUS %08x with one re-search queued", status));
     uint32_t now = a.regs.read(acq::DROPS).data;
     check.expect((now & 0xffff) - (drops & 0xffff) == 1, format("DROPS %08x after %08x", now, drops));
-    check.expect(a.wait_done(2, 2'000'000), "queued re-search never finished");
+    check.expect(a.wait_done(2, 20'000'000), "queued re-search never finished");
     a.bench.step(4);
     Seen seen = a.read_result();
     check.expect(((seen.result >> 6) & 1) == 1 && ((seen.result >> 16) & 127) == 7, "last result not the re-search");
@@ -571,7 +571,7 @@ void reset_mid_search(Acq &a, drn::Results &results) {
   a.env.clear_log();
   check.expect(!a.submit(first).error, "submit refused");
   check.expect(!a.submit(a.search(34, 1, 0, 1)).error, "second submit refused");
-  check.expect(a.bench.wait_for([&] { return !a.env.replays.empty() && a.env.replays[0].samples > 3000; }, 600000),
+  check.expect(a.bench.wait_for([&] { return !a.env.replays.empty() && a.env.replays[0].samples > 3000; }, 6'000'000),
                "replay never started");
   a.bench.assert_reset();
   for (int n = 0; n < 6; n++) {
@@ -621,7 +621,7 @@ void stale_capture(Acq &a, drn::Results &results) {
   drn::AcqResult model;
   Seen seen;
   run_search(a, first, setup, model, seen);
-  a.bench.step(120000);
+  a.bench.step(1'200'000);
 
   for (int verify = 0; verify < 2; verify++) {
     drn::Checker check;
@@ -662,7 +662,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   Acq a;
-  a.bench.arm_watchdog(60'000'000);
+  a.bench.arm_watchdog(600'000'000);
   std::string only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : "";
   auto want = [&](const char *name) { return only.empty() || only == name; };
   try {

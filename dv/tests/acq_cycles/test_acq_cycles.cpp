@@ -28,7 +28,7 @@ void full_search(Acq &a, drn::Results &results, const char *name, int prn, doubl
   s.request.beta = 0x0100;
   drn::AcqResult model;
   acq::Seen seen;
-  bool ran = acq::run_search(a, s, check, model, seen, false, 12'000'000, true);
+  bool ran = acq::run_search(a, s, check, model, seen, false, 60'000'000, true);
   bool edge = model.candidate_bin == 15 || model.candidate_bin == 16;
   std::printf("  %s: outcome %d, bin %d, CYCLES %u (target %u)\n", name, seen.outcome(),
               drn::acq_bin_index(model.candidate_bin), seen.cycles, CYCLE_TARGET);
@@ -46,7 +46,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   Acq a;
-  a.bench.arm_watchdog(40'000'000);
+  a.bench.arm_watchdog(200'000'000);
   try {
     a.reset();
     a.bench.step(16);

@@ -172,6 +172,7 @@ class Fe {
       if (!port.empty()) end = std::max(end, port.rbegin()->first);
     bench.step(end + 60 - bench.cycle);
 
+    for (auto &flags : blank_flags) flags.clear();
     drn::FeAlignModel align(PORTS);
     std::map<uint64_t, std::vector<int>> order;
     for (int port = 0; port < PORTS; port++)
@@ -214,6 +215,7 @@ class Fe {
           expect_snaps.pop_back();
         drn::FeSampleOut out = models[port].process(x.i, x.q, restart, restart ? capture->second.second : 0);
         expect_samples.push_back({valid_cycle, out.i, out.q, int(out.blank)});
+        blank_flags[port].push_back(out.blank);
         if (out.snap) expect_snaps.push_back({valid_cycle + SNAP_DELAY, out.snap_i, out.snap_q, 0});
         previous_tick = valid_cycle;
       }
@@ -323,6 +325,8 @@ class Fe {
   std::array<std::vector<uint64_t>, PORTS> strobes_seen;
   std::array<std::vector<uint64_t>, PORTS> accepted;
   bool check_hold = false;
+  // expected blank flag of every tick of the last segment
+  std::array<std::vector<uint8_t>, PORTS> blank_flags;
   std::array<uint32_t, PORTS> sat_pulses{};
   std::array<uint32_t, PORTS> blank_pulses{};
   std::array<bool, PORTS> any_accepted{};
@@ -779,7 +783,51 @@ void blank_pulses(Fe &f, drn::Results &results) {
                    format("input %d STAT_BLANK %u, expected %u", port, blanked, f.models[port].last_window.blanked));
   }
   f.check.expect(f.models[2].blank_caps > 0, "no run reached the cap on input 2");
+  for (int port = 0; port < PORTS; port++)
+    f.check.expect(f.models[port].blanked_samples > 0, format("input %d blanked nothing", port));
   f.finish(results, "blank_pulses");
+}
+
+// a lasting power step and cw jammers with blanking on: once the estimate has followed, blanking stops
+void blank_cw_jammer(Fe &f, drn::Results &results) {
+  f.reset();
+  std::array<drn::SignalSynth, PORTS> quiet{drn::SignalSynth(51), drn::SignalSynth(52), drn::SignalSynth(53)};
+  std::array<drn::SignalSynth, PORTS> loud{drn::SignalSynth(54), drn::SignalSynth(55), drn::SignalSynth(56)};
+  // input 0: 10 dB step without saturation, input 1: jammer that saturates some samples, input 2: most samples
+  const double gains[PORTS] = {0.6, 2.0, 2.0};
+  const double tones[PORTS] = {3.0, 3.2, 6.0};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.blank_settle = 300;
+    clean_setup(f, port, c);
+    quiet[port].gain = gains[port];
+    loud[port].gain = gains[port];
+    if (port == 0) loud[port].noise = true;
+    loud[port].tones.push_back({700e3, tones[port], 0.0});
+  }
+  const int onset = 2000;
+  const int count = 22000;
+  uint64_t start = f.bench.cycle + 5;
+  std::array<uint64_t, PORTS> blanked_late{};
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + port, count, 10, [&quiet, &loud, port, onset](int k) {
+      drn::IqCode a = quiet[port].next();
+      drn::IqCode b = loud[port].next();
+      return k >= onset ? b : a;
+    });
+
+  // the first 12,000 samples let the estimate follow, the last 10,000 are counted
+  f.run_segment("cw jammer");
+  for (int port = 0; port < PORTS; port++) {
+    const auto &flags = f.blank_flags[port];
+    for (size_t k = flags.size() > 10000 ? flags.size() - 10000 : 0; k < flags.size(); k++) blanked_late[port] += flags[k];
+    f.check.expect(blanked_late[port] < 100,
+                   format("input %d: %llu of the last 10,000 samples blanked", port,
+                          (unsigned long long)blanked_late[port]));
+  }
+  f.finish(results, "blank_cw_jammer");
 }
 
 // two tones through the adaptive notches, zeros read back
@@ -951,6 +999,7 @@ int main(int argc, char **argv) {
     outputs_held(fe, results);
     clean_registers(fe, results);
     blank_pulses(fe, results);
+    blank_cw_jammer(fe, results);
     notch_tones(fe, results);
     signal_synth(fe, results);
   } catch (const drn::Watchdog &stop) {

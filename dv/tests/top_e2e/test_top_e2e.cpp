@@ -816,12 +816,17 @@ int main(int argc, char **argv) {
     e.run_ms(3.0);
     host_update(e, s, results);
 
-    // track until 18 ms of samples, then saturate
-    while (e.samples.index[0] < 18 * SAMPLES_PER_MS) e.run_ms(1.0);
+    // track until both channels are in phase lock, at most until 22 ms of samples
+    auto locked = [&] {
+      uint32_t lock_bits = 3u << 9;
+      return (e.chan_status(HANDOVER_CHANNEL) & lock_bits) == lock_bits &&
+             (e.chan_status(HOST_CHANNEL) & lock_bits) == lock_bits;
+    };
+    while (e.samples.index[0] < 22 * SAMPLES_PER_MS && !locked()) e.run_ms(0.5);
     e.progress("lock check");
     track_to_lock(e, s, results);
     saturation(e, s);
-    while (e.samples.index[0] < 23 * SAMPLES_PER_MS) e.run_ms(1.0);
+    e.run_ms(4.0);
     e.progress("saturation check");
     saturation_in_lock(e, s, results);
     measurement_entries(e, s, results);
