@@ -196,8 +196,7 @@ ignore writes. On the small build only region 2 exists.
      - 15:8
      - RW
      - 8
-     - POST, samples blanked after a pulse sample. Also the longest gap
-       inside one run.
+     - POST, samples blanked after a pulse sample.
    * - 0x070
      - BLANK_CAP
      - 15:0
@@ -259,6 +258,13 @@ ignore writes. On the small build only region 2 exists.
      - RO
      - 0
      - Notch 1 zero w, Q part.
+   * - 0x098
+     - BLANK_RESUME
+     - 15:0
+     - RW
+     - 1,024
+     - Longest gap of non-candidates inside one run. A run, and a
+       suspension by the cap, end after this many + 1 quiet samples.
    * - 0x100 + 4b
      - HIST_I[b]
      - 19:0

@@ -153,15 +153,15 @@ reset or enable are never blanked while E settles. A sample is a candidate
 when it is armed and either over or saturated.
 
 Runs and the cap. A run is a sequence of candidates in which at most
-``BLANK_POST`` non-candidates separate two candidates, so the blank windows
-of a run merge. The run state (run count, gap count, suspended flag) is 0
-after reset and enable. Per sample:
+``BLANK_RESUME`` non-candidates separate two candidates. The run state (run
+count and gap count, 16 bits each, and the suspended flag) is 0 after reset
+and enable. Per sample:
 
 .. code-block:: text
 
    if not candidate:
        pulse = 0
-       if gap == BLANK_POST: run = 0, gap = 0, suspended = 0
+       if gap >= BLANK_RESUME: run = 0, gap = 0, suspended = 0
        else: gap = gap + 1
    else:
        gap = 0
@@ -171,11 +171,29 @@ after reset and enable. Per sample:
        else: pulse = 1, run = run + 1
 
 A run therefore blanks at most ``BLANK_CAP`` pulse samples. After that,
-blanking is suspended until the run ends, that is until power stays below
-the threshold for ``BLANK_POST`` + 1 samples. A CW jammer or a lasting power
-step above the threshold is then followed by the estimate at its normal rate
-instead of being blanked. The reset cap of 1,024 samples (16.7 us) is close
-to one DME pulse pair.
+blanking is suspended until no candidate has been seen for
+``BLANK_RESUME`` + 1 samples. A CW jammer or a lasting power step is then
+followed by the estimate at its normal rate instead of being blanked.
+
+A run is meant to outlast the gaps between the blank windows of one
+interferer. A jammer that saturates only some of its samples leaves gaps of
+a few tens of samples between candidates, and if each gap ended the run the
+cap would never be reached while the saturated samples and their windows
+kept almost every sample blanked. With the reset values (a cap of 1,024
+pulse samples and a quiet spell of 1,025 samples, both about 16.7 us) the two
+pulses of a DME pair fall into one run, and a pair that follows more than
+1,025 quiet samples later starts a new run. A pair whose pulses are strong enough to give more than
+``BLANK_CAP`` pulse samples loses its tail to the cap, so ``BLANK_CAP``
+should be raised where such pulses are expected. Setting ``BLANK_RESUME``
+equal to ``BLANK_POST`` ends a run together with its blank window.
+
+Note that saturation in noise alone also keeps a run alive. With a
+probability p per sample that noise saturates I or Q, a run outlives its
+last candidate by about (exp(p R) - 1) / p samples, with R =
+``BLANK_RESUME`` + 1. A quantizer step of half the noise deviation gives p
+of about 1/750 and, at the reset value, about 2,200 samples. Pulses that
+come closer together than this add up toward the cap, so where saturation
+in noise is more frequent ``BLANK_RESUME`` should be lowered.
 
 Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
 is a pulse and over (power, not saturation alone), and s =

@@ -107,7 +107,7 @@ bool FeModel::blank_decision(int x_i, int x_q, int64_t e_i, int64_t e_q) {
 
   bool pulse = false;
   if (!candidate) {
-    if (gap_ == config.blank_post) {
+    if (uint32_t(gap_) >= config.blank_resume) {
       run_ = 0;
       gap_ = 0;
       suspended_ = false;

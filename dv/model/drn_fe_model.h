@@ -26,6 +26,7 @@ struct FeConfig {
   int slow_shift = 16;
   int blank_pre = 2;
   int blank_post = 8;
+  uint32_t blank_resume = 1024;
   uint32_t blank_cap = 1024;
   uint32_t blank_settle = 4096;
   int notch_pole = 4;

@@ -9,8 +9,8 @@ import sys
 from pathlib import Path
 
 UNITS = ["fe", "snap", "acq", "cgen", "corr", "trk", "fsync", "ldpc", "msg", "time", "host"]
-SUITE = {"fe": "fe", "snap": "acq", "acq": "acq", "cgen": "corr", "corr": "corr", "trk": "trk",
-         "fsync": "fsync", "ldpc": "ldpc", "msg": "msg", "time": "top_smoke", "host": "host"}
+SUITE = {"fe": "fe", "snap": "snap", "acq": "acq", "cgen": "cgen", "corr": "corr", "trk": "trk",
+         "fsync": "fsync", "ldpc": "ldpc", "msg": "msg", "time": "time", "host": "host"}
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [

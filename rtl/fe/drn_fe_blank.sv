@@ -60,7 +60,6 @@ module drn_fe_blank
   logic suspended;
   logic [LIMIT_W-1:0] run;
   logic [LIMIT_W-1:0] gap;
-  logic [LIMIT_W-1:0] gap_limit;
   logic [LIMIT_W-1:0] settled;
   logic pulse;
   logic slow;
@@ -136,13 +135,9 @@ module drn_fe_blank
   end
 
   // pulse decision
-  assign over = (EST_W + THR_W)'({power, 12'd0}) > limit;
+  assign over  = (EST_W + THR_W)'({power, 12'd0}) > limit;
   assign armed = settled >= settle;
-  assign raw = enable && armed && (over_q || sat_stage);
-
-  // A suspended run ends only after a longer quiet spell, because a jammer that saturates
-  // some of its samples leaves short gaps that would otherwise restart the cap every time.
-  assign gap_limit = suspended ? resume : LIMIT_W'(post);
+  assign raw   = enable && armed && (over_q || sat_stage);
 
   always_comb begin
     pulse = 1'b0;
@@ -175,9 +170,11 @@ module drn_fe_blank
         if (settled != '1) begin
           settled <= settled + 1'b1;
         end
-        // a run survives gaps up to the post count, as its blank windows merge
+        // A run ends only after a long quiet spell, not after each blank window. A jammer
+        // that saturates some of its samples leaves short gaps, and ending the run there
+        // would keep the cap from ever being reached.
         if (!raw) begin
-          if (gap >= gap_limit) begin
+          if (gap >= resume) begin
             run <= '0;
             gap <= '0;
             suspended <= 1'b0;
