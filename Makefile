@@ -8,7 +8,7 @@ TOPS := drn_top_large drn_top_small
 SUITES := $(patsubst dv/tests/%/suite.mk,%,$(sort $(wildcard dv/tests/*/suite.mk)))
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants synth pnr model clean
+.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure synth pnr model clean
 
 all: lint elab test
 
@@ -45,6 +45,10 @@ formal: | $(BUILD)
 
 mutants: | $(BUILD)
 	@dv/scripts/run_mutants.sh $(BUILD)/mutants
+
+measure: | $(BUILD)
+	@dv/scripts/run_acq_stats.sh $(BUILD)/acq_stats
+	@dv/scripts/run_loop_stats.sh $(BUILD)/loop_stats
 
 synth: | $(BUILD)
 	@syn/run_synth.sh $(BUILD)/synth

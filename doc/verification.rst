@@ -1309,6 +1309,9 @@ defaults.
 acq
 ~~~
 
+The suite runs for about 10 minutes of processor time after a build of about
+2 minutes, most of it in captures at the front end's rate.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -1401,17 +1404,17 @@ the model (``full_search_model``, ``full_search_edge_model``).
      - Plan budget
      - Requirement
    * - PRN 9 at +3,100 Hz (bin 4, one dwell)
-     - 4,565,133
+     - 4,565,170
      - 4,566,704
      - 4,600,000
    * - PRN 10 at -9,900 Hz (bin -16, two edge dwells)
-     - 4,581,691
+     - 4,581,702
      - 4,584,111
      - 4,600,000
 
-Both searches also match the model. The suite runs for about 6 minutes of
-processor time (38 minutes on a loaded host) after a build of about 4
-minutes, so it is kept apart from ``acq``.
+Both searches also match the model. The suite runs for about 11 minutes of
+processor time after a build of about 2 to 4 minutes, so it is kept apart
+from ``acq``.
 
 Detection statistics
 ~~~~~~~~~~~~~~~~~~~~
