@@ -5,7 +5,8 @@ The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through the plan and recomputed its budgets. Each
 row below is a case that broke the plan, with the change made and the test or
 run that covers it. A second reading of the plan produced rows R2-1 to R2-6.
-Where the covering test is not yet written the row says so.
+Where the covering test is not yet written the row says so. The figures in
+the last column come from the make target of the suite named.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,11 @@ Where the covering test is not yet written the row says so.
        issue index returns to the published one and the ring halts. Halt,
        re-enable and ring reset complete only with nothing outstanding. The
        interconnect shares ``rst_n``.
-     - not yet written (ring writer suite and formal ring proof)
+     - ``host``: ``ring_full_under_traffic``, ``ring_slverr_first``,
+       ``ring_slverr_middle``, ``ring_slverr_last``,
+       ``ring_reset_outstanding``, ``ring_disable_outstanding``,
+       ``ring_random_backpressure_1`` and ``_2``. ``make formal``:
+       ``ring`` tasks, bounded to depth 16 on rings of four entries.
    * - DR-2
      - Bin -16 stands for both -10 kHz and +10 kHz at the 20 kHz partial rate.
        A satellite at +9,800 Hz peaks there, gets the wrong drift sign and is
@@ -37,8 +42,8 @@ Where the covering test is not yet written the row says so.
      - The capture NCO adds half a bin, so bin k is centred on
        (k + 1/2) x 625 Hz. Bin distances are taken modulo 32. Verification is
        centred on the candidate's frequency, at both aliases for edge bins.
-     - not yet written (acquisition suite at -10,000, -9,800, +9,800 and
-       +10,000 Hz)
+     - ``acq``: ``doppler_m10000``, ``doppler_m9800``, ``doppler_0``,
+       ``doppler_p9800``, ``doppler_p10000``.
    * - DR-3
      - Software steps receiver time between a snapshot and its armed start.
        The start lands off by the step or never fires, and epochs are skipped
@@ -48,7 +53,9 @@ Where the covering test is not yet written the row says so.
        time is used only for PPS, and each measurement entry carries the
        offset in force. A start fires on the first sample at or after its
        count.
-     - not yet written (top-level time-step test)
+     - ``time``: ``adjust_epochs``, ``adjust_boundary``, ``pps_seconds`` at
+       the unit. The top-level test across capture, handover and tracking is
+       not written.
    * - DR-4
      - A host start that bypasses the loop processor leaves the old loop state
        in a retasked channel, the first start after reset reads unwritten loop
@@ -58,7 +65,9 @@ Where the covering test is not yet written the row says so.
        A start bumps the generation and initializes the channel in
        ``drn_trk``, ``drn_fsync`` and ``drn_msg``. Host updates are folded
        into the loop state. Per-channel valid bits sit in reset flops.
-     - not yet written (tracking suite)
+     - ``trk``: ``first_start``, ``retask``, ``host_update``,
+       ``stale_dump``. Stale records elsewhere: ``fsync/retask_with_queued_job``,
+       ``ldpc/stale_jobs``, ``msg/sow_jump_and_start``.
    * - DR-5
      - A search with N = 10 reuses a capture made for N = 2, an aborted
        capture or one from another input, and replays samples never captured.
@@ -66,7 +75,8 @@ Where the covering test is not yet written the row says so.
      - The capture description (valid, length, input, NCO word, start) is
        cleared at reset, abort and capture start, and reuse requires it to
        cover the request.
-     - not yet written (acquisition suite, reuse cases)
+     - ``snap``: ``reuse_rules``, ``abort_cases``,
+       ``invalidate_and_order``. ``acq``: the ``reuse_*`` tests.
    * - DR-6
      - With the blanker's power estimate frozen while blanking, a 10 dB power
        step or a CW jammer blanks every sample forever. After reset the empty
@@ -74,7 +84,9 @@ Where the covering test is not yet written the row says so.
      - high
      - Slow estimate update while blanking, a blank-run cap that suspends
        blanking, and a settle time after reset or enable.
-     - not yet written (the blanker is not built)
+     - ``fe``: ``blank_pulses`` (pulse pairs, cap, settle after enable),
+       ``blank_cw_jammer`` (power step and CW jammers with blanking on). The
+       case in lock at the top level is not written.
    * - DR-7
      - SOW continuity checked against the last released frame flags nearly
        every PPP-B2b message, because type 63 is masked between type 4 frames,
@@ -83,7 +95,8 @@ Where the covering test is not yet written the row says so.
      - The reference is updated by every CRC-passed frame before the mask, the
        expected SOW follows the frame sequence number modulo 604,800, and the
        reference is cleared on a generation change.
-     - not yet written (message suite)
+     - ``msg``: ``ppp_masked_fill``, ``sow_week_end``,
+       ``sow_jump_and_start``.
    * - DR-8
      - Magnitude detection with a 1 % per-search threshold gives a detection
        probability near 0.74 at 40 dB-Hz averaged over +/-10 kHz.
@@ -92,7 +105,10 @@ Where the covering test is not yet written the row says so.
        near the largest noise cell with the verification dwell carrying the
        false-alarm rate. The test condition is fixed: Doppler uniform over
        +/-10 kHz, code phase uniform, data-modulated, verification on.
-     - not yet written (500-search model run)
+     - ``make measure`` (``run_acq_stats.sh``): 468 of 500 searches detected
+       (93.6 %) and 2 of 500 noise searches with a false alarm (0.4 %) on the
+       model. The RTL is matched with the model on the 36 ``acq`` searches
+       but not on 20 of the 500.
    * - DR-9
      - A decoder at one list entry per cycle needs about 176,000 cycles per
        job, over 1 % of decoder time, and late jobs find their codeword
@@ -101,7 +117,9 @@ Where the covering test is not yet written the row says so.
      - A parallel datapath of about 1,200 cycles per iteration, invalidation of
        a job whose codeword is overwritten, drop-and-count on a full queue, and
        a ring entry FIFO that drops instead of stalling the decoder.
-     - not yet written (decoder suite latency case, frame-sync suite)
+     - ``ldpc``: ``latency_worst_case`` (44,189 cycles), ``queue_full``.
+       ``fsync/decoder_stalled``. The top-level run with 20 channels synced
+       and AXI held off for 50 ms is not written.
    * - DR-10
      - The thirtieth PRN searched on one snapshot is handed over about 210 ms
        after capture with up to 0.7 chip of code error and never locks.
@@ -109,20 +127,21 @@ Where the covering test is not yet written the row says so.
      - The handover is taken from the verification capture and carries the
        snapshot age. No handover from a snapshot older than a programmable age
        without verification.
-     - not yet written (top-level multi-PRN test)
+     - ``acq``: ``old_capture_stale``, ``old_capture_verified``. The
+       top-level test with a late PRN locking is not written.
    * - DR-11
      - The detection list takes two cells per cycle through a one-cycle
        compare-and-insert loop, about 2.5 ns against 1.63 ns.
      - medium
      - The two same-bin adjacent-phase cells are reduced to the larger first,
        and the insertion is pipelined.
-     - not yet run (synthesis timing of ``drn_acq``)
+     - Not run. Synthesis timing of ``drn_acq`` has not been done.
    * - DR-12
      - Noncoherent RAM words that hold several bins of one address are read
        again before their write-back, and the update is lost.
      - medium
      - Each word holds one bin of 16 addresses of the same parity.
-     - not yet written (acquisition suite, bit-exact cells)
+     - ``acq/bit_exact_cells``.
    * - DR-13
      - The plan could be read as excluding verification from the 4.6 million
        cycle search and as zeroing the FLL gain in lock.
@@ -130,7 +149,9 @@ Where the covering test is not yet written the row says so.
      - The search count includes the verification pass and excludes only the
        wait for captures. The FLL stays on in lock at programmable reduced
        gains.
-     - not yet written (cycle count on the large build, loop runs)
+     - ``acq_cycles``: ``full_search_cycles`` (4,565,170 cycles) and
+       ``full_search_edge_cycles``. Loop runs use the shipped gains
+       (``make measure``).
    * - R2-1
      - An input that lags the master by a few cycles and whose first strobe
        comes before the first master tick stays one sample late for good,
@@ -138,14 +159,16 @@ Where the covering test is not yet written the row says so.
      - high
      - Each master tick is paired only with the strobe received in its own
        10-cycle window, and older entries are discarded and counted.
-     - not yet written (front-end alignment test)
+     - ``fe``: ``align_lag3_reset_phase``, ``align_skew``,
+       ``early_stale_underrun``.
    * - R2-2
      - Snapshot reuse has no age limit, so a retried search of a blocked
        satellite replays the same old samples forever.
      - medium
      - A programmable maximum reuse age, a bitmap of PRNs already searched on
        the capture, and a fresh flag on requests force a new capture.
-     - not yet written (acquisition suite, reuse cases)
+     - ``snap/reuse_rules`` (age, PRN bitmap, fresh), ``acq``:
+       ``reuse_prn_searched``, ``reuse_too_old``, ``reuse_fresh``.
    * - R2-3
      - A late re-search handover restarts a channel that software has since
        stopped or retasked.
@@ -153,7 +176,7 @@ Where the covering test is not yet written the row says so.
      - Search requests carry the target channel's generation into the
        handover record, and ``drn_trk`` discards a handover whose generation
        is not current.
-     - not yet written (tracking suite)
+     - ``trk``: ``stale_handover``, ``late_handover``.
    * - R2-4
      - An update to a channel that the hardware has stopped leaves the command
        interface busy until reset.
@@ -161,7 +184,8 @@ Where the covering test is not yet written the row says so.
      - An update to a channel that is not running completes at once with an
        error status. A stop, failed start or loss of lock retires any pending
        update.
-     - not yet written (top-level command test)
+     - ``trk``: ``update_stopped``, ``update_retired``. The top-level test
+       through ``drn_host`` is not written.
    * - R2-5
      - A constant data field that contains the sync pattern holds frame sync
        at a false position, and no message is delivered.
@@ -169,7 +193,7 @@ Where the covering test is not yet written the row says so.
      - Decoder and CRC results return to ``drn_fsync``. After a programmable
        number of consecutive failures the channel returns to search and
        excludes that position.
-     - not yet written (frame-sync suite)
+     - ``fsync/decode_failures``.
    * - R2-6
      - A candidate in an edge bin needs two verification passes, and a full
        search then takes 4,788,711 cycles.
@@ -177,5 +201,4 @@ Where the covering test is not yet written the row says so.
      - Edge-bin candidates are verified by two passes with their own
        noncoherent count (default 5) and threshold, for 4,584,111 cycles in
        all.
-     - not yet written (cycle count on the large build with an edge-bin
-       candidate)
+     - ``acq_cycles/full_search_edge_cycles`` (4,581,702 cycles).

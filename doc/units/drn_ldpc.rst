@@ -342,8 +342,12 @@ Not built
 All functions above are built. The following are open:
 
 * The frame error rate target (within 0.3 dB of a floating-point model at a
-  frame error rate of 10^-2) has not been measured, and ``CONFIG.OFFSET``
-  (reset value 4) has not been tuned for it.
+  frame error rate of 10^-2 on AWGN) is not met. ``make test-ldpc``
+  (``fer_target``, 400 frames per point, ``OFFSET`` 4 and soft scale 8)
+  places the fixed-point decoder 0.40 dB behind the model. A sweep of
+  ``OFFSET`` (2 to 15) and of the soft scale (4 to 16) on the bit-exact model
+  found no setting that reliably closes the gap, so ``CONFIG.OFFSET`` keeps
+  its reset value of 4.
 * No make target measures the job latency yet. The 44,189 cycles above come
   from the formula, which matched the designer's scratch testbench at a
   response latency of 3 cycles.

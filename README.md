@@ -17,6 +17,31 @@ two rings in memory over AXI4. Software controls it over APB4.
   AXI4 <--- drn_host (message ring, measurement ring)       drn_time: sample count, epochs, PPS, events
 ```
 
+## Features
+
+- Three sample inputs (one on the small build) with alignment to the master
+  tick, DC removal, statistics, pulse blanking with a blank-run cap, two
+  adaptive notch filters, requantization for the correlators and a
+  decimate-by-3 snapshot path.
+- Snapshot RAM of 229,376 samples with reuse rules (length, input, NCO word,
+  age, PRNs already searched) and replay at one sample per cycle.
+- PMF-FFT acquisition over 1,024 lanes (256 on the small build) with two
+  32-point FFTs, square-law detection, drift-compensated noncoherent sums,
+  peak-to-second-peak test and a verification dwell that produces the
+  handover record.
+- Eight correlator engines of 10 slots (two on the small build) with carrier
+  and code NCOs, early, prompt, late and noise taps, half-period prompt latch,
+  armed starts and measurement latches on one sample count.
+- A shared loop processor with a pipelined CORDIC: Costas PLL with FLL
+  assistance, carrier-aided DLL, C/N0 and lock detectors, false-lock step,
+  channel commands, handover conversion and bounded re-search.
+- Frame sync with polarity resolution, confirmation at 1,000-symbol spacing,
+  soft-symbol rings and slip detection; a GF(64) extended min-sum LDPC
+  decoder with early stop; CRC-24Q and SOW checks with a per-type mask.
+- APB4 registers, shadowed channel commands, interrupt aggregation, time base
+  with epochs, PPS and event capture, and an AXI4 writer for the message and
+  measurement rings.
+
 ## Builds
 
 | Build | Top | Inputs | Channels | Acquisition lanes |
