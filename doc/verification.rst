@@ -1123,6 +1123,12 @@ channel, fed with the mailbox words of the design.
        to 3, so noise alone triggers the false-lock step. A carrier step of
        500 Hz, the phase lock bit cleared, every word bit-exact.
 
+Two tests were added for the mutants M02 and M06, which the tests above let
+through. Each passes on the design and fails on a copy with its mutant
+applied (``make test-trk``, 19 passed and 0 failed on the design).
+``stop_bumps_generation`` stops a locked channel from the host and checks that ``chan_gen`` rises by one at the stop and by one more at the next start, that ``MBOX_STOP`` carries the new generation, and that a dump of the old generation sent after the stop only counts in ``STALE_DUMPS``.
+``host_update_if`` writes a different nonzero IF word to each input (1.023, 4.092 and 2.5575 MHz), sends a host update 40 Hz below a locked channel on input 2 and compares the mailbox words of the next 20 epochs with the model bit for bit.
+
 Loop statistics
 ~~~~~~~~~~~~~~~
 
@@ -1539,3 +1545,177 @@ use the same synthesizer and settings but other draws.
    * - DR-13
      - ``acq_cycles``: ``full_search_cycles`` and ``full_search_edge_cycles``
        on the large build with verification on.
+
+Top level end to end
+--------------------
+
+The suite ``top_e2e`` runs ``drn_top_small`` from samples to memory, with
+the sample driver on input 0 and the AXI slave on the master port. The slave
+accepts addresses 70 % and data beats 80 % of the cycles and answers each
+burst 1 to 25 cycles after its last beat. Samples come from the signal
+synthesizer (seed 11) with two satellites and random data symbols, and the
+tests run as one scenario, each test starting from the state the previous
+one left.
+
+.. list-table:: Scenario
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Setting
+   * - Satellite 0
+     - PRN 5 of ``codes.txt``, 48 dB-Hz, Doppler +1,562.5 Hz (the centre of
+       bin 2), code phase 3,456.7 chips at sample 0. Found by a ranged search
+       and handed over to channel 3 (engine 0).
+   * - Satellite 1
+     - PRN 11, 48 dB-Hz, Doppler -2,340 Hz, code phase 7,777.3 chips at
+       sample 0. Started by the host on channel 12 (engine 1), with the
+       prompt tap placed on the true code phase.
+   * - Search
+     - One pass of 256 lanes, N = 1, alpha 12, beta 1.5, no verification
+       dwell. The pass starts 128 half-chips before the phase predicted from
+       the sample count at the submit.
+   * - Test register settings
+     - ``FILTER`` = 0x622 (C/N0 and phase lock filter shifts 2),
+       ``PL_CONFIRM`` = 6, ``HO_MARGIN`` = 30,690 samples (0.5 ms). The reset
+       values need 128 updates before phase lock can be declared, which does
+       not fit the run.
+   * - Epochs
+     - Every 2 ms from 0.5 ms after the host start.
+   * - Time steps
+     - Receiver time offset +61,380,000 samples from 2 ms after the search
+       submit (inside the capture, before the handover), then -30,690,000
+       samples from the fourth epoch exactly.
+   * - Saturation
+     - 307 samples (5 us) with both components on a random rail, after both
+       channels are in lock.
+
+Code phases are compared at the prompt tap, which trails the reported early
+replica phase (``chip`` and ``code_fraction``) by the spacing d, that is by
+d/6 chip. The true phase is taken from the synthesizer at the entry's sample
+count. The sample count is checked to start at the first sample after reset,
+so sample count n is synthesizer sample n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``reset_clean``
+     - No assertion fires in the first 20 cycles after a reset from random
+       initial state.
+     - reset of 8 cycles
+   * - ``setup``
+     - The parity-check table from ``ldpc_h.txt`` (324 entries) is written
+       over APB and passes the decoder's table check. Both rings are
+       configured and enabled, and the sample count matches the driver's
+       sample index within 2.
+     - ``TABLE_READY``
+   * - ``search_handover``
+     - Outcome FOUND with ``HANDED_OVER``, PRN and channel of the request,
+       phase within 2 half-chips of the truth at the recorded capture count,
+       Doppler word 109,332 (bin 2), handover interrupt raised.
+     - one ranged search, a time step during its capture
+   * - ``handover_start``
+     - The channel becomes active within 2 ms, no armed-start failure, no
+       handover discarded or too old, no loss of lock.
+     - handover start
+   * - ``host_start``
+     - The host start completes with ``CMD_OK`` for channel 12, ``BUSY``
+       clear and ``DONE`` set, and the channel is active.
+     - start on engine 1
+   * - ``update_stopped_channel``
+     - An update of channel 7, never started, completes with
+       ``CMD_NOT_RUNNING`` and ``BUSY`` clears. An update of channel 25
+       completes with ``CMD_BAD_CHANNEL``. A ``CMD`` write while ``BUSY`` is
+       set is refused, and a stop of the stopped channel completes with
+       ``CMD_OK``.
+     - not running, bad channel, refused command
+   * - ``host_update``
+     - An update of the tracking channel 12 completes with ``CMD_OK`` and the
+       channel stays active.
+     - update while tracking
+   * - ``track_to_lock``
+     - Both channels active with code and phase lock by 22 ms of samples,
+       C/N0 within 4 dB of 48 dB-Hz, no loss of lock.
+     - two channels in lock
+   * - ``saturation_in_lock``
+     - After the saturation and 4 ms more, both channels keep code and
+       phase lock and ``LOSSES`` stays 0.
+     - saturation in lock
+   * - ``measurement_entries``
+     - Every entry in memory has the marker and zero unused bits. Counts lie
+       on the epoch grid in order, no channel appears twice in an epoch,
+       every running channel appears in every epoch, ``PUBLISHED`` equals
+       the write index and nothing is dropped. From 10 ms after each start,
+       the prompt code phase is within 0.25 chip and the carrier word
+       within 25 Hz of the truth at the entry's sample count, for both
+       channels of an epoch.
+     - 2 channels per epoch, at least 4 compared entries
+   * - ``time_steps``
+     - The offset of every entry is the one in force at its sample count
+       (0, then +61,380,000, then -30,690,000 from the fourth epoch on). The
+       first epoch is the programmed one, no epoch is missing or repeated
+       and ``EPOCH_SKIP`` stays 0.
+     - forward step before the handover, backward step on an epoch
+   * - ``reset_mid_traffic``
+     - ``rst_n`` asserted while a measurement burst is on the bus. In reset
+       and in the release cycle ``awvalid``, ``wvalid``, ``bready``,
+       ``pready`` and ``irq`` are low. An APB read in the first cycle after
+       the release completes, no burst is issued, the ring indices are 0
+       and both channels are inactive.
+     - reset with a burst open
+   * - ``full_ring``
+     - After the reset, a ring of two entries that software never reads,
+       with one running channel and epochs every 3,069 samples. Exactly two
+       entries are published, every other entry is counted in
+       ``DROP_FULL``, ``OFFERED`` equals ``PUBLISHED`` plus ``DROPPED``, and
+       each of the two slots is written once.
+     - ring full for 18 entries
+
+Results
+~~~~~~~
+
+The figures below are from one run of ``make test-top_e2e`` (binary run
+directly, same arguments) on a host shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Result
+   * - Tests
+     - 12 passed, 1 failed (``measurement_entries``, a known failure)
+   * - Search
+     - FOUND, phase 13,143 against 13,143.3 true, Doppler word 109,332,
+       peak 12,945 over a floor of 331
+   * - Phase lock of both channels
+     - by 19.2 ms of samples
+   * - Measurement entries
+     - 19, none dropped. Channel 12 prompt within 0.001 chip and 4 Hz.
+       Channel 3 prompt -0.375 to -0.352 chip, carrier within 2 Hz.
+   * - Full ring
+     - 20 offered, 2 published, 18 dropped on a full ring
+   * - Length
+     - 24.8 ms of samples, 15.2 million cycles, 1,191 s of wall time
+
+Not covered
+~~~~~~~~~~~
+
+The following is not written in ``top_e2e``:
+
+* The message part. No symbol ring or frame-sync state is preloaded, so no
+  message entry reaches memory, the CRC-passed entry is not compared with
+  the model and a frame with a bad CRC is not offered. A full message ring
+  under traffic is not driven for the same reason, and the full-ring test
+  uses the measurement ring.
+* The run is 25 ms of samples, not 50 ms, and the verification dwell, the
+  re-search after a loss of lock and a retask are not exercised.
+* The event input and PPS are not driven or checked at the top level.
+* The AXI slave never returns an error response in this suite.
+* The suite does not meet the aim of about three minutes. It took 1,191 s
+  on a loaded host, and CI runs it under the 1,800 s time-out of
+  ``run_tests.sh``.

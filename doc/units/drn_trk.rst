@@ -389,10 +389,13 @@ Otherwise it becomes a start as above, with these values:
   adding ``period`` to an accumulator that starts at 0, one addition per two
   cycles, so a conversion takes 2n + 11 cycles.
   With ``acc = n x period = acc_int x 2^32 + acc_frac``, the start is
-  ``S = E0 + acc_int + (acc_frac != 0)``.
+  ``S = E0 + acc_int + (acc_frac != 0) - s``, where s is ``HO_SPACING``
+  (0 counts as 1). The correlator's generator starts at S and its prompt
+  replica trails it by s samples, so the prompt meets the signal's code
+  phase.
 * ``code_fraction`` is 0 when ``acc_frac`` is 0 and otherwise
   ``(((2^32 - acc_frac) >> 9) * (code_word >> 9)) >> 14``, the code phase
-  that the signal has reached at sample S, in units of 2^-32 chip.
+  that the signal has reached at sample S + s, in units of 2^-32 chip.
 
 The start keeps the channel's re-search attempt count. The loop state is
 initialized from the handover's doppler as in host update folding (``F =

@@ -180,7 +180,8 @@ HandoverResult TrkModel::handover(const Handover &ho, uint64_t now, MboxWord &wo
   while (acc < goal) acc += period;
   uint64_t acc_int = uint64_t(acc >> 32);
   uint32_t acc_frac = uint32_t(acc);
-  uint64_t start = e0 + acc_int + (acc_frac != 0);
+  uint64_t lead = regs.ho_spacing == 0 ? 1 : uint64_t(regs.ho_spacing);
+  uint64_t start = e0 + acc_int + (acc_frac != 0) - lead;
   uint32_t fraction = 0;
   if (acc_frac != 0)
     fraction = uint32_t(((uint64_t((uint64_t(1) << 32) - acc_frac) >> 9) * (code_word >> 9)) >> 14);

@@ -19,8 +19,14 @@ run_one() {
   local current
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "GONE $id"
-    return
+    # the line may have moved; take the one line in the file that carries the old text
+    local matches
+    matches=$(awk -v text="$old" '{ line = $0; sub(/^[ \t]+/, "", line) } line == text { print NR }' "$work/$file")
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "GONE $id"
+      return
+    fi
+    line=$matches
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$work/$file" <<'PY'
 import os, sys

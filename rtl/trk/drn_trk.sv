@@ -216,6 +216,7 @@ module drn_trk
       .rst_n        (rst_n),
       .code_nominal (cfg.code_nominal),
       .margin       (cfg.ho_margin),
+      .spacing      (cfg.ho_spacing),
       .if_word      (if_word(ho_q.input_sel)),
       .now          (now),
       .start        (ho_start),

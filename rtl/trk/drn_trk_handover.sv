@@ -6,6 +6,7 @@ module drn_trk_handover
     input  logic                         rst_n,
     input  logic          [        31:0] code_nominal,
     input  logic          [MARGIN_W-1:0] margin,
+    input  logic          [         1:0] spacing,
     input  logic          [        31:0] if_word,
     input  logic          [ COUNT_W-1:0] now,
     input  logic                         start,
@@ -62,7 +63,11 @@ module drn_trk_handover
   logic acc_carry;
   logic [PERIOD_INT_W-1:0] period_int;
   logic [31:0] period_frac;
-  logic start_carry;
+  // the prompt trails the generator by the spacing, so the start leads the epoch by it
+  logic [1:0] lead;
+  logic signed [1:0] start_carry;
+
+  assign lead = (spacing == '0) ? 2'd1 : spacing;
 
   logic signed [OPERAND_W-1:0] mult_a;
   logic signed [OPERAND_W-1:0] mult_b;
@@ -213,8 +218,8 @@ module drn_trk_handover
       end
 
       H_START_LOW: begin
-        {start_carry, start_count[31:0]} <= {1'b0, epoch_low} + {1'b0, acc_int} +
-            33'(acc_frac != '0);
+        {start_carry, start_count[31:0]} <= {2'b00, epoch_low} + {2'b00, acc_int} +
+            34'(acc_frac != '0) - 34'(lead);
       end
 
       H_START_HIGH: begin

@@ -303,6 +303,11 @@ class Harness {
     bench.step(cycles);
   }
 
+  int generation(int channel) {
+    Bits bits = from_port(bench.top.chan_gen, CHANNELS * 8);
+    return int(bits.get(8 * channel, 8));
+  }
+
   std::string why() const {
     std::string text;
     for (const auto &r : first_mismatch) text += (text.empty() ? "" : "; ") + r;
@@ -955,6 +960,131 @@ void test_false_lock_step(Results &results, Harness &h) {
   results.check("false_lock_step", check.ok(), check.why());
 }
 
+// a host stop bumps the generation, so a dump of the stopped assignment is stale
+void test_stop_generation(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 25;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(71);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = -1200;
+  h.command(host_start(channel, 9, -1200, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 200);
+  h.settle();
+  check.expect(t.locked, "no phase lock before the stop");
+  int running = h.generation(channel);
+  check.expect(running == h.model.channel(channel).gen,
+               format("chan_gen %d while tracking, model %d", running, h.model.channel(channel).gen));
+
+  // stop
+  CorrDump old = t.gen.next();
+  ChanCommand stop;
+  stop.op = 2;
+  stop.channel = channel;
+  size_t done_before = h.done.size();
+  size_t seen_before = h.seen.size();
+  h.command(stop);
+  h.settle();
+  int stopped = h.generation(channel);
+  check.expect(stopped == ((running + 1) & 0xff), format("chan_gen %d after the stop, %d before", stopped, running));
+  check.expect(stopped == h.model.channel(channel).gen,
+               format("chan_gen %d after the stop, model %d", stopped, h.model.channel(channel).gen));
+  bool stop_word = h.seen.size() == seen_before + 1 && h.seen.back().word.op == MBOX_STOP &&
+                   h.seen.back().word.gen == stopped;
+  check.expect(stop_word, "stop did not write one MBOX_STOP word with the new generation");
+  bool stop_ok = false;
+  for (size_t k = done_before; k < h.done.size(); k++)
+    stop_ok |= h.done[k].channel == channel && h.done[k].host && h.done[k].status == CMD_OK;
+  check.expect(stop_ok, "stop not completed with CMD_OK");
+
+  // dump of the old generation after the stop
+  check.expect(old.gen == running, format("held dump carries generation %d, %d expected", old.gen, running));
+  uint32_t stale_before = h.model.stale_dumps;
+  seen_before = h.seen.size();
+  int symbols_before = h.symbols;
+  h.dumps.push_back(old);
+  h.settle();
+  RegResult stale = h.regs.read(0x0A0);
+  check.expect(h.model.stale_dumps == stale_before + 1 && stale.done && stale.data == h.model.stale_dumps,
+               format("STALE_DUMPS %u, model %u", stale.data, h.model.stale_dumps));
+  check.expect(h.seen.size() == seen_before, "dump of the old generation wrote a mailbox word");
+  check.expect(h.symbols == symbols_before, "symbol sent for the dump of the old generation");
+
+  // restart
+  h.command(host_start(channel, 9, -1200, h.now + 10000));
+  h.settle();
+  int restarted = h.generation(channel);
+  check.expect(restarted == ((stopped + 1) & 0xff),
+               format("chan_gen %d after the restart, %d after the stop", restarted, stopped));
+  check.expect(restarted == h.model.channel(channel).gen,
+               format("chan_gen %d after the restart, model %d", restarted, h.model.channel(channel).gen));
+  run_epochs(h, tracks, 20);
+  h.settle();
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("stop_bumps_generation", check.ok(), check.why());
+}
+
+// host update on an input with a nonzero IF word
+void test_host_update_if(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+
+  // a different IF on every input, so a wrong input or sign shows in the word
+  const uint32_t if_words[3] = {uint32_t(std::lround(1.023e6 / NCO_HZ)), uint32_t(std::lround(4.092e6 / NCO_HZ)),
+                                uint32_t(std::lround(2.5575e6 / NCO_HZ))};
+  for (int k = 0; k < 3; k++) {
+    RegResult w = h.regs.write(0x090 + 4 * k, if_words[k]);
+    RegResult r = h.regs.read(0x090 + 4 * k);
+    check.expect(w.done && !w.error && r.data == if_words[k], format("IF%d read back %08x", k, r.data));
+    h.model.regs.if_word[k] = if_words[k];
+  }
+
+  int channel = 44;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(33);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = -2100;
+  ChanCommand start = host_start(channel, 15, -2100, h.now + 10000);
+  t.gen.if_word = if_words[start.input];
+  start.carrier_word += if_words[start.input];
+  h.command(start);
+  h.settle();
+  run_epochs(h, tracks, 300);
+  check.expect(t.locked, "no phase lock before the host update");
+
+  t.gen.doppler_hz -= 40;
+  ChanCommand u;
+  u.op = 3;
+  u.channel = channel;
+  u.carrier_word = if_words[start.input] + uint32_t(int32_t(std::lround(t.gen.doppler_hz / NCO_HZ)));
+  size_t done_before = h.done.size();
+  size_t seen_before = h.seen.size();
+  h.command(u);
+  run_epochs(h, tracks, 20);
+  h.settle();
+  check.expect(h.seen.size() >= seen_before + 20,
+               format("%zu mailbox words after the host update", h.seen.size() - seen_before));
+  if (h.seen.size() > seen_before) {
+    int64_t offset = int32_t(h.seen[seen_before].word.carrier_word - if_words[start.input]);
+    check.expect(std::fabs(offset * NCO_HZ - t.gen.doppler_hz) < 15,
+                 format("first word after the host update at %.1f Hz from the IF", offset * NCO_HZ));
+  }
+  bool ok_done = false;
+  for (size_t k = done_before; k < h.done.size(); k++)
+    ok_done |= h.done[k].channel == channel && h.done[k].status == CMD_OK && h.done[k].host;
+  check.expect(ok_done, "host update not completed with CMD_OK");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("host_update_if", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -981,6 +1111,8 @@ int main(int argc, char **argv) {
     test_command_errors(results, *h);
     test_late_handover(results, *h);
     test_false_lock_step(results, *h);
+    test_stop_generation(results, *h);
+    test_host_update_if(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
