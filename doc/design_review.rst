@@ -54,8 +54,9 @@ the last column come from the make target of the suite named.
        offset in force. A start fires on the first sample at or after its
        count.
      - ``time``: ``adjust_epochs``, ``adjust_boundary``, ``pps_seconds`` at
-       the unit. The top-level test across capture, handover and tracking is
-       not written.
+       the unit. ``top_e2e/time_steps`` steps the offset forwards and
+       backwards while tracking. A step between capture and handover is not
+       tested.
    * - DR-4
      - A host start that bypasses the loop processor leaves the old loop state
        in a retasked channel, the first start after reset reads unwritten loop
@@ -66,7 +67,7 @@ the last column come from the make target of the suite named.
        ``drn_trk``, ``drn_fsync`` and ``drn_msg``. Host updates are folded
        into the loop state. Per-channel valid bits sit in reset flops.
      - ``trk``: ``first_start``, ``retask``, ``host_update``,
-       ``stale_dump``. Stale records elsewhere: ``fsync/retask_with_queued_job``,
+       ``host_update_if``, ``stop_bumps_generation``, ``stale_dump``. Stale records elsewhere: ``fsync/retask_with_queued_job``,
        ``ldpc/stale_jobs``, ``msg/sow_jump_and_start``.
    * - DR-5
      - A search with N = 10 reuses a capture made for N = 2, an aborted
@@ -184,8 +185,8 @@ the last column come from the make target of the suite named.
      - An update to a channel that is not running completes at once with an
        error status. A stop, failed start or loss of lock retires any pending
        update.
-     - ``trk``: ``update_stopped``, ``update_retired``. The top-level test
-       through ``drn_host`` is not written.
+     - ``trk``: ``update_stopped``, ``update_retired``.
+       ``top_e2e/update_stopped_channel`` through ``drn_host``.
    * - R2-5
      - A constant data field that contains the sync pattern holds frame sync
        at a false position, and no message is delivered.

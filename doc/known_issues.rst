@@ -1,79 +1,147 @@
 Known issues
 ============
 
-Each entry is a test that fails and stays in its suite, a missed target or a
-feature not yet built, with its reason. Failing tests are also listed in
-``dv/tests/known_failures.txt``, so they do not fail ``make test``.
+Each entry is a test that fails and stays in its suite, a missed target, a
+check not yet run or a feature not yet built, with its reason. Failing tests
+are also listed in ``dv/tests/known_failures.txt``, so they do not fail
+``make test``.
 
-* ``fsync/read_out_of_range``: the assertion ``a_read_in_range`` in
-  ``drn_fsync_ring`` fires on codeword reads of channel 85 and of position
-  1,005, which the frame sync chapter answers with ``intact`` at 0. The
-  responses themselves match the chapter. Either the assertion or the
-  chapter must change.
-* ``ldpc/fer_target``: target missed. At a frame error rate of 10^-2 the
-  decoder model needs 2.00 dB against 1.60 dB for the floating-point
-  decoder, 0.40 dB apart against the 0.3 dB required (``make test-ldpc``,
-  400 frames per point, ``CONFIG.OFFSET`` at its reset value of 4, soft scale
-  8). The decoder matches the model bit for bit in every decoding test, so
-  the distance belongs to the algorithm and its settings.
-* ``top_smoke/id_registers``: the assertion ``a_fft_lockstep`` in
-  ``drn_acq`` fires in the eight cycles after the first reset of
-  ``drn_top_small`` is released from a random initial state, with
-  acquisition idle. The register reads themselves pass.
-* The frame sync chapter does not say what the frame position P in
-  ``CHAN_STATE`` shows after a start. After a retask the design showed 985
-  where the previous position was 100, so ``fsync`` compares P only once the
-  channel has synced since its start.
-* ``STATUS`` of ``drn_ldpc`` read 0x0C (``TABLE_ERROR`` with ``CHECKING``)
-  while a failing table check was still running, although ``TABLE_ERROR`` is
-  described as the result of the last check. The ``ldpc`` tests wait for
-  ``CHECKING`` to clear before they take the result.
-* A run of the decoder model outside the suites, with soft values near 3 in
-  magnitude (a ``SOFT_SHIFT`` too large for the signal) and ``OFFSET`` 8,
-  failed 39 of 40 frames at 4 dB while an offset of 4 decoded all of them.
-  ``OFFSET`` and ``SOFT_SHIFT`` have to be chosen together.
-* Tracking jitter target missed at 30 dB-Hz. With the register reset values
-  the PLL phase jitter is 0.0258 cycle against 0.0195 cycle from theory
-  (1.32 times, 95 % interval 1.24 to 1.42), where 20 % is allowed. From 35
-  to 45 dB-Hz it is 1.08 to 1.11 times theory
-  (``dv/scripts/run_loop_stats.sh``, model and dump generator, 10 s per
-  level). The figure holds for a channel pulled in at 45 dB-Hz first.
+Failing tests
+-------------
+
+* ``fsync/read_out_of_range``: codeword reads of channel 85 and of position
+  1,005 are answered with ``intact`` at 0 as the frame sync chapter states,
+  but the channel-range assertion of ``drn_fsync_chan`` and the address-range
+  assertion of the state RAM fire on them. The chapter calls such a read a
+  protocol error of the decoder, which ``drn_ldpc`` asserts it never issues.
+  Either the frame sync checks must tolerate the request or the test must
+  expect the assertion.
+* ``ldpc/fer_target``: target missed, see below.
+* ``top_smoke/id_registers``: listed when the acquisition FFT lockstep
+  assertion fired in the cycles after the first reset from a random initial
+  state. The assertion now compares positions only on valid outputs and
+  ``acq/reset_quiet`` passes, but the entry stays until a full ``make test``
+  run shows the test passing.
+* ``top_e2e/measurement_entries``: a channel started by a handover tracked
+  with its prompt about 0.36 chip behind the signal, because the handover
+  gave the generator, not the prompt, the signal's code phase. The start is
+  now placed ``HO_SPACING`` samples ahead (tracking chapter, handover), and
+  ``trk`` passes with the model following the same rule. The entry stays
+  until ``top_e2e`` has been run on the change.
+
+Missed targets
+--------------
+
+* Decoder frame error rate: at 10^-2 the fixed-point decoder needs 2.00 dB
+  against 1.60 dB for the floating-point decoder, 0.40 dB apart against the
+  0.3 dB required (``make test-ldpc``, ``fer_target``, 400 frames per point
+  on a 0.25 dB grid). Two attempts were made on the bit-exact model. A sweep
+  of ``OFFSET`` and of the soft-value scale found no setting that closes the
+  gap reliably, and a finer quantization of the soft input (scale 12 and 16
+  within the 6-bit format) gave 0.30 to 0.32 dB at best on 500 and 600
+  frames per point. ``OFFSET`` stays at 4.
+* Tracking jitter at 30 dB-Hz: 0.0258 cycle against 0.0195 cycle from
+  theory (1.32 times, 95 % interval 1.24 to 1.42), where 20 % is allowed.
+  From 35 to 45 dB-Hz it is 1.08 to 1.11 times theory, and no slip occurs in
+  10 s at 35 dB-Hz with 5 % duty pulses blanked (``make measure``, model and
+  dump generator, with the register reset values). The 0.5 ms FLL
+  discriminator is noisy at that level and any FLL gain in lock raises the
+  PLL jitter.
 * A channel started at 30 dB-Hz with no frequency error does not settle in
-  the model. On three seeds it declared phase lock after 0.6 to 1.6 s but
-  held it in only 143 to 578 updates in all, slipped 284 to 480
-  half cycles and lost lock after 2.7 to 9.6 s. The 0.5 ms FLL
-  discriminator of gain set 0 is too noisy at that level. A channel pulled
-  in at a higher C/N0 holds at 30 dB-Hz with gain set 1.
-* The tracking chapter says that a channel that never locks is stopped
-  after 2^(CN0_K + 1) + CL_LIMIT updates (264 at reset values). With noise
-  alone the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
-  count, so the model lost lock after 362 to 909 updates on five seeds.
-  ``trk/loss_research`` asks the model when the losing update comes.
-* The tracking chapter does not give the value of the latched sample count
-  after reset. A handover taken before the first tick after reset did not
-  start the channel in the design. The ``trk`` tests wait for a tick after
-  every reset.
+  the model. On three seeds it held phase lock for 143 to 578 updates in all,
+  slipped 284 to 480 half cycles and lost lock after 2.7 to 9.6 s. A channel
+  pulled in at a higher C/N0 holds at 30 dB-Hz.
+* Acquisition detection between -10 and -8 kHz is 27 of 49 searches at
+  40 dB-Hz, against 93.6 % over the whole range (``make measure``). The
+  half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
+  loss in the 50 us partials. The 90 % target is met as the average over
+  uniform Doppler only.
+
+Checks not run or not complete
+------------------------------
+
+* The RTL has not been matched with the acquisition model on 20 of the 500
+  detection statistics searches. It matches on the 36 ``acq`` searches and
+  the two full searches of ``acq_cycles``, which are other draws under the
+  same synthesizer.
+* Mutants: the 30 rows of ``dv/mutants/mutants.tsv`` were drawn and
+  committed. When this list was written the first run of ``make mutants``
+  had finished 15 rows: 10 killed and 5 survived. M02 and M06 are now
+  killed by ``trk/stop_bumps_generation`` and ``trk/host_update_if`` (each
+  checked on a copy with its mutant). M09, M12 and M13 have no new test yet.
+  The other rows had not finished, so ``make mutants`` is not yet part of
+  CI.
+* ``make pnr`` has not passed. A layout of ``drn_cgen`` alone showed a
+  setup miss of 67 ps after global route and over 1,000 router violations
+  in its first detailed-route iterations, which points at pin access on a
+  small die with 150 pins. No other block has been laid out.
+* ``make synth`` (full-size synthesis and timing) has not been run, so
+  design review row DR-11 is not covered. The designers name the likely
+  critical paths in their chapters.
+* ``make coverage`` has been run on two suites only (``common`` and ``msg``),
+  not on the whole set.
+* ``make formal``: both proofs pass. The ring proof is bounded to depth 16
+  on rings of four entries, not unbounded.
+* ``top_smoke`` runs on ``drn_top_small`` only. The large build has no
+  top-level test.
+* ``top_e2e`` runs 25 ms of samples, not 50 ms, and has no message part:
+  the preloaded symbol ring, the CRC-passed entry in memory and the
+  rejected bad frame are not written. The top-level run with 20 channels
+  synced and AXI held off for 50 ms (DR-9) and the top-level DR-3, DR-6 and
+  DR-10 cases are not written.
+
+Design weaknesses
+-----------------
+
+* Blanker: a run ends only after ``BLANK_RESUME`` samples without a
+  candidate. Saturated samples from noise keep runs alive, so pulses closer
+  than about 2,200 samples share one cap at a quantizer step of half a
+  deviation, and frequent saturation can keep blanking suspended. The
+  chapter says to lower ``BLANK_RESUME`` then.
+* Notch adaptation does not limit the zero magnitude, so a fast step can
+  place the pole outside the unit circle. The default step kept it at or
+  below 0.996 in model runs.
+* Snapshot reuse compares the capture offset, not the front end's IF plus
+  the offset, because ``drn_snap`` cannot see ``IF_WORD``. Software must
+  invalidate the capture after changing ``IF_WORD``.
+* The measurement ring back-pressures ``drn_corr`` when its entry FIFO is
+  full instead of dropping. The correlators cut the stream at the next epoch
+  and count the unsent entries in ``MEAS_DROP_COUNT``, so every drop is
+  still counted, but in ``drn_corr`` rather than in the ring.
+* Acquisition threshold reset values are placeholders. The detection
+  statistics use alpha 0x0300, beta 0x0100, verification alpha 0x0280 and
+  edge alpha 0x0366.
+* The loop processor has one DLL gain set, and the carrier sense bit is not
+  applied to the measurement output (software applies it).
+* ``drn_trk.sv``, ``drn_trk_loop.sv``, ``drn_acq_ctrl.sv`` and
+  ``drn_corr_engine.sv`` are longer than about 600 lines of logic and are
+  not yet split.
+
+Specification gaps found by the tests
+-------------------------------------
+
+* The frame sync chapter does not say what the frame position P in
+  ``CHAN_STATE`` shows after a start. The design showed 985 where the
+  previous position was 100, so ``fsync`` compares P only after a sync.
+* ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
+  failing table check was still running. The ``ldpc`` tests wait for
+  ``CHECKING`` to clear.
+* ``OFFSET`` and ``SOFT_SHIFT`` have to be chosen together: with soft values
+  near 3 in magnitude and ``OFFSET`` 8 the model failed 39 of 40 frames at
+  4 dB, where an offset of 4 decoded all of them.
+* The tracking chapter says a channel that never locks stops after
+  2^(CN0_K + 1) + CL_LIMIT updates (264 at reset values). With noise alone
+  the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
+  count, so the model lost lock after 362 to 909 updates.
+* The tracking chapter does not give the latched sample count after reset.
+  A handover taken before the first tick after reset did not start the
+  channel, so the ``trk`` tests wait for a tick after every reset.
 * The correlator chapter does not list ``adv`` among the fields a start
-  clears. The model clears it, which is what the statement that the first
-  dump carries epoch 1 requires, and the design agrees.
-* The tracking chapter retires a pending host update on a loss of lock only
-  "before the update is folded". It does not say how an update completes
-  when it is folded into the very update that loses lock, which writes no
-  mailbox word to acknowledge. ``trk/loss_research`` expects
-  ``CMD_NOT_RUNNING`` there, and the design answers so.
-* ``fe/blank_cw_jammer``: a CW jammer that saturates the ADC on part of its
-  samples (tone 3.2 times the noise deviation, quantizer step half a
-  deviation) keeps 9,613 of the last 10,000 samples blanked. Saturated
-  samples are candidates whatever the power estimate, so runs end on short
-  unsaturated gaps and each new run blanks up to ``BLANK_CAP`` samples
-  again. The design and the model agree, so this is a weakness of the
-  blanker as specified against the review case of a CW jammer with blanking
-  on. A 10 dB step without saturation and a jammer that saturates nearly
-  every sample stop being blanked.
-* The acquisition model has not been matched with the RTL on 20 of the 500
-  detection statistics searches, as the Targets of the requirements ask. It
-  matches on 27 searches of ``acq`` and the two full searches of
-  ``acq_cycles``, which are other draws under the same synthesizer.
-* Acquisition detection at 40 dB-Hz is 27 of 49 searches between -10 and
-  -8 kHz, against 93.6 % over the whole range. The 90 % target is met only
-  as the average over uniform Doppler.
+  clears. The model clears it, as the first dump carrying epoch 1 requires,
+  and the design agrees.
+* The tracking chapter does not say how a host update completes when it is
+  folded into the update that loses lock. ``trk/loss_research`` expects
+  ``CMD_NOT_RUNNING``, and the design answers so.
+* The snapshot chapter states no minimum spacing of ``snap_valid``. The
+  read-back of a capture's last word needs at least three cycles between
+  samples, which the front end's 30-cycle spacing meets.

@@ -73,3 +73,23 @@ make lint elab test
 
 This is the command CI runs. `make coverage`, `make formal` and `make mutants`
 run the longer checks, and `make synth` and `make pnr` run the reference flow.
+
+## Measured results
+
+Each figure names the make target that measured it. Statistics marked model
+were run on the bit-exact C++ model, which the unit suites match against the
+RTL.
+
+| Target | Requirement | Measured | Target run |
+|---|---|---|---|
+| Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,170 cycles; 4,581,702 with an edge-bin candidate | `make test-acq_cycles` |
+| Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm | `make measure` |
+| PLL jitter at 10 Hz, 35 to 45 dB-Hz (model) | within 20 % of theory | 1.08 to 1.11 times theory | `make measure` |
+| PLL jitter at 10 Hz, 30 dB-Hz (model) | within 20 % of theory | 1.32 times theory (missed) | `make measure` |
+| Cycle slips in 10 s at 35 dB-Hz, 5 % pulses blanked (model) | none | none | `make measure` |
+| LDPC FER distance to floating point at 10^-2 | 0.3 dB or less | 0.40 dB (missed) | `make test-ldpc` |
+| LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,189 cycles | `make test-ldpc` |
+| Loop update per dump | 1,000 cycles or fewer | 53 cycles; 80 dumps in 4,320 cycles | `make test-trk` |
+
+Misses, checks not yet run (layout, full synthesis, the mutant run in CI)
+and features not yet built are listed in `doc/known_issues.rst`.
