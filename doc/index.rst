@@ -9,6 +9,7 @@ Dronne-GNSS baseband
    units/drn_fe
    units/drn_snap
    units/drn_acq
+   units/drn_cgen
    units/drn_corr
    units/drn_trk
    units/drn_fsync
