@@ -69,8 +69,10 @@ Checks not run or not complete
   had finished 15 rows: 10 killed and 5 survived. M02 and M06 are now
   killed by ``trk/stop_bumps_generation`` and ``trk/host_update_if`` (each
   checked on a copy with its mutant). M09, M12 and M13 have no new test yet.
-  The other rows had not finished, so ``make mutants`` is not yet part of
-  CI.
+  ``make mutants`` runs in CI for the units whose rows have all been run and
+  killed, which is ``drn_host`` only (``dv/mutants/enabled_units.txt``). The
+  other units join when their rows have finished and every survivor has a
+  test.
 * ``make pnr`` has not passed. A layout of ``drn_cgen`` alone showed a
   setup miss of 67 ps after global route and over 1,000 router violations
   in its first detailed-route iterations, which points at pin access on a
