@@ -65,12 +65,13 @@ Checks not run or not complete
   the two full searches of ``acq_cycles``, which are other draws under the
   same synthesizer.
 * Mutants: the 30 rows of ``dv/mutants/mutants.tsv`` were drawn and
-  committed. When this list was written the first run of ``make mutants``
-  had finished 15 rows: 10 killed and 5 survived. M02 and M06 are now
+  committed. The first run of ``make mutants``, stopped before the end,
+  finished 18 rows: 13 killed and 5 survived. M02 and M06 are now
   killed by ``trk/stop_bumps_generation`` and ``trk/host_update_if`` (each
   checked on a copy with its mutant). M09, M12 and M13 have no new test yet.
   ``make mutants`` runs in CI for the units whose rows have all been run and
-  killed, which is ``drn_host`` only (``dv/mutants/enabled_units.txt``). The
+  killed: ``drn_host``, ``drn_snap`` and ``drn_time``
+  (``dv/mutants/enabled_units.txt``). The
   other units join when their rows have finished and every survivor has a
   test.
 * ``make pnr`` has not passed. A layout of ``drn_cgen`` alone showed a
