@@ -17,11 +17,6 @@ Failing tests
   Either the frame sync checks must tolerate the request or the test must
   expect the assertion.
 * ``ldpc/fer_target``: target missed, see below.
-* ``top_smoke/id_registers``: listed when the acquisition FFT lockstep
-  assertion fired in the cycles after the first reset from a random initial
-  state. The assertion now compares positions only on valid outputs and
-  ``acq/reset_quiet`` passes, but the entry stays until a full ``make test``
-  run shows the test passing.
 * ``top_e2e/measurement_entries``: a channel started by a handover tracked
   with its prompt about 0.36 chip behind the signal, because the handover
   gave the generator, not the prompt, the signal's code phase. The start is

@@ -1678,8 +1678,9 @@ so sample count n is synthesizer sample n.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make test-top_e2e`` (binary run
-directly, same arguments) on a host shared with other jobs.
+The figures below are from one run of the ``top_e2e`` binary with the
+arguments that ``make test-top_e2e`` uses, on a host shared with other jobs,
+before the handover start was moved ahead by the spacing.
 
 .. list-table::
    :header-rows: 1
