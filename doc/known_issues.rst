@@ -69,10 +69,13 @@ Checks not run or not complete
   (``dv/mutants/enabled_units.txt``). The
   other units join when their rows have finished and every survivor has a
   test.
-* ``make pnr`` has not passed. A layout of ``drn_cgen`` alone showed a
-  setup miss of 67 ps after global route and over 1,000 router violations
-  in its first detailed-route iterations, which points at pin access on a
-  small die with 150 pins. No other block has been laid out.
+* ``make pnr`` has not passed. Two layouts of ``drn_cgen`` alone were
+  tried. At 25 % utilization global route showed a setup miss of 67 ps and
+  detailed route still had over 1,000 violations in its second iteration.
+  At 10 % utilization (after the write-back and last-index changes) the
+  first detailed-route iteration had 1,666 violations at 80 %, which points
+  at pin access for the block's 150 pins rather than at its logic. No other
+  block has been laid out.
 * ``make synth`` (full-size synthesis and timing) has not been run, so
   design review row DR-11 is not covered. The designers name the likely
   critical paths in their chapters.
