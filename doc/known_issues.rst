@@ -17,12 +17,6 @@ Failing tests
   Either the frame sync checks must tolerate the request or the test must
   expect the assertion.
 * ``ldpc/fer_target``: target missed, see below.
-* ``top_e2e/measurement_entries``: a channel started by a handover tracked
-  with its prompt about 0.36 chip behind the signal, because the handover
-  gave the generator, not the prompt, the signal's code phase. The start is
-  now placed ``HO_SPACING`` samples ahead (tracking chapter, handover), and
-  ``trk`` passes with the model following the same rule. The entry stays
-  until ``top_e2e`` has been run on the change.
 
 Missed targets
 --------------

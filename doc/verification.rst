@@ -1689,7 +1689,9 @@ before the handover start was moved ahead by the spacing.
    * - Item
      - Result
    * - Tests
-     - 12 passed, 1 failed (``measurement_entries``, a known failure)
+     - 12 passed, 1 failed (``measurement_entries``). After the handover
+       start was moved ahead by the spacing, a second run of the same binary
+       gave 13 passed, 0 failed.
    * - Search
      - FOUND, phase 13,143 against 13,143.3 true, Doppler word 109,332,
        peak 12,945 over a floor of 331
