@@ -8,7 +8,7 @@ TOPS := drn_top_large drn_top_small
 SUITES := $(patsubst dv/tests/%/suite.mk,%,$(sort $(wildcard dv/tests/*/suite.mk)))
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure synth pnr model clean
+.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure pnr clean
 
 all: lint elab test
 
@@ -50,14 +50,8 @@ measure: | $(BUILD)
 	@dv/scripts/run_acq_stats.sh $(BUILD)/acq_stats
 	@dv/scripts/run_loop_stats.sh $(BUILD)/loop_stats
 
-synth: | $(BUILD)
-	@syn/run_synth.sh $(BUILD)/synth
-
 pnr: | $(BUILD)
 	@syn/run_pnr.sh $(BUILD)/pnr
-
-model: | $(BUILD)
-	@dv/scripts/run_model.sh $(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)

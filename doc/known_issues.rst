@@ -70,8 +70,8 @@ Checks not run or not complete
   first detailed-route iteration had 1,666 violations at 80 %, which points
   at pin access for the block's 150 pins rather than at its logic. No other
   block has been laid out.
-* ``make synth`` (full-size synthesis and timing) has not been run, so
-  design review row DR-11 is not covered. The designers name the likely
+* Full-size synthesis and timing has no make target yet and has not been
+  run, so design review row DR-11 is not covered. The designers name the likely
   critical paths in their chapters.
 * ``make coverage`` has been run on two suites only (``common`` and ``msg``),
   not on the whole set.

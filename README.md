@@ -71,8 +71,11 @@ table generators.
 make lint elab test
 ```
 
-This is the command CI runs. `make coverage`, `make formal` and `make mutants`
-run the longer checks, and `make synth` and `make pnr` run the reference flow.
+This is the command CI runs, after `make mutants` for the units whose mutant
+rows have all been killed. `make coverage` and `make formal` run the longer
+checks, `make measure` runs the acquisition and loop statistics on the model,
+and `make pnr` runs the reference flow on the blocks in `syn/blocks.txt`
+(it has not yet passed, see `doc/known_issues.rst`).
 
 ## Measured results
 
