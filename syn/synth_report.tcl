@@ -1,0 +1,50 @@
+foreach lib $::env(DRN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(DRN_NETLIST)
+link_design $::env(DRN_TOP)
+read_sdc $::env(DRN_SDC)
+
+# resets are unbuffered before placement, so only data pins are timed
+set sta_recovery_removal_checks_enabled 0
+
+set unit_cells [dict create]
+set unit_area [dict create]
+set unit_macros [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set parts [split $name /]
+  set unit [expr {[llength $parts] > 2 ? [lindex $parts 1] : [lindex $parts 0]}]
+  set lib_cell [get_property $cell ref_name]
+  set area [get_property [get_lib_cells */$lib_cell] area]
+  dict incr unit_cells $unit
+  dict set unit_area $unit [expr {[dict getdef $unit_area $unit 0.0] + $area}]
+  if {[string match fake* $lib_cell]} {
+    dict incr unit_macros $unit
+  }
+}
+puts "cells by unit"
+puts [format "%-32s %10s %14s %7s" unit cells area_um2 macros]
+foreach unit [lsort [dict keys $unit_cells]] {
+  puts [format "%-32s %10d %14.1f %7d" $unit [dict get $unit_cells $unit] \
+    [dict get $unit_area $unit] [dict getdef $unit_macros $unit 0]]
+}
+
+puts "worst setup paths"
+puts [format "%10s %6s  %s -> %s" slack_ps levels start end]
+foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {
+  set levels 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" && ![get_property [get_property $pin lib_pin] is_register]} {
+      incr levels
+    }
+  }
+  puts [format "%10.1f %6d  %s -> %s" [get_property $path slack] $levels \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+puts "tns [sta::format_time [total_negative_slack -max] 1]"
+puts "wns [sta::format_time [worst_slack -max] 1]"
