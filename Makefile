@@ -7,29 +7,31 @@ RTL_F := rtl/drn.f
 TOPS := drn_top_large drn_top_small
 SUITES := $(patsubst dv/tests/%/suite.mk,%,$(sort $(wildcard dv/tests/*/suite.mk)))
 export TMPDIR := /tmp
+# suites and mutant copies share one compiler cache, keyed on paths relative to each build
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= /
+export CCACHE_NOHASHDIR ?= 1
 
-.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure pnr clean
+.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure synth synth-small pnr clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
 
-lint:
-	@set -e; for top in $(TOPS); do \
-	  echo "lint: verilator $$top"; \
-	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $$top; \
-	  echo "lint: slang $$top"; \
-	  slang -q -f $(RTL_F) --top $$top; \
-	done
+lint: $(addprefix lint-,$(TOPS))
 
-elab:
-	@set -e; for top in $(TOPS); do \
-	  echo "elab: yosys $$top"; \
-	  DRN_TOP=$$top yosys -q -l $(BUILD)/elab_$$top.log -c syn/elab.tcl; \
-	done
+$(addprefix lint-,$(TOPS)): lint-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $*
+	@echo "lint: slang $*"
+	@slang -q -f $(RTL_F) --top $*
+
+elab: $(addprefix elab-,$(TOPS))
+
+$(addprefix elab-,$(TOPS)): elab-%: | $(BUILD)
+	@echo "elab: yosys $*"
+	@DRN_TOP=$* yosys -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl
 
 $(BUILD):
 	@mkdir -p $@
-
-elab: | $(BUILD)
 
 test: | $(BUILD)
 	@dv/scripts/run_tests.sh $(BUILD)/test $(SUITES)
@@ -49,6 +51,12 @@ mutants: | $(BUILD)
 measure: | $(BUILD)
 	@dv/scripts/run_acq_stats.sh $(BUILD)/acq_stats
 	@dv/scripts/run_loop_stats.sh $(BUILD)/loop_stats
+
+synth: | $(BUILD)
+	@syn/run_synth.sh $(BUILD)/synth drn_top_large
+
+synth-small: | $(BUILD)
+	@syn/run_synth.sh $(BUILD)/synth drn_top_small
 
 pnr: | $(BUILD)
 	@syn/run_pnr.sh $(BUILD)/pnr

@@ -8,6 +8,13 @@ read_sdc $::env(DRN_SDC)
 # resets are unbuffered before placement, so only data pins are timed
 set sta_recovery_removal_checks_enabled 0
 
+proc dict_or {dict_value key fallback} {
+  if {[dict exists $dict_value $key]} {
+    return [dict get $dict_value $key]
+  }
+  return $fallback
+}
+
 set unit_cells [dict create]
 set unit_area [dict create]
 set unit_macros [dict create]
@@ -21,7 +28,7 @@ foreach cell [get_cells -hierarchical *] {
   set lib_cell [get_property $cell ref_name]
   set area [get_property [get_lib_cells */$lib_cell] area]
   dict incr unit_cells $unit
-  dict set unit_area $unit [expr {[dict getdef $unit_area $unit 0.0] + $area}]
+  dict set unit_area $unit [expr {[dict_or $unit_area $unit 0.0] + $area}]
   if {[string match fake* $lib_cell]} {
     dict incr unit_macros $unit
   }
@@ -30,7 +37,7 @@ puts "cells by unit"
 puts [format "%-32s %10s %14s %7s" unit cells area_um2 macros]
 foreach unit [lsort [dict keys $unit_cells]] {
   puts [format "%-32s %10d %14.1f %7d" $unit [dict get $unit_cells $unit] \
-    [dict get $unit_area $unit] [dict getdef $unit_macros $unit 0]]
+    [dict get $unit_area $unit] [dict_or $unit_macros $unit 0]]
 }
 
 puts "worst setup paths"
@@ -45,6 +52,25 @@ foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_p
   }
   puts [format "%10.1f %6d  %s -> %s" [get_property $path slack] $levels \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+proc unit_of {pin} {
+  set parts [split [get_full_name $pin] /]
+  return [expr {[llength $parts] > 2 ? [lindex $parts 1] : [lindex $parts 0]}]
+}
+
+puts "failing paths by unit"
+set per_unit [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1 -slack_max 0 -sort_by_slack] {
+  set unit [unit_of [get_property $path endpoint]]
+  if {[dict_or $per_unit $unit 0] >= 25} {
+    continue
+  }
+  dict incr per_unit $unit
+  puts [format "%-12s %10.1f  %s -> %s" $unit [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+foreach unit [lsort [dict keys $per_unit]] {
+  puts [format "failing endpoints shown for %s: %d" $unit [dict get $per_unit $unit]]
 }
 puts "tns [sta::format_time [total_negative_slack -max] 1]"
 puts "wns [sta::format_time [worst_slack -max] 1]"

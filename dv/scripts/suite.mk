@@ -2,6 +2,7 @@
 include dv/tests/$(SUITE)/suite.mk
 
 VERILATOR ?= verilator
+CCACHE ?= $(shell command -v ccache)
 RTL_FILES := $(shell grep -v '^\s*$$' rtl/drn.f | grep -v 'rtl/top/drn_top_')
 MODEL_CPP := $(wildcard dv/model/*.cpp)
 COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user,)
@@ -13,5 +14,5 @@ $(OUT)/V$(SUITE_TOP): $(RTL_FILES) $(SUITE_SV) $(SUITE_CPP) $(MODEL_CPP) $(wildc
 	$(VERILATOR) --cc --exe --build -j 4 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module $(SUITE_TOP) --Mdir $(OUT) -o V$(SUITE_TOP) \
-	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" \
+	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)",) \
 	  $(RTL_FILES) $(SUITE_SV) $(addprefix $(CURDIR)/,$(SUITE_CPP) $(MODEL_CPP) $(COVERAGE_CPP))
