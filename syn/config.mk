@@ -9,6 +9,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
+# register arrays that are read by index (lane accumulators, selection
+# buffers, FIFO entries) infer as memories and are mapped to flops; every
+# array that is a RAM goes through the RAM wrapper to a macro
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 export CORNER = WC
 export CORNERS = WC BC
