@@ -25,17 +25,17 @@ if ! "${flow[@]}" "$work/results/asap7/$top/base/1_2_yosys.v" >"$work/synth.log"
   echo "FAIL synth $top (see $work/synth.log)"
   exit 1
 fi
-lib_files=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES = //p')
+lib_files=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 DRN_NETLIST="$work/results/asap7/$top/base/1_2_yosys.v" DRN_TOP="$top" DRN_LIBS="$lib_files" \
   DRN_SDC="$root/syn/constraints.sdc" \
   sta -no_init -exit "$root/syn/synth_report.tcl" | tee "$work/timing.rpt"
-for section in "^cells by unit" "^worst setup paths" "^tns " "^wns "; do
+for section in "^cells by unit" "^worst setup paths" "^tns max " "^wns max "; do
   if ! grep -q "$section" "$work/timing.rpt"; then
     echo "FAIL synth $top: report section '$section' missing"
     exit 1
   fi
 done
-if grep -q "^wns -" "$work/timing.rpt"; then
+if grep -q "^wns max -" "$work/timing.rpt"; then
   echo "FAIL synth $top: negative setup slack"
   exit 1
 fi

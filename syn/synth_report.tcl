@@ -15,6 +15,9 @@ proc dict_or {dict_value key fallback} {
   return $fallback
 }
 
+# units sit under u_top in the shipped builds and directly under a unit top
+set unit_depth [expr {[string match drn_top_* $::env(DRN_TOP)] ? 1 : 0}]
+
 set unit_cells [dict create]
 set unit_area [dict create]
 set unit_macros [dict create]
@@ -23,8 +26,8 @@ foreach cell [get_cells -hierarchical *] {
     continue
   }
   set name [get_full_name $cell]
-  set parts [split $name /]
-  set unit [expr {[llength $parts] > 2 ? [lindex $parts 1] : [lindex $parts 0]}]
+  set parts [split $name {/.}]
+  set unit [expr {[llength $parts] > $::unit_depth + 1 ? [lindex $parts $::unit_depth] : "(top)"}]
   set lib_cell [get_property $cell ref_name]
   set area [get_property [get_lib_cells */$lib_cell] area]
   dict incr unit_cells $unit
@@ -43,10 +46,10 @@ foreach unit [lsort [dict keys $unit_cells]] {
 puts "worst setup paths"
 puts [format "%10s %6s  %s -> %s" slack_ps levels start end]
 foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {
-  set levels 0
+  # outputs along the path, less the launching register
+  set levels -1
   foreach point [get_property $path points] {
-    set pin [get_property $point pin]
-    if {[get_property $pin direction] eq "output" && ![get_property [get_property $pin lib_pin] is_register]} {
+    if {[get_property [get_property $point pin] direction] eq "output"} {
       incr levels
     }
   }
@@ -54,8 +57,8 @@ foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_p
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 proc unit_of {pin} {
-  set parts [split [get_full_name $pin] /]
-  return [expr {[llength $parts] > 2 ? [lindex $parts 1] : [lindex $parts 0]}]
+  set parts [split [get_full_name $pin] {/.}]
+  return [expr {[llength $parts] > $::unit_depth + 1 ? [lindex $parts $::unit_depth] : "(top)"}]
 }
 
 puts "failing paths by unit"
@@ -72,5 +75,5 @@ foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint
 foreach unit [lsort [dict keys $per_unit]] {
   puts [format "failing endpoints shown for %s: %d" $unit [dict get $per_unit $unit]]
 }
-puts "tns [sta::format_time [total_negative_slack -max] 1]"
-puts "wns [sta::format_time [worst_slack -max] 1]"
+report_tns -digits 1
+report_wns -digits 1
