@@ -25,10 +25,12 @@ if ! "${flow[@]}" "$work/results/asap7/$top/base/1_2_yosys.v" >"$work/synth.log"
   echo "FAIL synth $top (see $work/synth.log)"
   exit 1
 fi
-lib_files=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-DRN_NETLIST="$work/results/asap7/$top/base/1_2_yosys.v" DRN_TOP="$top" DRN_LIBS="$lib_files" \
-  DRN_SDC="$root/syn/constraints.sdc" \
-  sta -no_init -exit "$root/syn/synth_report.tcl" | tee "$work/timing.rpt"
+flow_value() {
+  "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"
+}
+DRN_NETLIST="$work/results/asap7/$top/base/1_2_yosys.v" DRN_TOP="$top" DRN_SDC="$root/syn/constraints.sdc" \
+  DRN_LIBS="$(flow_value LIB_FILES)" DRN_LEFS="$(flow_value TECH_LEF) $(flow_value SC_LEF) $lefs" \
+  openroad -no_init -exit "$root/syn/synth_report.tcl" 2>&1 | grep -v '^Warning' | tee "$work/timing.rpt"
 for section in "^cells by unit" "^worst setup paths" "^tns max " "^wns max "; do
   if ! grep -q "$section" "$work/timing.rpt"; then
     echo "FAIL synth $top: report section '$section' missing"

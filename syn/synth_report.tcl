@@ -1,9 +1,15 @@
+foreach lef $::env(DRN_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(DRN_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(DRN_NETLIST)
 link_design $::env(DRN_TOP)
 read_sdc $::env(DRN_SDC)
+
+# buffer high-fanout and long-slew nets as placement would, before any timing
+repair_design
 
 # resets are unbuffered before placement, so only data pins are timed
 set sta_recovery_removal_checks_enabled 0
