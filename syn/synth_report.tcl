@@ -81,5 +81,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint
 foreach unit [lsort [dict keys $per_unit]] {
   puts [format "failing endpoints shown for %s: %d" $unit [dict get $per_unit $unit]]
 }
+puts "worst path detail"
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 1
 report_tns -digits 1
 report_wns -digits 1
