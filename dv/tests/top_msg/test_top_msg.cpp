@@ -1,0 +1,626 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vdrn_top_small.h"
+#include "Vdrn_top_small___024root.h"
+#include "drn_frame.h"
+#include "drn_ldpc_code.h"
+#include "drn_ldpc_model.h"
+#include "drn_msg_model.h"
+#include "drn_pack.h"
+#include "drn_top_env.h"
+#include "verilated.h"
+
+namespace {
+
+using Top = Vdrn_top_small;
+using drn::format;
+
+constexpr int NUM_CHANNELS = 20;
+constexpr int CODE_LENGTH = 511;
+constexpr uint64_t SYMBOL_SAMPLES = 6 * CODE_LENGTH;
+constexpr int SPACING = 3;
+constexpr int SOFT_MAX = 31;
+constexpr int STREAM_SYMBOLS = 4096;
+constexpr int ARRIVING = 4;
+
+constexpr uint64_t MSG_BASE = 0x200000;
+constexpr int MSG_SIZE_LOG2 = 2;
+
+// one channel per case, each on its own satellite
+constexpr int GOOD_CHANNEL = 2;
+constexpr int CRC_CHANNEL = 5;
+constexpr int MASK_CHANNEL = 11;
+constexpr int SOW_CHANNEL = 14;
+constexpr int RETASK_CHANNEL = 17;
+
+const drn::Layout STATE_LAYOUT{
+    {"index", 10},   {"lap", 16},        {"staging", 42}, {"history", 16},         {"synced", 1},
+    {"polarity", 1}, {"sync_index", 10}, {"missed", 4},   {"failed", 4},           {"excluded", 1},
+    {"excluded_index", 10},              {"status", 12},  {"epoch_start", 26},     {"epoch_prev", 26},
+    {"candidates", 200}};
+
+uint64_t low26(int64_t value) { return uint64_t(value) & ((1ull << 26) - 1); }
+
+// a frame as software will see it, with its codeword's soft values for the decoder model
+struct Frame {
+  std::vector<uint8_t> message;
+  uint16_t status = 0;
+  std::vector<uint8_t> bits;
+};
+
+struct Channel {
+  int channel = 0;
+  int satellite = 0;
+  int gen = 0;
+  long first_symbol = 0;
+  uint64_t start = 0;
+};
+
+struct Expected {
+  drn::MsgEntry entry;
+  uint64_t order = 0;
+};
+
+struct MessageBench {
+  drn::TopEnv<Top, 1> env;
+  drn::LdpcCode code = drn::LdpcCode::load("dv/tests/cases/ldpc_h.txt");
+  drn::EmsDecoder decoder{code};
+  drn::MsgModel model{NUM_CHANNELS};
+  std::vector<drn::CodeParams> codes = drn::load_codes("dv/tests/cases/codes.txt");
+  std::mt19937 rng{21};
+  std::vector<Expected> released;
+  std::map<int, Channel> channels;
+
+  drn::SignalSynth &synth() { return env.synths[0]; }
+  drn::Satellite &sat(int n) { return synth().satellites[size_t(n)]; }
+  auto *root() { return env.bench.top.rootp; }
+
+  Frame make_frame(int type, uint32_t sow, bool crc_good) {
+    Frame frame;
+    drn::Message message = drn::make_message(type, sow, rng);
+    frame.message = message.bits;
+    if (!crc_good) frame.message[200] ^= 1;
+    frame.status = uint16_t(rng() & 0xfff);
+    auto symbols = drn::bits_to_symbols(frame.message);
+    auto codeword = code.encode(symbols);
+    frame.bits = drn::frame_bits(frame.status, codeword);
+    return frame;
+  }
+
+  // the frame that follows: sync and status, then a random codeword
+  std::vector<uint8_t> next_frame_bits() {
+    drn::Symbols codeword(drn::LDPC_N);
+    for (auto &symbol : codeword) symbol = uint8_t(rng() & 63);
+    return drn::frame_bits(uint16_t(rng() & 0xfff), codeword);
+  }
+
+  // fsync state RAM and ring banks of the small build
+  drn::Bits read_state(int channel) {
+    auto &word = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_chan__DOT__u_state__DOT__g_flops__DOT__mem[channel];
+    drn::Bits bits = STATE_LAYOUT.make();
+    for (int w = 0; w < 12; w++) bits.word(w) = word[w];
+    return bits;
+  }
+
+  void write_state(int channel, const drn::Bits &bits) {
+    auto &word = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_chan__DOT__u_state__DOT__g_flops__DOT__mem[channel];
+    for (int w = 0; w < 12; w++) word[w] = bits.word(w) & (w == 11 ? 0x7ffffffu : 0xffffffffu);
+  }
+
+  int next_index(int channel) { return int(STATE_LAYOUT.get(read_state(channel), "index")); }
+
+  void write_ring_word(int channel, int word, uint64_t value) {
+    auto &even = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_ring__DOT__u_even__DOT__g_flops__DOT__mem;
+    auto &odd = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_ring__DOT__u_odd__DOT__g_flops__DOT__mem;
+    int addr = 64 * channel + word / 2;
+    if (word == 124 || word % 2 == 0) even[addr] = value;
+    if (word == 124 || word % 2 == 1) odd[addr] = value;
+  }
+
+  void write_delay(int channel, int64_t count, uint64_t epoch) {
+    auto &delay = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_chan__DOT__u_delay__DOT__g_flops__DOT__mem;
+    delay[16 * channel + int(count % 16)] = uint32_t(low26(int64_t(epoch)));
+  }
+
+  static int soft(uint8_t bit) { return bit ? -SOFT_MAX : SOFT_MAX; }
+
+  // Makes the channel synced on a frame at position i + 4 whose last four codeword symbols are still to arrive,
+  // or searching with one candidate at that frame's sync. Called between two symbols with the channel's next ring
+  // index i, i = 1 mod 8, so one staged symbol is kept.
+  void preload(int channel, int index, uint16_t seq, const Frame &frame, uint64_t rx_count, bool candidate) {
+    const int position = index + ARRIVING;
+    auto symbol_at = [&](int ring_index) { return frame.bits[size_t((ring_index - position + 2000) % 1000)]; };
+
+    drn::Bits state = STATE_LAYOUT.make();
+    STATE_LAYOUT.put(state, "index", uint64_t(index));
+    STATE_LAYOUT.put(state, "lap", uint64_t(uint16_t(seq + 1)));
+    uint64_t staging = 0;
+    int word_start = index & ~7;
+    for (int k = 0; k < index - word_start; k++)
+      staging |= uint64_t(soft(symbol_at(word_start + k)) & 63) << (6 * k);
+    STATE_LAYOUT.put(state, "staging", staging);
+    uint64_t history = 0;
+    for (int back = 1; back <= 16; back++) history |= uint64_t(symbol_at((index - back + 1000) % 1000)) << (back - 1);
+    STATE_LAYOUT.put(state, "history", history);
+    if (candidate) {
+      // candidate_t: valid, polarity, index, status, epoch; entry 0 in the low bits
+      uint64_t entry = 1ull << 49 | uint64_t((position + 15) % 1000) << 38 | uint64_t(frame.status) << 26 |
+                       low26(int64_t(rx_count));
+      STATE_LAYOUT.put(state, "candidates", entry);
+    } else {
+      STATE_LAYOUT.put(state, "synced", 1);
+      STATE_LAYOUT.put(state, "sync_index", uint64_t((position + 15) % 1000));
+    }
+    STATE_LAYOUT.put(state, "status", frame.status);
+    STATE_LAYOUT.put(state, "epoch_start", low26(int64_t(rx_count)));
+    STATE_LAYOUT.put(state, "epoch_prev", low26(int64_t(rx_count) - 1000 * int64_t(SYMBOL_SAMPLES)));
+    write_state(channel, state);
+
+    for (int word = 0; word < 125; word++) {
+      if (word == index / 8) continue;
+      uint64_t value = 0;
+      for (int k = 0; k < 8; k++) value |= uint64_t(soft(symbol_at(8 * word + k)) & 63) << (6 * k);
+      write_ring_word(channel, word, value);
+    }
+
+    // epochs of the last 16 symbol counts, spaced as the symbols are
+    int64_t next_count = int64_t(uint16_t(seq + 1)) * 1000 + index;
+    int64_t first = next_count + ARRIVING - 1000;
+    for (int64_t n = next_count - 16; n < next_count; n++)
+      write_delay(channel, n, uint64_t(int64_t(rx_count) + (n - first) * int64_t(SYMBOL_SAMPLES)));
+  }
+
+  // stream symbols from count `from` on: the frame's last four codeword symbols, then `after`
+  void plan_stream(const Channel &ch, int from, const Frame &frame, const std::vector<uint8_t> &after) {
+    auto &symbols = sat(ch.satellite).symbols;
+    long base = ch.first_symbol + from;
+    for (int k = 0; k < ARRIVING; k++) symbols[size_t(base + k)] = frame.bits[size_t(1000 - ARRIVING + k)];
+    for (size_t k = 0; k < after.size() && base + ARRIVING + long(k) < STREAM_SYMBOLS; k++)
+      symbols[size_t(base + ARRIVING + long(k))] = after[k];
+  }
+
+  // expected decoder and message outcome of a preloaded frame
+  drn::MsgDecision expect(int channel, int gen, uint16_t seq, const Frame &frame, uint64_t rx_count) {
+    std::vector<std::array<int, 6>> values(drn::LDPC_N);
+    for (int m = 0; m < drn::LDPC_N; m++)
+      for (int b = 0; b < 6; b++) values[size_t(m)][size_t(5 - b)] = soft(frame.bits[size_t(drn::CODEWORD_OFFSET + 6 * m + b)]);
+    auto result = decoder.decode(values, false);
+    drn::DecodedFrame decoded;
+    decoded.channel = channel;
+    decoded.gen = gen;
+    decoded.seq = seq;
+    decoded.polarity = 0;
+    decoded.status = frame.status;
+    decoded.rx_count = rx_count;
+    decoded.iterations = result.iterations;
+    decoded.converged = result.converged;
+    decoded.bits = result.bits;
+    auto decision = model.decide(decoded);
+    if (decision.outcome == drn::MsgOutcome::Released) released.push_back({decision.entry, released.size()});
+    return decision;
+  }
+
+  uint32_t read(uint16_t addr) { return env.read(addr); }
+  void write(uint16_t addr, uint32_t data) { env.write(addr, data); }
+
+  Channel start_channel(int channel, int satellite) {
+    Channel ch;
+    ch.channel = channel;
+    ch.satellite = satellite;
+    uint32_t before = DRN_TRK_CHAN_GEN(env.chan_status(channel));
+    auto started = env.host_start(channel, 0, sat(satellite), SPACING, env.count() + 2000);
+    ch.start = started.start;
+    ch.first_symbol = started.first_symbol;
+    ch.gen = int(DRN_TRK_CHAN_GEN(env.chan_status(channel)));
+    if (DRN_HOST_CMD_STATUS_CODE(started.status) != DRN_CMD_OK)
+      env.setup.fail(format("start of channel %d: status %08x", channel, started.status));
+    if (ch.gen != int((before + 1) & 0xff))
+      env.setup.fail(format("channel %d generation %d after %u", channel, ch.gen, before));
+    model.start(channel, ch.gen, sat(satellite).code.prn);
+    channels[channel] = ch;
+    return ch;
+  }
+};
+
+drn::MsgEntry read_entry(MessageBench &b, uint64_t slot, bool &zero_tail) {
+  uint64_t addr = MSG_BASE + slot * DRN_MSG_ENTRY_BYTES;
+  uint64_t beat[16];
+  for (int k = 0; k < 16; k++) {
+    auto found = b.env.axi.memory.find(addr + 8 * uint64_t(k));
+    beat[k] = found == b.env.axi.memory.end() ? 0xdeadbeefdeadbeefull : found->second;
+  }
+  drn::MsgEntry entry;
+  entry.channel = int((beat[0] >> 16) & 0xff);
+  entry.gen = int((beat[0] >> 24) & 0xff);
+  entry.prn = int((beat[0] >> 32) & 0xff);
+  entry.type = int((beat[0] >> 40) & 0xff);
+  entry.status = uint16_t((beat[0] >> 48) & 0xffff);
+  entry.sow = uint32_t(beat[1]);
+  entry.iterations = int((beat[1] >> 32) & 0xff);
+  entry.flags = int((beat[1] >> 40) & 0xff);
+  entry.seq = uint16_t(beat[1] >> 48);
+  entry.rx_count = beat[2];
+  entry.bits.resize(drn::MESSAGE_BITS);
+  for (int i = 0; i < drn::MESSAGE_BITS; i++) {
+    int f = 511 - i;
+    entry.bits[size_t(i)] = uint8_t((beat[8 + f / 64] >> (f % 64)) & 1);
+  }
+  zero_tail = (beat[0] & 0xffff) == DRN_MSG_MARKER && !(beat[3] | beat[4] | beat[5] | beat[6] | beat[7]) &&
+              !(beat[8] & ((1ull << 26) - 1));
+  return entry;
+}
+
+std::string entry_diff(const drn::MsgEntry &seen, const drn::MsgEntry &want) {
+  std::string text;
+  auto field = [&](const char *name, uint64_t a, uint64_t b) {
+    if (a != b) text += format(" %s %llu/%llu", name, (unsigned long long)a, (unsigned long long)b);
+  };
+  field("channel", seen.channel, want.channel);
+  field("gen", seen.gen, want.gen);
+  field("prn", seen.prn, want.prn);
+  field("type", seen.type, want.type);
+  field("status", seen.status, want.status);
+  field("sow", seen.sow, want.sow);
+  field("iterations", seen.iterations, want.iterations);
+  field("flags", seen.flags, want.flags);
+  field("seq", seen.seq, want.seq);
+  field("rx_count", seen.rx_count, want.rx_count);
+  if (seen.bits != want.bits) text += " payload";
+  return text.empty() ? text : " (seen/expected)" + text;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  drn::Results results;
+  MessageBench b;
+  auto &env = b.env;
+  env.bench.arm_watchdog(6000000);
+
+  // six satellites on input 0, each with its own symbol stream
+  const int prns[] = {1, 2, 3, 4, 6, 7};
+  for (int n = 0; n < 6; n++) {
+    drn::Satellite satellite;
+    satellite.code = drn::short_code(b.codes[size_t(prns[n] - 1)], CODE_LENGTH);
+    satellite.cn0_dbhz = 54.0;
+    satellite.doppler_hz = 0.0;
+    satellite.code_doppler = false;
+    satellite.code_phase_chips = 97.0 * n + 13.4;
+    // the replica's first local-oscillator entry sits at 11.25 degrees
+    satellite.carrier_phase_cycles = 1.0 / 32.0;
+    satellite.symbols.resize(STREAM_SYMBOLS);
+    for (auto &symbol : satellite.symbols) symbol = uint8_t(b.rng() & 1);
+    b.synth().satellites.push_back(satellite);
+  }
+  drn::AxiConfig axi;
+  axi.aw_ready_percent = 70;
+  axi.w_ready_percent = 80;
+  axi.b_delay_max = 24;
+  axi.seed = 4;
+  env.axi.configure(axi);
+
+  Frame good, bad_crc, fill, old_task, new_task;
+  std::vector<Frame> week(4);
+  std::vector<uint8_t> good_next, bad_next, fill_next, old_next, new_next;
+  std::vector<std::vector<uint8_t>> week_next(4);
+  drn::MsgDecision crc_decision, fill_decision;
+  Channel good_ch, crc_ch, mask_ch, sow_ch, retask_ch;
+  uint32_t retask_old_gen = 0;
+  const uint32_t ring_size = 1u << MSG_SIZE_LOG2;
+
+  // preloads run between two symbols, when the channel's next ring index is reached
+  struct Preload {
+    int channel;
+    int index;
+    uint16_t seq;
+    const Frame *frame;
+    bool candidate;
+    bool done;
+    uint64_t rx;
+  };
+  std::vector<Preload> preloads;
+  drn::Checker preload_check;
+  auto service = [&] {
+    for (auto &load : preloads) {
+      if (load.done) continue;
+      int index = b.next_index(load.channel);
+      if (index < load.index) continue;
+      load.done = true;
+      if (!preload_check.expect(index == load.index, format("channel %d passed ring index %d before its preload",
+                                                            load.channel, load.index)))
+        continue;
+      load.rx = env.count();
+      b.preload(load.channel, load.index, load.seq, *load.frame, load.rx, load.candidate);
+      if (load.frame == &old_task) continue;
+      auto decision = b.expect(load.channel, b.channels[load.channel].gen, load.seq, *load.frame, load.rx);
+      if (load.channel == CRC_CHANNEL) crc_decision = decision;
+      if (load.channel == MASK_CHANNEL) fill_decision = decision;
+    }
+  };
+  auto run_until = [&](const std::function<bool()> &done, uint64_t cycles) {
+    return env.run_until(
+        [&] {
+          service();
+          return done();
+        },
+        cycles, 1000);
+  };
+  auto all_done = [&] {
+    return std::all_of(preloads.begin(), preloads.end(), [](const Preload &load) { return load.done; });
+  };
+
+  std::vector<drn::MsgEntry> seen;
+  auto compare = [&](drn::Checker &check, const drn::MsgEntry &want) {
+    const drn::MsgEntry *entry = nullptr;
+    for (const auto &candidate : seen)
+      if (candidate.channel == want.channel && candidate.seq == want.seq) entry = &candidate;
+    if (!check.expect(entry != nullptr, format("no entry for channel %d seq %u", want.channel, want.seq))) return;
+    std::string diff = entry_diff(*entry, want);
+    check.expect(diff.empty(), format("channel %d seq %u:%s", want.channel, want.seq, diff.c_str()));
+  };
+  auto model_entry = [&](int channel, uint16_t seq) -> const drn::MsgEntry * {
+    for (const auto &expected : b.released)
+      if (expected.entry.channel == channel && expected.entry.seq == seq) return &expected.entry;
+    return nullptr;
+  };
+  auto read_ring = [&](uint64_t first, uint64_t last, bool &tails_ok) {
+    seen.clear();
+    tails_ok = true;
+    for (uint64_t n = first; n < last; n++) {
+      bool zero_tail = false;
+      seen.push_back(read_entry(b, n % ring_size, zero_tail));
+      tails_ok = tails_ok && zero_tail;
+    }
+  };
+
+  try {
+    // setup
+    {
+      drn::Checker check;
+      env.start();
+      check.expect(env.bench.new_errors() == 0, "assertion failed in reset");
+      env.load_ldpc_table("dv/tests/cases/ldpc_h.txt", check);
+      env.configure_ring(DRN_HOST_MSG_RING, MSG_BASE, MSG_SIZE_LOG2);
+      env.write(DRN_HOST_IRQ_ENABLE, (1u << DRN_NUM_IRQ) - 1);
+
+      // loop settings for 0.05 ms integrations: the half-period prompts are 0 on a code this short, so the FLL
+      // is off, and C/N0 reads 13 dB low, so the code lock threshold is 0
+      for (uint16_t reg : {DRN_TRK_FLL_W0, DRN_TRK_FLL_A0, DRN_TRK_FLL_W1, DRN_TRK_FLL_A1})
+        env.write(uint16_t(DRN_TRK_BASE + reg), 0);
+      env.write(DRN_TRK_BASE + DRN_TRK_CL_THRESH, 0);
+      env.write(DRN_FSYNC_BASE + DRN_FSYNC_SOFT_SHIFT, 0);
+      env.write(DRN_MSG_BASE + DRN_MSG_TYPE_MASK_HI, 0x7fffffffu);
+      b.model.type_mask = ~(1ull << 63);
+
+      // decoder disabled so that the first jobs wait in its queue
+      env.write(DRN_LDPC_BASE + DRN_LDPC_CTRL, 0);
+
+      good = b.make_frame(10, 100000, true);
+      bad_crc = b.make_frame(30, 100001, false);
+      fill = b.make_frame(63, 100002, true);
+      week[0] = b.make_frame(4, drn::SOW_LIMIT - 1, true);
+      week[1] = b.make_frame(4, 0, true);
+      week[2] = b.make_frame(4, 7, true);
+      week[3] = b.make_frame(4, 20, true);
+      old_task = b.make_frame(34, 555, true);
+      new_task = b.make_frame(10, 556, true);
+      good_next = b.next_frame_bits();
+      bad_next = b.next_frame_bits();
+      fill_next = b.next_frame_bits();
+      for (auto &next : week_next) next = b.next_frame_bits();
+      old_next = b.next_frame_bits();
+      new_next = b.next_frame_bits();
+
+      // the sync pattern inside the following frame's status and codeword, at positions 17 to 32
+      for (int k = 0; k < 16; k++) good_next[size_t(17 + k)] = (drn::SYNC_PATTERN >> (15 - k)) & 1;
+      // a half-cycle slip at the start of the following frame, so its sync arrives inverted
+      for (auto &bit : fill_next) bit ^= 1;
+
+      good_ch = b.start_channel(GOOD_CHANNEL, 0);
+      b.plan_stream(good_ch, 1, good, good_next);
+      crc_ch = b.start_channel(CRC_CHANNEL, 1);
+      b.plan_stream(crc_ch, 1, bad_crc, bad_next);
+      mask_ch = b.start_channel(MASK_CHANNEL, 2);
+      b.plan_stream(mask_ch, 1, fill, fill_next);
+      sow_ch = b.start_channel(SOW_CHANNEL, 3);
+      for (int k = 0; k < 4; k++) b.plan_stream(sow_ch, 1 + 8 * k, week[size_t(k)], week_next[size_t(k)]);
+      retask_ch = b.start_channel(RETASK_CHANNEL, 4);
+      b.plan_stream(retask_ch, 1, old_task, old_next);
+      retask_old_gen = uint32_t(retask_ch.gen);
+
+      // the bad-CRC channel is searching with a candidate, so its frame is confirmed by the next sync
+      preloads = {{GOOD_CHANNEL, 1, 40, &good, false, false, 0},     {CRC_CHANNEL, 1, 41, &bad_crc, true, false, 0},
+                  {MASK_CHANNEL, 1, 42, &fill, false, false, 0},     {SOW_CHANNEL, 1, 43, &week[0], false, false, 0},
+                  {RETASK_CHANNEL, 1, 44, &old_task, false, false, 0}};
+      env.finish(check, results, "setup");
+    }
+
+    // every job waits in the queue of the disabled decoder
+    {
+      drn::Checker check;
+      bool loaded = run_until(all_done, 3 * 10 * SYMBOL_SAMPLES);
+      check.expect(loaded, "a channel sent no first symbol");
+      env.progress("preloaded");
+      bool queued = run_until([&] { return b.read(DRN_LDPC_BASE + DRN_LDPC_JOBS) >= 4; }, 12 * 10 * SYMBOL_SAMPLES);
+      uint32_t jobs = b.read(DRN_LDPC_BASE + DRN_LDPC_JOBS);
+      uint32_t decoded = b.read(DRN_LDPC_BASE + DRN_LDPC_DECODED);
+      check.expect(queued && jobs == 4 && decoded == 0, format("%u jobs taken, %u decoded", jobs, decoded));
+      for (const auto &why : preload_check.reasons) check.fail(why);
+      preload_check = drn::Checker();
+      env.finish(check, results, "preload_and_queue");
+    }
+
+    // the retask bumps the generation, so the waiting job is stale when the decoder takes it
+    {
+      drn::Checker check;
+      retask_ch = b.start_channel(RETASK_CHANNEL, 5);
+      check.expect(uint32_t(retask_ch.gen) == ((retask_old_gen + 1) & 0xff),
+                   format("generation %d after %u", retask_ch.gen, retask_old_gen));
+      b.plan_stream(retask_ch, 1, new_task, new_next);
+      preloads.push_back({RETASK_CHANNEL, 1, 7, &new_task, false, false, 0});
+      env.enable_decoder(check);
+      bool dropped = run_until([&] { return b.read(DRN_LDPC_BASE + DRN_LDPC_DROP_STALE) >= 1; }, 10 * SYMBOL_SAMPLES);
+      uint32_t stale = b.read(DRN_LDPC_BASE + DRN_LDPC_DROP_STALE);
+      uint32_t invalid = b.read(DRN_LDPC_BASE + DRN_LDPC_DROP_INVALID);
+      check.expect(dropped && stale == 1 && invalid == 0, format("DROP_STALE %u DROP_INVALID %u", stale, invalid));
+      env.irq_path(check, DRN_IRQ_LDPC_DROP);
+      env.finish(check, results, "retask_stale_job");
+    }
+
+    // frames two and three of the SOW channel, then a full ring of four
+    preloads.push_back({SOW_CHANNEL, 9, 44, &week[1], false, false, 0});
+    preloads.push_back({SOW_CHANNEL, 17, 45, &week[2], false, false, 0});
+    bool fifth = run_until([&] { return b.read(DRN_MSG_BASE + DRN_MSG_RELEASE_COUNT) >= 5; }, 30 * 10 * SYMBOL_SAMPLES);
+    env.bench.step(3000);
+    env.progress("five released");
+    bool tails_ok = true;
+    read_ring(0, ring_size, tails_ok);
+
+    {
+      drn::Checker check;
+      const drn::MsgEntry *want = model_entry(GOOD_CHANNEL, 40);
+      if (check.expect(want != nullptr, "the model released no entry for the good frame")) compare(check, *want);
+      check.expect(tails_ok, "an entry has a bad marker or nonzero reserved bits");
+      env.finish(check, results, "message_entry");
+    }
+
+    {
+      drn::Checker check;
+      check.expect(crc_decision.outcome == drn::MsgOutcome::CrcFail, "model did not fail the CRC");
+      for (const auto &entry : seen) {
+        check.expect(entry.channel != CRC_CHANNEL, format("entry of the bad-CRC channel, seq %u", entry.seq));
+        check.expect(drn::crc_ok(entry.bits), format("entry of channel %d fails the CRC", entry.channel));
+      }
+      uint32_t crc = b.read(DRN_MSG_BASE + DRN_MSG_DROP_CRC_COUNT);
+      uint32_t syncs = b.read(DRN_FSYNC_BASE + DRN_FSYNC_SYNC_COUNT);
+      uint32_t state = b.read(uint16_t(DRN_FSYNC_BASE + DRN_FSYNC_CHAN_STATE(CRC_CHANNEL)));
+      check.expect(crc == 1 && crc == b.model.counters.crc, format("DROP_CRC_COUNT %u, model %u", crc, b.model.counters.crc));
+      check.expect(syncs == 1 && (state & DRN_FSYNC_CHAN_SYNCED),
+                   format("candidate not confirmed: SYNC_COUNT %u, channel state %08x", syncs, state));
+      env.irq_path(check, DRN_IRQ_MSG_DROP);
+      env.irq_path(check, DRN_IRQ_FRAME_SYNC);
+      env.finish(check, results, "bad_crc_dropped");
+    }
+
+    {
+      drn::Checker check;
+      check.expect(fill_decision.outcome == drn::MsgOutcome::Masked, "model did not mask type 63");
+      for (const auto &entry : seen) check.expect(entry.type != 63, format("type 63 entry from channel %d", entry.channel));
+      uint32_t masked = b.read(DRN_MSG_BASE + DRN_MSG_DROP_MASKED_COUNT);
+      check.expect(masked == 1 && masked == b.model.counters.masked,
+                   format("DROP_MASKED_COUNT %u, model %u", masked, b.model.counters.masked));
+      env.finish(check, results, "type_63_masked");
+    }
+
+    {
+      drn::Checker check;
+      const drn::MsgEntry *want = model_entry(RETASK_CHANNEL, 7);
+      if (check.expect(want != nullptr, "the model released no entry for the new task")) {
+        check.expect(want->prn == 7 && want->gen == retask_ch.gen, "model entry of the new task");
+        compare(check, *want);
+      }
+      for (const auto &entry : seen)
+        check.expect(!(entry.channel == RETASK_CHANNEL && entry.gen == int(retask_old_gen)), "entry of the old task");
+      env.finish(check, results, "retask_new_prn");
+    }
+
+    {
+      drn::Checker check;
+      uint32_t offered = b.read(DRN_HOST_MSG_RING + DRN_RING_OFFERED);
+      uint32_t published = b.read(DRN_HOST_MSG_RING + DRN_RING_PUBLISHED);
+      uint32_t dropped = b.read(DRN_HOST_MSG_RING + DRN_RING_DROPPED);
+      uint32_t full = b.read(DRN_HOST_MSG_RING + DRN_RING_DROP_FULL);
+      uint32_t released = b.read(DRN_MSG_BASE + DRN_MSG_RELEASE_COUNT);
+      uint32_t written = b.read(DRN_HOST_MSG_RING + DRN_RING_WRITE) & DRN_RING_INDEX_MASK;
+      std::printf("  message ring: released %u offered %u published %u dropped %u (full %u)\n", released, offered,
+                  published, dropped, full);
+      check.expect(fifth && released == 5 && b.released.size() == 5,
+                   format("RELEASE_COUNT %u, model %zu", released, b.released.size()));
+      check.expect(offered == 5 && published == ring_size && written == ring_size,
+                   format("offered %u published %u write %u", offered, published, written));
+      check.expect(dropped == 1 && full == 1, format("dropped %u, on a full ring %u", dropped, full));
+      std::map<uint64_t, int> writes;
+      for (const auto &burst : env.axi.log) writes[burst.addr]++;
+      for (const auto &[addr, times] : writes)
+        check.expect(times == 1 && addr >= MSG_BASE && addr < MSG_BASE + ring_size * DRN_MSG_ENTRY_BYTES,
+                     format("address %llx written %d times", (unsigned long long)addr, times));
+      for (uint16_t seq : {43, 44}) {
+        const drn::MsgEntry *want = model_entry(SOW_CHANNEL, seq);
+        if (check.expect(want != nullptr, format("no model entry for SOW frame %u", seq))) compare(check, *want);
+      }
+      for (const auto &entry : seen) check.expect(!(entry.channel == SOW_CHANNEL && entry.seq == 45),
+                                                  "the frame released on a full ring is in memory");
+      env.finish(check, results, "message_ring_full");
+    }
+
+    // software frees the ring, and frame four wraps to slot 0
+    env.write(DRN_HOST_MSG_RING + DRN_RING_READ, ring_size);
+    preloads.push_back({SOW_CHANNEL, 25, 46, &week[3], false, false, 0});
+    bool sixth = run_until([&] { return (b.read(DRN_HOST_MSG_RING + DRN_RING_WRITE) & DRN_RING_INDEX_MASK) > ring_size; },
+                           12 * 10 * SYMBOL_SAMPLES);
+    read_ring(ring_size, ring_size + 1, tails_ok);
+
+    {
+      drn::Checker check;
+      check.expect(sixth, "no entry after the ring was freed");
+      for (uint16_t seq : {45, 46}) {
+        const drn::MsgEntry *want = model_entry(SOW_CHANNEL, seq);
+        if (check.expect(want != nullptr && (want->flags & 1), format("model entry of SOW frame %u without a jump", seq)) &&
+            seq == 46)
+          compare(check, *want);
+      }
+      uint32_t jumps = b.read(DRN_MSG_BASE + DRN_MSG_SOW_JUMP_COUNT);
+      check.expect(jumps == 2 && jumps == b.model.counters.sow_jump,
+                   format("SOW_JUMP_COUNT %u, model %u", jumps, b.model.counters.sow_jump));
+      check.expect(tails_ok, "the wrapped entry has a bad marker or nonzero reserved bits");
+      env.irq_path(check, DRN_IRQ_MSG_RING);
+      env.finish(check, results, "sow_week_end_and_jump");
+    }
+
+    // the sync pattern inside the good channel's data has passed, the slipped channel's inverted sync too
+    run_until([&] { return b.next_index(GOOD_CHANNEL) >= 5 + 34; }, 30 * 10 * SYMBOL_SAMPLES);
+    env.progress("sync pattern passed");
+
+    {
+      drn::Checker check;
+      uint32_t state = b.read(uint16_t(DRN_FSYNC_BASE + DRN_FSYNC_CHAN_STATE(GOOD_CHANNEL)));
+      uint32_t syncs = b.read(DRN_FSYNC_BASE + DRN_FSYNC_SYNC_COUNT);
+      uint32_t misses = b.read(DRN_FSYNC_BASE + DRN_FSYNC_MISS_LOSS_COUNT);
+      check.expect(b.next_index(GOOD_CHANNEL) >= 5 + 34, "good channel did not reach ring index 39");
+      check.expect((state & DRN_FSYNC_CHAN_SYNCED) && !(state & DRN_FSYNC_CHAN_POLARITY) && ((state >> 4) & 7) == 0,
+                   format("good channel state %08x after the sync pattern in its data", state));
+      check.expect(syncs == 1 && misses == 0, format("SYNC_COUNT %u MISS_LOSS_COUNT %u", syncs, misses));
+      auto raw_state = b.read_state(GOOD_CHANNEL);
+      check.expect(STATE_LAYOUT.get(raw_state, "sync_index") == 5 + 15 && STATE_LAYOUT.get(raw_state, "missed") == 0,
+                   format("sync index %llu missed %llu", (unsigned long long)STATE_LAYOUT.get(raw_state, "sync_index"),
+                          (unsigned long long)STATE_LAYOUT.get(raw_state, "missed")));
+      env.finish(check, results, "sync_in_data");
+    }
+
+    {
+      drn::Checker check;
+      uint32_t state = b.read(uint16_t(DRN_FSYNC_BASE + DRN_FSYNC_CHAN_STATE(MASK_CHANNEL)));
+      uint32_t slips = b.read(DRN_FSYNC_BASE + DRN_FSYNC_SLIP_COUNT);
+      uint32_t trk_slips = b.read(DRN_TRK_BASE + DRN_TRK_SLIPS);
+      check.expect((state & DRN_FSYNC_CHAN_SYNCED) && (state & DRN_FSYNC_CHAN_POLARITY),
+                   format("slipped channel state %08x", state));
+      check.expect(slips == 1 && trk_slips == 1, format("SLIP_COUNT %u, tracking SLIPS %u", slips, trk_slips));
+      env.irq_path(check, DRN_IRQ_SLIP);
+      env.finish(check, results, "inverted_sync_slip");
+    }
+  } catch (const drn::Watchdog &stop) {
+    results.check("watchdog", false, stop.what());
+  }
+  env.progress("end");
+  env.bench.top.final();
+  std::printf("%d passed, %d failed\n", results.passed, results.failed);
+  return 0;
+}
