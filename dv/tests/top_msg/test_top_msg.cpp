@@ -308,9 +308,9 @@ int main(int argc, char **argv) {
   env.axi.configure(axi);
 
   Frame good, bad_crc, fill, old_task, new_task;
-  std::vector<Frame> week(4);
+  std::vector<Frame> week(6);
   std::vector<uint8_t> good_next, bad_next, fill_next, old_next, new_next;
-  std::vector<std::vector<uint8_t>> week_next(4);
+  std::vector<std::vector<uint8_t>> week_next(6);
   drn::MsgDecision crc_decision, fill_decision;
   Channel good_ch, crc_ch, mask_ch, sow_ch, retask_ch;
   uint32_t retask_old_gen = 0;
@@ -339,7 +339,7 @@ int main(int argc, char **argv) {
         continue;
       load.rx = env.count();
       b.preload(load.channel, load.index, load.seq, *load.frame, load.rx, load.candidate);
-      if (load.frame == &old_task) continue;
+      if (load.frame == &old_task || load.frame == &week[4]) continue;
       auto decision = b.expect(load.channel, b.channels[load.channel].gen, load.seq, *load.frame, load.rx);
       if (load.channel == CRC_CHANNEL) crc_decision = decision;
       if (load.channel == MASK_CHANNEL) fill_decision = decision;
@@ -410,6 +410,8 @@ int main(int argc, char **argv) {
       week[1] = b.make_frame(4, 0, true);
       week[2] = b.make_frame(4, 7, true);
       week[3] = b.make_frame(4, 20, true);
+      week[4] = b.make_frame(4, 21, true);
+      week[5] = b.make_frame(4, 22, true);
       old_task = b.make_frame(34, 555, true);
       new_task = b.make_frame(10, 556, true);
       good_next = b.next_frame_bits();
@@ -431,7 +433,7 @@ int main(int argc, char **argv) {
       mask_ch = b.start_channel(MASK_CHANNEL, 2);
       b.plan_stream(mask_ch, 1, fill, fill_next);
       sow_ch = b.start_channel(SOW_CHANNEL, 3);
-      for (int k = 0; k < 4; k++) b.plan_stream(sow_ch, 1 + 8 * k, week[size_t(k)], week_next[size_t(k)]);
+      for (int k = 0; k < 6; k++) b.plan_stream(sow_ch, 1 + 8 * k, week[size_t(k)], week_next[size_t(k)]);
       retask_ch = b.start_channel(RETASK_CHANNEL, 4);
       b.plan_stream(retask_ch, 1, old_task, old_next);
       retask_old_gen = uint32_t(retask_ch.gen);
@@ -583,6 +585,58 @@ int main(int argc, char **argv) {
       check.expect(tails_ok, "the wrapped entry has a bad marker or nonzero reserved bits");
       env.irq_path(check, DRN_IRQ_MSG_RING);
       env.finish(check, results, "sow_week_end_and_jump");
+    }
+
+    // frame five waits in the disabled decoder and is flushed, with an access in the next cycle
+    {
+      drn::Checker check;
+      uint32_t jobs = b.read(DRN_LDPC_BASE + DRN_LDPC_JOBS);
+      uint32_t decoded = b.read(DRN_LDPC_BASE + DRN_LDPC_DECODED);
+      env.write(DRN_LDPC_BASE + DRN_LDPC_CTRL, 0);
+      preloads.push_back({SOW_CHANNEL, 33, 47, &week[4], false, false, 0});
+      bool queued = run_until([&] { return b.read(DRN_LDPC_BASE + DRN_LDPC_JOBS) > jobs; }, 12 * 10 * SYMBOL_SAMPLES);
+      auto flush = env.apb.write(DRN_LDPC_BASE + DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_FLUSH);
+      auto next = env.apb.read(DRN_LDPC_BASE + DRN_LDPC_STATUS);
+      check.expect(queued, "frame five never reached the decoder queue");
+      check.expect(flush.done && !flush.error && next.done && !next.error, "flush or the access after it failed");
+      env.bench.step(200);
+      uint32_t flushed = b.read(DRN_LDPC_BASE + DRN_LDPC_DROP_FLUSH);
+      check.expect(flushed == 1, format("DROP_FLUSH %u", flushed));
+      env.enable_decoder(check);
+      env.bench.step(2000);
+      check.expect(b.read(DRN_LDPC_BASE + DRN_LDPC_DECODED) == decoded, "the flushed job was decoded");
+      for (const auto &why : preload_check.reasons) check.fail(why);
+      preload_check = drn::Checker();
+      env.finish(check, results, "decoder_flush_queued_job");
+    }
+
+    // frame six is answered SLVERR: its entry is dropped and the ring halts
+    {
+      drn::Checker check;
+      const uint16_t ring = DRN_HOST_MSG_RING;
+      size_t issued = env.axi.log.size();
+      env.axi.response_for = [issued, &env](const drn::AxiBurst &) {
+        return env.axi.log.size() == issued ? uint8_t(drn::AXI_SLVERR) : uint8_t(drn::AXI_OKAY);
+      };
+      preloads.push_back({SOW_CHANNEL, 41, 48, &week[5], false, false, 0});
+      bool halted = run_until([&] { return b.read(ring + DRN_RING_STATUS) & DRN_RING_STATUS_HALTED; },
+                              12 * 10 * SYMBOL_SAMPLES);
+      env.axi.response_for = nullptr;
+      uint32_t written = b.read(ring + DRN_RING_WRITE) & DRN_RING_INDEX_MASK;
+      uint32_t bus = b.read(ring + DRN_RING_DROP_BUS);
+      uint32_t offered = b.read(ring + DRN_RING_OFFERED);
+      uint32_t published = b.read(ring + DRN_RING_PUBLISHED);
+      uint32_t dropped = b.read(ring + DRN_RING_DROPPED);
+      check.expect(halted, "message ring not halted by SLVERR");
+      check.expect(written == ring_size + 1 && bus == 1 && offered == 7 && published == 5 && dropped == 2,
+                   format("write %u DROP_BUS %u offered %u published %u dropped %u", written, bus, offered, published,
+                          dropped));
+      check.expect(b.read(DRN_MSG_BASE + DRN_MSG_RELEASE_COUNT) == b.released.size(), "RELEASE_COUNT differs from the model");
+      env.irq_path(check, DRN_IRQ_MSG_HALT);
+      env.write(ring + DRN_RING_CTRL, DRN_RING_CTRL_ENABLE | DRN_RING_CTRL_RESUME);
+      bool running = run_until([&] { return b.read(ring + DRN_RING_STATUS) & DRN_RING_STATUS_RUNNING; }, 20000);
+      check.expect(running, "message ring not running after the resume");
+      env.finish(check, results, "message_ring_bus_error");
     }
 
     // the sync pattern inside the good channel's data has passed, the slipped channel's inverted sync too
