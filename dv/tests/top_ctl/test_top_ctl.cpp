@@ -340,6 +340,42 @@ void measurement_sources(ControlBench &c, drn::Results &results) {
   reset_check.expect(written >= 2, format("%u entries after the ring reset", written));
   env.finish(reset_check, results, "ring_reset_mid_traffic");
 
+  // DME-style pulse pairs at 5 % duty on the tracked channel's input, blanked, with the channel in lock
+  drn::Checker pulse_check;
+  const uint16_t fe = DRN_FE_BASE(0);
+  const uint32_t lock = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;
+  bool locked = env.run_until([&] { return (env.chan_status(TRACK_CHANNEL) & lock) == lock; }, 40 * SYMBOL_CYCLES, 4000);
+  pulse_check.expect(locked, format("channel %d not in lock before the pulses, status %08x", TRACK_CHANNEL,
+                                    env.chan_status(TRACK_CHANNEL)));
+  env.write(fe + DRN_FE_BLANK_CAP, 1024);
+  env.write(fe + DRN_FE_BLANK_SETTLE, 4096);
+  env.write(fe + DRN_FE_STAT_LEN, 30000);
+  env.write(fe + DRN_FE_CLEAN_CTRL, DRN_FE_CLEAN_EN | DRN_FE_BLANK_EN);
+  env.bench.step(50000);
+  uint32_t losses = env.read(DRN_TRK_BASE + DRN_TRK_LOSSES);
+  uint32_t caps = env.read(fe + DRN_FE_BLANK_CAPS);
+  double now = double(env.samples.index[0]) / drn::SignalSynth::SAMPLE_RATE;
+  for (int n = 0; n < 6; n++) {
+    drn::PulsePair pair;
+    pair.time_s = now + 20e-6 + 140e-6 * n;
+    pair.amplitude = 12.0;
+    pair.frequency_hz = 150e3;
+    env.synths[0].pulses.push_back(pair);
+  }
+  env.bench.step(uint64_t(900e-6 * drn::SignalSynth::SAMPLE_RATE) * 10);
+  uint32_t pulsed = env.chan_status(TRACK_CHANNEL);
+  uint32_t blanked = env.read(fe + DRN_FE_STAT_BLANK);
+  std::printf("  pulses: status %08x, blanked %u in the last window\n", pulsed, blanked);
+  pulse_check.expect((pulsed & lock) == lock && (pulsed & DRN_TRK_CHAN_ACTIVE),
+                     format("channel %d status %08x after the pulses", TRACK_CHANNEL, pulsed));
+  pulse_check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == losses, "loss of lock under pulses");
+  pulse_check.expect(blanked > 0 && env.read(fe + DRN_FE_BLANK_CAPS) == caps,
+                     format("blanked %u, BLANK_CAPS %u after %u", blanked, env.read(fe + DRN_FE_BLANK_CAPS), caps));
+  env.synths[0].pulses.clear();
+  env.write(fe + DRN_FE_CLEAN_CTRL, 0);
+  env.write(fe + DRN_FE_STAT_LEN, drn::SAMPLES_PER_MS);
+  env.finish(pulse_check, results, "pulses_in_lock");
+
   // channel stop while tracking, then an access in the next cycle
   drn::Checker stop_check;
   uint32_t before = env.chan_status(TRACK_CHANNEL);
@@ -442,6 +478,8 @@ int main(int argc, char **argv) {
     for (uint16_t reg : {DRN_TRK_FLL_W0, DRN_TRK_FLL_A0, DRN_TRK_FLL_W1, DRN_TRK_FLL_A1})
       env.write(uint16_t(DRN_TRK_BASE + reg), 0);
     env.write(DRN_TRK_BASE + DRN_TRK_CL_THRESH, 0);
+    env.write(DRN_TRK_BASE + DRN_TRK_FILTER, DRN_TRK_FILTER_WORD(2u, 2u, 6u));
+    env.write(DRN_TRK_BASE + DRN_TRK_PL_CONFIRM, 6);
     env.finish(check, results, "setup");
 
     pps_after_adjustments(c, results);
