@@ -83,6 +83,17 @@ are driven directly. Harness headers in ``dv/tb`` are shared by all suites.
    * - ``drn_samples.h``
      - Sample driver for up to three input ports, one sample per 10 cycles
        on each port with a programmable skew of 0 to 9 cycles.
+   * - ``drn_regmap.h``
+     - Register offsets and fields of the unit regions that
+       ``include/drn_regs.h`` does not name yet, with the names of the
+       register chapters.
+   * - ``drn_top_env.h``
+     - Top-level environment for ``drn_top_small`` and ``drn_top_large``:
+       APB master, AXI slave, one synthesizer per input, register helpers,
+       the parity-check table load, ring setup, a host start placed on a
+       satellite's code phase, and the interrupt path check (a raised source
+       reaches ``irq`` only when enabled and falls after its
+       write-one-to-clear).
 
 Reference model
 ---------------
@@ -1710,15 +1721,341 @@ Not covered
 
 The following is not written in ``top_e2e``:
 
-* The message part. No symbol ring or frame-sync state is preloaded, so no
-  message entry reaches memory, the CRC-passed entry is not compared with
-  the model and a frame with a bad CRC is not offered. A full message ring
-  under traffic is not driven for the same reason, and the full-ring test
-  uses the measurement ring.
+* The message part, which ``top_msg`` covers.
 * The run is 25 ms of samples, not 50 ms, and the verification dwell, the
-  re-search after a loss of lock and a retask are not exercised.
-* The event input and PPS are not driven or checked at the top level.
-* The AXI slave never returns an error response in this suite.
+  re-search after a loss of lock and a retask are not exercised. A retask
+  with a queued job is in ``top_msg``.
+* The event input and PPS, which ``top_ctl`` covers.
+* The AXI slave never returns an error response in this suite. Bus errors
+  on both rings are in ``top_msg`` and ``top_ctl``.
 * The suite does not meet the aim of about three minutes. It took 1,191 s
   on a loaded host, and CI runs it under the 1,800 s time-out of
   ``run_tests.sh``.
+
+Top level with short codes
+--------------------------
+
+A 1 ms symbol costs about 45 s of simulation on the small build, so the
+suites ``top_msg``, ``top_ctl`` and ``top_large`` track PRNs of the code table
+cut to 511 or 1,023 chips. The code length is a field of the channel start
+(``STG_LENGTH``), so nothing in the design changes: symbols and dumps come
+every 0.05 ms or 0.1 ms and the loops update at that rate. The test settings
+below follow from the short integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Reason
+   * - ``FLL_W0``, ``FLL_A0``, ``FLL_W1``, ``FLL_A1`` = 0
+     - The half-period prompts are 0 on a code shorter than 5,116 chips, so
+       the FLL has no discriminator.
+   * - ``CL_THRESH`` = 0
+     - C/N0 is estimated for 1 ms integrations and reads 10 dB (1,023 chips)
+       or 13 dB (511 chips) low.
+   * - Satellites at 54 dB-Hz, Doppler 0 or known, carrier phase 1/32 cycle
+     - The host start is placed on the true code phase and carrier, and the
+       first entry of the local oscillator table sits at 11.25 degrees, so
+       symbol 0 gives a positive prompt from the first dump.
+   * - ``SOFT_SHIFT`` = 0
+     - Every soft symbol saturates at +31 or -31, so the decoder input is
+       known without reading the design.
+
+Top level message path
+----------------------
+
+The suite ``top_msg`` runs ``drn_top_small`` with six satellites on input 0,
+each on its own channel and with its own symbol stream, and PRNs cut to 511
+chips. A 1,000-symbol frame does not fit in a run, so each frame is preloaded
+through the RAM backdoor of ``drn_fsync`` (``u_ring.u_even``,
+``u_ring.u_odd``, ``u_chan.u_state`` and ``u_chan.u_delay``, in the layout
+of the frame sync chapter). The preload is written between two symbols, when
+the channel's next ring index is i (i = 1 mod 8), for a frame at position
+i + 4: the channel state is synced at that position (or searching with one
+open candidate there), the ring holds every codeword symbol but the last
+four, and the staged entry holds the symbol before them. The last four
+codeword symbols, the next sync and its status then arrive as samples. The
+frame's lap gives its sequence number, and its receive count is the sample
+count read at the preload, stored in its low 26 bits as the chapter states.
+
+Expected entries come from the model: the galois-compatible encoder of
+``drn_ldpc_code`` builds the codeword, the EMS model decodes the saturated
+soft values, and ``drn_msg_model`` decides each frame. Entries in memory are
+matched to the model by channel and sequence number and compared field by
+field, including the 486 payload bits. The message ring has four entries.
+The AXI slave accepts addresses 70 % and data 80 % of the cycles and answers
+after 0 to 24 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``setup``
+     - Table load, five host starts, each generation one above the one
+       before the start.
+     - five channels on two engines
+   * - ``preload_and_queue``
+     - Every preload lands at its ring index. With the decoder disabled, four
+       jobs are taken into its queue and none is decoded.
+     - jobs waiting in the queue
+   * - ``retask_stale_job``
+     - Channel 17 is started again on PRN 7 while its job waits. After the
+       decoder is enabled, ``DROP_STALE`` is 1 and ``DROP_INVALID`` 0, and
+       the decoder-drop interrupt reaches ``irq``.
+     - stale job at decoder start
+   * - ``message_entry``
+     - The type-10 frame of channel 2 against the model: marker, channel,
+       generation, PRN, type, SOW, status, iterations, flags, sequence
+       number, receive count, payload, and zero reserved bits.
+     - CRC-passed entry
+   * - ``bad_crc_dropped``
+     - Channel 5 starts searching with a candidate. The next sync confirms
+       it (``SYNC_COUNT`` 1, frame-sync interrupt), the confirming job
+       carries a codeword that is valid but whose CRC fails, and it is
+       dropped (``DROP_CRC_COUNT`` 1, message-drop interrupt). No entry in
+       memory fails the CRC.
+     - confirmation, CRC failure
+   * - ``type_63_masked``
+     - Type 63 disabled in ``TYPE_MASK``: ``DROP_MASKED_COUNT`` 1, no type-63
+       entry.
+     - masked type
+   * - ``retask_new_prn``
+     - The frame of the new task is in memory with PRN 7 and the new
+       generation. No entry carries the old generation.
+     - retask
+   * - ``message_ring_full``
+     - Five releases into a ring of four that software does not read:
+       ``OFFERED`` 5, ``PUBLISHED`` 4, ``DROP_FULL`` 1, every slot written
+       once, the SOW frames 604,799 and 0 in memory and continuous, and the
+       frame released on the full ring absent.
+     - full ring, end of week
+   * - ``sow_week_end_and_jump``
+     - After ``READ`` is advanced, the next entry wraps to slot 0 and carries
+       the SOW jump flag. ``SOW_JUMP_COUNT`` is 2, as in the model (the
+       dropped frame jumped too), and the message-ring interrupt reaches
+       ``irq``.
+     - ring wrap, SOW jump
+   * - ``decoder_flush_queued_job``
+     - A job waiting in the disabled decoder is flushed (``COMMAND.FLUSH``
+       with an APB access in the next cycle): ``DROP_FLUSH`` 1, nothing
+       decoded.
+     - flush with a queued job
+   * - ``message_ring_bus_error``
+     - The next message burst is answered SLVERR: the ring halts, the write
+       index stays, ``DROP_BUS`` 1, ``OFFERED`` 7 = ``PUBLISHED`` 5 +
+       ``DROPPED`` 2, the halt interrupt reaches ``irq``, and the ring runs
+       again after ``RESUME``.
+     - bus error on the message ring
+   * - ``sync_in_data``
+     - The sync pattern at positions 17 to 32 of channel 2's next frame
+       opens no candidate, the channel stays synced at position 5 with no
+       missed sync, and ``MISS_LOSS_COUNT`` is 0.
+     - sync pattern in data
+   * - ``inverted_sync_slip``
+     - Channel 11's symbols are inverted from the next frame on, as after a
+       half-cycle slip of the carrier. Its sync arrives inverted:
+       ``SLIP_COUNT`` and the tracking ``SLIPS`` are 1, the channel stays
+       synced with polarity 1, and the slip interrupt reaches ``irq``.
+     - inverted sync after a slip
+
+Top level time, interrupts and soft controls
+--------------------------------------------
+
+The suite ``top_ctl`` runs ``drn_top_small`` with one satellite on a PRN cut
+to 511 chips. Expected times come from the time base chapter: the tick of
+sample c is 15 cycles after input 0's strobe of that sample, ``pps_out``
+rises ``PPS_DELAY`` + 3 cycles after the tick of a whole second, and an event
+edge is stamped with the latest tick at or before the cycle in which
+``event_in`` is first sampled high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``pps_after_adjustments``
+     - An adjustment puts a whole second 300 samples after ``ADJ_AT``, and a
+       second adjustment moves the next one 800 samples later. Both rises
+       come in exactly the expected cycle and last ``PPS_WIDTH`` (150)
+       cycles, ``OFFSET`` shows the last offset, and the PPS interrupt
+       reaches ``irq``.
+     - PPS before and after an adjustment
+   * - ``event_capture``
+     - Two edges before the first stamp is read: two entries, each with its
+       count and phase. A pop of the empty FIFO is refused. Five edges give
+       four stamps and ``EVT_OVERFLOW`` 1. The event interrupt reaches
+       ``irq``.
+     - second edge, overflow
+   * - ``command_sources``
+     - A command done and a start whose count has passed (channel stays
+       inactive) each reach ``irq``. With two sources enabled, ``irq`` stays
+       high until the last one is cleared.
+     - last enabled source cleared
+   * - ``front_end_sources``
+     - A burst of 100 saturated samples with ``SAT_LIMIT`` 20 and
+       ``BLANK_CAP`` 16: ``BLANK_CAPS`` counts, and the saturation and
+       blank-cap interrupts reach ``irq``.
+     - both front-end sources
+   * - ``measurement_sources``
+     - Entries of a tracked channel on every symbol raise the
+       measurement-ring interrupt. A burst answered SLVERR halts the ring,
+       counts in ``DROP_BUS`` and raises the halt interrupt.
+     - bus error on the measurement ring
+   * - ``ring_reset_mid_traffic``
+     - ``CTRL.RESET`` while bursts are outstanding (responses 40 to 80 cycles
+       late), with an APB read in the next cycle. The reset completes with
+       issue, write and read indices at 0, entries continue, and
+       ``OFFERED`` = ``PUBLISHED`` + ``DROPPED``.
+     - reset pending with bursts outstanding
+   * - ``pulses_in_lock``
+     - DME-style pulse pairs (12 noise deviations, 5 % duty) with blanking
+       on: the tracked channel keeps code and phase lock, samples are blanked
+       and no blank run reaches the cap.
+     - pulses in lock
+   * - ``channel_stop_mid_traffic``
+     - A stop of the tracked channel with an APB read in the next cycle:
+       ``CMD_OK``, the channel inactive and its generation one higher.
+     - stop while tracking
+   * - ``loss_sources``
+     - A channel on a PRN that is not in the signal, with ``CL_THRESH`` 255,
+       ``CL_LIMIT`` 4 and ``MAX_ATTEMPTS`` 0: one loss and one release, and
+       both interrupts reach ``irq``.
+     - loss and release
+   * - ``search_abort``
+     - ``CMD.ABORT`` during a capture with an APB read in the next cycle: the
+       search ends, with no FOUND outcome and no handover.
+     - abort during capture
+   * - ``decoder_flush_idle``
+     - ``COMMAND.FLUSH`` of an empty decoder with an access in the next
+       cycle. A flush with a queued job is in ``top_msg``.
+     - flush while idle
+
+Top level, large build
+----------------------
+
+The suite ``top_large`` runs ``drn_top_large`` with all three inputs. Input
+0 carries noise only, input 1 arrives 3 cycles and input 2 8 cycles after
+input 0's strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``id_registers``
+     - ID and VERSION of all 12 regions, PSLVERR for regions 12 to 15 and
+       offset 0xFFC, one to eight wait states, ``HW_CONFIG`` 80 channels,
+       3 inputs, 8 engines.
+     - all 16 regions
+   * - ``reset_mid_traffic``
+     - ``rst_n`` asserted in an APB access phase with three inputs running,
+       three times. Outputs stay quiet in reset and in the release cycle,
+       and the regions answer afterwards.
+     - three resets of different length
+   * - ``first_cycle_access``
+     - APB setup in the first cycle after reset: four reads and a refused
+       write.
+     - read and write
+   * - ``host_start_last_channel``
+     - Host start of channel 79 (engine 7, slot 9) on input 1, PRN 11 cut to
+       1,023 chips.
+     - last engine
+   * - ``search_handover_input2``
+     - A ranged search of one pass of 1,024 lanes (N = 1) on input 2, PRN 5,
+       48 dB-Hz, +1,562.5 Hz: FOUND and handed over to channel 41, phase
+       within 2 half-chips of the truth, Doppler word of bin 2, channel 41
+       active, and the search-done and handover interrupts reach ``irq``.
+     - search on input 2
+   * - ``track_to_lock_channel79``
+     - Code and phase lock of channel 79, no loss.
+     - lock in the last engine
+   * - ``measurement_entries_channel79``
+     - Entries every 0.1 ms: marker, epoch grid, order, channel 79 in every
+       epoch, and from 1 ms after the start the prompt code phase within
+       0.25 chip and the carrier within 25 Hz of the truth.
+     - at least 4 compared entries
+   * - ``skewed_inputs``
+     - ``EARLY``, ``STALE`` and ``UNDERRUN`` stay 0 on all three inputs.
+     - skews 0, 3 and 8 cycles
+
+Top-level results
+-----------------
+
+The figures below are from one run of each make target with
+``DRN_TEST_JOBS=1`` on a host shared with other jobs, so wall times vary with
+the load. Processor time is the user time of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Result
+   * - ``make test-top_msg``
+     - 13 passed, 0 failed. 2.47 ms of samples (1.52 million cycles), 378 s
+       of wall time, 126 s of processor time.
+   * - ``make test-top_ctl``
+     - 12 passed, 0 failed. 2.56 ms of samples (1.57 million cycles), 281 s
+       of wall time, 134 s of processor time. Both PPS rises came in the
+       expected cycle. 2,500 samples were blanked in the 30,000-sample window
+       with the pulse pairs.
+   * - ``make test-top_large``
+     - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 622 s
+       of wall time, 243 s of processor time. Search phase 13,202 against
+       13,201.3 true, Doppler word 109,332. 23 measurement entries, none
+       dropped, 13 compared.
+
+``top_large`` does not meet the aim of 8 minutes of wall time on the shared
+host. Its search alone needs 2.1 ms of samples, because a capture with N = 1
+takes 2 ms plus 1,023 samples.
+
+Interrupt sources
+~~~~~~~~~~~~~~~~~
+
+Every source of the interrupt map is raised by its unit at the top level and
+taken through ``IRQ_ENABLE`` and ``IRQ_RAW`` to the ``irq`` pin by the
+environment's interrupt path check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Suite
+     - Sources
+   * - ``top_ctl``
+     - Command done, armed start failed, loss of code lock, channel
+       released, measurement ring advanced, measurement ring halted, event,
+       PPS, blank run cap, saturation.
+   * - ``top_msg``
+     - Decoder job dropped, message dropped, frame sync confirmed, message
+       ring advanced, message ring halted, half-cycle slip.
+   * - ``top_large``
+     - Search done, handover issued.
+
+Not covered at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The short-code suites run the loops at 0.05 ms or 0.1 ms updates with the
+  FLL off and ``CL_THRESH`` at 0. Tracking at the shipped 1 ms operating
+  point is only in ``top_e2e``.
+* Every soft symbol of ``top_msg`` saturates, so the decoder sees clean
+  codewords. Noisy codewords are decoded only in the ``ldpc`` suite.
+* Expected PPS cycles and event stamps are computed in the test from the time
+  base chapter. ``drn_time_model`` is not run at the top level.
+* ``search_abort`` checks that the aborted search reports neither FOUND nor a
+  handover, not the exact outcome code.
+* The loss of lock in ``top_ctl`` is on a PRN that is not in the signal. A
+  re-search that finds the signal again within the attempt limit, the
+  verification dwell, a CW tone with the notches, a DC offset against the
+  front-end model and a half-cycle slip reported to a locked loop are not
+  written at the top level.
+* The top-level run with 20 channels synced and AXI held off for 50 ms
+  (DR-9) and the DR-3 and DR-10 cases are not written.
