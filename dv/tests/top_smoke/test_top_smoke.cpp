@@ -216,5 +216,6 @@ int main(int argc, char **argv) {
     results.check("watchdog", false, stop.what());
   }
   smoke.bench.top.final();
+  std::printf("%d passed, %d failed\n", results.passed, results.failed);
   return 0;
 }
