@@ -1859,7 +1859,8 @@ after 0 to 24 cycles.
      - Channel 11's symbols are inverted from the next frame on, as after a
        half-cycle slip of the carrier. Its sync arrives inverted:
        ``SLIP_COUNT`` and the tracking ``SLIPS`` are 1, the channel stays
-       synced with polarity 1, and the slip interrupt reaches ``irq``.
+       synced with polarity 1, the tracking status shows SENSE, and the slip
+       interrupt reaches ``irq``.
      - inverted sync after a slip
 
 Top level time, interrupts and soft controls

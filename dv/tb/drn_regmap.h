@@ -60,8 +60,15 @@
 #define DRN_FE_BLANK_SETTLE 0x074u
 #define DRN_FE_BLANK_CAPS 0x07Cu
 
+#define DRN_FE_NOTCH_CFG 0x080u
+#define DRN_FE_NOTCH_ZI(k) (0x088u + 8u * (k))
+#define DRN_FE_NOTCH_ZQ(k) (0x08Cu + 8u * (k))
+#define DRN_FE_HIST_I(b) (0x100u + 4u * (b))
+#define DRN_FE_HIST_Q(b) (0x140u + 4u * (b))
+
 #define DRN_FE_CLEAN_EN (1u << 0)
 #define DRN_FE_BLANK_EN (1u << 1)
+#define DRN_FE_NOTCH_EN(k) (1u << (2 + (k)))
 
 // acquisition
 #define DRN_ACQ_BASE DRN_REGION_BASE(DRN_REGION_ACQ)
@@ -131,6 +138,7 @@
 #define DRN_TRK_CHAN_ACTIVE (1u << 8)
 #define DRN_TRK_CHAN_CODE_LOCK (1u << 9)
 #define DRN_TRK_CHAN_PHASE_LOCK (1u << 10)
+#define DRN_TRK_CHAN_SENSE (1u << 11)
 #define DRN_TRK_CHAN_CN0(v) (((v) >> 16) & 0xFFu)
 
 // frame sync

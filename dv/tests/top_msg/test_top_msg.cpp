@@ -667,6 +667,9 @@ int main(int argc, char **argv) {
       check.expect((state & DRN_FSYNC_CHAN_SYNCED) && (state & DRN_FSYNC_CHAN_POLARITY),
                    format("slipped channel state %08x", state));
       check.expect(slips == 1 && trk_slips == 1, format("SLIP_COUNT %u, tracking SLIPS %u", slips, trk_slips));
+      uint32_t channel = env.chan_status(MASK_CHANNEL);
+      check.expect((channel & DRN_TRK_CHAN_ACTIVE) && (channel & DRN_TRK_CHAN_SENSE),
+                   format("slipped channel tracking status %08x, SENSE expected", channel));
       env.irq_path(check, DRN_IRQ_SLIP);
       env.finish(check, results, "inverted_sync_slip");
     }
