@@ -1937,6 +1937,34 @@ edge is stamped with the latest tick at or before the cycle in which
        cycle. A flush with a queued job is in ``top_msg``.
      - flush while idle
 
+Top level front end
+-------------------
+
+The suite ``top_fe`` runs ``drn_top_small`` on noise and feeds every sample
+that input 0 receives to ``drn_fe_model`` as well. Samples are stopped
+before registers are written or compared, so the design and the model stand
+at the same sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``dc_and_statistics``
+     - An offset of +2 and -1 codes (clamped to the 4-bit range) with
+       ``STAT_LEN`` 4,096: ``DC_I`` and ``DC_Q`` equal the model and lie
+       within half a code of the offset, and ``STAT_SEQ``, the window sums,
+       the saturation and blank counts, all 32 histogram bins and the
+       saturation interrupt equal the model.
+     - DC offset, three windows
+   * - ``cw_notch``
+     - A CW tone at +500 kHz (3 noise deviations) with notch 0 on and
+       ``NOTCH_CFG.STEP`` 18: after 40,000 samples the zero equals the model
+       and its angle is within 10 % of the tone's 0.0512 rad per sample.
+     - notch converged on a tone
+
 Top level, large build
 ----------------------
 
@@ -2008,6 +2036,10 @@ the load. Processor time is the user time of the run.
        of wall time, 134 s of processor time. Both PPS rises came in the
        expected cycle. 2,500 samples were blanked in the 30,000-sample window
        with the pulse pairs.
+   * - ``make test-top_fe``
+     - 3 passed, 0 failed. 102 s of wall time, 47 s of processor time.
+       DC estimate 1.761 and -1.062 codes for the clamped offset of +2 and -1,
+       notch zero at 0.0511 rad per sample against 0.0512 for the tone.
    * - ``make test-top_large``
      - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 622 s
        of wall time, 243 s of processor time. Search phase 13,202 against
@@ -2054,9 +2086,12 @@ Not covered at the top level
 * ``search_abort`` checks that the aborted search reports neither FOUND nor a
   handover, not the exact outcome code.
 * The loss of lock in ``top_ctl`` is on a PRN that is not in the signal. A
-  re-search that finds the signal again within the attempt limit, the
-  verification dwell, a CW tone with the notches, a DC offset against the
-  front-end model and a half-cycle slip reported to a locked loop are not
-  written at the top level.
+  re-search that finds the signal again within the attempt limit, a loss
+  whose signal does not return, and the verification dwell are not written
+  at the top level.
+* ``cw_notch`` uses ``NOTCH_CFG.STEP`` 18. With the reset value 14 the model's
+  zero on the same tone at 2 noise deviations wandered between 0.017 and
+  0.071 rad per sample over 400,000 samples, too far for a convergence
+  check.
 * The top-level run with 20 channels synced and AXI held off for 50 ms
   (DR-9) and the DR-3 and DR-10 cases are not written.

@@ -69,6 +69,7 @@
 #define DRN_FE_CLEAN_EN (1u << 0)
 #define DRN_FE_BLANK_EN (1u << 1)
 #define DRN_FE_NOTCH_EN(k) (1u << (2 + (k)))
+#define DRN_FE_NOTCH_CFG_WORD(pole, step) ((pole) | ((step) << 8))
 
 // acquisition
 #define DRN_ACQ_BASE DRN_REGION_BASE(DRN_REGION_ACQ)
