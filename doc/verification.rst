@@ -2029,8 +2029,8 @@ the load. Processor time is the user time of the run.
    * - Target
      - Result
    * - ``make test-top_msg``
-     - 13 passed, 0 failed. 2.47 ms of samples (1.52 million cycles), 378 s
-       of wall time, 126 s of processor time.
+     - 13 passed, 0 failed. 2.47 ms of samples (1.52 million cycles), 584 s
+       of wall time, 129 s of processor time.
    * - ``make test-top_ctl``
      - 12 passed, 0 failed. 2.56 ms of samples (1.57 million cycles), 281 s
        of wall time, 134 s of processor time. Both PPS rises came in the
