@@ -340,7 +340,7 @@ void measurement_sources(ControlBench &c, drn::Results &results) {
   reset_check.expect(written >= 2, format("%u entries after the ring reset", written));
   env.finish(reset_check, results, "ring_reset_mid_traffic");
 
-  // DME-style pulse pairs at 5 % duty on the tracked channel's input, blanked, with the channel in lock
+  // pulse pairs at 5 % duty, blanked, with the channel in lock
   drn::Checker pulse_check;
   const uint16_t fe = DRN_FE_BASE(0);
   const uint32_t lock = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;

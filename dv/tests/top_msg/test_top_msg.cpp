@@ -131,9 +131,9 @@ struct MessageBench {
 
   static int soft(uint8_t bit) { return bit ? -SOFT_MAX : SOFT_MAX; }
 
-  // Makes the channel synced on a frame at position i + 4 whose last four codeword symbols are still to arrive,
-  // or searching with one candidate at that frame's sync. Called between two symbols with the channel's next ring
-  // index i, i = 1 mod 8, so one staged symbol is kept.
+  // synced on a frame at position i + 4 whose last four codeword symbols are still to arrive, or searching with
+  // one candidate at that frame's sync. Written between two symbols at the channel's next ring index i, with
+  // i = 1 mod 8 so that exactly one symbol is staged.
   void preload(int channel, int index, uint16_t seq, const Frame &frame, uint64_t rx_count, bool candidate) {
     const int position = index + ARRIVING;
     auto symbol_at = [&](int ring_index) { return frame.bits[size_t((ring_index - position + 2000) % 1000)]; };
