@@ -9,6 +9,7 @@
 #include "drn_apb.h"
 #include "drn_axi.h"
 #include "drn_bench.h"
+#include "drn_regs.h"
 #include "drn_samples.h"
 #include "verilated.h"
 
@@ -17,14 +18,12 @@ namespace {
 using Top = Vdrn_top_small;
 using drn::format;
 
-constexpr uint32_t ID_BASE = 0xD7A00000;
-constexpr uint32_t VERSION = 0x00010000;
 constexpr int NUM_REGIONS = 16;
 constexpr uint16_t UNMAPPED_OFFSET = 0xFFC;
 
 bool region_present(int region) {
   // front ends 1 and 2 are absent on the small build
-  return region <= 11 && region != 3 && region != 4;
+  return region < int(DRN_NUM_REGIONS) && region != int(DRN_REGION_FE1) && region != int(DRN_REGION_FE2);
 }
 
 struct Smoke {
@@ -66,18 +65,18 @@ void id_registers(Smoke &s, drn::Results &results) {
   drn::Checker check;
   s.start();
   for (int region = 0; region < NUM_REGIONS; region++) {
-    uint16_t base = uint16_t(region << 12);
-    auto id = s.apb.read(base);
-    auto version = s.apb.read(base + 4);
+    uint16_t base = uint16_t(DRN_REGION_BASE(uint32_t(region)));
+    auto id = s.apb.read(base + DRN_ID);
+    auto version = s.apb.read(base + DRN_VERSION);
     auto unmapped = s.apb.read(base + UNMAPPED_OFFSET);
     if (!id.done || !version.done || !unmapped.done) {
       check.fail(format("region %d: no pready within the wait-state limit", region));
       continue;
     }
     if (region_present(region)) {
-      check.expect(!id.error && id.data == (ID_BASE | region),
+      check.expect(!id.error && id.data == DRN_ID_VALUE(uint32_t(region)),
                    format("region %d id %08x err %d", region, id.data, id.error));
-      check.expect(!version.error && version.data == VERSION,
+      check.expect(!version.error && version.data == DRN_VERSION_VALUE,
                    format("region %d version %08x err %d", region, version.data, version.error));
       check.expect(id.waits >= 1 && id.waits <= 8, format("region %d id took %d wait states", region, id.waits));
     } else {
@@ -93,13 +92,13 @@ void read_only_and_strobes(Smoke &s, drn::Results &results) {
   drn::Checker check;
   s.start();
   for (int region : {0, 1, 9, 10, 11}) {
-    uint16_t base = uint16_t(region << 12);
-    auto write = s.apb.write(base, 0x12345678);
-    auto partial = s.apb.write(base + 4, 0xffffffff, 0x3);
-    auto id = s.apb.read(base);
+    uint16_t base = uint16_t(DRN_REGION_BASE(uint32_t(region)));
+    auto write = s.apb.write(base + DRN_ID, 0x12345678);
+    auto partial = s.apb.write(base + DRN_VERSION, 0xffffffff, 0x3);
+    auto id = s.apb.read(base + DRN_ID);
     check.expect(write.done && write.error, format("region %d id write not refused", region));
     check.expect(partial.done && partial.error, format("region %d pstrb 3 write not refused", region));
-    check.expect(id.done && !id.error && id.data == (ID_BASE | region),
+    check.expect(id.done && !id.error && id.data == DRN_ID_VALUE(uint32_t(region)),
                  format("region %d id reads %08x after the refused write", region, id.data));
   }
   check.expect(s.bench.new_errors() == 0, "assertion failed in the design");
@@ -117,7 +116,7 @@ void reset_mid_traffic(Smoke &s, drn::Results &results) {
     top.psel = 1;
     top.penable = 0;
     top.pwrite = 0;
-    top.paddr = 0x9000;
+    top.paddr = DRN_REGION_BASE(DRN_REGION_FSYNC);
     s.bench.step();
     top.penable = 1;
     s.bench.assert_reset();
@@ -133,8 +132,8 @@ void reset_mid_traffic(Smoke &s, drn::Results &results) {
     check.expect(bad.empty(), format("round %d: active in the release cycle:%s", round, bad.c_str()));
     s.bench.step(5 + 7 * round);
     for (int region : {0, 1, 2, 10}) {
-      auto id = s.apb.read(uint16_t(region << 12));
-      check.expect(id.done && !id.error && id.data == (ID_BASE | region),
+      auto id = s.apb.read(uint16_t(DRN_REGION_BASE(uint32_t(region))));
+      check.expect(id.done && !id.error && id.data == DRN_ID_VALUE(uint32_t(region)),
                    format("round %d: region %d id after reset %08x done %d", round, region, id.data, id.done));
     }
   }
@@ -152,14 +151,14 @@ void first_cycle_access(Smoke &s, drn::Results &results) {
     s.samples.running = true;
     s.bench.step(6);
     s.bench.top.rst_n = 1;
-    auto id = s.apb.read(uint16_t(region << 12));
-    check.expect(id.done && !id.error && id.data == (ID_BASE | region),
+    auto id = s.apb.read(uint16_t(DRN_REGION_BASE(uint32_t(region))));
+    check.expect(id.done && !id.error && id.data == DRN_ID_VALUE(uint32_t(region)),
                  format("region %d first-cycle read %08x done %d err %d", region, id.data, id.done, id.error));
   }
   s.bench.assert_reset();
   s.bench.step(6);
   s.bench.top.rst_n = 1;
-  auto write = s.apb.write(0x0000, 0);
+  auto write = s.apb.write(DRN_HOST_BASE + DRN_ID, 0);
   check.expect(write.done && write.error, "first-cycle write to the id register not refused");
   s.samples.running = false;
   check.expect(s.bench.new_errors() == 0, "assertion failed in the design");
