@@ -1735,9 +1735,9 @@ The following is not written in ``top_e2e``:
 Top level with short codes
 --------------------------
 
-A 1 ms symbol costs about 45 s of simulation on the small build, so the
-suites ``top_msg``, ``top_ctl`` and ``top_large`` track PRNs of the code table
-cut to 511 or 1,023 chips. The code length is a field of the channel start
+A 1 ms symbol is 613,800 cycles of simulation, so the suites ``top_msg``,
+``top_ctl`` and ``top_large`` track PRNs of the code table cut to 511 or
+1,023 chips. The code length is a field of the channel start
 (``STG_LENGTH``), so nothing in the design changes: symbols and dumps come
 every 0.05 ms or 0.1 ms and the loops update at that rate. The test settings
 below follow from the short integration.
