@@ -1731,6 +1731,11 @@ The following is not written in ``top_e2e``:
 * The suite does not meet the aim of about three minutes. It took 1,191 s
   on a loaded host, and CI runs it under the 1,800 s time-out of
   ``run_tests.sh``.
+  On a more heavily loaded host, ``make test-top_e2e`` reached that time-out
+  after seven tests (``FAIL top_e2e/exit``, 11.6 minutes of processor time).
+  The same binary, run directly with the arguments of ``run_tests.sh`` and
+  no time-out, gave 13 passed, 0 failed in 23.2 minutes of wall time and
+  17.6 minutes of processor time.
 
 Top level with short codes
 --------------------------

@@ -13,7 +13,7 @@
 #include "drn_axi.h"
 #include "drn_bench.h"
 #include "drn_code.h"
-#include "drn_regs.h"
+#include "drn_regmap.h"
 #include "drn_samples.h"
 #include "drn_signal.h"
 #include "verilated.h"
@@ -32,11 +32,11 @@ constexpr int SNAP_GROUP_DELAY = 2;
 constexpr int NUM_CHANNELS = 20;
 
 // region bases
-constexpr uint16_t TIME = 0x1000;
-constexpr uint16_t FE0 = 0x2000;
-constexpr uint16_t ACQ = 0x6000;
-constexpr uint16_t TRK = 0x8000;
-constexpr uint16_t LDPC = 0xA000;
+constexpr uint16_t TIME = DRN_TIME_BASE;
+constexpr uint16_t FE0 = DRN_FE_BASE(0);
+constexpr uint16_t ACQ = DRN_ACQ_BASE;
+constexpr uint16_t TRK = DRN_TRK_BASE;
+constexpr uint16_t LDPC = DRN_LDPC_BASE;
 constexpr uint16_t MSG_RING = DRN_HOST_MSG_RING;
 constexpr uint16_t MEAS_RING = DRN_HOST_MEAS_RING;
 
@@ -153,8 +153,8 @@ struct EndToEnd {
   }
 
   uint64_t count() {
-    uint32_t low = read(TIME + 0x008);
-    uint32_t high = read(TIME + 0x00C);
+    uint32_t low = read(TIME + DRN_TIME_COUNT_LO);
+    uint32_t high = read(TIME + DRN_TIME_COUNT_HI);
     return (uint64_t(high) << 32) | low;
   }
 
@@ -236,7 +236,7 @@ struct EndToEnd {
     return entries;
   }
 
-  uint32_t chan_status(int channel) { return read(TRK + 0x400 + 4 * channel); }
+  uint32_t chan_status(int channel) { return read(uint16_t(TRK + DRN_TRK_CHAN_STATUS(channel))); }
 };
 
 // scenario state shared by the steps
@@ -287,11 +287,11 @@ void setup(EndToEnd &e, drn::Results &results) {
   results.check("reset_clean", reset_errors == 0, format("%d assertion failures in the first 20 cycles after reset", reset_errors));
 
   // lock detectors and handover margin shortened so that the run fits in about 25 ms
-  e.write(TRK + 0x060, 2 | 2 << 4 | 6 << 8);
-  e.write(TRK + 0x068, 6);
-  e.write(TRK + 0x080, HANDOVER_MARGIN);
-  e.write(TRK + 0x090, 0);
-  e.write(FE0 + 0x00C, 0);
+  e.write(TRK + DRN_TRK_FILTER, DRN_TRK_FILTER_WORD(2u, 2u, 6u));
+  e.write(TRK + DRN_TRK_PL_CONFIRM, 6);
+  e.write(TRK + DRN_TRK_HO_MARGIN, HANDOVER_MARGIN);
+  e.write(TRK + DRN_TRK_IF(0), 0);
+  e.write(FE0 + DRN_FE_IF_WORD, 0);
 
   // parity-check table, loaded while the decoder is disabled
   FILE *file = std::fopen("dv/tests/cases/ldpc_h.txt", "r");
@@ -309,17 +309,17 @@ void setup(EndToEnd &e, drn::Results &results) {
         continue;
       }
       for (int k = 0; k < 4; k++) {
-        e.write(uint16_t(LDPC + 0x400 + 4 * entries), uint32_t(values[2 * k]) | uint32_t(values[2 * k + 1]) << 8);
+        e.write(uint16_t(LDPC + DRN_LDPC_TABLE(entries)), DRN_LDPC_TABLE_WORD(uint32_t(values[2 * k]), uint32_t(values[2 * k + 1])));
         entries++;
       }
     }
     std::fclose(file);
   }
   check.expect(entries == 324, format("%d table entries", entries));
-  e.write(LDPC + 0x008, 1);
-  bool ready = e.run_until([&] { return (e.read(LDPC + 0x010) & 0x6) != 0; }, 200000, 200);
-  uint32_t status = e.read(LDPC + 0x010);
-  check.expect(ready && (status & 0x2) && !(status & 0x4), format("decoder table status %08x", status));
+  e.write(LDPC + DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
+  bool ready = e.run_until([&] { return (e.read(LDPC + DRN_LDPC_STATUS) & (DRN_LDPC_STATUS_TABLE_READY | DRN_LDPC_STATUS_TABLE_ERROR)) != 0; }, 200000, 200);
+  uint32_t status = e.read(LDPC + DRN_LDPC_STATUS);
+  check.expect(ready && (status & DRN_LDPC_STATUS_TABLE_READY) && !(status & DRN_LDPC_STATUS_TABLE_ERROR), format("decoder table status %08x", status));
 
   e.configure_ring(MEAS_RING, MEAS_BASE, MEAS_SIZE_LOG2);
   e.configure_ring(MSG_RING, MSG_BASE, MSG_SIZE_LOG2);
@@ -352,33 +352,33 @@ void search_handover(EndToEnd &e, Scenario &s, drn::Results &results) {
   int expected_phase = int(std::lround((to_epoch - SNAP_GROUP_DELAY) / 3.0)) % HALF_CHIPS;
   int start = (expected_phase - 128 + HALF_CHIPS) % HALF_CHIPS;
 
-  e.write(ACQ + 0x010, 0 | uint32_t(code.prn) << 8 | SEARCH_N << 16 | 1u << 22 | 1u << 23 |
-                           uint32_t(HANDOVER_CHANNEL) << 24);
-  e.write(ACQ + 0x014, uint32_t(start) | 1u << 16);
-  e.write(ACQ + 0x018, 0);
-  e.write(ACQ + 0x01C, SEARCH_ALPHA | SEARCH_BETA << 16);
-  e.stage_code(ACQ + 0x020, code);
+  e.write(ACQ + DRN_ACQ_REQ_CTRL, DRN_ACQ_REQ_CTRL_WORD(0u, uint32_t(code.prn), uint32_t(SEARCH_N)) | DRN_ACQ_REQ_FRESH | DRN_ACQ_REQ_HANDOVER |
+                                       DRN_ACQ_REQ_CHANNEL(uint32_t(HANDOVER_CHANNEL)));
+  e.write(ACQ + DRN_ACQ_REQ_RANGE, DRN_ACQ_REQ_RANGE_WORD(uint32_t(start), 1u));
+  e.write(ACQ + DRN_ACQ_REQ_NCO, 0);
+  e.write(ACQ + DRN_ACQ_REQ_THRESH, DRN_ACQ_REQ_THRESH_WORD(SEARCH_ALPHA, SEARCH_BETA));
+  e.stage_code(ACQ + DRN_ACQ_REQ_TAPS, code);
   s.submit_count = e.count();
-  e.write(ACQ + 0x008, 1);
+  e.write(ACQ + DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
 
   // forward step of receiver time while the capture runs
   s.adjust_forward_at = s.submit_count + 2 * SAMPLES_PER_MS;
-  e.write(TIME + 0x018, uint32_t(s.adjust_forward_at));
-  e.write(TIME + 0x01C, uint32_t(s.adjust_forward_at >> 32));
-  e.write(TIME + 0x020, uint32_t(STEP_FORWARD));
-  e.write(TIME + 0x024, uint32_t(uint64_t(STEP_FORWARD) >> 32));
-  e.write(TIME + 0x028, 1);
+  e.write(TIME + DRN_TIME_ADJ_AT_LO, uint32_t(s.adjust_forward_at));
+  e.write(TIME + DRN_TIME_ADJ_AT_HI, uint32_t(s.adjust_forward_at >> 32));
+  e.write(TIME + DRN_TIME_ADJ_OFFSET_LO, uint32_t(STEP_FORWARD));
+  e.write(TIME + DRN_TIME_ADJ_OFFSET_HI, uint32_t(uint64_t(STEP_FORWARD) >> 32));
+  e.write(TIME + DRN_TIME_ADJ_CTRL, DRN_TIME_ADJ_CTRL_ARM);
 
   bool done = e.run_until([&] { return e.read(DRN_HOST_IRQ_RAW) & (1u << DRN_IRQ_ACQ_DONE); }, 8 * CYCLES_PER_MS);
   e.progress("search done");
   check.expect(done, "no search-done interrupt within 8 ms");
 
-  uint32_t result = e.read(ACQ + 0x080);
-  uint32_t phase = e.read(ACQ + 0x084) & 0x7fff;
-  uint32_t doppler = e.read(ACQ + 0x088);
-  uint32_t peak = e.read(ACQ + 0x08C);
-  uint32_t floor = e.read(ACQ + 0x094);
-  s.capture_count = uint64_t(e.read(ACQ + 0x09C)) << 32 | e.read(ACQ + 0x098);
+  uint32_t result = e.read(ACQ + DRN_ACQ_RESULT);
+  uint32_t phase = e.read(ACQ + DRN_ACQ_RESULT_PHASE) & 0x7fff;
+  uint32_t doppler = e.read(ACQ + DRN_ACQ_RESULT_DOPPLER);
+  uint32_t peak = e.read(ACQ + DRN_ACQ_RESULT_PEAK);
+  uint32_t floor = e.read(ACQ + DRN_ACQ_RESULT_FLOOR);
+  s.capture_count = uint64_t(e.read(ACQ + DRN_ACQ_RESULT_COUNT_HI)) << 32 | e.read(ACQ + DRN_ACQ_RESULT_COUNT_LO);
   uint32_t raw = e.read(DRN_HOST_IRQ_RAW);
 
   // expected phase from the recorded capture count
@@ -390,10 +390,10 @@ void search_handover(EndToEnd &e, Scenario &s, drn::Results &results) {
   std::printf("  search: outcome %u phase %u (truth %.1f) doppler %u peak %u floor %u capture %llu\n", result & 7,
               phase, truth, doppler, peak, floor, (unsigned long long)s.capture_count);
 
-  check.expect((result & 7) == 2, format("outcome %u, FOUND expected", result & 7));
-  check.expect(result & (1u << 5), "HANDED_OVER not set");
-  check.expect(((result >> 8) & 0x3f) == uint32_t(code.prn), format("result prn %u", (result >> 8) & 0x3f));
-  check.expect(((result >> 16) & 0x7f) == HANDOVER_CHANNEL, format("result channel %u", (result >> 16) & 0x7f));
+  check.expect(DRN_ACQ_OUTCOME(result) == DRN_ACQ_OUTCOME_FOUND, format("outcome %u, FOUND expected", DRN_ACQ_OUTCOME(result)));
+  check.expect(result & DRN_ACQ_RESULT_HANDED_OVER, "HANDED_OVER not set");
+  check.expect(DRN_ACQ_RESULT_PRN(result) == uint32_t(code.prn), format("result prn %u", DRN_ACQ_RESULT_PRN(result)));
+  check.expect(DRN_ACQ_RESULT_CHANNEL(result) == HANDOVER_CHANNEL, format("result channel %u", DRN_ACQ_RESULT_CHANNEL(result)));
   check.expect(std::fabs(phase_error) <= PHASE_TOLERANCE_HALF_CHIPS,
                format("phase %u, truth %.1f half-chips", phase, truth));
   check.expect(doppler == expected_doppler, format("doppler word %u, bin centre %u expected", doppler, expected_doppler));
@@ -411,16 +411,16 @@ void search_handover(EndToEnd &e, Scenario &s, drn::Results &results) {
 // the handover arms the channel and it starts within the margin
 void handover_start(EndToEnd &e, Scenario &s, drn::Results &results) {
   drn::Checker check;
-  bool active = e.run_until([&] { return e.chan_status(HANDOVER_CHANNEL) & (1u << 8); }, 2 * CYCLES_PER_MS);
+  bool active = e.run_until([&] { return e.chan_status(HANDOVER_CHANNEL) & DRN_TRK_CHAN_ACTIVE; }, 2 * CYCLES_PER_MS);
   e.run_ms(1.0);
   uint32_t status = e.chan_status(HANDOVER_CHANNEL);
   uint32_t raw = e.read(DRN_HOST_IRQ_RAW);
-  uint32_t discarded = e.read(TRK + 0x0A4);
-  uint32_t too_old = e.read(TRK + 0x0A8);
-  uint32_t losses = e.read(TRK + 0x0AC);
+  uint32_t discarded = e.read(TRK + DRN_TRK_HO_DISCARDED);
+  uint32_t too_old = e.read(TRK + DRN_TRK_HO_TOO_OLD);
+  uint32_t losses = e.read(TRK + DRN_TRK_LOSSES);
   e.progress("handover start checked");
 
-  check.expect(active && (status & (1u << 8)), format("channel %d not active, status %08x", HANDOVER_CHANNEL, status));
+  check.expect(active && (status & DRN_TRK_CHAN_ACTIVE), format("channel %d not active, status %08x", HANDOVER_CHANNEL, status));
   check.expect(!(raw & (1u << DRN_IRQ_START_FAIL)), "armed start failed");
   check.expect(discarded == 0 && too_old == 0, format("handovers discarded %u, too old %u", discarded, too_old));
   check.expect(losses == 0, format("%u losses", losses));
@@ -471,8 +471,8 @@ void host_start(EndToEnd &e, Scenario &s, drn::Results &results) {
   check.expect(DRN_HOST_CMD_STATUS_CODE(status) == DRN_CMD_OK, format("start status %u", DRN_HOST_CMD_STATUS_CODE(status)));
   check.expect(DRN_HOST_CMD_STATUS_CHANNEL(status) == HOST_CHANNEL,
                format("completion for channel %u", DRN_HOST_CMD_STATUS_CHANNEL(status)));
-  check.expect(channel & (1u << 8), format("channel %d not active, status %08x", HOST_CHANNEL, channel));
-  s.host_started = channel & (1u << 8);
+  check.expect(channel & DRN_TRK_CHAN_ACTIVE, format("channel %d not active, status %08x", HOST_CHANNEL, channel));
+  s.host_started = channel & DRN_TRK_CHAN_ACTIVE;
 
   for (const auto &why : e.setup.reasons) check.fail(why);
   e.setup = drn::Checker();
@@ -484,19 +484,19 @@ void host_start(EndToEnd &e, Scenario &s, drn::Results &results) {
 void start_epochs(EndToEnd &e, Scenario &s) {
   uint64_t now = e.count();
   s.epoch_first = now + SAMPLES_PER_MS / 2;
-  e.write(TIME + 0x030, 0);
-  e.write(TIME + 0x034, uint32_t(s.epoch_period));
-  e.write(TIME + 0x038, uint32_t(s.epoch_first));
-  e.write(TIME + 0x03C, uint32_t(s.epoch_first >> 32));
-  e.write(TIME + 0x030, 1);
+  e.write(TIME + DRN_TIME_EPOCH_CTRL, 0);
+  e.write(TIME + DRN_TIME_EPOCH_PERIOD, uint32_t(s.epoch_period));
+  e.write(TIME + DRN_TIME_EPOCH_NEXT_LO, uint32_t(s.epoch_first));
+  e.write(TIME + DRN_TIME_EPOCH_NEXT_HI, uint32_t(s.epoch_first >> 32));
+  e.write(TIME + DRN_TIME_EPOCH_CTRL, DRN_TIME_EPOCH_EN);
 
-  e.run_until([&] { return (e.read(TIME + 0x028) & 3) == 0; }, CYCLES_PER_MS, 200);
+  e.run_until([&] { return (e.read(TIME + DRN_TIME_ADJ_CTRL) & (DRN_TIME_ADJ_CTRL_ARMED | DRN_TIME_ADJ_CTRL_BUSY)) == 0; }, CYCLES_PER_MS, 200);
   s.adjust_back_at = s.epoch_first + 3 * s.epoch_period;
-  e.write(TIME + 0x018, uint32_t(s.adjust_back_at));
-  e.write(TIME + 0x01C, uint32_t(s.adjust_back_at >> 32));
-  e.write(TIME + 0x020, uint32_t(STEP_BACK));
-  e.write(TIME + 0x024, uint32_t(uint64_t(STEP_BACK) >> 32));
-  e.write(TIME + 0x028, 1);
+  e.write(TIME + DRN_TIME_ADJ_AT_LO, uint32_t(s.adjust_back_at));
+  e.write(TIME + DRN_TIME_ADJ_AT_HI, uint32_t(s.adjust_back_at >> 32));
+  e.write(TIME + DRN_TIME_ADJ_OFFSET_LO, uint32_t(STEP_BACK));
+  e.write(TIME + DRN_TIME_ADJ_OFFSET_HI, uint32_t(uint64_t(STEP_BACK) >> 32));
+  e.write(TIME + DRN_TIME_ADJ_CTRL, DRN_TIME_ADJ_CTRL_ARM);
 }
 
 // an update while tracking, then updates to a stopped and a missing channel
@@ -511,7 +511,7 @@ void host_update(EndToEnd &e, Scenario &s, drn::Results &results) {
   check.expect(DRN_HOST_CMD_STATUS_CODE(status) == DRN_CMD_OK,
                format("update while tracking: status %u", DRN_HOST_CMD_STATUS_CODE(status)));
   e.run_ms(2.0);
-  check.expect(e.chan_status(HOST_CHANNEL) & (1u << 8), "channel stopped after the update");
+  check.expect(e.chan_status(HOST_CHANNEL) & DRN_TRK_CHAN_ACTIVE, "channel stopped after the update");
 
   for (const auto &why : e.setup.reasons) check.fail(why);
   e.setup = drn::Checker();
@@ -569,11 +569,11 @@ void track_to_lock(EndToEnd &e, Scenario &s, drn::Results &results) {
     uint32_t status = e.chan_status(channel);
     double cn0 = ((status >> 16) & 0xff) / 4.0;
     std::printf("  %s\n", lock_report(e, channel, status).c_str());
-    bool ok = (status & (1u << 8)) && (status & (1u << 9)) && (status & (1u << 10)) &&
+    bool ok = (status & DRN_TRK_CHAN_ACTIVE) && (status & DRN_TRK_CHAN_CODE_LOCK) && (status & DRN_TRK_CHAN_PHASE_LOCK) &&
               std::fabs(cn0 - 48.0) <= CN0_TOLERANCE_DB;
     check.expect(ok, lock_report(e, channel, status));
   }
-  check.expect(e.read(TRK + 0x0AC) == 0, "a channel lost lock");
+  check.expect(e.read(TRK + DRN_TRK_LOSSES) == 0, "a channel lost lock");
 
   for (const auto &why : e.setup.reasons) check.fail(why);
   e.setup = drn::Checker();
@@ -592,11 +592,11 @@ void saturation_in_lock(EndToEnd &e, Scenario &s, drn::Results &results) {
   drn::Checker check;
   for (int channel : {HANDOVER_CHANNEL, HOST_CHANNEL}) {
     uint32_t status = e.chan_status(channel);
-    check.expect((status & (1u << 8)) && (status & (1u << 9)) && (status & (1u << 10)),
+    check.expect((status & DRN_TRK_CHAN_ACTIVE) && (status & DRN_TRK_CHAN_CODE_LOCK) && (status & DRN_TRK_CHAN_PHASE_LOCK),
                  "after saturation " + lock_report(e, channel, status));
   }
-  check.expect(e.read(TRK + 0x0AC) == 0, "loss of lock after the saturation");
-  uint32_t saturated = e.read(FE0 + 0x04C);
+  check.expect(e.read(TRK + DRN_TRK_LOSSES) == 0, "loss of lock after the saturation");
+  uint32_t saturated = e.read(FE0 + DRN_FE_STAT_SAT);
   std::printf("  saturation count of the last window %u\n", saturated);
 
   for (const auto &why : e.setup.reasons) check.fail(why);
@@ -618,7 +618,7 @@ void measurement_entries(EndToEnd &e, Scenario &s, drn::Results &results) {
   uint32_t published = e.read(MEAS_RING + DRN_RING_PUBLISHED);
   uint32_t dropped = e.read(MEAS_RING + DRN_RING_DROPPED);
   uint32_t offered = e.read(MEAS_RING + DRN_RING_OFFERED);
-  uint32_t skipped = e.read(TIME + 0x040);
+  uint32_t skipped = e.read(TIME + DRN_TIME_EPOCH_SKIP);
   std::printf("  %zu measurement entries, offered %u published %u dropped %u\n", entries.size(), offered, published,
               dropped);
 
@@ -719,7 +719,7 @@ void reset_mid_traffic(EndToEnd &e, drn::Results &results) {
   top.eval();
   check.expect(!top.awvalid && !top.wvalid && !top.bready && !top.pready, "bus active in the release cycle");
 
-  auto id = e.apb.read(0x0000);
+  auto id = e.apb.read(DRN_HOST_BASE + DRN_ID);
   check.expect(id.done && !id.error && id.data == DRN_ID_VALUE(0), format("first-cycle read %08x", id.data));
   check.expect(!top.awvalid && !top.wvalid, "burst issued with no ring enabled after reset");
   uint32_t issue = e.read(MEAS_RING + DRN_RING_ISSUE);
@@ -728,7 +728,7 @@ void reset_mid_traffic(EndToEnd &e, drn::Results &results) {
   check.expect(issue == 0 && written == 0 && (status & DRN_RING_STATUS_IDLE) && !(status & DRN_RING_STATUS_RUNNING),
                format("after reset: issue %u write %u status %08x", issue, written, status));
   for (int channel : {HANDOVER_CHANNEL, HOST_CHANNEL})
-    check.expect(!(e.chan_status(channel) & (1u << 8)), format("channel %d active after reset", channel));
+    check.expect(!(e.chan_status(channel) & DRN_TRK_CHAN_ACTIVE), format("channel %d active after reset", channel));
   check.expect(e.axi.errors.empty(), e.axi.errors.empty() ? "" : e.axi.errors.front());
 
   for (const auto &why : e.setup.reasons) check.fail(why);
@@ -760,12 +760,12 @@ void full_ring(EndToEnd &e, drn::Results &results) {
 
   const uint64_t period = SAMPLES_PER_MS / 20;
   uint64_t first = e.count() + SAMPLES_PER_MS / 10;
-  e.write(TIME + 0x034, uint32_t(period));
-  e.write(TIME + 0x038, uint32_t(first));
-  e.write(TIME + 0x03C, uint32_t(first >> 32));
-  e.write(TIME + 0x030, 1);
+  e.write(TIME + DRN_TIME_EPOCH_PERIOD, uint32_t(period));
+  e.write(TIME + DRN_TIME_EPOCH_NEXT_LO, uint32_t(first));
+  e.write(TIME + DRN_TIME_EPOCH_NEXT_HI, uint32_t(first >> 32));
+  e.write(TIME + DRN_TIME_EPOCH_CTRL, DRN_TIME_EPOCH_EN);
   e.run_ms(1.2);
-  e.write(TIME + 0x030, 0);
+  e.write(TIME + DRN_TIME_EPOCH_CTRL, 0);
   e.run_until([&] { return (e.read(MEAS_RING + DRN_RING_STATUS) & 0x7704) == DRN_RING_STATUS_IDLE; }, CYCLES_PER_MS,
               100);
   e.bench.step(4);
@@ -818,7 +818,7 @@ int main(int argc, char **argv) {
 
     // track until both channels are in phase lock, at most until 22 ms of samples
     auto locked = [&] {
-      uint32_t lock_bits = 3u << 9;
+      uint32_t lock_bits = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;
       return (e.chan_status(HANDOVER_CHANNEL) & lock_bits) == lock_bits &&
              (e.chan_status(HOST_CHANNEL) & lock_bits) == lock_bits;
     };
