@@ -2051,8 +2051,9 @@ the load. Processor time is the user time of the run.
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
 
-Under a heavier load the same targets took up to 584 s (``top_msg``) and
-622 s (``top_large``) of wall time, with the processor times above. The
+Earlier runs of the same targets under a heavier load took 584 s of wall
+time and 129 s of processor time (``top_msg``) and 622 s and 243 s
+(``top_large``). The
 search of ``top_large`` alone needs 2.1 ms of samples, because a capture with
 N = 1 takes 2 ms plus 1,023 samples.
 
