@@ -1766,6 +1766,9 @@ below follow from the short integration.
    * - ``SOFT_SHIFT`` = 0
      - Every soft symbol saturates at +31 or -31, so the decoder input is
        known without reading the design.
+   * - ``FILTER`` = 0x622, ``PL_CONFIRM`` = 6 (``top_ctl``, ``top_large``)
+     - The lock detector settings of ``top_e2e``, so that phase lock is
+       declared within the run.
 
 Top level message path
 ----------------------
