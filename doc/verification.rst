@@ -1735,7 +1735,9 @@ The following is not written in ``top_e2e``:
   after seven tests (``FAIL top_e2e/exit``, 11.6 minutes of processor time).
   The same binary, run directly with the arguments of ``run_tests.sh`` and
   no time-out, gave 13 passed, 0 failed in 23.2 minutes of wall time and
-  17.6 minutes of processor time.
+  17.6 minutes of processor time. A later ``make test-top_e2e`` on a lighter
+  load gave 13 passed, 0 failed in 1,091 s of wall time and 1,049 s of
+  processor time.
 
 Top level with short codes
 --------------------------
