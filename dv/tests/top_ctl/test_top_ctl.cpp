@@ -1,7 +1,5 @@
 #include <cstdint>
 #include <cstdio>
-#include <deque>
-#include <map>
 #include <string>
 #include <vector>
 
@@ -263,7 +261,6 @@ void front_end_sources(ControlBench &c, drn::Results &results) {
 void measurement_sources(ControlBench &c, drn::Results &results) {
   drn::Checker check;
   auto &env = c.env;
-  auto &top = env.bench.top;
   const uint16_t ring = DRN_HOST_MEAS_RING;
   env.configure_ring(ring, MEAS_BASE, MEAS_SIZE_LOG2);
   auto &sat = env.synths[0].satellites[0];
