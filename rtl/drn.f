@@ -41,9 +41,13 @@ rtl/corr/drn_corr.sv
 rtl/trk/drn_trk_pkg.sv
 rtl/trk/drn_trk_cordic.sv
 rtl/trk/drn_trk_regs.sv
+rtl/trk/drn_trk_ops.sv
+rtl/trk/drn_trk_lock.sv
 rtl/trk/drn_trk_loop.sv
 rtl/trk/drn_trk_handover.sv
 rtl/trk/drn_trk_chan.sv
+rtl/trk/drn_trk_input.sv
+rtl/trk/drn_trk_seq.sv
 rtl/trk/drn_trk.sv
 rtl/fsync/drn_fsync_pkg.sv
 rtl/fsync/drn_fsync_ring.sv

@@ -26,64 +26,6 @@ module drn_trk_loop
     output logic                   done
 );
 
-  typedef enum logic [5:0] {
-    S_IDLE,
-    S_FOLD,
-    S_ISSUE,
-    S_WAIT_CORDIC,
-    S_SUMS,
-    S_GAIN_P,
-    S_GAIN_W,
-    S_GAIN_A,
-    S_FLL_W,
-    S_FLL_A,
-    S_LOG_EXP,
-    S_LOG_MANT,
-    S_LOG_DIFF,
-    S_CN0_MULT,
-    S_RATE_PLL,
-    S_RATE_FLL,
-    S_FREQ_RATE,
-    S_FREQ_PLL,
-    S_FREQ_FLL,
-    S_LOCKS,
-    S_FREQ_STEP,
-    S_CARRIER,
-    S_DOPPLER,
-    S_AID,
-    S_DLL,
-    S_DLL_WAIT,
-    S_CODE_AID,
-    S_CODE_DLL,
-    S_DONE
-  } step_e;
-
-  typedef enum logic [TAG_W-1:0] {
-    C_PROMPT = 3'd0,
-    C_FIRST  = 3'd1,
-    C_SECOND = 3'd2,
-    C_EARLY  = 3'd3,
-    C_LATE   = 3'd4,
-    C_RATIO  = 3'd5
-  } cordic_tag_e;
-
-  typedef enum logic [3:0] {
-    M_IP2   = 4'd0,
-    M_QP2   = 4'd1,
-    M_IN2   = 4'd2,
-    M_QN2   = 4'd3,
-    M_PLL_P = 4'd4,
-    M_PLL_W = 4'd5,
-    M_PLL_A = 4'd6,
-    M_FLL_W = 4'd7,
-    M_FLL_A = 4'd8,
-    M_AID   = 4'd9,
-    M_DLL   = 4'd10,
-    M_PL    = 4'd11,
-    M_CN0   = 4'd12
-  } mult_tag_e;
-  localparam int unsigned NUM_MULT_TAGS = 13;
-
   localparam int unsigned LOCK_SCALE_MSB = 22;
   localparam logic [7:0] LOG_CORR[16] = '{
       8'd3,
@@ -106,7 +48,7 @@ module drn_trk_loop
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
-  step_e step;
+  trk_step_e step;
   logic [2:0] issue_index;
   logic [1:0] wait_count;
 
@@ -119,39 +61,18 @@ module drn_trk_loop
   logic code_lock_q;
   logic phase_lock_q;
 
-  // cordic
-  logic cordic_valid;
-  logic cordic_linear;
-  logic cordic_costas;
-  logic signed [CORDIC_IN_W-1:0] cordic_x;
-  logic signed [CORDIC_IN_W-1:0] cordic_y;
-  logic [TAG_W-1:0] cordic_tag;
-  logic cordic_out_valid;
-  logic [TAG_W-1:0] cordic_out_tag;
-  logic signed [ANGLE_W-1:0] cordic_z;
-  logic [MAG_W-1:0] cordic_mag;
+  // discriminators
   logic [5:0] cordic_have;
-  logic signed [ANGLE_W-1:0] phi;
   logic signed [ANGLE_W-1:0] angle_first;
   logic signed [ANGLE_W-1:0] angle_second;
   logic signed [ANGLE_W-1:0] freq_error;
   logic [MAG_W-1:0] mag_early;
   logic [MAG_W-1:0] mag_late;
-  logic signed [RATIO_W-1:0] ratio;
   logic ratio_zero;
   logic signed [ACC_W:0] i_second;
   logic signed [ACC_W:0] q_second;
 
-  // multiplier
-  logic signed [OPERAND_W-1:0] mult_a;
-  logic signed [OPERAND_W-1:0] mult_b;
-  logic mult_issue;
-  mult_tag_e mult_tag;
-  logic [SHIFT_W-1:0] mult_shift;
-  logic [1:0] mult_valid_pipe;
-  mult_tag_e mult_tag_pipe[2];
-  logic [SHIFT_W-1:0] mult_shift_pipe[2];
-  logic signed [PRODUCT_W-1:0] product;
+  // gain and power products
   wide_t term[NUM_MULT_TAGS];
 
   // powers and filters
@@ -183,10 +104,6 @@ module drn_trk_loop
   logic phase_lock_next;
   logic false_lock;
   logic cn0_high;
-  logic settled;
-  logic [UPDATE_COUNT_W:0] settle_limit;
-  logic lock_settled;
-  logic [UPDATE_COUNT_W:0] lock_settle_limit;
   wide_t cn0_wide;
 
   // loop filter
@@ -195,7 +112,6 @@ module drn_trk_loop
   wide_t freq_step;
   logic signed [DOPPLER_W-1:0] doppler;
   wide_t code_acc;
-
 
   function automatic wide_t round_shift(logic signed [PRODUCT_W-1:0] value,
                                         logic [SHIFT_W-1:0] shift);
@@ -248,207 +164,29 @@ module drn_trk_loop
 
   assign gains = cfg.gains[phase_lock_q];
 
-  drn_trk_cordic u_cordic (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cordic_valid),
-      .in_linear(cordic_linear),
-      .in_costas(cordic_costas),
-      .in_x     (cordic_x),
-      .in_y     (cordic_y),
-      .in_tag   (cordic_tag),
-      .out_valid(cordic_out_valid),
-      .out_tag  (cordic_out_tag),
-      .out_z    (cordic_z),
-      .out_mag  (cordic_mag)
+  drn_trk_ops u_ops (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .gains            (gains),
+      .step             (step),
+      .issue_index      (issue_index),
+      .update_start     (update_start),
+      .dump_q           (dump_q),
+      .i_second         (i_second),
+      .q_second         (q_second),
+      .freq_error       (freq_error),
+      .ratio_zero       (ratio_zero),
+      .lock_power_scaled(lock_power_scaled),
+      .log_ratio        (log_ratio),
+      .doppler          (doppler),
+      .term             (term),
+      .cordic_have      (cordic_have),
+      .angle_first      (angle_first),
+      .angle_second     (angle_second),
+      .mag_early        (mag_early),
+      .mag_late         (mag_late)
   );
-
-  drn_mult #(
-      .A_W   (OPERAND_W),
-      .B_W   (OPERAND_W),
-      .SIGNED(1'b1)
-  ) u_mult (
-      .clk(clk),
-      .a  (mult_a),
-      .b  (mult_b),
-      .p  (product)
-  );
-
-  // operand selection
-  always_comb begin
-    cordic_valid = 1'b0;
-    cordic_linear = 1'b0;
-    cordic_costas = 1'b0;
-    cordic_x = '0;
-    cordic_y = '0;
-    cordic_tag = C_PROMPT;
-    mult_issue = 1'b0;
-    mult_a = '0;
-    mult_b = '0;
-    mult_tag = M_IP2;
-    mult_shift = '0;
-
-    case (step)
-      S_ISSUE: begin
-        cordic_valid = 1'b1;
-        case (issue_index)
-          3'd0: begin
-            cordic_costas = 1'b1;
-            cordic_x = CORDIC_IN_W'(dump_q.ip);
-            cordic_y = CORDIC_IN_W'(dump_q.qp);
-            cordic_tag = C_PROMPT;
-            mult_issue = 1'b1;
-            mult_a = dump_q.ip;
-            mult_b = dump_q.ip;
-            mult_tag = M_IP2;
-          end
-          3'd1: begin
-            cordic_x = CORDIC_IN_W'(dump_q.ip_half);
-            cordic_y = CORDIC_IN_W'(dump_q.qp_half);
-            cordic_tag = C_FIRST;
-            mult_issue = 1'b1;
-            mult_a = dump_q.qp;
-            mult_b = dump_q.qp;
-            mult_tag = M_QP2;
-          end
-          3'd2: begin
-            cordic_x = CORDIC_IN_W'(i_second);
-            cordic_y = CORDIC_IN_W'(q_second);
-            cordic_tag = C_SECOND;
-            mult_issue = 1'b1;
-            mult_a = dump_q.inoise;
-            mult_b = dump_q.inoise;
-            mult_tag = M_IN2;
-          end
-          3'd3: begin
-            cordic_x = CORDIC_IN_W'(dump_q.ie);
-            cordic_y = CORDIC_IN_W'(dump_q.qe);
-            cordic_tag = C_EARLY;
-            mult_issue = 1'b1;
-            mult_a = dump_q.qnoise;
-            mult_b = dump_q.qnoise;
-            mult_tag = M_QN2;
-          end
-          default: begin
-            cordic_x   = CORDIC_IN_W'(dump_q.il);
-            cordic_y   = CORDIC_IN_W'(dump_q.ql);
-            cordic_tag = C_LATE;
-          end
-        endcase
-      end
-      S_GAIN_P: begin
-        cordic_valid = 1'b1;
-        cordic_linear = 1'b1;
-        cordic_x = CORDIC_IN_W'((MAG_W + 1)'(mag_early) + (MAG_W + 1)'(mag_late) >> 1);
-        cordic_y = CORDIC_IN_W'(($signed({1'b0, mag_early}) - $signed({1'b0, mag_late})) >>> 1);
-        cordic_tag = C_RATIO;
-        mult_issue = 1'b1;
-        mult_a = OPERAND_W'(phi);
-        mult_b = OPERAND_W'(gains.pll_p.mant);
-        mult_tag = M_PLL_P;
-        mult_shift = gains.pll_p.shift;
-      end
-      S_GAIN_W: begin
-        mult_issue = 1'b1;
-        mult_a = OPERAND_W'(phi);
-        mult_b = OPERAND_W'(gains.pll_w.mant);
-        mult_tag = M_PLL_W;
-        mult_shift = gains.pll_w.shift;
-      end
-      S_GAIN_A: begin
-        mult_issue = 1'b1;
-        mult_a = OPERAND_W'(phi);
-        mult_b = OPERAND_W'(gains.pll_a.mant);
-        mult_tag = M_PLL_A;
-        mult_shift = gains.pll_a.shift;
-      end
-      S_FLL_W: begin
-        mult_issue = 1'b1;
-        mult_a = OPERAND_W'(freq_error);
-        mult_b = OPERAND_W'(gains.fll_w.mant);
-        mult_tag = M_FLL_W;
-        mult_shift = gains.fll_w.shift;
-      end
-      S_FLL_A: begin
-        mult_issue = 1'b1;
-        mult_a = OPERAND_W'(freq_error);
-        mult_b = OPERAND_W'(gains.fll_a.mant);
-        mult_tag = M_FLL_A;
-        mult_shift = gains.fll_a.shift;
-      end
-      S_LOG_DIFF: begin
-        mult_issue = 1'b1;
-        mult_a = lock_power_scaled;
-        mult_b = OPERAND_W'(cfg.pl_thresh);
-        mult_tag = M_PL;
-      end
-      S_CN0_MULT: begin
-        mult_issue = 1'b1;
-        mult_a = OPERAND_W'(log_ratio);
-        mult_b = OPERAND_W'(CN0_SCALE);
-        mult_tag = M_CN0;
-        mult_shift = 5'd16;
-      end
-      S_AID: begin
-        mult_issue = 1'b1;
-        mult_a = doppler;
-        mult_b = OPERAND_W'(AID_MANT);
-        mult_tag = M_AID;
-        mult_shift = AID_SHIFT;
-      end
-      S_DLL: begin
-        mult_issue = cordic_have[C_RATIO];
-        mult_a = ratio_zero ? '0 : OPERAND_W'(ratio);
-        mult_b = OPERAND_W'(cfg.dll.mant);
-        mult_tag = M_DLL;
-        mult_shift = cfg.dll.shift;
-      end
-      default: ;
-    endcase
-  end
-
-  // multiplier tag pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mult_valid_pipe <= '0;
-    end else begin
-      mult_valid_pipe <= {mult_valid_pipe[0], mult_issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    mult_tag_pipe[0]   <= mult_tag;
-    mult_tag_pipe[1]   <= mult_tag_pipe[0];
-    mult_shift_pipe[0] <= mult_shift;
-    mult_shift_pipe[1] <= mult_shift_pipe[0];
-    if (mult_valid_pipe[1]) begin
-      term[mult_tag_pipe[1]] <= round_shift(product, mult_shift_pipe[1]);
-    end
-  end
-
-  // cordic results
-  always_ff @(posedge clk) begin
-    if (cordic_out_valid) begin
-      case (cordic_out_tag)
-        C_PROMPT: phi <= cordic_z;
-        C_FIRST:  angle_first <= cordic_z;
-        C_SECOND: angle_second <= cordic_z;
-        C_EARLY:  mag_early <= cordic_mag;
-        C_LATE:   mag_late <= cordic_mag;
-        default:  ratio <= cordic_z;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cordic_have <= '0;
-    end else if (update_start) begin
-      cordic_have <= '0;
-    end else if (cordic_out_valid) begin
-      cordic_have[cordic_out_tag] <= 1'b1;
-    end
-  end
 
   // sequence control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -669,65 +407,25 @@ module drn_trk_loop
     endcase
   end
 
-  // lock decisions of this update
-  always_comb begin
-    logic pl_ok;
-    logic bias;
-    logic signed [FLL_AVG_W+1:0] fl_magnitude;
-
-    // the lock filters are primed from one dump as well
-    lock_settle_limit = (cfg.pl_k >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) :
-        (UPDATE_COUNT_W + 1)'(2) << cfg.pl_k;
-    lock_settled = (UPDATE_COUNT_W + 1)'(st.updates) >= lock_settle_limit;
-    pl_ok = lock_settled && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > term[M_PL];
-    if (pl_ok) begin
-      pl_count_next = (st.pl_count >= cfg.pl_confirm) ? cfg.pl_confirm : st.pl_count + 1'b1;
-    end else if (st.pl_count == '0) begin
-      pl_count_next = '0;
-    end else if (st.pl_count > cfg.pl_confirm) begin
-      pl_count_next = cfg.pl_confirm;
-    end else begin
-      pl_count_next = st.pl_count - 1'b1;
-    end
-
-    fl_magnitude = (fl_avg < 0) ? -fl_avg : fl_avg;
-    bias = phase_lock_q && fl_magnitude > (FLL_AVG_W + 2)'(cfg.fl_thresh);
-    if (!bias) begin
-      fl_count_next = '0;
-    end else if (st.fl_count == '1) begin
-      fl_count_next = st.fl_count;
-    end else begin
-      fl_count_next = st.fl_count + 1'b1;
-    end
-    false_lock = cfg.fl_confirm != '0 && fl_count_next == cfg.fl_confirm;
-    if (false_lock) begin
-      fl_count_next = '0;
-      pl_count_next = '0;
-    end
-
-    if (pl_count_next == cfg.pl_confirm) begin
-      phase_lock_next = 1'b1;
-    end else if (pl_count_next == '0) begin
-      phase_lock_next = 1'b0;
-    end else begin
-      phase_lock_next = phase_lock_q;
-    end
-
-    cn0_wide = term[M_CN0] + wide_t'(CN0_OFFSET);
-    // averages primed from one dump need 2^(CN0_K+1) updates before they are trusted
-    settle_limit = (cfg.cn0_k >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) :
-        (UPDATE_COUNT_W + 1)'(2) << cfg.cn0_k;
-    settled = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit;
-    cn0_high = cn0 >= cfg.cl_thresh && settled;
-    cl_limit = (cfg.cl_limit == '0) ? CL_COUNT_W'(1) : cfg.cl_limit;
-    if (cn0_high || !settled) begin
-      cl_count_next = '0;
-    end else if (st.cl_count == '1) begin
-      cl_count_next = st.cl_count;
-    end else begin
-      cl_count_next = st.cl_count + 1'b1;
-    end
-  end
+  drn_trk_lock u_lock (
+      .cfg             (cfg),
+      .st              (st),
+      .phase_lock_q    (phase_lock_q),
+      .lp_p            (lp_p),
+      .lock_diff_scaled(lock_diff_scaled),
+      .threshold_term  (term[M_PL]),
+      .fl_avg          (fl_avg),
+      .cn0_term        (term[M_CN0]),
+      .cn0             (cn0),
+      .pl_count_next   (pl_count_next),
+      .fl_count_next   (fl_count_next),
+      .cl_count_next   (cl_count_next),
+      .cl_limit        (cl_limit),
+      .phase_lock_next (phase_lock_next),
+      .false_lock      (false_lock),
+      .cn0_high        (cn0_high),
+      .cn0_wide        (cn0_wide)
+  );
 
   // scaled lock filters for the threshold product
   always_comb begin
@@ -743,9 +441,6 @@ module drn_trk_loop
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) update_start |-> step == S_IDLE)
   else $error("drn_trk_loop: job started while busy");
-  a_mult_unused_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) mult_issue |-> int'(mult_tag) < NUM_MULT_TAGS)
-  else $error("drn_trk_loop: bad multiplier tag");
 `endif
 
 endmodule

@@ -71,6 +71,65 @@ package drn_trk_pkg;
     logic [MAX_INPUTS-1:0][31:0] if_word;
   } trk_cfg_t;
 
+  // dump update steps and operand tags
+  typedef enum logic [5:0] {
+    S_IDLE,
+    S_FOLD,
+    S_ISSUE,
+    S_WAIT_CORDIC,
+    S_SUMS,
+    S_GAIN_P,
+    S_GAIN_W,
+    S_GAIN_A,
+    S_FLL_W,
+    S_FLL_A,
+    S_LOG_EXP,
+    S_LOG_MANT,
+    S_LOG_DIFF,
+    S_CN0_MULT,
+    S_RATE_PLL,
+    S_RATE_FLL,
+    S_FREQ_RATE,
+    S_FREQ_PLL,
+    S_FREQ_FLL,
+    S_LOCKS,
+    S_FREQ_STEP,
+    S_CARRIER,
+    S_DOPPLER,
+    S_AID,
+    S_DLL,
+    S_DLL_WAIT,
+    S_CODE_AID,
+    S_CODE_DLL,
+    S_DONE
+  } trk_step_e;
+
+  typedef enum logic [TAG_W-1:0] {
+    C_PROMPT = 3'd0,
+    C_FIRST  = 3'd1,
+    C_SECOND = 3'd2,
+    C_EARLY  = 3'd3,
+    C_LATE   = 3'd4,
+    C_RATIO  = 3'd5
+  } trk_cordic_tag_e;
+
+  typedef enum logic [3:0] {
+    M_IP2   = 4'd0,
+    M_QP2   = 4'd1,
+    M_IN2   = 4'd2,
+    M_QN2   = 4'd3,
+    M_PLL_P = 4'd4,
+    M_PLL_W = 4'd5,
+    M_PLL_A = 4'd6,
+    M_FLL_W = 4'd7,
+    M_FLL_A = 4'd8,
+    M_AID   = 4'd9,
+    M_DLL   = 4'd10,
+    M_PL    = 4'd11,
+    M_CN0   = 4'd12
+  } trk_mult_tag_e;
+  localparam int unsigned NUM_MULT_TAGS = 13;
+
   // one loop-state RAM word per channel
   typedef struct packed {
     logic [INPUT_W-1:0] input_sel;

@@ -1,0 +1,93 @@
+module drn_trk_lock
+  import drn_pkg::*;
+  import drn_trk_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // filter shifts, thresholds and counts only
+    input trk_cfg_t cfg,
+    // the counters and the update count only
+    input trk_state_t st,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic phase_lock_q,
+    input logic signed [WIDE_W-1:0] lp_p,
+    input logic signed [OPERAND_W-1:0] lock_diff_scaled,
+    input logic signed [WIDE_W-1:0] threshold_term,
+    input logic signed [FLL_AVG_W+1:0] fl_avg,
+    input logic signed [WIDE_W-1:0] cn0_term,
+    input logic [CN0_W-1:0] cn0,
+    output logic [PL_COUNT_W-1:0] pl_count_next,
+    output logic [FL_COUNT_W-1:0] fl_count_next,
+    output logic [CL_COUNT_W-1:0] cl_count_next,
+    output logic [CL_COUNT_W-1:0] cl_limit,
+    output logic phase_lock_next,
+    output logic false_lock,
+    output logic cn0_high,
+    output logic signed [WIDE_W-1:0] cn0_wide
+);
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  always_comb begin
+    logic pl_ok;
+    logic bias;
+    logic signed [FLL_AVG_W+1:0] fl_magnitude;
+    logic settled;
+    logic [UPDATE_COUNT_W:0] settle_limit;
+    logic lock_settled;
+    logic [UPDATE_COUNT_W:0] lock_settle_limit;
+
+    // the lock filters are primed from one dump as well
+    lock_settle_limit = (cfg.pl_k >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) :
+        (UPDATE_COUNT_W + 1)'(2) << cfg.pl_k;
+    lock_settled = (UPDATE_COUNT_W + 1)'(st.updates) >= lock_settle_limit;
+    pl_ok = lock_settled && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > threshold_term;
+    if (pl_ok) begin
+      pl_count_next = (st.pl_count >= cfg.pl_confirm) ? cfg.pl_confirm : st.pl_count + 1'b1;
+    end else if (st.pl_count == '0) begin
+      pl_count_next = '0;
+    end else if (st.pl_count > cfg.pl_confirm) begin
+      pl_count_next = cfg.pl_confirm;
+    end else begin
+      pl_count_next = st.pl_count - 1'b1;
+    end
+
+    fl_magnitude = (fl_avg < 0) ? -fl_avg : fl_avg;
+    bias = phase_lock_q && fl_magnitude > (FLL_AVG_W + 2)'(cfg.fl_thresh);
+    if (!bias) begin
+      fl_count_next = '0;
+    end else if (st.fl_count == '1) begin
+      fl_count_next = st.fl_count;
+    end else begin
+      fl_count_next = st.fl_count + 1'b1;
+    end
+    false_lock = cfg.fl_confirm != '0 && fl_count_next == cfg.fl_confirm;
+    if (false_lock) begin
+      fl_count_next = '0;
+      pl_count_next = '0;
+    end
+
+    if (pl_count_next == cfg.pl_confirm) begin
+      phase_lock_next = 1'b1;
+    end else if (pl_count_next == '0) begin
+      phase_lock_next = 1'b0;
+    end else begin
+      phase_lock_next = phase_lock_q;
+    end
+
+    cn0_wide = cn0_term + wide_t'(CN0_OFFSET);
+    // averages primed from one dump need 2^(CN0_K+1) updates before they are trusted
+    settle_limit = (cfg.cn0_k >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) :
+        (UPDATE_COUNT_W + 1)'(2) << cfg.cn0_k;
+    settled = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit;
+    cn0_high = cn0 >= cfg.cl_thresh && settled;
+    cl_limit = (cfg.cl_limit == '0) ? CL_COUNT_W'(1) : cfg.cl_limit;
+    if (cn0_high || !settled) begin
+      cl_count_next = '0;
+    end else if (st.cl_count == '1) begin
+      cl_count_next = st.cl_count;
+    end else begin
+      cl_count_next = st.cl_count + 1'b1;
+    end
+  end
+
+endmodule
