@@ -61,6 +61,10 @@ Ports
    * - ``chan_gen``
      - out
      - Current generation of every channel, from flops.
+   * - ``carrier_sense``
+     - out
+     - Carrier sense bit of every channel (bit c for channel c), straight
+       from the channel flops, so the value in force.
    * - ``reg_req``, ``reg_rsp``
      - in, out
      - Register region 8 (see the register chapter).
@@ -451,10 +455,15 @@ Slips
 A slip whose generation is the channel's current one and whose channel is
 active toggles the channel's carrier sense bit and is counted (``SLIPS``). The
 sense bit shows that the carrier phase of the channel has moved by half a
-cycle an odd number of times since its start, so software adds half a cycle
-to the measured carrier phase when it is set. The loops are not disturbed,
-because the Costas discriminator is blind to a half-cycle turn. Other slips
-are ignored.
+cycle an odd number of times since its start. It is cleared by a start of
+the channel and kept by a stop. The loops are not disturbed, because the
+Costas discriminator is blind to a half-cycle turn. Other slips are ignored.
+
+The bits of all channels leave on ``carrier_sense``. A slip accepted in
+cycle n shows on the port from cycle n + 1, the same cycle in which
+``CHAN_STATUS`` shows it. The correlator adds half a cycle to the carrier
+phase of a channel's measurement entry when the bit is set in the cycle in
+which it latches the entry.
 
 CORDIC
 ------
@@ -546,5 +555,5 @@ Not built
 ---------
 
 * The DLL has one gain set, used before and after phase lock.
-* The carrier sense bit is not applied to the measurement output. Software
-  applies it.
+* The carrier sense bit is only exported. Applying it to the measurement
+  entries belongs to the correlator.

@@ -112,6 +112,10 @@ module drn_top
   logic meas_ready;
   drn_meas_t meas;
   logic [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen;
+  // the correlator has no sense input yet, so the bits end here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CHANNELS-1:0] carrier_sense;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // data path
   logic sym_valid;
@@ -310,6 +314,7 @@ module drn_top
       .init_valid    (init_valid),
       .init          (init),
       .chan_gen      (chan_gen),
+      .carrier_sense (carrier_sense),
       .reg_req       (reg_req[REGION_TRK]),
       .reg_rsp       (reg_rsp[REGION_TRK]),
       .evt_lock_lost (evt_lock_lost),

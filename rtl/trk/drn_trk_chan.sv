@@ -23,6 +23,7 @@ module drn_trk_chan
     output logic [Cfg.num_channels-1:0] active,
     output logic [Cfg.num_channels-1:0] phase_lock,
     output logic [Cfg.num_channels-1:0] code_lock,
+    output logic [Cfg.num_channels-1:0] sense,
     output logic [Cfg.num_channels-1:0] research_pending,
     output logic [Cfg.num_channels-1:0] loss_pending,
     output logic [Cfg.num_channels-1:0][ATTEMPT_W-1:0] attempts,
@@ -32,7 +33,6 @@ module drn_trk_chan
   localparam int unsigned NUM_CHANNELS = Cfg.num_channels;
   localparam int unsigned ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
-  logic [NUM_CHANNELS-1:0] sense;
   logic [NUM_CHANNELS-1:0][CN0_W-1:0] cn0;
   logic [NUM_CHANNELS-1:0][1:0] outstanding;
   trk_host_wait_t host_wait;
