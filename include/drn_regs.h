@@ -132,4 +132,49 @@
 #define DRN_MSG_MARKER 0xB2B0u
 #define DRN_MEAS_MARKER 0xB2B1u
 
+/* tracking region (drn_trk) */
+#define DRN_TRK_BASE DRN_REGION_BASE(DRN_REGION_TRK)
+/* a gain register is a set base plus one of the gain offsets */
+#define DRN_TRK_GAIN0 0x010u
+#define DRN_TRK_GAIN1 0x030u
+#define DRN_TRK_PLL_P 0x000u
+#define DRN_TRK_PLL_W 0x004u
+#define DRN_TRK_PLL_A 0x008u
+#define DRN_TRK_FLL_W 0x00Cu
+#define DRN_TRK_FLL_A 0x010u
+#define DRN_TRK_DLL_GAIN 0x050u
+#define DRN_TRK_DLL_GAIN1 0x054u
+#define DRN_TRK_WEAK_CN0 0x058u
+#define DRN_TRK_FILTER 0x060u
+#define DRN_TRK_PL_THRESH 0x064u
+#define DRN_TRK_PL_CONFIRM 0x068u
+#define DRN_TRK_CL_THRESH 0x06Cu
+#define DRN_TRK_CL_LIMIT 0x070u
+#define DRN_TRK_FL_THRESH 0x074u
+#define DRN_TRK_FL_CONFIRM 0x078u
+#define DRN_TRK_MAX_ATTEMPTS 0x07Cu
+#define DRN_TRK_HO_MARGIN 0x080u
+#define DRN_TRK_HO_SPACING 0x084u
+#define DRN_TRK_CODE_NOMINAL 0x088u
+#define DRN_TRK_IF(input) (0x090u + 4u * (input))
+#define DRN_TRK_STALE_DUMPS 0x0A0u
+#define DRN_TRK_HO_DISCARDED 0x0A4u
+#define DRN_TRK_HO_TOO_OLD 0x0A8u
+#define DRN_TRK_LOSSES 0x0ACu
+#define DRN_TRK_RELEASES 0x0B0u
+#define DRN_TRK_SLIPS 0x0B4u
+#define DRN_TRK_CHAN_STATUS(channel) (0x400u + 4u * (channel))
+
+#define DRN_TRK_GAIN_WORD(mantissa, shift) ((mantissa) | ((shift) << 16))
+
+#define DRN_TRK_STATUS_GEN(v) ((v) & 0xFFu)
+#define DRN_TRK_STATUS_ACTIVE (1u << 8)
+#define DRN_TRK_STATUS_CODE_LOCK (1u << 9)
+#define DRN_TRK_STATUS_PHASE_LOCK (1u << 10)
+#define DRN_TRK_STATUS_SENSE (1u << 11)
+#define DRN_TRK_STATUS_ATTEMPTS(v) (((v) >> 12) & 0xFu)
+#define DRN_TRK_STATUS_CN0(v) (((v) >> 16) & 0xFFu)
+#define DRN_TRK_STATUS_RESEARCH (1u << 24)
+#define DRN_TRK_STATUS_LOSS (1u << 25)
+
 #endif

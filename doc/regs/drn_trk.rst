@@ -12,11 +12,12 @@ read as 0 and ignore writes.
 A gain register holds a mantissa in bits 15:0 and a shift in bits 20:16 and
 is applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is
 used while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
-values give a 10 Hz third-order PLL in both sets and a second-order FLL of
-1 Hz in set 0 and 0.005 Hz in set 1. The FLL discriminator works on half an
-integration (0.5 ms), so its noise is high, and a larger FLL gain in lock
-raises the PLL phase jitter well above the thermal-noise figure. Registers are read by the loop processor when
-it uses them, so a write during an update can take effect within that update.
+values give a 10 Hz third-order PLL in both sets, a second-order FLL of 1 Hz
+in set 0 and no FLL in set 1. The set-0 FLL acts only at or above
+``WEAK_CN0``. The FLL discriminator works on half an integration (0.5 ms), so
+its noise is high, and any FLL gain in lock raises the PLL phase jitter above
+the thermal-noise figure. Registers are read by the loop processor when it
+uses them, so a write during an update can take effect within that update.
 
 .. list-table::
    :header-rows: 1
@@ -92,20 +93,35 @@ it uses them, so a write during an update can take effect within that update.
      - FLL_W1
      - 20:0
      - RW
-     - 61,173, shift 11
+     - 0, shift 0
      - FLL gain into the frequency state, set 1.
    * - 0x040
      - FLL_A1
      - 20:0
      - RW
-     - 53,495, shift 28
+     - 0, shift 0
      - FLL gain into the rate state, set 1.
    * - 0x050
      - DLL_GAIN
      - 20:0
      - RW
      - 35,826, shift 24
-     - DLL gain (1 Hz first-order loop for a 1-chip early-late spacing).
+     - DLL gain, set 0 (1 Hz first-order loop for a 1-chip early-late
+       spacing).
+   * - 0x054
+     - DLL_GAIN1
+     - 20:0
+     - RW
+     - 35,826, shift 24
+     - DLL gain, set 1.
+   * - 0x058
+     - WEAK_CN0
+     - 7:0
+     - RW
+     - 140
+     - Weak-signal threshold, units of 0.25 dB-Hz (35 dB-Hz). Below it the
+       set-0 FLL does not act and the normalized Costas error is used in
+       phase lock.
    * - 0x060
      - FILTER
      - 3:0 CN0_K, 7:4 PL_K, 11:8 FL_K

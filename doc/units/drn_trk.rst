@@ -110,12 +110,14 @@ waiting for the ``cmd_done`` port. ``dump_ready`` is high exactly when the
 sequencer is idle, has no such report waiting and has no command, handover or
 loss to run, so it never depends on ``dump_valid``.
 
-A dump update has a fixed length. The mailbox word is offered 53 cycles after
+A dump update has a fixed length. The mailbox word is offered 79 cycles after
 the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
-after the mailbox accepts it, so an update with ``mbox_ready`` high takes 54
+after the mailbox accepts it, so an update with ``mbox_ready`` high takes 80
 cycles. That is well inside the budget of 1,000 cycles per update, and 80
-dumps of one epoch clear in fewer than 5,000 cycles when the mailboxes do not
-stall. A stale dump takes one cycle.
+dumps of one epoch clear in 6,400 cycles when the mailboxes do not stall.
+The square root of the normalized Costas error takes one cycle per result
+bit and runs on every update, whether or not its result is used, so the
+length does not depend on the lock state. A stale dump takes one cycle.
 
 Dump update
 -----------
@@ -161,14 +163,56 @@ The FLL discriminator is ``dt = (t2 - t1) mod 2^20`` as a signed 20-bit
 value, the angle turned in half an integration (0.5 ms), so one LSB is
 2,000 x 2^-20 Hz and the range is +/-1 kHz.
 
+Normalized Costas error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A weak channel in phase lock uses a decision-directed Costas error
+normalized by the signal amplitude in place of the atan angle. The channel
+is weak when its cn0 flop, the C/N0 of its previous update, is below
+``WEAK_CN0``. With ``S = avg_p - avg_n`` taken from the stored averages (the
+values before this update, section Power and C/N0) and the phase lock bit
+from before this update:
+
+.. code-block:: text
+
+   if phase lock bit and cn0 flop < WEAK_CN0 and S > 0:
+     a   = isqrt(S)                       (floor of the square root, 24 bits)
+     y   = qp if ip >= 0 else -qp         (25 bits signed)
+     r   = ratio(y, a)                    (units of 2^-16 rad)
+     phi = sat(rnd(r * 41,722, 14), 20)
+
+41,722 is 2^14 x 16 / (2 pi) rounded, which turns 2^-16 rad into units of
+2^-20 cycle. ``ratio`` is the linear vectoring of the CORDIC with ``a``
+entered as x and y as y, so r follows the iteration exactly even where
+``|y| > a``, and it stays within about +/-2 rad. When the condition does
+not hold, phi is the angle ``angle_costas(ip, qp)`` above.
+
+The atan angle uses the noisy ip as its reference, and near 0 dB SNR per
+integration (30 dB-Hz) its variance is well above the linear thermal-noise
+figure. The normalized error takes its reference from the 2^CN0_K-dump
+power averages instead, so its slope stays close to one and its variance
+close to the linear figure. Its S-curve is sin(phi) within +/-0.25 cycle,
+and the atan angle is kept for pull-in and for strong channels, where its
+variance is already close to the linear figure.
+
 Gains
 ~~~~~
 
 A gain G is a 16-bit unsigned mantissa ``G.m`` and a 5-bit shift ``G.s`` and
 is applied as ``G(x) = rnd(x * G.m, G.s)``, where x is a signed value of at
-most 24 bits and the product is exact (48 bits). The PLL and FLL gains come
-from set 0 while the channel's phase lock bit is 0 and from set 1 while it is
-1. The phase lock bit used is the one from before this update.
+most 24 bits and the product is exact (48 bits). The PLL, FLL and DLL gains
+come from set 0 while the channel's phase lock bit is 0 and from set 1 while
+it is 1. The phase lock bit used is the one from before this update.
+
+The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
+engaged. It is engaged while the phase lock bit is 1, and while the bit is 0
+only when the update count u is at least ``2^(CN0_K + 1)`` (255 when
+``CN0_K`` is 7 or more, the bound of the code lock detector) and the
+channel's cn0 flop is at least ``WEAK_CN0``. A weak channel does not use
+the FLL because the 0.5 ms FLL discriminator is noisy enough to pull a
+phase-locked loop off, so the PLL pulls in alone. The set-1 FLL
+gains are 0 at reset, so no FLL acts while phase lock holds, and the
+hysteresis of the phase lock counter decides when the set-0 FLL comes back.
 
 Loop filter
 ~~~~~~~~~~~
@@ -195,7 +239,7 @@ The code loop is a first-order DLL aided by the carrier:
 .. code-block:: text
 
    aid = rnd(d * 35,545, 22)                (d / 118 in code NCO LSBs)
-   code_word = (CODE_NOMINAL + aid + DLL(dll)) mod 2^32
+   code_word = (CODE_NOMINAL + aid + DLL[set](dll)) mod 2^32
 
 where 118 is the ratio of the carrier frequency (1,207.14 MHz) to the chip
 rate (10.23 Mcps).
@@ -527,26 +571,20 @@ The RTL checks these properties in simulation:
 Known issues
 ------------
 
-These come from a scratch closed-loop testbench (dumps synthesized from a
-signal with noise, data bits and code and carrier errors, fed back through
-the mailbox) and a floating-point model of the loop equations. Neither is a
-committed test, and the jitter and slip targets of the requirements have not
-been measured.
+The loop behaviour below was seen in scratch runs of the loop-statistics
+program on a model written to this chapter, with extra modes for a start at
+low C/N0 and for pull-in. Those modes are not committed tests, and the
+figures of this chapter have not yet been measured by ``make measure``.
 
-* With the shipped gains, a channel locked at 40 dB-Hz and then held at
-  30 dB-Hz lost lock within 7 s in one run out of six alone and in the one
-  run of the longer sequence, and held in six runs out of six with a second
-  channel running. When the phase lock bit drops, the set-0 FLL (1 Hz) comes
-  back, and at 30 dB-Hz the 0.5 ms FLL discriminator is noisy enough to pull
-  the loop off. The PLL alone (FLL gains 0) held in every run.
-* Any FLL gain in lock raises the PLL jitter above the thermal figure,
-  because the discriminator noise is injected into both integrators. The
-  floating-point model gave about twice the thermal jitter with a 0.05 Hz
-  in-lock FLL and close to the thermal jitter with 0.005 Hz, which is the
-  shipped set 1.
-* Pull-in with the set-0 FLL of 1 Hz from 150 Hz (a quarter bin of the
-  acquisition grid) failed in two of four runs of the floating-point model
-  at 40 dB-Hz.
+* Below ``WEAK_CN0`` the PLL pulls in alone, so a channel started at low
+  C/N0 holds only when the carrier error of its start is within the pull-in
+  range of the 10 Hz PLL. Starts at 30 and 32 dB-Hz held with no carrier
+  error and lost lock or slipped with 20 Hz and more.
+* In a pull-in from a few hundred hertz at 45 dB-Hz the set-0 FLL
+  overshoots by tens of hertz, phase lock can take 2 to 3 s, and the phase
+  error stays well above the thermal figure for about a second after it.
+  The same was seen with the gains and discriminator that this design
+  replaced.
 * The datapath has 48- and 50-bit additions and a 48-bit leading-one search
   with a barrel shift in single cycles. It has not been synthesized for
   timing at 613.8 MHz.
@@ -554,6 +592,5 @@ been measured.
 Not built
 ---------
 
-* The DLL has one gain set, used before and after phase lock.
 * The carrier sense bit is only exported. Applying it to the measurement
   entries belongs to the correlator.
