@@ -40,6 +40,7 @@ rtl/corr/drn_corr_regs.sv
 rtl/corr/drn_corr.sv
 rtl/trk/drn_trk_pkg.sv
 rtl/trk/drn_trk_cordic.sv
+rtl/trk/drn_trk_sqrt.sv
 rtl/trk/drn_trk_regs.sv
 rtl/trk/drn_trk_ops.sv
 rtl/trk/drn_trk_lock.sv

@@ -226,6 +226,7 @@ module drn_trk
       .state_in     (ram_rdata),
       .code_lock_in (code_lock[job_channel[ADDR_W-1:0]]),
       .phase_lock_in(phase_lock[job_channel[ADDR_W-1:0]]),
+      .cn0_in       (status[job_channel[ADDR_W-1:0]].cn0),
       .fold         (folded),
       .fold_carrier (upd_carrier),
       .state_out    (loop_state),

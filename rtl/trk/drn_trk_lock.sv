@@ -32,14 +32,10 @@ module drn_trk_lock
     logic bias;
     logic signed [FLL_AVG_W+1:0] fl_magnitude;
     logic settled;
-    logic [UPDATE_COUNT_W:0] settle_limit;
     logic lock_settled;
-    logic [UPDATE_COUNT_W:0] lock_settle_limit;
 
     // the lock filters are primed from one dump as well
-    lock_settle_limit = (cfg.pl_k >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) :
-        (UPDATE_COUNT_W + 1)'(2) << cfg.pl_k;
-    lock_settled = (UPDATE_COUNT_W + 1)'(st.updates) >= lock_settle_limit;
+    lock_settled = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);
     pl_ok = lock_settled && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > threshold_term;
     if (pl_ok) begin
       pl_count_next = (st.pl_count >= cfg.pl_confirm) ? cfg.pl_confirm : st.pl_count + 1'b1;
@@ -76,9 +72,7 @@ module drn_trk_lock
 
     cn0_wide = cn0_term + wide_t'(CN0_OFFSET);
     // averages primed from one dump need 2^(CN0_K+1) updates before they are trusted
-    settle_limit = (cfg.cn0_k >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) :
-        (UPDATE_COUNT_W + 1)'(2) << cfg.cn0_k;
-    settled = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit;
+    settled  = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.cn0_k);
     cn0_high = cn0 >= cfg.cl_thresh && settled;
     cl_limit = (cfg.cl_limit == '0) ? CL_COUNT_W'(1) : cfg.cl_limit;
     if (cn0_high || !settled) begin

@@ -14,6 +14,7 @@ module drn_trk_loop
     input  trk_state_t             state_in,
     input  logic                   code_lock_in,
     input  logic                   phase_lock_in,
+    input  logic       [CN0_W-1:0] cn0_in,
     input  logic                   fold,
     input  logic       [     31:0] fold_carrier,
     output trk_state_t             state_out,
@@ -60,9 +61,19 @@ module drn_trk_loop
   trk_gain_set_t gains;
   logic code_lock_q;
   logic phase_lock_q;
+  logic [CN0_W-1:0] cn0_q;
+
+  // normalized costas error and fll engagement
+  logic signed [POWER_W:0] signal_power;
+  logic norm_use;
+  logic fll_on;
+  logic root_start;
+  logic root_done;
+  logic root_ready;
+  logic [ROOT_W-1:0] root;
 
   // discriminators
-  logic [5:0] cordic_have;
+  logic [6:0] cordic_have;
   logic signed [ANGLE_W-1:0] angle_first;
   logic signed [ANGLE_W-1:0] angle_second;
   logic signed [ANGLE_W-1:0] freq_error;
@@ -180,6 +191,10 @@ module drn_trk_loop
       .lock_power_scaled(lock_power_scaled),
       .log_ratio        (log_ratio),
       .doppler          (doppler),
+      .dll_gain         (cfg.dll[phase_lock_q]),
+      .fll_on           (fll_on),
+      .norm_use         (norm_use),
+      .root             (root),
       .term             (term),
       .cordic_have      (cordic_have),
       .angle_first      (angle_first),
@@ -187,6 +202,27 @@ module drn_trk_loop
       .mag_early        (mag_early),
       .mag_late         (mag_late)
   );
+
+  assign root_start = step == S_ISSUE && issue_index == '0;
+
+  drn_trk_sqrt u_sqrt (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (root_start),
+      .radicand(signal_power > 0 ? POWER_W'(signal_power) : '0),
+      .root    (root),
+      .done    (root_done)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_ready <= 1'b0;
+    end else if (update_start) begin
+      root_ready <= 1'b0;
+    end else if (root_done) begin
+      root_ready <= 1'b1;
+    end
+  end
 
   // sequence control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,6 +251,27 @@ module drn_trk_loop
         end
         S_WAIT_CORDIC: begin
           if (cordic_have[C_LATE:C_PROMPT] == '1) begin
+            step <= S_WAIT_ROOT;
+          end
+        end
+        S_WAIT_ROOT: begin
+          if (root_ready) begin
+            step <= S_NORM_ISSUE;
+          end
+        end
+        S_NORM_ISSUE: step <= S_NORM_WAIT;
+        S_NORM_WAIT: begin
+          if (cordic_have[C_NORM]) begin
+            step <= S_NORM_SCALE;
+          end
+        end
+        S_NORM_SCALE: begin
+          step <= S_NORM_PRODUCT;
+          wait_count <= '0;
+        end
+        S_NORM_PRODUCT: begin
+          wait_count <= wait_count + 1'b1;
+          if (wait_count == 2'd1) begin
             step <= S_SUMS;
           end
         end
@@ -269,6 +326,7 @@ module drn_trk_loop
           st <= state_in;
           code_lock_q <= code_lock_in;
           phase_lock_q <= phase_lock_in;
+          cn0_q <= cn0_in;
         end
       end
 
@@ -276,11 +334,17 @@ module drn_trk_loop
       S_FOLD: begin
         i_second <= (ACC_W + 1)'(dump_q.ip) - (ACC_W + 1)'(dump_q.ip_half);
         q_second <= (ACC_W + 1)'(dump_q.qp) - (ACC_W + 1)'(dump_q.qp_half);
+        signal_power <= $signed({1'b0, st.avg_p}) - $signed({1'b0, st.avg_n});
+        fll_on <= phase_lock_q || ((UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(
+            cfg.cn0_k
+        ) && cn0_q >= cfg.weak_cn0);
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
         end
       end
+
+      S_WAIT_ROOT: norm_use <= phase_lock_q && signal_power > 0 && cn0_q < cfg.weak_cn0;
 
       // powers and discriminators
       S_SUMS: begin

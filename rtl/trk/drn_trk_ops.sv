@@ -5,7 +5,7 @@ module drn_trk_ops
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the threshold and the DLL gain are operands
+    // only the phase lock threshold is an operand
     input trk_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input trk_gain_set_t gains,
@@ -23,8 +23,12 @@ module drn_trk_ops
     input logic signed [OPERAND_W-1:0] lock_power_scaled,
     input logic signed [LOG_W:0] log_ratio,
     input logic signed [DOPPLER_W-1:0] doppler,
+    input trk_gain_t dll_gain,
+    input logic fll_on,
+    input logic norm_use,
+    input logic [ROOT_W-1:0] root,
     output logic signed [WIDE_W-1:0] term[NUM_MULT_TAGS],
-    output logic [5:0] cordic_have,
+    output logic [6:0] cordic_have,
     output logic signed [ANGLE_W-1:0] angle_first,
     output logic signed [ANGLE_W-1:0] angle_second,
     output logic [MAG_W-1:0] mag_early,
@@ -33,7 +37,11 @@ module drn_trk_ops
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
+  localparam logic signed [ANGLE_W-1:0] ANGLE_MAX = {1'b0, {(ANGLE_W - 1) {1'b1}}};
+
   logic signed [ANGLE_W-1:0] phi;
+  logic signed [ANGLE_W-1:0] phi_atan;
+  logic signed [RATIO_W-1:0] ratio_norm;
   logic signed [RATIO_W-1:0] ratio;
 
   // cordic
@@ -158,6 +166,20 @@ module drn_trk_ops
           end
         endcase
       end
+      S_NORM_ISSUE: begin
+        cordic_valid = 1'b1;
+        cordic_linear = 1'b1;
+        cordic_x = CORDIC_IN_W'(root);
+        cordic_y = (dump_q.ip < 0) ? -CORDIC_IN_W'(dump_q.qp) : CORDIC_IN_W'(dump_q.qp);
+        cordic_tag = C_NORM;
+      end
+      S_NORM_SCALE: begin
+        mult_issue = 1'b1;
+        mult_a = OPERAND_W'(ratio_norm);
+        mult_b = OPERAND_W'(NORM_SCALE);
+        mult_tag = M_NORM;
+        mult_shift = NORM_SHIFT;
+      end
       S_GAIN_P: begin
         cordic_valid = 1'b1;
         cordic_linear = 1'b1;
@@ -186,14 +208,14 @@ module drn_trk_ops
       end
       S_FLL_W: begin
         mult_issue = 1'b1;
-        mult_a = OPERAND_W'(freq_error);
+        mult_a = fll_on ? OPERAND_W'(freq_error) : '0;
         mult_b = OPERAND_W'(gains.fll_w.mant);
         mult_tag = M_FLL_W;
         mult_shift = gains.fll_w.shift;
       end
       S_FLL_A: begin
         mult_issue = 1'b1;
-        mult_a = OPERAND_W'(freq_error);
+        mult_a = fll_on ? OPERAND_W'(freq_error) : '0;
         mult_b = OPERAND_W'(gains.fll_a.mant);
         mult_tag = M_FLL_A;
         mult_shift = gains.fll_a.shift;
@@ -221,9 +243,9 @@ module drn_trk_ops
       S_DLL: begin
         mult_issue = cordic_have[C_RATIO];
         mult_a = ratio_zero ? '0 : OPERAND_W'(ratio);
-        mult_b = OPERAND_W'(cfg.dll.mant);
+        mult_b = OPERAND_W'(dll_gain.mant);
         mult_tag = M_DLL;
-        mult_shift = cfg.dll.shift;
+        mult_shift = dll_gain.shift;
       end
       default: ;
     endcase
@@ -252,13 +274,29 @@ module drn_trk_ops
   always_ff @(posedge clk) begin
     if (cordic_out_valid) begin
       case (cordic_out_tag)
-        C_PROMPT: phi <= cordic_z;
+        C_PROMPT: phi_atan <= cordic_z;
+        C_NORM:   ratio_norm <= cordic_z;
         C_FIRST:  angle_first <= cordic_z;
         C_SECOND: angle_second <= cordic_z;
         C_EARLY:  mag_early <= cordic_mag;
         C_LATE:   mag_late <= cordic_mag;
         default:  ratio <= cordic_z;
       endcase
+    end
+  end
+
+  // normalized costas error in phase lock, atan angle otherwise
+  always_ff @(posedge clk) begin
+    if (step == S_SUMS) begin
+      if (!norm_use) begin
+        phi <= phi_atan;
+      end else if (term[M_NORM] > wide_t'(ANGLE_MAX)) begin
+        phi <= ANGLE_MAX;
+      end else if (term[M_NORM] < -wide_t'(ANGLE_MAX) - 1) begin
+        phi <= -ANGLE_MAX - 1'b1;
+      end else begin
+        phi <= ANGLE_W'(term[M_NORM]);
+      end
     end
   end
 

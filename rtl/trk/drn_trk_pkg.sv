@@ -38,6 +38,10 @@ package drn_trk_pkg;
   localparam logic [MANT_W-1:0] CN0_SCALE = 16'd3083;
   localparam int unsigned CN0_OFFSET = 120;
   localparam logic signed [FREQ_W-1:0] FL_STEP = 48'sd586979423574;
+  // 2^14 x 16 / (2 pi): 2^-16 rad to 2^-20 cycle
+  localparam logic [MANT_W-1:0] NORM_SCALE = 16'd41722;
+  localparam logic [SHIFT_W-1:0] NORM_SHIFT = 5'd14;
+  localparam int unsigned ROOT_W = POWER_W / 2;
 
   typedef struct packed {
     logic [SHIFT_W-1:0] shift;
@@ -54,7 +58,8 @@ package drn_trk_pkg;
 
   typedef struct packed {
     trk_gain_set_t [1:0] gains;
-    trk_gain_t dll;
+    trk_gain_t [1:0] dll;
+    logic [CN0_W-1:0] weak_cn0;
     logic [FILTER_SHIFT_W-1:0] cn0_k;
     logic [FILTER_SHIFT_W-1:0] pl_k;
     logic [FILTER_SHIFT_W-1:0] fl_k;
@@ -77,6 +82,11 @@ package drn_trk_pkg;
     S_FOLD,
     S_ISSUE,
     S_WAIT_CORDIC,
+    S_WAIT_ROOT,
+    S_NORM_ISSUE,
+    S_NORM_WAIT,
+    S_NORM_SCALE,
+    S_NORM_PRODUCT,
     S_SUMS,
     S_GAIN_P,
     S_GAIN_W,
@@ -110,7 +120,8 @@ package drn_trk_pkg;
     C_SECOND = 3'd2,
     C_EARLY  = 3'd3,
     C_LATE   = 3'd4,
-    C_RATIO  = 3'd5
+    C_RATIO  = 3'd5,
+    C_NORM   = 3'd6
   } trk_cordic_tag_e;
 
   typedef enum logic [3:0] {
@@ -126,9 +137,10 @@ package drn_trk_pkg;
     M_AID   = 4'd9,
     M_DLL   = 4'd10,
     M_PL    = 4'd11,
-    M_CN0   = 4'd12
+    M_CN0   = 4'd12,
+    M_NORM  = 4'd13
   } trk_mult_tag_e;
-  localparam int unsigned NUM_MULT_TAGS = 13;
+  localparam int unsigned NUM_MULT_TAGS = 14;
 
   // one loop-state RAM word per channel
   typedef struct packed {
@@ -219,6 +231,11 @@ package drn_trk_pkg;
       doppler = DOPPLER_W'(word);
     end
     return FREQ_W'(doppler) <<< FREQ_FRAC;
+  endfunction
+
+  // update count from which the C/N0 averages are trusted
+  function automatic logic [UPDATE_COUNT_W:0] settle_limit(logic [FILTER_SHIFT_W-1:0] shift);
+    return (shift >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) : (UPDATE_COUNT_W + 1)'(2) << shift;
   endfunction
 
   // rnd(freq, 24) as a signed carrier word offset

@@ -21,7 +21,9 @@ module drn_trk_regs
   localparam logic [REG_ADDR_W-1:0] ADDR_VERSION = 12'h004;
   localparam logic [REG_ADDR_W-1:0] ADDR_GAIN0 = 12'h010;
   localparam logic [REG_ADDR_W-1:0] ADDR_GAIN1 = 12'h030;
-  localparam logic [REG_ADDR_W-1:0] ADDR_DLL = 12'h050;
+  localparam logic [REG_ADDR_W-1:0] ADDR_DLL0 = 12'h050;
+  localparam logic [REG_ADDR_W-1:0] ADDR_DLL1 = 12'h054;
+  localparam logic [REG_ADDR_W-1:0] ADDR_WEAK_CN0 = 12'h058;
   localparam logic [REG_ADDR_W-1:0] ADDR_FILTER = 12'h060;
   localparam logic [REG_ADDR_W-1:0] ADDR_PL_THRESH = 12'h064;
   localparam logic [REG_ADDR_W-1:0] ADDR_PL_CONFIRM = 12'h068;
@@ -40,7 +42,7 @@ module drn_trk_regs
   localparam int unsigned GAIN_REGS = 5;
   localparam int unsigned GAIN_REG_W = SHIFT_W + MANT_W;
 
-  // shipped gains: 10 Hz PLL, FLL 1 Hz before and 0.005 Hz after phase lock
+  // shipped gains: 10 Hz PLL, FLL 1 Hz before phase lock and none after
   localparam trk_gain_set_t GAINS_UNLOCKED = '{
       pll_p: '{shift: 5'd0, mant: 16'd34251},
       pll_w: '{shift: 5'd8, mant: 16'd51227},
@@ -52,8 +54,8 @@ module drn_trk_regs
       pll_p: '{shift: 5'd0, mant: 16'd34251},
       pll_w: '{shift: 5'd8, mant: 16'd51227},
       pll_a: '{shift: 5'd14, mant: 16'd37992},
-      fll_w: '{shift: 5'd11, mant: 16'd61173},
-      fll_a: '{shift: 5'd28, mant: 16'd53495}
+      fll_w: '{shift: 5'd0, mant: 16'd0},
+      fll_a: '{shift: 5'd0, mant: 16'd0}
   };
 
   logic request;
@@ -142,7 +144,9 @@ module drn_trk_regs
           rdata = VERSION_VALUE;
           error = write;
         end
-        ADDR_DLL: rdata = gain_word(cfg.dll);
+        ADDR_DLL0: rdata = gain_word(cfg.dll[0]);
+        ADDR_DLL1: rdata = gain_word(cfg.dll[1]);
+        ADDR_WEAK_CN0: rdata = 32'(cfg.weak_cn0);
         ADDR_FILTER: rdata = 32'({cfg.fl_k, cfg.pl_k, cfg.cn0_k});
         ADDR_PL_THRESH: rdata = 32'(cfg.pl_thresh);
         ADDR_PL_CONFIRM: rdata = 32'(cfg.pl_confirm);
@@ -192,7 +196,9 @@ module drn_trk_regs
     if (!rst_n) begin
       cfg.gains[0] <= GAINS_UNLOCKED;
       cfg.gains[1] <= GAINS_LOCKED;
-      cfg.dll <= '{shift: 5'd24, mant: 16'd35826};
+      cfg.dll[0] <= '{shift: 5'd24, mant: 16'd35826};
+      cfg.dll[1] <= '{shift: 5'd24, mant: 16'd35826};
+      cfg.weak_cn0 <= 8'd140;
       cfg.cn0_k <= 4'd5;
       cfg.pl_k <= 4'd6;
       cfg.fl_k <= 4'd6;
@@ -209,7 +215,9 @@ module drn_trk_regs
       cfg.if_word <= '0;
     end else if (request && write && !error) begin
       case (addr)
-        ADDR_DLL: cfg.dll <= wdata[GAIN_REG_W-1:0];
+        ADDR_DLL0: cfg.dll[0] <= wdata[GAIN_REG_W-1:0];
+        ADDR_DLL1: cfg.dll[1] <= wdata[GAIN_REG_W-1:0];
+        ADDR_WEAK_CN0: cfg.weak_cn0 <= wdata[CN0_W-1:0];
         ADDR_FILTER: begin
           cfg.cn0_k <= wdata[3:0];
           cfg.pl_k  <= wdata[7:4];
