@@ -110,11 +110,12 @@ waiting for the ``cmd_done`` port. ``dump_ready`` is high exactly when the
 sequencer is idle, has no such report waiting and has no command, handover or
 loss to run, so it never depends on ``dump_valid``.
 
-A dump update has a fixed length. The mailbox word is offered 79 cycles after
+A dump update has a fixed length. The mailbox word is offered 86 cycles after
 the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
-after the mailbox accepts it, so an update with ``mbox_ready`` high takes 80
+after the mailbox accepts it, so an update with ``mbox_ready`` high takes 87
 cycles. That is well inside the budget of 1,000 cycles per update, and 80
-dumps of one epoch clear in 6,400 cycles when the mailboxes do not stall.
+dumps of one epoch clear in 6,960 cycles when the mailboxes do not stall
+(deadline test of ``make test-trk``).
 The square root of the normalized Costas error takes one cycle per result
 bit and runs on every update, whether or not its result is used, so the
 length does not depend on the lock state. A stale dump takes one cycle.
@@ -580,14 +581,22 @@ figures of this chapter have not yet been measured by ``make measure``.
   C/N0 holds only when the carrier error of its start is within the pull-in
   range of the 10 Hz PLL. Starts at 30 and 32 dB-Hz held with no carrier
   error and lost lock or slipped with 20 Hz and more.
+* The FLL gate has no hysteresis of its own. A channel near ``WEAK_CN0``
+  that is not in phase lock has its set-0 FLL switched on and off by the
+  noise of its C/N0 estimate, and a start at 35 dB-Hz slipped for several
+  seconds before it locked in one run of three. With ``WEAK_CN0`` at
+  40 dB-Hz the 35 dB-Hz starts held, but channels that dropped to 40 dB-Hz
+  after a pull-in slipped more often.
 * In a pull-in from a few hundred hertz at 45 dB-Hz the set-0 FLL
   overshoots by tens of hertz, phase lock can take 2 to 3 s, and the phase
   error stays well above the thermal figure for about a second after it.
   The same was seen with the gains and discriminator that this design
   replaced.
-* The datapath has 48- and 50-bit additions and a 48-bit leading-one search
-  with a barrel shift in single cycles. It has not been synthesized for
-  timing at 613.8 MHz.
+* The loop processor still has single-cycle additions of up to 50 bits and
+  a 48-bit leading-one search in one cycle. The saturations, the rounding
+  of the carrier word, the filter shifts, the log mantissa shift and the
+  phase lock compare each take a cycle of their own. No synthesis timing
+  report of ``drn_trk`` at 613.8 MHz has been read.
 
 Not built
 ---------

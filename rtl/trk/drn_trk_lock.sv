@@ -9,11 +9,8 @@ module drn_trk_lock
     input trk_state_t st,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic phase_lock_q,
-    input logic signed [WIDE_W-1:0] lp_p,
-    input logic signed [OPERAND_W-1:0] lock_diff_scaled,
-    input logic signed [WIDE_W-1:0] threshold_term,
+    input logic pl_ok,
     input logic signed [FLL_AVG_W+1:0] fl_avg,
-    input logic signed [WIDE_W-1:0] cn0_term,
     input logic [CN0_W-1:0] cn0,
     output logic [PL_COUNT_W-1:0] pl_count_next,
     output logic [FL_COUNT_W-1:0] fl_count_next,
@@ -21,22 +18,14 @@ module drn_trk_lock
     output logic [CL_COUNT_W-1:0] cl_limit,
     output logic phase_lock_next,
     output logic false_lock,
-    output logic cn0_high,
-    output logic signed [WIDE_W-1:0] cn0_wide
+    output logic cn0_high
 );
 
-  typedef logic signed [WIDE_W-1:0] wide_t;
-
   always_comb begin
-    logic pl_ok;
     logic bias;
     logic signed [FLL_AVG_W+1:0] fl_magnitude;
     logic settled;
-    logic lock_settled;
 
-    // the lock filters are primed from one dump as well
-    lock_settled = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);
-    pl_ok = lock_settled && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > threshold_term;
     if (pl_ok) begin
       pl_count_next = (st.pl_count >= cfg.pl_confirm) ? cfg.pl_confirm : st.pl_count + 1'b1;
     end else if (st.pl_count == '0) begin
@@ -70,7 +59,6 @@ module drn_trk_lock
       phase_lock_next = phase_lock_q;
     end
 
-    cn0_wide = cn0_term + wide_t'(CN0_OFFSET);
     // averages primed from one dump need 2^(CN0_K+1) updates before they are trusted
     settled  = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.cn0_k);
     cn0_high = cn0 >= cfg.cl_thresh && settled;

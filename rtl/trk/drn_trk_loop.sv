@@ -99,6 +99,8 @@ module drn_trk_loop
   logic [5:0] exp_excess;
   logic [5:0] exp_noise;
   logic [5:0] exp_lock;
+  logic [7:0] mant_excess;
+  logic [7:0] mant_noise;
   logic [LOG_W-1:0] log_excess;
   logic [LOG_W-1:0] log_noise;
   logic cn0_valid;
@@ -115,7 +117,9 @@ module drn_trk_loop
   logic phase_lock_next;
   logic false_lock;
   logic cn0_high;
-  wide_t cn0_wide;
+  wide_t cn0_sum;
+  logic pl_ok;
+  logic settled_lock;
 
   // loop filter
   wide_t rate_acc;
@@ -158,14 +162,15 @@ module drn_trk_loop
     return index;
   endfunction
 
-  function automatic logic [LOG_W-1:0] log_value(logic [POWER_W-1:0] bits, logic [5:0] exponent);
-    logic [7:0] mantissa;
+  function automatic logic [7:0] mantissa(logic [POWER_W-1:0] bits, logic [5:0] exponent);
     if (exponent >= 6'd8) begin
-      mantissa = 8'(bits >> (exponent - 6'd8));
-    end else begin
-      mantissa = 8'(bits << (6'd8 - exponent));
+      return 8'(bits >> (exponent - 6'd8));
     end
-    return {exponent, 8'd0} + LOG_W'(mantissa) + LOG_W'(LOG_CORR[mantissa[7:4]]);
+    return 8'(bits << (6'd8 - exponent));
+  endfunction
+
+  function automatic logic [LOG_W-1:0] log_value(logic [7:0] fraction, logic [5:0] exponent);
+    return {exponent, 8'd0} + LOG_W'(fraction) + LOG_W'(LOG_CORR[fraction[7:4]]);
   endfunction
 
   function automatic logic [31:0] if_word(logic [INPUT_W-1:0] input_sel);
@@ -277,23 +282,30 @@ module drn_trk_loop
         end
         S_SUMS: step <= S_GAIN_P;
         S_GAIN_P: step <= S_GAIN_W;
-        S_GAIN_W: step <= S_GAIN_A;
+        S_GAIN_W: step <= S_FILTER;
+        S_FILTER: step <= S_GAIN_A;
         S_GAIN_A: step <= S_FLL_W;
         S_FLL_W: step <= S_FLL_A;
         S_FLL_A: step <= S_LOG_EXP;
         S_LOG_EXP: step <= S_LOG_MANT;
-        S_LOG_MANT: step <= S_LOG_DIFF;
+        S_LOG_MANT: step <= S_LOG_SUM;
+        S_LOG_SUM: step <= S_LOG_DIFF;
         S_LOG_DIFF: step <= S_CN0_MULT;
         S_CN0_MULT: step <= S_RATE_PLL;
         S_RATE_PLL: step <= S_RATE_FLL;
-        S_RATE_FLL: step <= S_FREQ_RATE;
+        S_RATE_FLL: step <= S_RATE_SAT;
+        S_RATE_SAT: step <= S_FREQ_RATE;
         S_FREQ_RATE: step <= S_FREQ_PLL;
         S_FREQ_PLL: step <= S_FREQ_FLL;
-        S_FREQ_FLL: step <= S_LOCKS;
+        S_FREQ_FLL: step <= S_FREQ_SAT;
+        S_FREQ_SAT: step <= S_LOCKS;
         S_LOCKS: step <= S_FREQ_STEP;
-        S_FREQ_STEP: step <= S_CARRIER;
-        S_CARRIER: step <= S_DOPPLER;
-        S_DOPPLER: step <= S_AID;
+        S_FREQ_STEP: step <= S_STEP_SAT;
+        S_STEP_SAT: step <= S_CARRIER;
+        S_CARRIER: step <= S_CARRIER_SAT;
+        S_CARRIER_SAT: step <= S_DOPPLER;
+        S_DOPPLER: step <= S_DOPPLER_SAT;
+        S_DOPPLER_SAT: step <= S_AID;
         S_AID: step <= S_DLL;
         S_DLL: begin
           if (cordic_have[C_RATIO]) begin
@@ -364,20 +376,30 @@ module drn_trk_loop
         fl_avg <= (FLL_AVG_W + 2)'(freq_error) - (FLL_AVG_W + 2)'(st.fl_avg);
       end
 
-      // filter updates
+      // filter updates, shift and add in separate cycles
       S_GAIN_W: begin
         if (st.primed) begin
-          avg_p <= wide_t'(st.avg_p) + (avg_p >>> cfg.cn0_k);
-          avg_n <= wide_t'(st.avg_n) + (avg_n >>> cfg.cn0_k);
-          lp_d  <= wide_t'(st.lp_d) + (lp_d >>> cfg.pl_k);
-          lp_p  <= wide_t'(st.lp_p) + (lp_p >>> cfg.pl_k);
+          avg_p <= avg_p >>> cfg.cn0_k;
+          avg_n <= avg_n >>> cfg.cn0_k;
+          lp_d  <= lp_d >>> cfg.pl_k;
+          lp_p  <= lp_p >>> cfg.pl_k;
         end else begin
           avg_p <= power_p;
           avg_n <= power_n;
           lp_d  <= power_d;
           lp_p  <= power_p;
         end
-        fl_avg <= (FLL_AVG_W + 2)'(st.fl_avg) + (fl_avg >>> cfg.fl_k);
+        fl_avg <= fl_avg >>> cfg.fl_k;
+      end
+
+      S_FILTER: begin
+        if (st.primed) begin
+          avg_p <= wide_t'(st.avg_p) + avg_p;
+          avg_n <= wide_t'(st.avg_n) + avg_n;
+          lp_d  <= wide_t'(st.lp_d) + lp_d;
+          lp_p  <= wide_t'(st.lp_p) + lp_p;
+        end
+        fl_avg <= (FLL_AVG_W + 2)'(st.fl_avg) + fl_avg;
       end
 
       S_GAIN_A: begin
@@ -393,23 +415,37 @@ module drn_trk_loop
       end
 
       S_LOG_MANT: begin
-        log_excess <= log_value(POWER_W'(excess), exp_excess);
-        log_noise  <= log_value(POWER_W'(avg_n), exp_noise);
-        lock_shift <= (exp_lock > 6'(LOCK_SCALE_MSB)) ? exp_lock - 6'(LOCK_SCALE_MSB) : '0;
+        mant_excess <= mantissa(POWER_W'(excess), exp_excess);
+        mant_noise  <= mantissa(POWER_W'(avg_n), exp_noise);
+        lock_shift  <= (exp_lock > 6'(LOCK_SCALE_MSB)) ? exp_lock - 6'(LOCK_SCALE_MSB) : '0;
+      end
+
+      S_LOG_SUM: begin
+        log_excess <= log_value(mant_excess, exp_excess);
+        log_noise  <= log_value(mant_noise, exp_noise);
       end
 
       S_LOG_DIFF: begin
         log_ratio <= $signed({1'b0, log_excess}) - $signed({1'b0, log_noise});
+        lock_diff_scaled <= OPERAND_W'(lp_d >>> lock_shift);
       end
 
       S_CN0_MULT: ;
 
       // loop filter
-      S_RATE_PLL:  rate_acc <= wide_t'(st.rate) + term[M_PLL_A];
-      S_RATE_FLL:  rate_acc <= saturate(rate_acc + term[M_FLL_A], RATE_W);
-      S_FREQ_RATE: freq_acc <= wide_t'(st.freq) + rate_acc;
-      S_FREQ_PLL:  freq_acc <= freq_acc + term[M_PLL_W];
-      S_FREQ_FLL:  freq_acc <= saturate(freq_acc + term[M_FLL_W], FREQ_W);
+      S_RATE_PLL: rate_acc <= wide_t'(st.rate) + term[M_PLL_A];
+      S_RATE_FLL: rate_acc <= rate_acc + term[M_FLL_A];
+      S_RATE_SAT: rate_acc <= saturate(rate_acc, RATE_W);
+      S_FREQ_PLL: freq_acc <= freq_acc + term[M_PLL_W];
+      S_FREQ_FLL: freq_acc <= freq_acc + term[M_FLL_W];
+      S_FREQ_SAT: freq_acc <= saturate(freq_acc, FREQ_W);
+
+      // threshold products are ready here
+      S_FREQ_RATE: begin
+        freq_acc <= wide_t'(st.freq) + rate_acc;
+        pl_ok <= settled_lock && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > term[M_PL];
+        cn0_sum <= term[M_CN0] + wide_t'(CN0_OFFSET);
+      end
 
       // lock detectors
       S_LOCKS: begin
@@ -421,33 +457,37 @@ module drn_trk_loop
           freq_step <= (fl_avg > 0) ? wide_t'(FL_STEP) : -wide_t'(FL_STEP);
           fl_avg <= '0;
         end
-        if (!cn0_valid || cn0_wide < 0) begin
+        if (!cn0_valid || cn0_sum < 0) begin
           cn0 <= '0;
-        end else if (cn0_wide > wide_t'(8'hFF)) begin
+        end else if (cn0_sum > wide_t'(8'hFF)) begin
           cn0 <= '1;
         end else begin
-          cn0 <= CN0_W'(cn0_wide);
+          cn0 <= CN0_W'(cn0_sum);
         end
       end
 
       S_FREQ_STEP: begin
-        freq_acc <= saturate(freq_acc + freq_step, FREQ_W);
+        freq_acc <= freq_acc + freq_step;
         code_lock <= code_lock_q || cn0_high;
         st.updates <= (st.updates == '1) ? st.updates : st.updates + 1'b1;
         loss <= cl_count_next >= cl_limit;
         st.cl_count <= cl_count_next;
       end
 
+      S_STEP_SAT: freq_acc <= saturate(freq_acc, FREQ_W);
+
       S_CARRIER: begin
         st.freq  <= FREQ_W'(freq_acc);
         st.rate  <= RATE_W'(rate_acc);
-        freq_acc <= saturate(freq_acc + term[M_PLL_P], FREQ_W);
+        freq_acc <= freq_acc + term[M_PLL_P];
       end
 
-      S_DOPPLER: begin
-        doppler <=
-            DOPPLER_W'(saturate(round_shift(PRODUCT_W'(freq_acc), 5'(FREQ_FRAC)), DOPPLER_W));
-      end
+      S_CARRIER_SAT: freq_acc <= saturate(freq_acc, FREQ_W);
+
+      // rnd(C, 24) as an add, then the shift and clamp
+      S_DOPPLER: freq_acc <= wide_t'(PRODUCT_W'(freq_acc)) + (wide_t'(1) <<< (FREQ_FRAC - 1));
+
+      S_DOPPLER_SAT: doppler <= DOPPLER_W'(saturate(freq_acc >>> FREQ_FRAC, DOPPLER_W));
 
       S_AID: begin
         carrier_word <= if_word(st.input_sel) + 32'(doppler);
@@ -472,28 +512,26 @@ module drn_trk_loop
   end
 
   drn_trk_lock u_lock (
-      .cfg             (cfg),
-      .st              (st),
-      .phase_lock_q    (phase_lock_q),
-      .lp_p            (lp_p),
-      .lock_diff_scaled(lock_diff_scaled),
-      .threshold_term  (term[M_PL]),
-      .fl_avg          (fl_avg),
-      .cn0_term        (term[M_CN0]),
-      .cn0             (cn0),
-      .pl_count_next   (pl_count_next),
-      .fl_count_next   (fl_count_next),
-      .cl_count_next   (cl_count_next),
-      .cl_limit        (cl_limit),
-      .phase_lock_next (phase_lock_next),
-      .false_lock      (false_lock),
-      .cn0_high        (cn0_high),
-      .cn0_wide        (cn0_wide)
+      .cfg            (cfg),
+      .st             (st),
+      .phase_lock_q   (phase_lock_q),
+      .pl_ok          (pl_ok),
+      .fl_avg         (fl_avg),
+      .cn0            (cn0),
+      .pl_count_next  (pl_count_next),
+      .fl_count_next  (fl_count_next),
+      .cl_count_next  (cl_count_next),
+      .cl_limit       (cl_limit),
+      .phase_lock_next(phase_lock_next),
+      .false_lock     (false_lock),
+      .cn0_high       (cn0_high)
   );
+
+  // the lock filters are primed from one dump as well
+  assign settled_lock = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);
 
   // scaled lock filters for the threshold product
   always_comb begin
-    lock_diff_scaled  = OPERAND_W'(lp_d >>> lock_shift);
     lock_power_scaled = OPERAND_W'(lp_p >> lock_shift);
   end
 

@@ -90,22 +90,29 @@ package drn_trk_pkg;
     S_SUMS,
     S_GAIN_P,
     S_GAIN_W,
+    S_FILTER,
     S_GAIN_A,
     S_FLL_W,
     S_FLL_A,
     S_LOG_EXP,
     S_LOG_MANT,
+    S_LOG_SUM,
     S_LOG_DIFF,
     S_CN0_MULT,
     S_RATE_PLL,
     S_RATE_FLL,
+    S_RATE_SAT,
     S_FREQ_RATE,
     S_FREQ_PLL,
     S_FREQ_FLL,
+    S_FREQ_SAT,
     S_LOCKS,
     S_FREQ_STEP,
+    S_STEP_SAT,
     S_CARRIER,
+    S_CARRIER_SAT,
     S_DOPPLER,
+    S_DOPPLER_SAT,
     S_AID,
     S_DLL,
     S_DLL_WAIT,
@@ -233,7 +240,7 @@ package drn_trk_pkg;
     return FREQ_W'(doppler) <<< FREQ_FRAC;
   endfunction
 
-  // update count from which the C/N0 averages are trusted
+  // update count from which a filter primed from one dump is trusted
   function automatic logic [UPDATE_COUNT_W:0] settle_limit(logic [FILTER_SHIFT_W-1:0] shift);
     return (shift >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) : (UPDATE_COUNT_W + 1)'(2) << shift;
   endfunction
