@@ -593,7 +593,7 @@ figures of this chapter have not yet been measured by ``make measure``.
   The same was seen with the gains and discriminator that this design
   replaced.
 * The loop processor still has single-cycle additions of up to 50 bits and
-  a 48-bit leading-one search in one cycle. The saturations, the rounding
+  a 48-bit leading-one search (six halving levels) in one cycle. The saturations, the rounding
   of the carrier word, the filter shifts, the log mantissa shift and the
   phase lock compare each take a cycle of their own. No synthesis timing
   report of ``drn_trk`` at 613.8 MHz has been read.

@@ -151,14 +151,28 @@ module drn_trk_loop
     return value;
   endfunction
 
-  function automatic logic [5:0] leading_one(wide_t value);
-    logic [5:0] index;
-    index = '0;
-    for (int unsigned k = 0; k < POWER_W; k++) begin
-      if (value[k]) begin
-        index = 6'(k);
-      end
-    end
+  // halving search, so the depth grows with the log of the width
+  function automatic logic [5:0] leading_one(logic [POWER_W-1:0] value);
+    logic [63:0] bits64;
+    logic [31:0] bits32;
+    logic [15:0] bits16;
+    logic [ 7:0] bits8;
+    // one bit of the last pair never decides the index
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ 3:0] bits4;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [ 5:0] index;
+    bits64 = 64'(value);
+    index[5] = |bits64[63:32];
+    bits32 = index[5] ? bits64[63:32] : bits64[31:0];
+    index[4] = |bits32[31:16];
+    bits16 = index[4] ? bits32[31:16] : bits32[15:0];
+    index[3] = |bits16[15:8];
+    bits8 = index[3] ? bits16[15:8] : bits16[7:0];
+    index[2] = |bits8[7:4];
+    bits4 = index[2] ? bits8[7:4] : bits8[3:0];
+    index[1] = |bits4[3:2];
+    index[0] = index[1] ? bits4[3] : bits4[1];
     return index;
   endfunction
 
@@ -408,9 +422,9 @@ module drn_trk_loop
 
       // log domain c/n0 and lock scaling
       S_LOG_EXP: begin
-        exp_excess <= leading_one(excess);
-        exp_noise  <= leading_one(avg_n);
-        exp_lock   <= leading_one(lp_p);
+        exp_excess <= leading_one(POWER_W'(excess));
+        exp_noise  <= leading_one(POWER_W'(avg_n));
+        exp_lock   <= leading_one(POWER_W'(lp_p));
         cn0_valid  <= excess > 0 && avg_n != '0;
       end
 

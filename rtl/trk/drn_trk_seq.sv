@@ -149,15 +149,32 @@ module drn_trk_seq
     return (int'(input_sel) < MAX_INPUTS) ? cfg.if_word[input_sel] : '0;
   endfunction
 
+  // halving search for the lowest request, 0 when there is none
   function automatic logic [CHANNEL_W-1:0] lowest(logic [NUM_CHANNELS-1:0] request);
-    logic [CHANNEL_W-1:0] index;
-    index = '0;
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      if (request[c]) begin
-        index = CHANNEL_W'(c);
-      end
-    end
-    return index;
+    logic [127:0] bits128;
+    logic [ 63:0] bits64;
+    logic [ 31:0] bits32;
+    logic [ 15:0] bits16;
+    logic [  7:0] bits8;
+    // one bit of the last pair never decides the index
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  3:0] bits4;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [  6:0] index;
+    bits128 = 128'(request);
+    index[6] = ~|bits128[63:0];
+    bits64 = index[6] ? bits128[127:64] : bits128[63:0];
+    index[5] = ~|bits64[31:0];
+    bits32 = index[5] ? bits64[63:32] : bits64[31:0];
+    index[4] = ~|bits32[15:0];
+    bits16 = index[4] ? bits32[31:16] : bits32[15:0];
+    index[3] = ~|bits16[7:0];
+    bits8 = index[3] ? bits16[15:8] : bits16[7:0];
+    index[2] = ~|bits8[3:0];
+    bits4 = index[2] ? bits8[7:4] : bits8[3:0];
+    index[1] = ~|bits4[1:0];
+    index[0] = ~(index[1] ? bits4[2] : bits4[0]);
+    return (request == '0) ? '0 : CHANNEL_W'(index);
   endfunction
 
   function automatic logic in_range(logic [CHANNEL_W-1:0] channel);
