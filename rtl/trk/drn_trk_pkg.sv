@@ -38,6 +38,10 @@ package drn_trk_pkg;
   localparam logic [MANT_W-1:0] CN0_SCALE = 16'd3083;
   localparam int unsigned CN0_OFFSET = 120;
   localparam logic signed [FREQ_W-1:0] FL_STEP = 48'sd586979423574;
+  // 2^14 x 16 / (2 pi): 2^-16 rad to 2^-20 cycle
+  localparam logic [MANT_W-1:0] NORM_SCALE = 16'd41722;
+  localparam logic [SHIFT_W-1:0] NORM_SHIFT = 5'd14;
+  localparam int unsigned ROOT_W = POWER_W / 2;
 
   typedef struct packed {
     logic [SHIFT_W-1:0] shift;
@@ -54,7 +58,8 @@ package drn_trk_pkg;
 
   typedef struct packed {
     trk_gain_set_t [1:0] gains;
-    trk_gain_t dll;
+    trk_gain_t [1:0] dll;
+    logic [CN0_W-1:0] weak_cn0;
     logic [FILTER_SHIFT_W-1:0] cn0_k;
     logic [FILTER_SHIFT_W-1:0] pl_k;
     logic [FILTER_SHIFT_W-1:0] fl_k;
@@ -70,6 +75,79 @@ package drn_trk_pkg;
     logic [31:0] code_nominal;
     logic [MAX_INPUTS-1:0][31:0] if_word;
   } trk_cfg_t;
+
+  // dump update steps and operand tags
+  typedef enum logic [5:0] {
+    S_IDLE,
+    S_FOLD,
+    S_ISSUE,
+    S_WAIT_CORDIC,
+    S_WAIT_ROOT,
+    S_NORM_ISSUE,
+    S_NORM_WAIT,
+    S_NORM_SCALE,
+    S_NORM_PRODUCT,
+    S_SUMS,
+    S_GAIN_P,
+    S_GAIN_W,
+    S_FILTER,
+    S_GAIN_A,
+    S_FLL_W,
+    S_FLL_A,
+    S_LOG_EXP,
+    S_LOG_MANT,
+    S_LOG_SUM,
+    S_LOG_DIFF,
+    S_CN0_MULT,
+    S_RATE_PLL,
+    S_RATE_FLL,
+    S_RATE_SAT,
+    S_FREQ_RATE,
+    S_FREQ_PLL,
+    S_FREQ_FLL,
+    S_FREQ_SAT,
+    S_LOCKS,
+    S_FREQ_STEP,
+    S_STEP_SAT,
+    S_CARRIER,
+    S_CARRIER_SAT,
+    S_DOPPLER,
+    S_DOPPLER_SAT,
+    S_AID,
+    S_DLL,
+    S_DLL_WAIT,
+    S_CODE_AID,
+    S_CODE_DLL,
+    S_DONE
+  } trk_step_e;
+
+  typedef enum logic [TAG_W-1:0] {
+    C_PROMPT = 3'd0,
+    C_FIRST  = 3'd1,
+    C_SECOND = 3'd2,
+    C_EARLY  = 3'd3,
+    C_LATE   = 3'd4,
+    C_RATIO  = 3'd5,
+    C_NORM   = 3'd6
+  } trk_cordic_tag_e;
+
+  typedef enum logic [3:0] {
+    M_IP2   = 4'd0,
+    M_QP2   = 4'd1,
+    M_IN2   = 4'd2,
+    M_QN2   = 4'd3,
+    M_PLL_P = 4'd4,
+    M_PLL_W = 4'd5,
+    M_PLL_A = 4'd6,
+    M_FLL_W = 4'd7,
+    M_FLL_A = 4'd8,
+    M_AID   = 4'd9,
+    M_DLL   = 4'd10,
+    M_PL    = 4'd11,
+    M_CN0   = 4'd12,
+    M_NORM  = 4'd13
+  } trk_mult_tag_e;
+  localparam int unsigned NUM_MULT_TAGS = 14;
 
   // one loop-state RAM word per channel
   typedef struct packed {
@@ -160,6 +238,11 @@ package drn_trk_pkg;
       doppler = DOPPLER_W'(word);
     end
     return FREQ_W'(doppler) <<< FREQ_FRAC;
+  endfunction
+
+  // update count from which a filter primed from one dump is trusted
+  function automatic logic [UPDATE_COUNT_W:0] settle_limit(logic [FILTER_SHIFT_W-1:0] shift);
+    return (shift >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) : (UPDATE_COUNT_W + 1)'(2) << shift;
   endfunction
 
   // rnd(freq, 24) as a signed carrier word offset
