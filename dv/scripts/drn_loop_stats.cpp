@@ -14,6 +14,8 @@ namespace {
 struct Run {
   int updates = 0;
   int lock_at = -1;
+  int locked_updates = 0;
+  int lost_at = -1;
   bool lost = false;
   double sum = 0.0;
   double sum2 = 0.0;
@@ -21,12 +23,13 @@ struct Run {
   int slips = 0;
 };
 
-// one channel from a host start, the loop closed through the dump generator
+// one channel from a host start, the loop closed through the dump generator; with settle at 0 the channel
+// runs at the test level from its start and is measured from its first update
 Run run(double cn0, double seconds, double settle, double duty, double freq_error, double code_error,
         double rate, uint32_t seed) {
   TrkModel model(1);
   DumpGen gen(seed);
-  gen.cn0_dbhz = std::max(cn0, 45.0);
+  gen.cn0_dbhz = settle > 0 ? std::max(cn0, 45.0) : cn0;
   gen.doppler_hz = 1234.5;
   gen.rate_hz_s = rate;
   gen.carrier_phase_cycles = 0.3;
@@ -58,14 +61,20 @@ Run run(double cn0, double seconds, double settle, double duty, double freq_erro
     result.updates++;
     if (loss) {
       result.lost = true;
+      result.lost_at = k;
       break;
     }
     gen.apply(word);
-    if (result.lock_at < 0 && model.channel(0).phase_lock) result.lock_at = k;
+    if (model.channel(0).phase_lock) {
+      if (result.lock_at < 0) result.lock_at = k;
+      result.locked_updates++;
+    }
 
     // pull in at 45 dB-Hz or more, then hold the channel at the test level for a second before measuring
-    if (k == skip) gen.cn0_dbhz = cn0;
-    if (k < skip + 1000) continue;
+    if (skip > 0) {
+      if (k == skip) gen.cn0_dbhz = cn0;
+      if (k < skip + 1000) continue;
+    }
 
     // costas error, half-cycle ambiguity removed against the settled branch
     double error = gen.phase_error_cycles;
@@ -115,6 +124,16 @@ int main(int argc, char **argv) {
                 duty, r.slips, r.lost, rms(r), r.lock_at);
     return 0;
   }
+  if (mode == "settle" && argc >= 4) {
+    double cn0 = std::atof(argv[2]);
+    double seconds = std::atof(argv[3]);
+    uint32_t seed = argc > 4 ? uint32_t(std::atoi(argv[4])) : 1;
+    Run r = run(cn0, seconds, 0.0, 0.0, 0.0, 0.0, 0.0, seed);
+    std::printf("settle cn0 %.1f seconds %.1f seed %u slips %d lost %d lost_ms %d lock_ms %d locked_ms %d "
+                "rms_cycles %.6f\n",
+                cn0, seconds, seed, r.slips, r.lost, r.lost_at, r.lock_at, r.locked_updates, rms(r));
+    return 0;
+  }
   if (mode == "pullin" && argc >= 5) {
     double cn0 = std::atof(argv[2]);
     double freq = std::atof(argv[3]);
@@ -126,7 +145,8 @@ int main(int argc, char **argv) {
     return 0;
   }
   std::fprintf(stderr,
-               "usage: %s jitter CN0 SECONDS [SEED] | slips CN0 SECONDS DUTY [SEED] | pullin CN0 HZ CHIPS [SEED]\n",
+               "usage: %s jitter CN0 SECONDS [SEED] | slips CN0 SECONDS DUTY [SEED] | settle CN0 SECONDS [SEED] | "
+               "pullin CN0 HZ CHIPS [SEED]\n",
                argv[0]);
   return 2;
 }

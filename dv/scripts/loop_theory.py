@@ -10,6 +10,8 @@ INTEGRATION_S = 1e-3
 JITTER_LIMIT = 0.20
 LEVELS = [30.0, 35.0, 40.0, 45.0]
 SECONDS = 10.0
+SLIP_SEEDS = [1, 2, 3]
+SETTLE_SEEDS = [1, 2, 3]
 
 
 def theory_cycles(cn0_dbhz):
@@ -19,18 +21,22 @@ def theory_cycles(cn0_dbhz):
     return np.sqrt(variance) / (2.0 * np.pi)
 
 
-def fields(line):
-    words = line.split()
+def run(program, *args):
+    out = subprocess.run([program, *[str(a) for a in args]], check=True, capture_output=True, text=True)
+    words = out.stdout.split()
+    if len(words) < 3 or words[0] != args[0]:
+        raise RuntimeError(f"unparsed output of {args}: {out.stdout!r}")
     return {words[k]: words[k + 1] for k in range(1, len(words) - 1, 2)}
 
 
 def main():
     program = sys.argv[1]
+    passed = 0
     failed = 0
-    print("C/N0 dB-Hz  theory cycles  measured cycles  ratio  95% interval  verdict")
+
+    print("C/N0 dB-Hz  theory cycles  measured cycles  ratio  95% interval  slips  verdict")
     for level in LEVELS:
-        out = subprocess.run([program, "jitter", str(level), str(SECONDS)], check=True, capture_output=True, text=True)
-        f = fields(out.stdout.strip())
+        f = run(program, "jitter", level, SECONDS)
         measured = float(f["rms_cycles"])
         expected = theory_cycles(level)
         ratio = measured / expected
@@ -39,17 +45,35 @@ def main():
         low = ratio * np.sqrt(dof / stats.chi2.ppf(0.975, dof))
         high = ratio * np.sqrt(dof / stats.chi2.ppf(0.025, dof))
         ok = abs(ratio - 1.0) <= JITTER_LIMIT and int(f["slips"]) == 0 and f["lost"] == "0"
+        passed += ok
         failed += not ok
-        print(f"{level:10.1f}  {expected:13.5f}  {measured:15.5f}  {ratio:5.2f}  {low:5.2f}-{high:4.2f}  "
-              f"{'met' if ok else 'missed'}")
+        print(f"{level:10.1f}  {expected:13.5f}  {measured:15.5f}  {ratio:5.2f}  {low:5.2f} to {high:4.2f}  "
+              f"{f['slips']:>5}  {'met' if ok else 'missed'}")
 
-    out = subprocess.run([program, "slips", "35", str(SECONDS), "0.05"], check=True, capture_output=True, text=True)
-    f = fields(out.stdout.strip())
-    ok = int(f["slips"]) == 0 and f["lost"] == "0"
-    failed += not ok
-    print(f"slips at 35 dB-Hz, 5 % blanked, {SECONDS:.0f} s: {f['slips']} ({'met' if ok else 'missed'})")
-    print(f"{len(LEVELS) + 1 - failed} passed, {failed} failed")
+    for seed in SLIP_SEEDS:
+        f = run(program, "slips", 35, SECONDS, 0.05, seed)
+        ok = int(f["slips"]) == 0 and f["lost"] == "0"
+        passed += ok
+        failed += not ok
+        print(f"35 dB-Hz, 5 % blanked, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, "
+              f"lock {'lost' if f['lost'] == '1' else 'held'}, jitter {float(f['rms_cycles']):.5f} cycle "
+              f"({'met' if ok else 'missed'})")
+
+    # start at the right frequency, straight at 30 dB-Hz, with no pull-in at a higher level
+    for seed in SETTLE_SEEDS:
+        f = run(program, "settle", 30, SECONDS, seed)
+        ok = int(f["slips"]) == 0 and f["lost"] == "0"
+        passed += ok
+        failed += not ok
+        lost = f"lost at {int(f['lost_ms']) / 1000:.2f} s" if f["lost"] == "1" else "held"
+        first = f"{int(f['lock_ms']) / 1000:.2f} s" if int(f["lock_ms"]) >= 0 else "never"
+        print(f"settling at 30 dB-Hz, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, lock {lost}, "
+              f"phase lock first at {first}, {int(f['locked_ms']) / 1000:.2f} s in phase lock "
+              f"({'met' if ok else 'missed'})")
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
