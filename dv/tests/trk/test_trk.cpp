@@ -1085,6 +1085,128 @@ void test_host_update_if(Results &results, Harness &h) {
   results.check("host_update_if", check.ok(), check.why());
 }
 
+
+// every operation on a channel beyond the build's count completes at once with CMD_BAD_CHANNEL
+void test_bad_channel_ops(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.command(host_start(2, 3, 500, h.now + 10000));
+  h.settle();
+  size_t words = h.seen.size();
+  int inits = h.inits;
+  const int ops[] = {1, 2, 3};
+  const int channels[] = {CHANNELS, 100, 127};
+  int reports = 0;
+  for (int op : ops) {
+    for (int channel : channels) {
+      ChanCommand c = host_start(0, 1, 0, h.now + 10000);
+      c.op = op;
+      c.channel = channel;
+      size_t done_before = h.done.size();
+      uint64_t at = h.bench.cycle;
+      h.command(c);
+      h.bench.wait_for([&h, done_before] { return h.done.size() > done_before; }, 100);
+      bool answered = h.done.size() == done_before + 1 && h.done.back().status == CMD_BAD_CHANNEL &&
+                      h.done.back().host && h.done.back().channel == channel;
+      check.expect(answered, format("op %d on channel %d: %s", op, channel,
+                                    h.done.size() > done_before
+                                        ? format("status %d host %d", h.done.back().status, h.done.back().host).c_str()
+                                        : "no completion within 100 cycles"));
+      if (answered) {
+        reports++;
+        check.expect(h.done.back().cycle - at < 20, format("op %d on channel %d answered after %llu cycles", op,
+                                                           channel, (unsigned long long)(h.done.back().cycle - at)));
+      }
+      h.bench.step(5);
+      check.expect(h.bench.top.cmd_ready, format("cmd_ready low after op %d on channel %d", op, channel));
+    }
+  }
+  h.settle();
+  check.expect(reports == 9, format("%d of 9 commands answered with CMD_BAD_CHANNEL", reports));
+  check.expect(h.seen.size() == words, "a command for a missing channel wrote a mailbox word");
+  check.expect(h.inits == inits, "a command for a missing channel sent a start notice");
+  for (int c = 0; c < CHANNELS; c++)
+    check.expect(h.generation(c) == h.model.channel(c).gen,
+                 format("chan_gen[%d] %d, model %d", c, h.generation(c), h.model.channel(c).gen));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("bad_channel_ops", check.ok(), check.why());
+}
+
+// an acknowledge completion and a sequencer completion meeting in one cycle: the acknowledge goes out first
+void test_done_collision(Results &results, Harness &h) {
+  Checker check;
+  h.mbox_stall = 0;
+  Handover ho;
+  ho.channel = 90;
+  ho.gen = 0;
+  ho.prn = 3;
+  ho.code = codes[2];
+  ho.capture_count = h.now - 1000;
+
+  // sweep the handover across the acknowledge of a host start, so one trial lands its discard on the same cycle
+  struct Trial {
+    int64_t start_done = 0;
+    int64_t discard_done = 0;
+    int64_t latency = 0;
+  };
+  std::vector<Trial> trials;
+  std::map<int64_t, int> latencies;
+  for (int offset = 0; offset < 40; offset++) {
+    h.restart();
+    h.command(host_start(11, 6, 200, h.now + 10000));
+    uint64_t accepted = h.bench.cycle;
+    h.bench.step(offset);
+    h.ho = ho;
+    h.ho.capture_count = h.now - 1000;
+    h.ho_pending = true;
+    uint64_t offered = h.bench.cycle;
+    h.bench.wait_for([&h] { return h.done.size() >= 2 && !h.ho_pending; }, 400);
+    h.bench.step(20);
+    int ok = 0;
+    int stale = 0;
+    Trial t;
+    for (const auto &d : h.done) {
+      if (d.host && d.channel == 11 && d.status == CMD_OK) {
+        ok++;
+        t.start_done = int64_t(d.cycle - accepted);
+      } else if (!d.host && d.channel == 90 && d.status == CMD_STALE) {
+        stale++;
+        t.discard_done = int64_t(d.cycle - accepted);
+        t.latency = int64_t(d.cycle - offered);
+      }
+    }
+    check.expect(ok == 1 && stale == 1 && h.done.size() == 2,
+                 format("offset %d: %zu completions, %d CMD_OK for the start, %d CMD_STALE for the handover", offset,
+                        h.done.size(), ok, stale));
+    check.expect(h.mismatches == 0, h.why());
+    RegResult r = h.regs.read(0x0A4);
+    check.expect(r.done && r.data == 1, format("offset %d: HO_DISCARDED %u", offset, r.data));
+    if (std::getenv("DRN_VERBOSE"))
+      std::printf("  offset %d: start done %+lld, discard done %+lld\n", offset, (long long)t.start_done,
+                  (long long)t.discard_done);
+    if (ok == 1 && stale == 1) {
+      trials.push_back(t);
+      latencies[t.latency]++;
+    }
+  }
+
+  // the usual discard latency is the most frequent one; a collision shows as one cycle more, right behind the start
+  int64_t usual = 0;
+  int most = 0;
+  for (const auto &[latency, count] : latencies)
+    if (count > most) {
+      most = count;
+      usual = latency;
+    }
+  int collisions = 0;
+  for (const auto &t : trials) collisions += t.latency == usual + 1 && t.discard_done == t.start_done + 1;
+  check.expect(trials.size() == 40, format("%zu of 40 trials complete", trials.size()));
+  check.expect(collisions == 1, format("%d trials with both completions in one cycle", collisions));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  h.mbox_stall = 8;
+  results.check("done_collision", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1113,6 +1235,8 @@ int main(int argc, char **argv) {
     test_false_lock_step(results, *h);
     test_stop_generation(results, *h);
     test_host_update_if(results, *h);
+    test_bad_channel_ops(results, *h);
+    test_done_collision(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
