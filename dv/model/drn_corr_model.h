@@ -57,6 +57,7 @@ struct MeasEntry {
   uint32_t carrier_word = 0;
   int cn0 = 0;
   int lock = 0;
+  bool sense = false;
 };
 
 struct CorrSample {
@@ -90,6 +91,8 @@ class CorrModel {
   std::vector<CorrDump> dumps;
   std::vector<MboxAck> acks;
   std::vector<MeasEntry> meas;
+  // carrier sense of each channel as its slot samples it while latching a measurement
+  std::vector<bool> carrier_sense;
   uint32_t discard_count = 0;
   uint32_t late_count = 0;
 
