@@ -1123,27 +1123,110 @@ channel, fed with the mailbox words of the design.
        to 3, so noise alone triggers the false-lock step. A carrier step of
        500 Hz, the phase lock bit cleared, every word bit-exact.
 
-Two tests were added for the mutants M02 and M06, which the tests above let
-through. Each passes on the design and fails on a copy with its mutant
-applied (``make test-trk``, 19 passed and 0 failed on the design).
-``stop_bumps_generation`` stops a locked channel from the host and checks that ``chan_gen`` rises by one at the stop and by one more at the next start, that ``MBOX_STOP`` carries the new generation, and that a dump of the old generation sent after the stop only counts in ``STALE_DUMPS``.
-``host_update_if`` writes a different nonzero IF word to each input (1.023, 4.092 and 2.5575 MHz), sends a host update 40 Hz below a locked channel on input 2 and compares the mailbox words of the next 20 epochs with the model bit for bit.
+   * - ``stop_bumps_generation``
+     - A host stop of a locked channel. ``chan_gen`` rises by one at the
+       stop and by one more at the next start, ``MBOX_STOP`` carries the new
+       generation, and a dump of the old generation sent after the stop only
+       counts in ``STALE_DUMPS``.
+   * - ``host_update_if``
+     - A different IF word on each input (1.023, 4.092 and 2.5575 MHz) and a
+       host update 40 Hz below a locked channel on input 2. The mailbox words
+       of the next 20 epochs bit-exact.
+   * - ``bad_channel_ops``
+     - A start, a stop and an update for each of the channels 80, 100 and
+       127 complete with ``CMD_BAD_CHANNEL`` within 20 cycles, and
+       ``cmd_ready`` is high again. No mailbox word, no start notice and no
+       change of ``chan_gen``.
+   * - ``done_collision``
+     - A handover for channel 90 offered 0 to 39 cycles after a host start,
+       with the mailbox always ready. Every trial gives exactly one
+       ``CMD_OK`` for the start and one ``CMD_STALE`` with ``host`` = 0 for
+       the handover. The cover point is the one trial in which the discard
+       falls on the acknowledge's cycle and leaves one cycle after it.
+
+Mutants
+~~~~~~~
+
+The rows of unit ``trk`` in ``dv/mutants/mutants.tsv`` are deliberate test
+bugs. Each was applied to a copy of the tree, located by its text, and
+``make test-trk`` was run on the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 20 30
+
+   * - Row
+     - Fault
+     - Verdict
+     - Failing test
+   * - M02
+     - A host stop does not bump the generation.
+     - killed
+     - ``stop_bumps_generation``
+   * - M05
+     - A start sets the code lock bit instead of clearing it.
+     - killed
+     - ``update_exact`` and nine others
+   * - M06
+     - Host start folding adds the IF word instead of subtracting it.
+     - killed
+     - ``host_update_if``
+   * - M12
+     - The completion of a stop for a missing channel is never raised.
+     - killed
+     - ``bad_channel_ops``
+   * - M13
+     - A sequencer completion is sent in the acknowledge's cycle instead
+       of one cycle later.
+     - killed
+     - ``done_collision``
+   * - M15
+     - A slip is taken without ``slip_valid``.
+     - killed
+     - ``command_errors``
+
+Since the table was drawn, ``drn_trk.sv`` gained one line above these rows,
+so each fault now sits one line below its recorded number. The text of M12
+occurs eight times in the file, and M12 was applied to the line that follows
+its recorded line through that edit.
 
 Loop statistics
 ~~~~~~~~~~~~~~~
 
-``dv/scripts/run_loop_stats.sh`` builds ``dv/scripts/drn_loop_stats.cpp``
-with the tracking model and the dump generator and runs
-``dv/scripts/loop_theory.py``, which compares the PLL phase jitter with the
-thermal-noise figure of a Costas loop, sqrt(Bn / (C/N0) x (1 + 1 / (2 T
-C/N0))) / 2 pi cycles with Bn = 10 Hz and T = 1 ms. Each run starts a
-channel at 1,234.5 Hz with the register reset values, pulls it in at
-45 dB-Hz for 2 s, holds it at the test level for 1 s and then measures for
-10 s. The jitter is the standard deviation of the true phase error of the
-replica at mid-integration, taken modulo half a cycle. A slip is a change of
-that error by half a cycle or more. The 95 % interval assumes 4 Bn
-independent errors per second. The script needs NumPy and SciPy and runs
-outside ``make test``.
+``make measure`` runs ``dv/scripts/run_loop_stats.sh``, which builds
+``dv/scripts/drn_loop_stats.cpp`` with the tracking model and the dump
+generator and runs ``dv/scripts/loop_theory.py``. The script compares the PLL
+phase jitter with the thermal-noise figure of a Costas loop,
+sqrt(Bn / (C/N0) x (1 + 1 / (2 T C/N0))) / 2 pi cycles with Bn = 10 Hz and
+T = 1 ms. Every run uses the register reset values and a signal at
+1,234.5 Hz without Doppler rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Run
+   * - Jitter
+     - Start at the right frequency, pull in at 45 dB-Hz for 2 s, hold at the
+       test level (30, 35, 40 and 45 dB-Hz) for 1 s and measure for 10 s.
+       Seed 1.
+   * - Slips
+     - As the jitter case at 35 dB-Hz with 5 % of the samples blanked, on
+       seeds 1, 2 and 3.
+   * - Settling
+     - Start at the right frequency straight at 30 dB-Hz and run for 10 s
+       from the first update, on seeds 1, 2 and 3. Slips are counted from the
+       first update.
+
+The jitter is the standard deviation of the true phase error of the replica
+at mid-integration, taken modulo half a cycle. A slip is a change of that
+error by half a cycle or more. The 95 % interval assumes 4 Bn independent
+errors per second. A jitter case passes within 20 % of theory with no slip
+and no loss of lock, and a slip or settling case passes with no slip and no
+loss of lock. The script ends with the line ``N passed, N failed`` and exits
+with an error when a case fails. It needs NumPy and SciPy and runs outside
+``make test``.
 
 Results
 ~~~~~~~
@@ -1164,7 +1247,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 17
+     - 21
      - 0
      -
 
@@ -1178,24 +1261,29 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - Command
    * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
      - within 20 %
-     - 0.00309 cycle, 1.08
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.00309 cycle, 1.08 (1.01 to 1.16)
+     - ``make measure``
    * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
      - within 20 %
-     - 0.00574 cycle, 1.11
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.00574 cycle, 1.11 (1.04 to 1.20)
+     - ``make measure``
    * - PLL jitter at 35 dB-Hz against theory (0.00963 cycle)
      - within 20 %
-     - 0.01065 cycle, 1.11
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.01065 cycle, 1.11 (1.03 to 1.19)
+     - ``make measure``
    * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
      - within 20 %
-     - 0.02577 cycle, 1.32, not met
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.02577 cycle, 1.32 (1.24 to 1.42), not met
+     - ``make measure``
    * - Cycle slips in 10 s at 35 dB-Hz, 5 % of samples blanked
      - none
-     - none
-     - ``dv/scripts/run_loop_stats.sh``
+     - none on seeds 1, 2 and 3
+     - ``make measure``
+   * - Settling for 10 s at 30 dB-Hz from the right frequency
+     - no slip, lock held
+     - 480, 480 and 284 half-cycle slips, lock lost after 6.83, 9.59 and
+       2.72 s, not met
+     - ``make measure``
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
      - 53
@@ -1205,7 +1293,8 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 4,320 cycles
      - ``make test-trk``
 
-The jitter and slip figures come from the model and the dump generator. The
+The jitter, slip and settling figures come from the model and the dump
+generator, and each jitter ratio is followed by its 95 % interval. The
 RTL matches the model word for word in every closed-loop test of ``trk``,
 over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.
 
