@@ -1164,11 +1164,12 @@ bugs. Each was applied to a copy of the tree, located by its text, and
      - killed
      - ``stop_bumps_generation``
    * - M05
-     - A start sets the code lock bit instead of clearing it.
+     - A clear of a channel's code lock bit sets it instead.
      - killed
      - ``update_exact`` and nine others
    * - M06
-     - Host start folding adds the IF word instead of subtracting it.
+     - Folding a host carrier word adds the IF word instead of
+       subtracting it.
      - killed
      - ``host_update_if``
    * - M12
@@ -1176,8 +1177,8 @@ bugs. Each was applied to a copy of the tree, located by its text, and
      - killed
      - ``bad_channel_ops``
    * - M13
-     - A sequencer completion is sent in the acknowledge's cycle instead
-       of one cycle later.
+     - A sequencer completion that meets an acknowledge completion is
+       lost.
      - killed
      - ``done_collision``
    * - M15
