@@ -144,13 +144,13 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - REQ_THRESH
      - 15:0
      - RW
-     - 0
+     - 0x0300
      - Alpha, unsigned Q8.8.
    * -
      -
      - 31:16
      - RW
-     - 0
+     - 0x0100
      - Beta, unsigned Q8.8.
    * - 0x020
      - REQ_TAPS
@@ -222,13 +222,13 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - VERIFY
      - 15:0
      - RW
-     - 0x0400
+     - 0x0280
      - Alpha of a dwell on a non-edge candidate, Q8.8.
    * -
      -
      - 31:16
      - RW
-     - 0x0400
+     - 0x0366
      - Alpha of each edge dwell, Q8.8.
    * - 0x04C
      - EDGE

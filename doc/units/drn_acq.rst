@@ -471,5 +471,7 @@ Not built
 
 Every part of the search described above is built. Timing at 613.8 MHz has
 not been checked by synthesis (the DR-11 row of the design review needs it).
-The detection thresholds and the reset values of ``VERIFY``, ``RESEARCH_THRESH``
-and ``SCALE`` are placeholders until they are tuned on the model.
+The reset values of ``REQ_THRESH`` and ``VERIFY`` are the thresholds with
+which the detection figure is measured on the model (``make measure``), so a
+search that leaves them unchanged runs at that operating point. The reset
+values of ``RESEARCH_THRESH`` and ``SCALE`` have not been tuned.
