@@ -254,6 +254,69 @@ bytes 8k to 8k + 7, little-endian.
        bit i (bit 0 is the first decoded bit) is F[511 - i], and F[25:0] is
        zero.
 
+Measurement ring entry
+----------------------
+
+A measurement entry is 64 bytes, written as one 8-beat INCR burst, with the
+same byte order as a message entry. One entry is written for every active
+channel of an epoch, and all entries of an epoch carry the same sample count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - Marker ``0xB2B1``
+   * - 0
+     - 23:16
+     - Channel
+   * - 0
+     - 31:24
+     - Generation
+   * - 0
+     - 39:32
+     - C/N0
+   * - 0
+     - 41:40
+     - Lock state (bit 40 code lock, bit 41 phase lock)
+   * - 0
+     - 42
+     - Carrier sense applied
+   * - 0
+     - 61:48
+     - Chip index of the code phase
+   * - 1
+     - 63:0
+     - Sample count of the epoch
+   * - 2
+     - 63:0
+     - Receiver time offset in force at the epoch
+   * - 3
+     - 31:0
+     - Code epoch count
+   * - 3
+     - 63:32
+     - Code phase fraction, 2^-32 chip
+   * - 4
+     - 63:0
+     - Carrier phase in 2^-32 cycles, 64-bit two's complement (bits 63:32
+       are the cycle count)
+   * - 5
+     - 31:0
+     - Carrier word in force
+   * - 6 to 7
+     - 63:0
+     - Zero
+
+The carrier phase already contains the half-cycle correction of frame sync.
+When the channel's carrier sense bit is set at the epoch sample, half a cycle
+(2^31) has been added to beat 4 and bit 42 is set. The bit and the phase are
+taken at the same sample, so software uses beat 4 as it stands. All bits not
+listed are zero.
+
 Register regions
 ----------------
 

@@ -42,6 +42,9 @@ Ports
      - in
      - Measurement epoch announcement (sample count S and time offset),
        valid for one cycle.
+   * - ``carrier_sense[c]``
+     - in
+     - Carrier sense bit of channel c from ``drn_trk``, the value in force.
    * - ``mbox_valid``, ``mbox_ready``, ``mbox``
      - in, out, in
      - Mailbox writes from ``drn_trk``. ``mbox_ready`` depends combinationally on
@@ -383,13 +386,27 @@ replaces it. The announcement must arrive before the tick of sample S.
 
 When sample S is processed every slot latches, into its engine's measurement
 buffer, the values with which it processes that sample: E, the chip index x
-and code fraction phi from before the sample's advance, K and theta from
-before the sample's advance, the carrier word in force after step 1, C/N0
-and lock after the mailbox, and its generation. A slot that does not process
-sample S (idle, armed for a later sample, or stopped or started by a mailbox
-entry in that visit) latches ``active`` = 0 and its generation, and its other
-fields read 0. Every slot of every engine latches during the same sample, in
-stage 8 of its visit.
+and code fraction phi from before the sample's advance, the carrier phase
+from before the sample's advance, the carrier word in force after step 1,
+C/N0 and lock after the mailbox, and its generation. A slot that does not
+process sample S (idle, armed for a later sample, or stopped or started by a
+mailbox entry in that visit) latches ``active`` = 0 and its generation, and
+its other fields read 0. Every slot of every engine latches during the same
+sample, in stage 8 of its visit.
+
+The latched carrier phase carries the half-cycle correction of frame sync.
+The slot samples ``carrier_sense`` of its channel in the same stage 8 cycle
+in which it latches, and when the bit is set it adds half a cycle to the
+64-bit phase formed by K and theta:
+
+.. code-block:: text
+
+   {K_m, theta_m} = {K, theta} + sense x 2^31   (modulo 2^64)
+
+so ``theta_m = theta xor (sense << 31)`` and ``K_m = K + (sense and theta[31])``.
+The sampled bit is latched as ``sense``. A slip that toggles the bit after
+that cycle affects the next epoch only, so the phase and the bit of one entry
+always belong to the same sample S.
 
 When the last slot has latched, the epoch is streamed from the buffer. The
 stream sends one ``drn_meas_t`` per channel of the build, in channel order,
@@ -409,7 +426,9 @@ leave at up to one per cycle.
    * - ``epoch``, ``chip``, ``code_fraction``
      - Code phase: E, x and phi.
    * - ``carrier_cycles``, ``carrier_fraction``
-     - Carrier phase: K and theta.
+     - Carrier phase K_m and theta_m, with the half-cycle correction.
+   * - ``sense``
+     - Carrier sense bit applied to the carrier phase.
    * - ``carrier_word``
      - Carrier word in force.
    * - ``cn0``, ``lock``
