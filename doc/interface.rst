@@ -283,9 +283,6 @@ channel of an epoch, and all entries of an epoch carry the same sample count.
      - 41:40
      - Lock state (bit 40 code lock, bit 41 phase lock)
    * - 0
-     - 42
-     - Carrier sense applied
-   * - 0
      - 61:48
      - Chip index of the code phase
    * - 1
@@ -313,9 +310,8 @@ channel of an epoch, and all entries of an epoch carry the same sample count.
 
 The carrier phase already contains the half-cycle correction of frame sync.
 When the channel's carrier sense bit is set at the epoch sample, half a cycle
-(2^31) has been added to beat 4 and bit 42 is set. The bit and the phase are
-taken at the same sample, so software uses beat 4 as it stands. All bits not
-listed are zero.
+(2^31) has been added to beat 4, so software uses beat 4 as it stands. All
+bits not listed are zero.
 
 Register regions
 ----------------

@@ -404,9 +404,9 @@ in which it latches, and when the bit is set it adds half a cycle to the
    {K_m, theta_m} = {K, theta} + sense x 2^31   (modulo 2^64)
 
 so ``theta_m = theta xor (sense << 31)`` and ``K_m = K + (sense and theta[31])``.
-The sampled bit is latched as ``sense``. A slip that toggles the bit after
-that cycle affects the next epoch only, so the phase and the bit of one entry
-always belong to the same sample S.
+A slip that toggles the bit after that cycle affects the next epoch only, so
+the correction of an entry always belongs to its own sample S. The entry does
+not carry the bit, which ``drn_trk`` shows in ``CHAN_STATUS``.
 
 When the last slot has latched, the epoch is streamed from the buffer. The
 stream sends one ``drn_meas_t`` per channel of the build, in channel order,
@@ -427,8 +427,6 @@ leave at up to one per cycle.
      - Code phase: E, x and phi.
    * - ``carrier_cycles``, ``carrier_fraction``
      - Carrier phase K_m and theta_m, with the half-cycle correction.
-   * - ``sense``
-     - Carrier sense bit applied to the carrier phase.
    * - ``carrier_word``
      - Carrier word in force.
    * - ``cn0``, ``lock``

@@ -318,10 +318,6 @@ A measurement entry holds one active record, laid out as ``drn_meas_entry_t``
      - lock
      - ``meas.lock``
    * - 0
-     - 42
-     - sense
-     - ``meas.sense``, carrier sense bit already applied to the carrier phase
-   * - 0
      - 61:48
      - chip
      - ``meas.chip``
