@@ -164,7 +164,6 @@ void CorrModel::run(int channel, uint64_t count, const CorrSample &sample, bool 
     latch.code_fraction = slot.phi;
     // half a cycle added to the 64-bit phase {K, theta}
     bool sense = channel < int(carrier_sense.size()) && carrier_sense[channel];
-    latch.sense = sense;
     latch.carrier_cycles = slot.cycles + (sense && (slot.theta >> 31));
     latch.carrier_fraction = slot.theta ^ (uint32_t(sense) << 31);
     latch.carrier_word = slot.carrier_word;

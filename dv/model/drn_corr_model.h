@@ -57,7 +57,6 @@ struct MeasEntry {
   uint32_t carrier_word = 0;
   int cn0 = 0;
   int lock = 0;
-  bool sense = false;
 };
 
 struct CorrSample {
