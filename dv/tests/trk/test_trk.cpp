@@ -1207,6 +1207,67 @@ void test_done_collision(Results &results, Harness &h) {
   h.mbox_stall = 8;
   results.check("done_collision", check.ok(), check.why());
 }
+
+// distinct gain sets, used by the phase lock bit from before each update, through a lock, a drop and a relock
+void test_gain_sets(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+
+  // set 1 off the reset values, so an update run on the wrong set shows in its word
+  struct Write {
+    uint16_t offset;
+    Gain gain;
+    Gain *model;
+  };
+  TrkRegs &r = h.model.regs;
+  const Write writes[] = {{0x030, {33001, 0}, &r.pll_p[1]}, {0x034, {49999, 8}, &r.pll_w[1]},
+                          {0x038, {37001, 14}, &r.pll_a[1]}, {0x03C, {50001, 11}, &r.fll_w[1]},
+                          {0x040, {53501, 27}, &r.fll_a[1]}};
+  for (const auto &w : writes) {
+    uint32_t value = (uint32_t(w.gain.shift) << 16) | w.gain.mantissa;
+    RegResult done = h.regs.write(w.offset, value);
+    RegResult back = h.regs.read(w.offset);
+    check.expect(done.done && !done.error && back.data == value, format("offset %03x read back %08x", w.offset, back.data));
+    *w.model = w.gain;
+  }
+
+  int channel = 37;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(81);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 1900;
+  h.command(host_start(channel, 16, 1905, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 700);
+  check.expect(t.locked, format("no phase lock on set 1 gains (first lock after %d updates)", t.lock_at));
+
+  // a threshold that no signal meets drops the phase lock bit, and the reset value brings it back
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 120);
+  check.expect(!t.locked, "phase lock bit held with PL_THRESH at 0xFFFF");
+  h.regs.write(0x064, 8192);
+  h.model.regs.pl_thresh = 8192;
+  run_epochs(h, tracks, 400);
+  h.settle();
+  check.expect(t.locked, "no phase lock after PL_THRESH returned to its reset value");
+
+  int rises = 0;
+  int falls = 0;
+  for (size_t k = 1; k < h.seen.size(); k++) {
+    if (h.seen[k].word.op != MBOX_UPDATE || h.seen[k - 1].word.op != MBOX_UPDATE) continue;
+    bool before = h.seen[k - 1].word.lock & 2;
+    bool after = h.seen[k].word.lock & 2;
+    rises += !before && after;
+    falls += before && !after;
+  }
+  check.expect(rises == 2 && falls == 1, format("phase lock rose %d and fell %d times, 2 and 1 expected", rises, falls));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("gain_sets", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1237,6 +1298,7 @@ int main(int argc, char **argv) {
     test_host_update_if(results, *h);
     test_bad_channel_ops(results, *h);
     test_done_collision(results, *h);
+    test_gain_sets(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
