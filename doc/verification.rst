@@ -1143,6 +1143,11 @@ channel, fed with the mailbox words of the design.
        ``CMD_OK`` for the start and one ``CMD_STALE`` with ``host`` = 0 for
        the handover. The cover point is the one trial in which the discard
        falls on the acknowledge's cycle and leaves one cycle after it.
+   * - ``gain_sets``
+     - PLL and FLL gains of set 1 written off their reset values, a channel
+       at 45 dB-Hz started 5 Hz off, then ``PL_THRESH`` at 0xFFFF for
+       120 epochs and back at its reset value. Every word bit-exact, and the
+       phase lock bit rises twice and falls once.
 
 Mutants
 ~~~~~~~
@@ -1248,7 +1253,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 21
+     - 22
      - 0
      -
 
