@@ -1148,6 +1148,12 @@ channel, fed with the mailbox words of the design.
        at 45 dB-Hz started 5 Hz off, then ``PL_THRESH`` at 0xFFFF for
        120 epochs and back at its reset value. Every word bit-exact, and the
        phase lock bit rises twice and falls once.
+   * - ``research_release``
+     - A channel without signal and ``CL_LIMIT`` at 4. Each loss is answered
+       with a handover of the request's generation. ``ATTEMPTS`` counts 1, 2
+       and 3 and is kept by the handover starts, the fourth loss releases
+       the channel (``evt_released``, ``RELEASES`` = 1, ``LOSSES`` = 4) and
+       sends no request, and every request and word matches the model.
 
 Mutants
 ~~~~~~~
@@ -1253,7 +1259,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 22
+     - 23
      - 0
      -
 
@@ -1318,8 +1324,7 @@ The following is not verified by the suites ``corr`` and ``trk``:
   prompt halves and its behaviour at low C/N0 are not compared with
   correlated samples.
 * A real 500 Hz sideband lock is not produced. The false-lock step is
-  forced by register settings only. A release after more than one
-  re-search and a stop meeting a start are not driven.
+  forced by register settings only. A stop meeting a start is not driven.
 * Register writes in the middle of an update and the clear of a counter in
   the cycle of its increment are not tested.
 * The loop statistics use no Doppler rate and no pulse energy left after

@@ -65,6 +65,7 @@ class Harness {
     seen.clear();
     done.clear();
     research.clear();
+    research_expected.clear();
     symbols = 0;
     inits = 0;
     lock_lost = 0;
@@ -1268,6 +1269,74 @@ void test_gain_sets(Results &results, Harness &h) {
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("gain_sets", check.ok(), check.why());
 }
+
+// a channel that never finds its signal is re-searched MAX_ATTEMPTS times, each handover keeps the count, then released
+void test_research_release(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x070, 4);
+  h.model.regs.cl_limit = 4;
+  int channel = 60;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(91);
+  t.gen.cn0_dbhz = 0;
+  h.command(host_start(channel, 21, -600, h.now + 10000));
+  h.settle();
+
+  const Layout &l = research_layout();
+  for (int attempt = 0; attempt <= 3; attempt++) {
+    for (int k = 0; k < 3000 && t.started; k++) run_epochs(h, tracks, 1);
+    h.settle(2000);
+    check.expect(!t.started, format("attempt %d: channel still running after 3,000 epochs", attempt));
+    check.expect(h.lock_lost == attempt + 1, format("attempt %d: %d lock-lost events", attempt, h.lock_lost));
+    RegResult status = h.regs.read(0x400 + 4 * channel);
+    int attempts = int((status.data >> 12) & 15);
+    check.expect(((status.data >> 8) & 1) == 0 && attempts == std::min(attempt + 1, 3),
+                 format("attempt %d: CHAN_STATUS %08x", attempt, status.data));
+    if (attempt == 3) break;
+
+    // acquisition answers the request with a handover of the request's own generation
+    check.expect(h.research.size() == size_t(attempt + 1) && h.research_expected.size() == size_t(attempt + 1),
+                 format("attempt %d: %zu re-search requests, %zu expected", attempt, h.research.size(),
+                        h.research_expected.size()));
+    if (h.research.size() != size_t(attempt + 1) || h.research_expected.size() != size_t(attempt + 1)) break;
+    const Bits &b = h.research.back();
+    const ResearchRequest &e = h.research_expected.back();
+    bool same = l.get(b, "channel") == uint64_t(e.channel) && l.get(b, "gen") == uint64_t(e.gen) &&
+                l.get(b, "input_sel") == uint64_t(e.input) && l.get(b, "prn") == uint64_t(e.prn) &&
+                same_code(get_code(l, b), e.code) && l.get(b, "centre_phase") == 0 &&
+                int32_t(l.get(b, "doppler")) == e.doppler && l.get(b, "phase_count") == e.phase_count;
+    check.expect(same, format("attempt %d: re-search request differs from the model (gen %d doppler %d)", attempt,
+                              int(l.get(b, "gen")), int32_t(l.get(b, "doppler"))));
+    Handover ho;
+    ho.channel = e.channel;
+    ho.gen = e.gen;
+    ho.input = e.input;
+    ho.prn = e.prn;
+    ho.code = e.code;
+    ho.code_phase = 200 + 100 * attempt;
+    ho.doppler = e.doppler;
+    ho.capture_count = h.now - 20000;
+    h.hand_over(ho);
+    h.settle();
+    check.expect(t.started, format("attempt %d: handover did not restart the channel", attempt));
+    RegResult restarted = h.regs.read(0x400 + 4 * channel);
+    check.expect(((restarted.data >> 12) & 15) == uint32_t(attempt + 1),
+                 format("attempt %d: CHAN_STATUS %08x after the handover start", attempt, restarted.data));
+  }
+
+  check.expect(h.released == 1, format("%d release events", h.released));
+  check.expect(h.research.size() == 3, format("%zu re-search requests in all, 3 expected", h.research.size()));
+  RegResult releases = h.regs.read(0x0B0);
+  RegResult losses = h.regs.read(0x0AC);
+  check.expect(releases.data == 1 && losses.data == 4,
+               format("RELEASES %u and LOSSES %u, expected 1 and 4", releases.data, losses.data));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("research_release", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1299,6 +1368,7 @@ int main(int argc, char **argv) {
     test_bad_channel_ops(results, *h);
     test_done_collision(results, *h);
     test_gain_sets(results, *h);
+    test_research_release(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
