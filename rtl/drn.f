@@ -31,10 +31,16 @@ rtl/acq/drn_acq_ncoh.sv
 rtl/acq/drn_acq_detect.sv
 rtl/acq/drn_acq_regs.sv
 rtl/acq/drn_acq_eval.sv
+rtl/acq/drn_acq_prop.sv
+rtl/acq/drn_acq_pass.sv
+rtl/acq/drn_acq_refine.sv
 rtl/acq/drn_acq_ctrl.sv
 rtl/acq/drn_acq.sv
 rtl/corr/drn_corr_pkg.sv
 rtl/corr/drn_corr_mbox.sv
+rtl/corr/drn_corr_nco.sv
+rtl/corr/drn_corr_accum.sv
+rtl/corr/drn_corr_meas.sv
 rtl/corr/drn_corr_engine.sv
 rtl/corr/drn_corr_regs.sv
 rtl/corr/drn_corr.sv

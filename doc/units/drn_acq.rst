@@ -14,7 +14,9 @@ dwell on a fresh capture, and the result is handed to drn_trk as a
 ``drn_handover_t`` record.
 
 The unit is built from these modules: ``drn_acq_regs`` (registers and request
-queue), ``drn_acq_ctrl`` (search sequence), ``drn_acq_eval`` (pass tests),
+queue), ``drn_acq_ctrl`` (search sequence) with ``drn_acq_pass`` (pass
+sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
+``drn_acq_refine`` (quarter-bin refinement), ``drn_acq_eval`` (pass tests),
 ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
 ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
 ``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM) and

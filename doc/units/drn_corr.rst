@@ -73,6 +73,14 @@ stage, so the write-back of slot s lands before its next read in cycle
 s + 10 and no bypass exists. Ticks must be at least 10 cycles apart. When the
 sample port pauses, the engines stop after slot 9 and wait for the next tick.
 
+``drn_corr_engine`` holds the sweep, the register file, the mailboxes and the
+stage registers. The logic between the registers is placed in three modules:
+``drn_corr_nco`` (stages 1 to 3, commands, oscillators and code),
+``drn_corr_accum`` (stages 4 to 8, wipe-off, accumulators, dumps and the next
+context) and ``drn_corr_meas`` (the measurement latch of stage 8 and its
+buffer). One record of type ``drn_corr_work_t`` carries a slot visit from
+stage to stage.
+
 The register file is split into a numeric bank and an accumulator bank of
 10 entries each. Both use the ``drn_ram_1r1w`` wrapper and stay in flops
 because each is below 4,096 bits. A per-slot valid bit in reset flops marks
@@ -514,11 +522,13 @@ Assertions and formal proof
 
 Every module ends with concurrent assertions, compiled when ``SYNTHESIS`` is
 not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
-apart, that the register file is read only for the slot of the current cycle
-and written only for the slot that was read 9 cycles earlier (both against a
-reference counted from the tick), that a mailbox is written only when empty,
-that the acknowledge queue and the dump FIFO never overflow, and that every
-slot latched the same sample count for an epoch. ``drn_corr`` checks that the
+apart, and that the register file is read only for the slot of the current
+cycle and written only for the slot that was read 9 cycles earlier (both
+against a reference counted from the tick). ``drn_corr_mbox`` checks that a
+mailbox is written only when empty and that the acknowledge queue never
+overflows, ``drn_corr_accum`` that the dump FIFO never overflows, and
+``drn_corr_meas`` that every slot latched the same sample count for an epoch.
+``drn_corr`` checks that the
 engines latch an epoch in the same cycle, that an epoch is announced ahead of
 its sample and that held outputs stay stable.
 

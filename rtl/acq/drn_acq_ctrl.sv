@@ -60,14 +60,7 @@ module drn_acq_ctrl
 
   localparam int unsigned FULL_PASSES = (HALF_CHIP_PHASES + LANES - PASS_OVERLAP - 1) /
       (LANES - PASS_OVERLAP);
-  localparam logic [PHASE_W-1:0] PASS_STEP = PHASE_W'(LANES - PASS_OVERLAP);
-  localparam logic [PHASE_W-1:0] PHASES = PHASE_W'(HALF_CHIP_PHASES);
   localparam logic [31:0] ALIAS_WORD = 32'(32 * BIN_WORD);
-  localparam logic [19:0] DRIFT_FACTOR = 20'd853_079;
-  localparam logic [15:0] THIRD_FACTOR = 16'd43_691;
-  localparam int unsigned MOD_STEPS = 18;
-  localparam int unsigned RED_W = 36;
-  localparam logic [RED_W-1:0] MOD_OFFSET = RED_W'(64'(PHASE_COUNTS) << (MOD_STEPS - 1));
   localparam int unsigned MUL_W = 34;
   localparam int unsigned DRAIN_CYCLES = 15;
 
@@ -78,30 +71,12 @@ module drn_acq_ctrl
     S_CAP_REQ,
     S_CAP_WAIT,
     S_CAP_ABORT,
-    S_PROP_DT,
-    S_PROP_DT_HIGH,
-    S_PROP_RATE,
-    S_PROP_DRIFT,
-    S_PROP_ROUND,
-    S_PROP_SUM,
-    S_PROP_DRIFT_SUB,
-    S_PROP_WRAP,
-    S_PROP_MOD,
-    S_PROP_THIRD,
-    S_PROP_START,
-    S_PASS_ARM,
-    S_PASS_PRIME,
-    S_REPLAY_REQ,
-    S_PASS_RUN,
-    S_WAIT_RESULTS,
+    S_PROP,
+    S_PASSES,
     S_DECIDE,
     S_FREQ,
     S_DWELL_SETUP,
-    S_REFINE_LEFT,
-    S_REFINE_RIGHT,
-    S_REFINE_WAIT,
-    S_REFINE_TEST,
-    S_REFINE_FREQ,
+    S_REFINE,
     S_DWELL_DONE,
     S_CHOOSE,
     S_AGE_LOW,
@@ -144,10 +119,6 @@ module drn_acq_ctrl
   logic [31:0] best_freq;
   logic [COUNT_W-1:0] search_count;
   logic [COUNT_W-1:0] capture_count;
-  logic [PHASE_W-1:0] tau0;
-  logic [PASS_W-1:0] passes_total;
-  logic [PASS_W-1:0] passes_issued;
-  logic [PASS_W-1:0] results_seen;
   logic [3:0] noncoh;
   logic fresh;
   logic [31:0] nco;
@@ -169,23 +140,35 @@ module drn_acq_ctrl
   logic signed [2*MUL_W-1:0] product;
   logic [1:0] mul_wait;
 
+  // age of the result
+  logic [31:0] age_low;
+  logic age_borrow;
+
   // propagation
-  logic [31:0] dt_low;
-  logic dt_borrow;
-  logic dt_too_old;
-  logic signed [31:0] rate;
-  logic signed [31:0] drift_half;
-  logic signed [RED_W-1:0] reduce;
-  logic [4:0] mod_step;
   logic [PHASE_W-1:0] prop_phase;
   logic [31:0] prop_freq;
   logic [COUNT_W-1:0] prop_from;
+  logic prop_start;
+  logic prop_mul_load;
+  logic signed [MUL_W-1:0] prop_mul_a;
+  logic signed [MUL_W-1:0] prop_mul_b;
+  logic prop_first;
+  logic prop_done;
+  logic prop_too_old;
+  logic [PHASE_W-1:0] prop_tau0;
+
+  // passes
+  logic pass_start;
+  logic pass_done;
+  logic pass_stopped;
 
   // refinement
-  logic [CELL_W-1:0] left_value;
-  logic [CELL_W-1:0] right_value;
-  logic [1:0] refine_wait;
-  logic signed [1:0] quarter;
+  logic refine_start;
+  logic refine_mul_load;
+  logic signed [MUL_W-1:0] refine_mul_a;
+  logic signed [MUL_W-1:0] refine_mul_b;
+  logic refine_done;
+  logic [31:0] refine_doppler;
 
   // pass evaluation
   logic eval_busy;
@@ -233,6 +216,82 @@ module drn_acq_ctrl
       .floor       (eval_floor)
   );
 
+  drn_acq_prop #(
+      .Cfg  (Cfg),
+      .MUL_W(MUL_W)
+  ) u_prop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (prop_start),
+      .cancel       (abort_pending),
+      .capture_count(capture_count),
+      .from_count   (prop_from),
+      .freq         (prop_freq),
+      .phase        (prop_phase),
+      .mul_load     (prop_mul_load),
+      .mul_a        (prop_mul_a),
+      .mul_b        (prop_mul_b),
+      .mul_ready    (mul_wait == '0),
+      .product      (product),
+      .first        (prop_first),
+      .done         (prop_done),
+      .too_old      (prop_too_old),
+      .tau0         (prop_tau0)
+  );
+
+  drn_acq_refine #(
+      .Cfg  (Cfg),
+      .MUL_W(MUL_W)
+  ) u_refine (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (refine_start),
+      .addr     (LANE_W'(dwell[dwell_index].hit.addr)),
+      .bin      (dwell[dwell_index].hit.bin),
+      .peak     (dwell[dwell_index].hit.peak),
+      .freq     (dwell[dwell_index].freq),
+      .rd_valid (rd_valid),
+      .rd_addr  (rd_addr),
+      .rd_bin   (rd_bin),
+      .rd_value (rd_value),
+      .mul_load (refine_mul_load),
+      .mul_a    (refine_mul_a),
+      .mul_b    (refine_mul_b),
+      .mul_ready(mul_wait == '0),
+      .product  (mul_p[MUL_W-1:0]),
+      .done     (refine_done),
+      .doppler  (refine_doppler)
+  );
+
+  drn_acq_pass #(
+      .Cfg(Cfg)
+  ) u_pass (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_start       (job_pop),
+      .job_passes      (job.req.full ? PASS_W'(FULL_PASSES) : job.req.num_passes),
+      .job_tau0        (job.req.full ? '0 : job.req.start_phase),
+      .add_pass        (state == S_DWELL_SETUP),
+      .tau0_load       (prop_done && !prop_too_old),
+      .tau0_value      (prop_tau0),
+      .start           (pass_start),
+      .abort           (abort_pending),
+      .verify          (dwell_mode),
+      .noncoh          (noncoh),
+      .result_done     (eval_done),
+      .result_busy     (eval_busy),
+      .done            (pass_done),
+      .stopped         (pass_stopped),
+      .arm             (arm),
+      .lanes_running   (lanes_running),
+      .desc_valid      (desc_valid),
+      .desc_ready      (desc_ready),
+      .desc            (desc),
+      .replay_req_valid(replay_req_valid),
+      .replay_req_ready(replay_req_ready),
+      .replay_req      (replay_req)
+  );
+
   // main sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,10 +310,6 @@ module drn_acq_ctrl
       best_freq <= '0;
       search_count <= '0;
       capture_count <= '0;
-      tau0 <= '0;
-      passes_total <= '0;
-      passes_issued <= '0;
-      results_seen <= '0;
       noncoh <= '0;
       fresh <= 1'b0;
       nco <= '0;
@@ -265,20 +320,11 @@ module drn_acq_ctrl
       mul_a <= '0;
       mul_b <= '0;
       mul_wait <= '0;
-      dt_low <= '0;
-      dt_borrow <= 1'b0;
-      dt_too_old <= 1'b0;
-      rate <= '0;
-      drift_half <= '0;
-      reduce <= '0;
-      mod_step <= '0;
+      age_low <= '0;
+      age_borrow <= 1'b0;
       prop_phase <= '0;
       prop_freq <= '0;
       prop_from <= '0;
-      left_value <= '0;
-      right_value <= '0;
-      refine_wait <= '0;
-      quarter <= '0;
     end else begin
       if (abort && state != S_IDLE && state != S_HANDOVER && state != S_DONE) begin
         abort_pending <= 1'b1;
@@ -286,7 +332,6 @@ module drn_acq_ctrl
 
       // pass results
       if (eval_done) begin
-        results_seen <= results_seen + 1'b1;
         if (eval_kind == PASS_SEARCH) begin
           if (eval_pass && (!best.valid || eval_peak > best.peak)) begin
             best <= '{
@@ -316,6 +361,16 @@ module drn_acq_ctrl
       if (mul_wait != '0) begin
         mul_wait <= mul_wait - 1'b1;
       end
+      if (prop_mul_load) begin
+        mul_a <= prop_mul_a;
+        mul_b <= prop_mul_b;
+        mul_wait <= 2'd3;
+      end
+      if (refine_mul_load) begin
+        mul_a <= refine_mul_a;
+        mul_b <= refine_mul_b;
+        mul_wait <= 2'd3;
+      end
 
       case (state)
         S_IDLE: begin
@@ -332,13 +387,9 @@ module drn_acq_ctrl
             chosen <= '0;
             chosen_alias <= 1'b0;
             age <= '0;
-            passes_issued <= '0;
-            results_seen <= '0;
             noncoh <= job.req.noncoh;
             fresh <= job.req.fresh || job.req.research;
             nco <= job.req.nco_offset + HALF_BIN_WORD;
-            passes_total <= job.req.full ? PASS_W'(FULL_PASSES) : job.req.num_passes;
-            tau0 <= job.req.full ? '0 : job.req.start_phase;
           end
         end
 
@@ -367,9 +418,9 @@ module drn_acq_ctrl
                 reused <= cap_rsp.reused;
               end
               if (dwell_mode || job_q.req.research) begin
-                state <= S_PROP_DT;
+                state <= S_PROP;
               end else begin
-                state <= S_PASS_ARM;
+                state <= S_PASSES;
               end
             end
           end else if (abort_pending) begin
@@ -380,127 +431,22 @@ module drn_acq_ctrl
         S_CAP_ABORT: state <= S_DRAIN;
 
         // phase propagation to the new capture
-        S_PROP_DT: begin
-          {dt_borrow, dt_low} <= {1'b0, capture_count[31:0]} - {1'b0, prop_from[31:0]};
-          mul_a <= MUL_W'(signed'(clamp24(prop_freq)));
-          mul_b <= MUL_W'(DRIFT_FACTOR);
-          mul_wait <= 2'd3;
-          state <= abort_pending ? S_DRAIN : S_PROP_DT_HIGH;
-        end
-
-        S_PROP_DT_HIGH: begin
-          dt_too_old <= capture_count[63:32] != prop_from[63:32] + 32'(dt_borrow);
-          state <= S_PROP_RATE;
-        end
-
-        S_PROP_RATE: begin
-          if (mul_wait == '0) begin
-            rate  <= 32'(product >>> 20);
-            state <= S_PROP_DRIFT;
-          end
-        end
-
-        S_PROP_DRIFT: begin
-          mul_a <= MUL_W'({1'b0, dt_low});
-          mul_b <= MUL_W'(rate);
-          mul_wait <= 2'd3;
-          state <= S_PROP_ROUND;
-        end
-
-        S_PROP_ROUND: begin
-          if (mul_wait == '0) begin
-            drift_half <= 32'(product >>> 35);
-            reduce <= RED_W'(prop_phase) + RED_W'({prop_phase, 1'b0});
-            state <= S_PROP_SUM;
-          end
-        end
-
-        // e = 3 tau - dt - drift, lifted by 61380 x 2^17 so that it is positive
-        S_PROP_SUM: begin
-          drift_half <= (drift_half + 32'sd1) >>> 1;
-          reduce <= reduce - RED_W'(dt_low);
-          state <= S_PROP_DRIFT_SUB;
-        end
-
-        S_PROP_DRIFT_SUB: begin
-          reduce <= reduce - RED_W'(drift_half);
-          state  <= S_PROP_WRAP;
-        end
-
-        S_PROP_WRAP: begin
-          reduce <= reduce + MOD_OFFSET;
-          mod_step <= 5'(MOD_STEPS - 1);
-          state <= S_PROP_MOD;
-        end
-
-        S_PROP_MOD: begin
-          if (reduce >= (RED_W'(PHASE_COUNTS) << mod_step)) begin
-            reduce <= reduce - (RED_W'(PHASE_COUNTS) << mod_step);
-          end
-          if (mod_step == '0) begin
-            state <= S_PROP_THIRD;
-          end else begin
-            mod_step <= mod_step - 1'b1;
-          end
-        end
-
-        S_PROP_THIRD: begin
-          mul_a <= MUL_W'(reduce + 1'b1);
-          mul_b <= MUL_W'(THIRD_FACTOR);
-          mul_wait <= 2'd3;
-          state <= S_PROP_START;
-        end
-
-        S_PROP_START: begin
-          if (mul_wait == '0) begin
-            if (dt_too_old) begin
-              state <= abort_pending ? S_DRAIN : S_DWELL_DONE;
+        S_PROP: begin
+          if (prop_first && abort_pending) begin
+            state <= S_DRAIN;
+          end else if (prop_done) begin
+            if (abort_pending) begin
+              state <= S_DRAIN;
             end else begin
-              tau0  <= start_of(PHASE_W'(product >>> 17));
-              state <= abort_pending ? S_DRAIN : S_PASS_ARM;
+              state <= prop_too_old ? S_DWELL_DONE : S_PASSES;
             end
           end
         end
 
-        // passes
-        S_PASS_ARM: begin
-          if (abort_pending) begin
+        S_PASSES: begin
+          if (pass_stopped) begin
             state <= S_DRAIN;
-          end else if (!lanes_running && desc_ready) begin
-            state <= S_PASS_PRIME;
-          end
-        end
-
-        S_PASS_PRIME: begin
-          if (lanes_running) begin
-            state <= S_REPLAY_REQ;
-          end
-        end
-
-        S_REPLAY_REQ: begin
-          if (replay_req_ready) begin
-            passes_issued <= passes_issued + 1'b1;
-            state <= S_PASS_RUN;
-          end
-        end
-
-        S_PASS_RUN: begin
-          if (abort_pending) begin
-            state <= S_DRAIN;
-          end else if (!lanes_running) begin
-            if (passes_issued == passes_total) begin
-              state <= S_WAIT_RESULTS;
-            end else begin
-              tau0  <= (tau0 + PASS_STEP >= PHASES) ? tau0 + PASS_STEP - PHASES : tau0 + PASS_STEP;
-              state <= S_PASS_ARM;
-            end
-          end
-        end
-
-        S_WAIT_RESULTS: begin
-          if (abort_pending) begin
-            state <= S_DRAIN;
-          end else if (results_seen == passes_issued && !eval_busy) begin
+          end else if (pass_done) begin
             state <= dwell_mode ? S_DWELL_DONE : S_DECIDE;
           end
         end
@@ -549,53 +495,12 @@ module drn_acq_ctrl
           prop_from <= search_count;
           noncoh <= dwell_count ? cfg.edge_noncoh : job_q.req.noncoh;
           fresh <= 1'b1;
-          passes_total <= passes_issued + PASS_W'(1);
           state <= abort_pending ? S_DRAIN : S_CAP_REQ;
         end
 
-        S_REFINE_LEFT: state <= S_REFINE_RIGHT;
-
-        S_REFINE_RIGHT: begin
-          refine_wait <= 2'd2;
-          state <= S_REFINE_WAIT;
-        end
-
-        S_REFINE_WAIT: begin
-          refine_wait <= refine_wait - 1'b1;
-          if (refine_wait == 2'd2) begin
-            left_value <= rd_value;
-          end
-          if (refine_wait == 2'd1) begin
-            right_value <= rd_value;
-            mul_a <= MUL_W'(dwell[dwell_index].hit.peak);
-            mul_b <= MUL_W'(11);
-            mul_wait <= 2'd3;
-            state <= S_REFINE_TEST;
-          end
-        end
-
-        S_REFINE_TEST: begin
-          if (mul_wait == '0) begin
-            if (right_value > left_value && MUL_W'({right_value, 5'd0}) > MUL_W'(product)) begin
-              quarter <= 2'sd1;
-            end else if (left_value > right_value &&
-                         MUL_W'({left_value, 5'd0}) > MUL_W'(product)) begin
-              quarter <= -2'sd1;
-            end else begin
-              quarter <= 2'sd0;
-            end
-            mul_a <= MUL_W'(signed'(dwell[dwell_index].hit.bin));
-            mul_b <= MUL_W'(BIN_WORD);
-            mul_wait <= 2'd3;
-            state <= S_REFINE_FREQ;
-          end
-        end
-
-        S_REFINE_FREQ: begin
-          if (mul_wait == '0) begin
-            dwell[dwell_index].doppler <= dwell[dwell_index].freq + 32'(product) +
-                ((quarter == 2'sd1) ? QUARTER_BIN_WORD : '0) -
-                ((quarter == -2'sd1) ? QUARTER_BIN_WORD : '0);
+        S_REFINE: begin
+          if (refine_done) begin
+            dwell[dwell_index].doppler <= refine_doppler;
             dwell[dwell_index].capture_count <= capture_count;
             state <= S_CHOOSE;
           end
@@ -604,8 +509,8 @@ module drn_acq_ctrl
         S_DWELL_DONE: begin
           if (abort_pending) begin
             state <= S_DRAIN;
-          end else if (dwell[dwell_index].pass && !dt_too_old) begin
-            state <= S_REFINE_LEFT;
+          end else if (dwell[dwell_index].pass && !prop_too_old) begin
+            state <= S_REFINE;
           end else begin
             dwell[dwell_index].pass <= 1'b0;
             state <= S_CHOOSE;
@@ -635,13 +540,13 @@ module drn_acq_ctrl
 
         // age of the capture behind the result
         S_AGE_LOW: begin
-          {dt_borrow, dt_low} <= {1'b0, tick.count[31:0]} - {1'b0, chosen.capture_count[31:0]};
+          {age_borrow, age_low} <= {1'b0, tick.count[31:0]} - {1'b0, chosen.capture_count[31:0]};
           count_high <= tick.count[63:32];
           state <= S_AGE_HIGH;
         end
 
         S_AGE_HIGH: begin
-          age   <= (count_high != chosen.capture_count[63:32] + 32'(dt_borrow)) ? '1 : dt_low;
+          age   <= (count_high != chosen.capture_count[63:32] + 32'(age_borrow)) ? '1 : age_low;
           state <= S_FINISH;
         end
 
@@ -687,23 +592,6 @@ module drn_acq_ctrl
     end
   end
 
-  function automatic logic signed [23:0] clamp24(logic [31:0] value);
-    if ($signed(value) > 32'sd8_388_607) begin
-      return 24'sd8_388_607;
-    end else if ($signed(value) < -32'sd8_388_608) begin
-      return -24'sd8_388_608;
-    end
-    return 24'(value);
-  endfunction
-
-  // pass start tau' - L/2 modulo 20460, with tau' = 20460 taken as 0
-  function automatic logic [PHASE_W-1:0] start_of(logic [PHASE_W-1:0] phase);
-    logic [PHASE_W-1:0] wrapped;
-    wrapped = (phase >= PHASES) ? phase - PHASES : phase;
-    return (wrapped >= PHASE_W'(LANES / 2)) ? wrapped - PHASE_W'(LANES / 2) :
-        wrapped + PHASES - PHASE_W'(LANES / 2);
-  endfunction
-
   // the second dwell of an edge bin looks at the other alias, 20 kHz away
   always_comb begin
     if (!dwell_index) begin
@@ -716,6 +604,13 @@ module drn_acq_ctrl
   end
 
   assign job_pop = state == S_IDLE && job_valid;
+  assign refine_start = state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
+      !prop_too_old;
+  assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&
+      (dwell_mode || job_q.req.research);
+  assign pass_start = (state == S_CAP_WAIT && cap_done && !abort_pending &&
+                       !(dwell_mode || job_q.req.research)) ||
+      (state == S_PROP && prop_done && !abort_pending && !prop_too_old);
   assign busy = state != S_IDLE;
   assign search_start = state == S_FILL_START;
   assign fill_start = state == S_FILL_START;
@@ -724,10 +619,7 @@ module drn_acq_ctrl
   assign reader_flush = state == S_DRAIN;
   assign discard = state == S_DRAIN;
 
-  assign arm = state == S_PASS_ARM && !abort_pending && !lanes_running && desc_ready;
   assign arm_noncoh = noncoh;
-  assign desc_valid = arm;
-  assign desc = '{kind: dwell_mode ? PASS_VERIFY : PASS_SEARCH, tau0: tau0, noncoh: noncoh};
 
   // handshakes
   assign cap_req_valid = state == S_CAP_REQ;
@@ -739,26 +631,6 @@ module drn_acq_ctrl
           fresh: fresh
       };
   assign cap_abort = state == S_CAP_ABORT;
-
-  assign replay_req_valid = state == S_REPLAY_REQ;
-  assign replay_req = '{start: SNAP_ADDR_W'(tau0), length: SNAP_ADDR_W'(replay_length(noncoh))};
-
-  function automatic logic [SNAP_ADDR_W-1:0] replay_length(logic [3:0] windows);
-    logic [SNAP_ADDR_W-1:0] length;
-    length = SNAP_ADDR_W'(LANES - 1);
-    for (int unsigned w = 1; w <= MAX_NONCOH; w++) begin
-      if (4'(w) <= windows) begin
-        length = length + SNAP_ADDR_W'(SNAP_SAMPLES_PER_MS);
-      end
-    end
-    return length;
-  endfunction
-
-  // read-back of the neighbours of the box peak
-  assign rd_valid = state == S_REFINE_LEFT || state == S_REFINE_RIGHT;
-  assign rd_addr = LANE_W'(dwell[dwell_index].hit.addr);
-  assign rd_bin = (state == S_REFINE_LEFT) ? dwell[dwell_index].hit.bin - 1'b1 :
-      dwell[dwell_index].hit.bin + 1'b1;
 
   assign handover_valid = state == S_HANDOVER;
   assign handover = '{
@@ -828,30 +700,15 @@ module drn_acq_ctrl
       cap_req
   ))
   else $error("drn_acq_ctrl: capture request withdrawn");
-  a_replay_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_req_valid && !replay_req_ready |=> replay_req_valid && $stable(
-      replay_req
-  ))
-  else $error("drn_acq_ctrl: replay request withdrawn");
   a_handover_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       handover_valid && !handover_ready |=> handover_valid && $stable(
       handover
   ))
   else $error("drn_acq_ctrl: handover withdrawn");
-  a_desc_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_ready)
-  else $error("drn_acq_ctrl: pass descriptor refused");
   a_cap_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> state == S_CAP_WAIT)
   else $error("drn_acq_ctrl: capture done without a capture");
-  a_results_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) results_seen <= passes_issued)
-  else $error("drn_acq_ctrl: more pass results than passes");
-  a_tau0_range :
-  assert property (@(posedge clk) disable iff (!rst_n) tau0 < PHASES)
-  else $error("drn_acq_ctrl: pass start out of range");
   // verilator lint_on SYNCASYNCNET
 `endif
 
