@@ -259,15 +259,15 @@ module drn_acq_regs
       stage_start <= '0;
       stage_passes <= '0;
       stage_nco <= '0;
-      stage_alpha <= '0;
-      stage_beta <= '0;
+      stage_alpha <= SEARCH_ALPHA_RESET;
+      stage_beta <= SEARCH_BETA_RESET;
       stage_code <= '0;
       cfg <= '{
           drift: DRIFT_RESET,
           partial_shift: PARTIAL_SHIFT_RESET,
           power_shift: POWER_SHIFT_RESET,
           verify_alpha: VERIFY_ALPHA_RESET,
-          edge_alpha: VERIFY_ALPHA_RESET,
+          edge_alpha: EDGE_ALPHA_RESET,
           edge_noncoh: EDGE_NONCOH_RESET,
           max_age: MAX_AGE_RESET,
           research_noncoh: RESEARCH_NONCOH_RESET,
