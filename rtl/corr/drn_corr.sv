@@ -4,24 +4,26 @@ module drn_corr
 #(
     parameter drn_cfg_t Cfg = DRN_CFG_LARGE
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  drn_tick_t                          tick,
-    input  drn_sample_t   [Cfg.num_inputs-1:0] samples,
-    input  drn_epoch_t                         epoch,
-    input  logic                               mbox_valid,
-    output logic                               mbox_ready,
-    input  drn_mbox_t                          mbox,
-    output logic                               mbox_ack_valid,
-    output drn_mbox_ack_t                      mbox_ack,
-    output logic                               dump_valid,
-    input  logic                               dump_ready,
-    output drn_dump_t                          dump,
-    output logic                               meas_valid,
-    input  logic                               meas_ready,
-    output drn_meas_t                          meas,
-    input  drn_reg_req_t                       reg_req,
-    output drn_reg_rsp_t                       reg_rsp
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  drn_tick_t                            tick,
+    input  drn_sample_t   [  Cfg.num_inputs-1:0] samples,
+    input  drn_epoch_t                           epoch,
+    // a build without frame sync slips leaves it open and gets no correction
+    input  logic          [Cfg.num_channels-1:0] carrier_sense = '0,
+    input  logic                                 mbox_valid,
+    output logic                                 mbox_ready,
+    input  drn_mbox_t                            mbox,
+    output logic                                 mbox_ack_valid,
+    output drn_mbox_ack_t                        mbox_ack,
+    output logic                                 dump_valid,
+    input  logic                                 dump_ready,
+    output drn_dump_t                            dump,
+    output logic                                 meas_valid,
+    input  logic                                 meas_ready,
+    output drn_meas_t                            meas,
+    input  drn_reg_req_t                         reg_req,
+    output drn_reg_rsp_t                         reg_rsp
 );
 
   localparam int unsigned NUM_INPUTS = Cfg.num_inputs;
@@ -120,6 +122,7 @@ module drn_corr
         .samples      (samples),
         .noise        (noise_state[NOISE_W-1]),
         .epoch_hit    (epoch_hit),
+        .carrier_sense(carrier_sense[engine*SLOTS+:SLOTS]),
         .mbox_write   (engine_mbox_write[engine]),
         .mbox_slot    (mbox_slot),
         .mbox         (mbox),

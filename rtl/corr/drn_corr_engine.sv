@@ -12,6 +12,7 @@ module drn_corr_engine
     input  drn_sample_t      [NUM_INPUTS-1:0] samples,
     input  logic                              noise,
     input  logic                              epoch_hit,
+    input  logic             [     SLOTS-1:0] carrier_sense,
     input  logic                              mbox_write,
     input  logic             [    SLOT_W-1:0] mbox_slot,
     input  drn_mbox_t                         mbox,
@@ -209,14 +210,15 @@ module drn_corr_engine
 
   // stage 8, measurement latch
   drn_corr_meas u_meas (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .stage_valid(valid_q[8]),
-      .stage      (stage_q[8]),
-      .read       (meas_read),
-      .read_slot  (meas_slot),
-      .read_data  (meas_data),
-      .done       (meas_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stage_valid  (valid_q[8]),
+      .carrier_sense(carrier_sense),
+      .stage        (stage_q[8]),
+      .read         (meas_read),
+      .read_slot    (meas_slot),
+      .read_data    (meas_data),
+      .done         (meas_done)
   );
 
   // stage 9, write back

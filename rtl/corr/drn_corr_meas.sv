@@ -7,6 +7,7 @@ module drn_corr_meas
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        stage_valid,
+    input  logic           [ SLOTS-1:0] carrier_sense,
     // verilator lint_off UNUSEDSIGNAL
     // the latch takes a few fields of the stage record
     input  drn_corr_work_t              stage,
@@ -20,6 +21,9 @@ module drn_corr_meas
   // stage 8 latch
   drn_corr_meas_t latch;
   logic write;
+  logic sense;
+
+  assign sense = carrier_sense[stage.slot];
 
   always_comb begin
     latch = '0;
@@ -29,8 +33,9 @@ module drn_corr_meas
       latch.epoch = stage.nco.epoch;
       latch.chip = stage.index;
       latch.code_fraction = stage.nco.code_phase;
-      latch.carrier_cycles = stage.nco.carrier_cycles;
-      latch.carrier_fraction = stage.nco.carrier_phase;
+      // half a cycle of frame sync added to the 64-bit phase {K, theta}
+      latch.carrier_cycles = stage.nco.carrier_cycles + 32'(sense && stage.nco.carrier_phase[31]);
+      latch.carrier_fraction = stage.nco.carrier_phase ^ {sense, 31'd0};
       latch.carrier_word = stage.nco.carrier_word;
       latch.cn0 = stage.nco.cn0;
       latch.lock = stage.nco.lock;
