@@ -958,7 +958,8 @@ simulation.
      - Every slot of every engine, one sample at a time: mailbox ops, armed
        start, carrier and code NCOs, the oscillator table, code history and
        taps, the shared noise register, saturating accumulators, the half
-       latch, dump records, acknowledges and the measurement latch.
+       latch, dump records, acknowledges and the measurement latch with the
+       carrier sense correction.
    * - ``drn_trk_model``
      - The loop processor: host update folding, the CORDIC in circular and
        linear vectoring, discriminators, gain sets, FLL, PLL and DLL
@@ -1024,6 +1025,15 @@ channel and in order, and measurement entries in stream order.
      - Updates with another generation and to an idle slot, op
        ``MBOX_NONE``, an entry for channel 25, and an update after a stop.
        ``DISCARD_COUNT``, no acknowledge for channel 25, ``CHAN_STATUS``.
+   * - ``meas_sense``
+     - 19 running slots and an idle one, four epochs, with ``carrier_sense``
+       set on odd channels for the first. For the second, the even channels
+       toggle their bit in the cycle in which their slot latches (stage 8,
+       9 + s cycles after the tick of slot s) and the odd ones a cycle
+       later. Every entry against the model, which adds half a cycle to
+       {K, theta} with the bit of that cycle. Cover points are corrections
+       with and without a carry into K, 10 slips taken at the latch and 9
+       left for the next epoch, and an idle slot with its bit set.
    * - ``meas_cut``
      - A second epoch 6 samples after the first with ``meas_ready`` low. At
        most two entries of the first epoch, ``MEAS_DROP_COUNT`` for the
@@ -1255,7 +1265,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - Failed
      - Failing tests
    * - ``corr``
-     - 8
+     - 9
      - 0
      -
    * - ``trk``

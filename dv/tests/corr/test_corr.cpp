@@ -77,6 +77,9 @@ class Harness {
     rtl_meas.clear();
     dropped_channels = 0;
     epoch_at.clear();
+    for (auto &changes : sense_changes) changes.clear();
+    sense_toggles.clear();
+    tick_cycle_of.clear();
   }
 
   void idle_inputs() {
@@ -87,6 +90,7 @@ class Harness {
     bench.top.mbox_valid = 0;
     bench.top.dump_ready = 1;
     bench.top.meas_ready = 1;
+    bench.top.carrier_sense = 0;
   }
 
   void drive() {
@@ -120,6 +124,22 @@ class Harness {
       tick_driven = false;
     }
     to_port(top.tick, tick);
+
+    if (tick_driven) {
+      for (auto it = sense_toggles.begin(); it != sense_toggles.end();) {
+        if (it->second.first == count) {
+          int channel = it->first;
+          uint64_t at = latch_cycle(bench.cycle, channel) + it->second.second;
+          sense_changes[channel][at] = !sense_at(channel, at);
+          it = sense_toggles.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    }
+    uint32_t sense = 0;
+    for (int c = 0; c < CHANNELS; c++) sense |= uint32_t(sense_at(c, bench.cycle)) << c;
+    top.carrier_sense = sense;
 
     Bits epoch = epoch_layout().make();
     auto announce = announce_at.find(bench.cycle);
@@ -164,6 +184,7 @@ class Harness {
 
     if (tick_driven) {
       current_tick.cycle = cycle;
+      if (current_tick.measure) tick_cycle_of[current_tick.count] = cycle;
       pending_ticks.push_back(current_tick);
       count++;
     }
@@ -182,6 +203,8 @@ class Harness {
           w.read_cycle = t.cycle + 1 + slot;
         }
       }
+      model.carrier_sense.assign(CHANNELS, false);
+      for (int c = 0; c < CHANNELS; c++) model.carrier_sense[c] = sense_at(c, latch_cycle(t.cycle, c));
       model.process(t.count, t.samples, entries, t.measure, t.offset);
       pending_ticks.pop_front();
     }
@@ -195,6 +218,20 @@ class Harness {
   }
 
   void send(const MboxWord &word) { to_send.push_back(word); }
+
+  bool sense_at(int channel, uint64_t cycle) const {
+    const auto &changes = sense_changes[channel];
+    auto it = changes.upper_bound(cycle);
+    return it == changes.begin() ? false : std::prev(it)->second;
+  }
+
+  // from the next cycle on
+  void set_sense(int channel, bool value) { sense_changes[channel][bench.cycle + 1] = value; }
+
+  // toggles the bit in the cycle in which the channel's slot latches the given sample, plus a shift in cycles
+  void toggle_sense_at(int channel, uint64_t sample, int shift) { sense_toggles.push_back({channel, {sample, shift}}); }
+
+  static uint64_t latch_cycle(uint64_t tick_cycle, int channel) { return tick_cycle + 9 + channel % 10; }
 
   void announce(uint64_t sample, int64_t offset, uint64_t lead_cycles = 40) {
     uint64_t ticks_ahead = sample - count;
@@ -299,6 +336,10 @@ class Harness {
   std::map<uint64_t, std::pair<uint64_t, int64_t>> announce_at;
   std::map<uint64_t, int64_t> epoch_at;
   int dropped_channels = 0;
+  // carrier sense of every channel as a list of changes by cycle, future ones included
+  std::vector<std::map<uint64_t, bool>> sense_changes = std::vector<std::map<uint64_t, bool>>(CHANNELS);
+  std::vector<std::pair<int, std::pair<uint64_t, int>>> sense_toggles;
+  std::map<uint64_t, uint64_t> tick_cycle_of;
 };
 
 std::vector<CodeParams> codes;
@@ -674,6 +715,77 @@ void test_signal_level(Results &results, Harness &h) {
   results.check("signal_level", check.ok(), check.why());
 }
 
+
+// carrier sense applied to the latched carrier phase, with slips right at a latch and one cycle after it
+void test_meas_sense(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  std::mt19937 rng(17);
+  for (int c = 0; c < CHANNELS; c++) {
+    if (c == 9) continue;
+    MboxWord w = start_word(c, 4 + c, c % 3, 1 + c % 3, int32_t(rng() % 4000000) - 2000000,
+                            int32_t(rng() % 2000) - 1000, 100 + 13 * c, uint32_t(rng()), 1 + c, 1023 + 3 * c);
+    h.send(w);
+  }
+  h.run_to(500);
+
+  // first epoch with half the channels set, channel 9 idle and set
+  for (int c = 0; c < CHANNELS; c++) h.set_sense(c, c % 2 == 1);
+  h.announce(2000, 10);
+  h.run_to(2100);
+
+  // slips of the second epoch: even channels in the latch cycle, odd ones a cycle later, channel 9 stays
+  const uint64_t second = 4000;
+  for (int c = 0; c < CHANNELS; c++)
+    if (c != 9) h.toggle_sense_at(c, second, c % 2 == 0 ? 0 : 1);
+  h.announce(second, 20);
+  h.run_to(5000);
+  h.announce(6000, 30);
+
+  // slips between epochs, then a fourth epoch
+  h.run_to(6100);
+  for (int c = 0; c < CHANNELS; c += 3)
+    if (c != 9) h.set_sense(c, !h.sense_at(c, h.bench.cycle));
+  h.announce(8000, 40);
+  h.run_to(8400);
+  h.run(400);
+
+  h.compare(check, false, false, true);
+
+  // cover points: the correction with and without a carry into K, and the bit taken in the latch cycle only
+  int carry = 0;
+  int no_carry = 0;
+  int taken = 0;
+  int held = 0;
+  int idle_set = 0;
+  for (const auto &m : h.model.meas) {
+    if (!h.tick_cycle_of.count(m.count)) continue;
+    if (!m.active) {
+      idle_set += m.channel == 9 && h.sense_at(9, Harness::latch_cycle(h.tick_cycle_of[m.count], 9));
+      continue;
+    }
+    bool sense = h.sense_at(m.channel, Harness::latch_cycle(h.tick_cycle_of[m.count], m.channel));
+    if (sense) (m.carrier_fraction >> 31 ? no_carry : carry)++;
+    if (m.count == second) {
+      bool before = h.sense_at(m.channel, Harness::latch_cycle(h.tick_cycle_of[second], m.channel) - 1);
+      (sense != before ? taken : held)++;
+    }
+  }
+  check.expect(carry > 0 && no_carry > 0, format("%d corrections with a carry into K, %d without", carry, no_carry));
+  check.expect(taken == 10 && held == 9, format("second epoch: %d slips taken in the latch cycle (10 expected), %d "
+                                                "left for the next epoch (9 expected)",
+                                                taken, held));
+  check.expect(idle_set == 4, format("%d entries of the idle slot with its bit set, 4 expected", idle_set));
+  std::map<uint64_t, int> per_count;
+  const Layout &l = meas_layout();
+  for (const auto &b : h.rtl_meas) per_count[l.get(b, "count")]++;
+  check.expect(per_count.size() == 4, format("%zu epochs streamed, 4 expected", per_count.size()));
+  for (const auto &[count, n] : per_count)
+    check.expect(n == CHANNELS, format("epoch %llu has %d entries", (unsigned long long)count, n));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("meas_sense", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -688,6 +800,7 @@ int main(int argc, char **argv) {
     test_measurement(results, *h);
     test_discards(results, *h);
     test_meas_cut(results, *h);
+    test_meas_sense(results, *h);
     test_reset_traffic(results, *h);
     test_signal_level(results, *h);
   } catch (const std::exception &e) {
