@@ -1122,7 +1122,8 @@ channel, fed with the mailbox words of the design.
      - A command for channel 100 (``CMD_BAD_CHANNEL``), a late host start
        (``CMD_START_LATE``, channel inactive), handovers with a capture 2^25
        samples old, one in the future and one for channel 90, and slips of
-       the current and an old generation (``SLIPS``, ``SENSE``).
+       the current and an old generation (``SLIPS``, ``SENSE`` and the
+       ``carrier_sense`` output).
    * - ``late_handover``
      - A handover start acknowledged late: ``CMD_START_LATE`` with ``host``
        = 0, the stop word of the loss, ``evt_lock_lost`` and a re-search.

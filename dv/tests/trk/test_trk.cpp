@@ -879,6 +879,10 @@ void test_command_errors(Results &results, Harness &h) {
   RegResult sense = h.regs.read(0x400 + 4 * 8);
   check.expect(slips.data == h.model.slips && h.model.slips == 3, format("SLIPS %u, 3 expected", slips.data));
   check.expect(((sense.data >> 11) & 1) == 1, format("SENSE of CHAN_STATUS[8] %08x after three slips", sense.data));
+  Bits exported = from_port(h.bench.top.carrier_sense, CHANNELS);
+  check.expect(exported.get(8, 1) == 1 && exported.get(9, 1) == 0,
+               format("carrier_sense bits 8 and 9 at %d and %d after the slips", int(exported.get(8, 1)),
+                      int(exported.get(9, 1))));
   check.expect(h.seen.size() == 1 + 1, format("%zu mailbox words", h.seen.size()));
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("command_errors", check.ok(), check.why());
