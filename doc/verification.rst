@@ -962,7 +962,8 @@ simulation.
        carrier sense correction.
    * - ``drn_trk_model``
      - The loop processor: host update folding, the CORDIC in circular and
-       linear vectoring, discriminators, gain sets, FLL, PLL and DLL
+       linear vectoring, discriminators, the normalized Costas error with its
+       integer square root, gain sets, the FLL gate, FLL, PLL and DLL
        filters, C/N0 with ``log2q``, phase and code lock, the false-lock
        step, starts, stops, the handover conversion, loss of lock and the
        re-search request.
@@ -1155,10 +1156,23 @@ channel, fed with the mailbox words of the design.
        the handover. The cover point is the one trial in which the discard
        falls on the acknowledge's cycle and leaves one cycle after it.
    * - ``gain_sets``
-     - PLL and FLL gains of set 1 written off their reset values, a channel
+     - PLL, FLL and DLL gains of set 1 written off their reset values, a channel
        at 45 dB-Hz started 5 Hz off, then ``PL_THRESH`` at 0xFFFF for
        120 epochs and back at its reset value. Every word bit-exact, and the
-       phase lock bit rises twice and falls once.
+       phase lock bit rises twice and falls once. The model uses the FLL
+       of each set at least once.
+   * - ``fll_gate``
+     - A channel at 45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off,
+       for 600 epochs, then ``PL_THRESH`` at 0xFFFF for 150 epochs and back
+       for 300. Every word bit-exact. Cover points in the model are updates
+       without the FLL before the C/N0 bound, with the set-0 FLL on the
+       strong channel, without it on the weak one, and with the set-0 FLL
+       again after the lock dropped.
+   * - ``weak_costas``
+     - A channel at 31 dB-Hz started at the right frequency for 1,500
+       epochs. Phase lock is reached, the normalized Costas error is used in
+       more than 100 updates, the FLL never acts, and every word is
+       bit-exact.
    * - ``research_release``
      - A channel without signal and ``CL_LIMIT`` at 4. Each loss is answered
        with a handover of the request's generation. ``ATTEMPTS`` counts 1, 2
@@ -1270,7 +1284,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 23
+     - 25
      - 0
      -
 
@@ -1284,19 +1298,19 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - Command
    * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
      - within 20 %
-     - 0.00309 cycle, 1.08 (1.01 to 1.16)
+     - 0.00310 cycle, 1.09 (1.02 to 1.17)
      - ``make measure``
    * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
      - within 20 %
-     - 0.00574 cycle, 1.11 (1.04 to 1.20)
+     - 0.00571 cycle, 1.11 (1.04 to 1.19)
      - ``make measure``
    * - PLL jitter at 35 dB-Hz against theory (0.00963 cycle)
      - within 20 %
-     - 0.01065 cycle, 1.11 (1.03 to 1.19)
+     - 0.01001 cycle, 1.04 (0.97 to 1.12)
      - ``make measure``
    * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
      - within 20 %
-     - 0.02577 cycle, 1.32 (1.24 to 1.42), not met
+     - 0.01944 cycle, 1.00 (0.93 to 1.07)
      - ``make measure``
    * - Cycle slips in 10 s at 35 dB-Hz, 5 % of samples blanked
      - none
@@ -1304,16 +1318,16 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - ``make measure``
    * - Settling for 10 s at 30 dB-Hz from the right frequency
      - no slip, lock held
-     - 480, 480 and 284 half-cycle slips, lock lost after 6.83, 9.59 and
-       2.72 s, not met
+     - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.18 to
+       0.38 s
      - ``make measure``
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
-     - 53
+     - 79
      - ``make test-trk``
    * - 80 dumps of one epoch on the large build
      - 80,000 cycles
-     - 4,320 cycles
+     - 6,400 cycles
      - ``make test-trk``
 
 The jitter, slip and settling figures come from the model and the dump

@@ -97,6 +97,15 @@ int32_t ratio(int64_t num, int64_t den) {
   return int32_t(z);
 }
 
+uint64_t isqrt(uint64_t v) {
+  uint64_t root = 0;
+  for (int bit = 31; bit >= 0; bit--) {
+    uint64_t trial = root | (uint64_t(1) << bit);
+    if (trial * trial <= v) root = trial;
+  }
+  return root;
+}
+
 int log2q(uint64_t v) {
   int e = msb(v);
   int m = e >= 8 ? int((v >> (e - 8)) & 0xff) : int((v << (8 - e)) & 0xff);
@@ -254,9 +263,27 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   int32_t dll = (me + ml) == 0 ? 0 : ratio((me - ml) >> 1, (me + ml) >> 1);
   int32_t dt = int32_t(wrap(int64_t(t2) - t1, 20));
 
-  // false lock, on the phase lock bit from before this update
+  // a weak channel in phase lock normalizes the decision-directed error by the averaged signal amplitude
   bool was_locked = ch.phase_lock;
   int set = was_locked ? 1 : 0;
+  bool weak = ch.cn0 < regs.weak_cn0;
+  int64_t signal = int64_t(ch.avg_p) - int64_t(ch.avg_n);
+  ch.normalized = was_locked && weak && signal > 0;
+  if (ch.normalized) {
+    int64_t amplitude = int64_t(isqrt(uint64_t(signal)));
+    int64_t y = dump.ip >= 0 ? int64_t(dump.qp) : -int64_t(dump.qp);
+    int64_t r = ratio(y, amplitude);
+    phi = int32_t(sat(rnd(r * 41722, 14), 20));
+  }
+
+  // the fll stays out of a weak channel until phase lock, and out of every channel before the c/n0 bound
+  int u = ch.updates;
+  int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
+  ch.fll_engaged = was_locked || (u >= cl_bound && !weak);
+  int64_t fll_a = ch.fll_engaged ? gain(regs.fll_a[set], dt) : 0;
+  int64_t fll_w = ch.fll_engaged ? gain(regs.fll_w[set], dt) : 0;
+
+  // false lock, on the phase lock bit from before this update
   ch.fl_avg = int32_t(wrap(ch.fl_avg + ((int64_t(dt) - ch.fl_avg) >> regs.fl_k), 24));
   int64_t bias = ch.fl_avg < 0 ? -int64_t(ch.fl_avg) : ch.fl_avg;
   if (was_locked && bias > regs.fl_thresh)
@@ -273,8 +300,8 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   }
 
   // loop filter
-  int64_t a_new = sat(ch.A + gain(regs.pll_a[set], phi) + gain(regs.fll_a[set], dt), 40);
-  int64_t f1 = sat(ch.F + a_new + gain(regs.pll_w[set], phi) + gain(regs.fll_w[set], dt), 48);
+  int64_t a_new = sat(ch.A + gain(regs.pll_a[set], phi) + fll_a, 40);
+  int64_t f1 = sat(ch.F + a_new + gain(regs.pll_w[set], phi) + fll_w, 48);
   int64_t f_new = sat(f1 + step, 48);
   int64_t c = sat(f_new + gain(regs.pll_p[set], phi), 48);
   int64_t d = sat(rnd(c, 24), 24);
@@ -284,7 +311,7 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
 
   // carrier-aided code loop
   int64_t aid = rnd(d * 35545, 22);
-  uint32_t code_word = regs.code_nominal + uint32_t(aid) + uint32_t(gain(regs.dll, dll));
+  uint32_t code_word = regs.code_nominal + uint32_t(aid) + uint32_t(gain(regs.dll[set], dll));
   ch.code_word = code_word;
 
   // powers and filters
@@ -306,7 +333,6 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   int cn0 = trk::cn0(ch.avg_p, ch.avg_n);
 
   // phase lock
-  int u = ch.updates;
   int pl_bound = regs.pl_k >= 7 ? 255 : (1 << (regs.pl_k + 1));
   bool pl_ok = false;
   if (ch.lp_p != 0 && u >= pl_bound) {
@@ -329,7 +355,6 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   if (ch.phase_lock) ch.attempts = 0;
 
   // code lock
-  int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
   int limit = regs.cl_limit ? regs.cl_limit : 1;
   if (u < cl_bound) {
     ch.low_count = 0;

@@ -19,9 +19,10 @@ struct TrkRegs {
   std::array<Gain, 2> pll_p{{{34251, 0}, {34251, 0}}};
   std::array<Gain, 2> pll_w{{{51227, 8}, {51227, 8}}};
   std::array<Gain, 2> pll_a{{{37992, 14}, {37992, 14}}};
-  std::array<Gain, 2> fll_w{{{47791, 3}, {61173, 11}}};
-  std::array<Gain, 2> fll_a{{{65301, 13}, {53495, 28}}};
-  Gain dll{35826, 24};
+  std::array<Gain, 2> fll_w{{{47791, 3}, {0, 0}}};
+  std::array<Gain, 2> fll_a{{{65301, 13}, {0, 0}}};
+  std::array<Gain, 2> dll{{{35826, 24}, {35826, 24}}};
+  int weak_cn0 = 140;
   int cn0_k = 5;
   int pl_k = 6;
   int fl_k = 6;
@@ -94,6 +95,7 @@ int64_t gain(const Gain &g, int64_t x);
 int32_t angle(int64_t x, int64_t y, bool costas);
 int64_t magnitude(int64_t x, int64_t y);
 int32_t ratio(int64_t num, int64_t den);
+uint64_t isqrt(uint64_t v);
 int log2q(uint64_t v);
 int cn0(uint64_t avg_p, uint64_t avg_n);
 }  // namespace trk
@@ -158,6 +160,8 @@ class TrkModel {
     int32_t phi = 0;
     int32_t dt = 0;
     int32_t dll = 0;
+    bool normalized = false;
+    bool fll_engaged = false;
     uint32_t carrier_word = 0;
   };
 

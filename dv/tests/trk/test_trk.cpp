@@ -66,6 +66,7 @@ class Harness {
     done.clear();
     research.clear();
     research_expected.clear();
+    modes = Modes{};
     symbols = 0;
     inits = 0;
     lock_lost = 0;
@@ -145,7 +146,16 @@ class Harness {
       MboxWord word;
       SymbolOut symbol;
       bool loss = false;
+      bool locked_before = d.channel < CHANNELS && model.channel(d.channel).phase_lock;
+      int bound = model.regs.cn0_k >= 7 ? 255 : 1 << (model.regs.cn0_k + 1);
+      int updates_before = d.channel < CHANNELS ? model.channel(d.channel).updates : 0;
       if (model.update(d, word, symbol, loss)) {
+        const auto &c = model.channel(d.channel);
+        modes.normalized += c.normalized;
+        modes.fll_unlocked += c.fll_engaged && !locked_before;
+        modes.fll_locked += c.fll_engaged && locked_before;
+        modes.fll_early += !c.fll_engaged && updates_before < bound;
+        modes.fll_weak += !c.fll_engaged && !locked_before && updates_before >= bound;
         if (loss) {
           bool again = false;
           expect(model.lose(d.channel, again), cycle);
@@ -348,6 +358,15 @@ class Harness {
   std::vector<std::string> first_mismatch;
   uint64_t worst_latency = 0;
   std::function<void(const MboxWord &)> on_word;
+
+  // loop modes the model went through, as cover points
+  struct Modes {
+    int normalized = 0;
+    int fll_unlocked = 0;
+    int fll_locked = 0;
+    int fll_early = 0;
+    int fll_weak = 0;
+  } modes;
 };
 
 ChanCommand host_start(int channel, int prn, double doppler_hz, uint64_t start) {
@@ -764,8 +783,8 @@ void test_registers(Results &results, Harness &h) {
   };
   const Expect values[] = {{0x000, 0xD7A00008}, {0x004, 0x00010000}, {0x010, 34251},
                            {0x014, (8u << 16) | 51227}, {0x018, (14u << 16) | 37992}, {0x01C, (3u << 16) | 47791},
-                           {0x020, (13u << 16) | 65301}, {0x03C, (11u << 16) | 61173}, {0x040, (28u << 16) | 53495},
-                           {0x050, (24u << 16) | 35826}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
+                           {0x020, (13u << 16) | 65301}, {0x03C, 0}, {0x040, 0}, {0x050, (24u << 16) | 35826},
+                           {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
                            {0x070, 200}, {0x074, 131072}, {0x078, 50}, {0x07C, 3}, {0x080, 122760}, {0x084, 3},
                            {0x088, 715827883}, {0x090, 0}, {0x0A0, 0}, {0x400, 0}, {0x400 + 4 * 79, 0}};
   for (const auto &v : values) {
@@ -1229,7 +1248,7 @@ void test_gain_sets(Results &results, Harness &h) {
   TrkRegs &r = h.model.regs;
   const Write writes[] = {{0x030, {33001, 0}, &r.pll_p[1]}, {0x034, {49999, 8}, &r.pll_w[1]},
                           {0x038, {37001, 14}, &r.pll_a[1]}, {0x03C, {50001, 11}, &r.fll_w[1]},
-                          {0x040, {53501, 27}, &r.fll_a[1]}};
+                          {0x040, {53501, 27}, &r.fll_a[1]}, {0x054, {30001, 23}, &r.dll[1]}};
   for (const auto &w : writes) {
     uint32_t value = (uint32_t(w.gain.shift) << 16) | w.gain.mantissa;
     RegResult done = h.regs.write(w.offset, value);
@@ -1269,6 +1288,8 @@ void test_gain_sets(Results &results, Harness &h) {
     falls += before && !after;
   }
   check.expect(rises == 2 && falls == 1, format("phase lock rose %d and fell %d times, 2 and 1 expected", rises, falls));
+  check.expect(h.modes.fll_locked > 0 && h.modes.fll_unlocked > 0,
+               format("set-1 FLL in %d updates, set-0 FLL in %d", h.modes.fll_locked, h.modes.fll_unlocked));
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("gain_sets", check.ok(), check.why());
@@ -1341,6 +1362,69 @@ void test_research_release(Results &results, Harness &h) {
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("research_release", check.ok(), check.why());
 }
+
+// the fll acts on a strong channel only after the c/n0 bound and outside phase lock; a weak one pulls in on the pll
+void test_fll_gate(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const double cn0[2] = {45, 32};
+  const int channel[2] = {14, 15};
+  for (int k = 0; k < 2; k++) {
+    Track &t = tracks[channel[k]];
+    t.gen = DumpGen(111 + k);
+    t.gen.cn0_dbhz = cn0[k];
+    t.gen.doppler_hz = -700 + 900 * k;
+    h.command(host_start(channel[k], 30 + k, t.gen.doppler_hz + 4, h.now + 10000));
+  }
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(tracks[14].locked, "strong channel not in phase lock after 600 epochs");
+  Harness::Modes first = h.modes;
+
+  // a threshold no signal meets drops both locks, so the strong channel's set-0 fll comes back
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 150);
+  check.expect(!tracks[14].locked && !tracks[15].locked, "phase lock held with PL_THRESH at 0xFFFF");
+  h.regs.write(0x064, 8192);
+  h.model.regs.pl_thresh = 8192;
+  run_epochs(h, tracks, 300);
+  h.settle();
+
+  check.expect(first.fll_early >= 128, format("%d updates before the bound without the FLL", first.fll_early));
+  check.expect(first.fll_unlocked > 0 && first.fll_weak > 0,
+               format("FLL engaged in %d unlocked updates, held off by a weak C/N0 in %d", first.fll_unlocked,
+                      first.fll_weak));
+  check.expect(h.modes.fll_unlocked > first.fll_unlocked, "set-0 FLL not engaged again after the lock dropped");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_gate", check.ok(), check.why());
+}
+
+// a weak channel in phase lock runs on the normalized costas error
+void test_weak_costas(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 66;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(121);
+  t.gen.cn0_dbhz = 31;
+  t.gen.doppler_hz = 2600;
+  h.command(host_start(channel, 40, 2600, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 1500);
+  h.settle();
+  check.expect(t.lock_at >= 0, "no phase lock at 31 dB-Hz in 1.5 s");
+  check.expect(h.modes.normalized > 100, format("normalized error used in %d updates", h.modes.normalized));
+  check.expect(h.modes.fll_unlocked == 0, format("FLL engaged in %d unlocked updates", h.modes.fll_unlocked));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("weak_costas", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1373,6 +1457,8 @@ int main(int argc, char **argv) {
     test_done_collision(results, *h);
     test_gain_sets(results, *h);
     test_research_release(results, *h);
+    test_fll_gate(results, *h);
+    test_weak_costas(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
