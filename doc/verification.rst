@@ -1354,6 +1354,10 @@ The following is not verified by the suites ``corr`` and ``trk``:
   the cycle of its increment are not tested.
 * The loop statistics use no Doppler rate and no pulse energy left after
   blanking.
+* The normalized Costas error is compared bit for bit at 31 and 32 dB-Hz
+  only. Whether those runs reach a decision-directed error larger than the
+  amplitude (the CORDIC ratio beyond one) is not counted, and
+  ``WEAK_CN0`` is exercised at its reset value only.
 
 Acquisition
 -----------
