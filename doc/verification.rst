@@ -1252,9 +1252,10 @@ T = 1 ms. Every run uses the register reset values and a signal at
      - As the jitter case at 35 dB-Hz with 5 % of the samples blanked, on
        seeds 1, 2 and 3.
    * - Settling
-     - Start at the right frequency straight at 30 dB-Hz and run for 10 s
-       from the first update, on seeds 1, 2 and 3. Slips are counted from the
-       first update.
+     - Start at the right frequency straight at 30 dB-Hz, and at 35 dB-Hz
+       next to the reset value of ``WEAK_CN0``, and run for 10 s from the
+       first update, on seeds 1, 2 and 3. Slips are counted from the first
+       update.
 
 The jitter is the standard deviation of the true phase error of the replica
 at mid-integration, taken modulo half a cycle. A slip is a change of that
@@ -1320,6 +1321,11 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - no slip, lock held
      - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.18 to
        0.38 s
+     - ``make measure``
+   * - Settling for 10 s at 35 dB-Hz from the right frequency
+     - no slip, lock held
+     - 1,006, 0 and 9 half-cycle slips, no loss of lock. Seed 1 first
+       declared phase lock at 5.50 s and held it for 0.07 s in all. Not met
      - ``make measure``
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000

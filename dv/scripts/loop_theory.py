@@ -11,6 +11,7 @@ JITTER_LIMIT = 0.20
 LEVELS = [30.0, 35.0, 40.0, 45.0]
 SECONDS = 10.0
 SLIP_SEEDS = [1, 2, 3]
+SETTLE_LEVELS = [30.0, 35.0]
 SETTLE_SEEDS = [1, 2, 3]
 
 
@@ -56,18 +57,18 @@ def main():
         passed += ok
         failed += not ok
         print(f"35 dB-Hz, 5 % blanked, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, "
-              f"lock {'lost' if f['lost'] == '1' else 'held'}, jitter {float(f['rms_cycles']):.5f} cycle "
+              f"{'lost lock' if f['lost'] == '1' else 'no loss of lock'}, jitter {float(f['rms_cycles']):.5f} cycle "
               f"({'met' if ok else 'missed'})")
 
-    # start at the right frequency, straight at 30 dB-Hz, with no pull-in at a higher level
-    for seed in SETTLE_SEEDS:
-        f = run(program, "settle", 30, SECONDS, seed)
+    # start at the right frequency straight at the test level, with no pull-in at a higher level
+    for level, seed in [(level, seed) for level in SETTLE_LEVELS for seed in SETTLE_SEEDS]:
+        f = run(program, "settle", level, SECONDS, seed)
         ok = int(f["slips"]) == 0 and f["lost"] == "0"
         passed += ok
         failed += not ok
-        lost = f"lost at {int(f['lost_ms']) / 1000:.2f} s" if f["lost"] == "1" else "held"
+        lost = f"lost lock at {int(f['lost_ms']) / 1000:.2f} s" if f["lost"] == "1" else "no loss of lock"
         first = f"{int(f['lock_ms']) / 1000:.2f} s" if int(f["lock_ms"]) >= 0 else "never"
-        print(f"settling at 30 dB-Hz, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, lock {lost}, "
+        print(f"settling at {level:.0f} dB-Hz, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, {lost}, "
               f"phase lock first at {first}, {int(f['locked_ms']) / 1000:.2f} s in phase lock "
               f"({'met' if ok else 'missed'})")
 
