@@ -267,6 +267,7 @@ module drn_top
       .tick          (tick),
       .samples       (fe_sample),
       .epoch         (epoch),
+      .carrier_sense (carrier_sense),
       .mbox_valid    (mbox_valid),
       .mbox_ready    (mbox_ready),
       .mbox          (mbox),
