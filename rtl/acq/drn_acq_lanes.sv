@@ -85,8 +85,8 @@ module drn_acq_lanes
   logic [1:0] sample_i_q;
   logic [1:0] sample_q_q;
   logic [POS_W-1:0] start_pos_q;
-  acc_t acc_i[LANES];
-  acc_t acc_q[LANES];
+  acc_t [LANES-1:0] acc_i;  // packed so that synthesis keeps flops and infers no RAM
+  acc_t [LANES-1:0] acc_q;
   logic signed [3:0] level_i;
   logic signed [3:0] level_q;
 
