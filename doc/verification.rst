@@ -1329,11 +1329,11 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - ``make measure``
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
-     - 79
+     - 86
      - ``make test-trk``
    * - 80 dumps of one epoch on the large build
      - 80,000 cycles
-     - 6,400 cycles
+     - 6,960 cycles
      - ``make test-trk``
 
 The jitter, slip and settling figures come from the model and the dump
