@@ -1222,10 +1222,12 @@ bugs. Each was applied to a copy of the tree, located by its text, and
      - killed
      - ``command_errors``
 
-Since the table was drawn, ``drn_trk.sv`` gained one line above these rows,
-so each fault now sits one line below its recorded number. The text of M12
-occurs eight times in the file, and M12 was applied to the line that follows
-its recorded line through that edit.
+The unit was split into smaller modules after the table was drawn. M05 is
+still on its recorded line of ``drn_trk_chan.sv``. The other five rows now
+sit in ``drn_trk_seq.sv`` (M12 on line 234, M02 on 239, M15 on 402, M13 on
+443 and M06 on 528) and were found by the lines around them in the version
+of ``drn_trk.sv`` from which the table was drawn, because the text of M12
+alone occurs several times.
 
 Loop statistics
 ~~~~~~~~~~~~~~~
