@@ -1202,7 +1202,7 @@ bugs. Each was applied to a copy of the tree, located by its text, and
    * - M05
      - A clear of a channel's code lock bit sets it instead.
      - killed
-     - ``update_exact`` and nine others
+     - ``update_exact`` and 13 others
    * - M06
      - Folding a host carrier word adds the IF word instead of
        subtracting it.
