@@ -969,10 +969,12 @@ simulation.
      - Every slot of every engine, one sample at a time: mailbox ops, armed
        start, carrier and code NCOs, the oscillator table, code history and
        taps, the shared noise register, saturating accumulators, the half
-       latch, dump records, acknowledges and the measurement latch.
+       latch, dump records, acknowledges and the measurement latch with the
+       carrier sense correction.
    * - ``drn_trk_model``
      - The loop processor: host update folding, the CORDIC in circular and
-       linear vectoring, discriminators, gain sets, FLL, PLL and DLL
+       linear vectoring, discriminators, the normalized Costas error with its
+       integer square root, gain sets, the FLL gate, FLL, PLL and DLL
        filters, C/N0 with ``log2q``, phase and code lock, the false-lock
        step, starts, stops, the handover conversion, loss of lock and the
        re-search request.
@@ -1035,6 +1037,15 @@ channel and in order, and measurement entries in stream order.
      - Updates with another generation and to an idle slot, op
        ``MBOX_NONE``, an entry for channel 25, and an update after a stop.
        ``DISCARD_COUNT``, no acknowledge for channel 25, ``CHAN_STATUS``.
+   * - ``meas_sense``
+     - 19 running slots and an idle one, four epochs, with ``carrier_sense``
+       set on odd channels for the first. For the second, the even channels
+       toggle their bit in the cycle in which their slot latches (stage 8,
+       9 + s cycles after the tick of slot s) and the odd ones a cycle
+       later. Every entry against the model, which adds half a cycle to
+       {K, theta} with the bit of that cycle. Cover points are corrections
+       with and without a carry into K, 10 slips taken at the latch and 9
+       left for the next epoch, and an idle slot with its bit set.
    * - ``meas_cut``
      - A second epoch 6 samples after the first with ``meas_ready`` low. At
        most two entries of the first epoch, ``MEAS_DROP_COUNT`` for the
@@ -1123,7 +1134,8 @@ channel, fed with the mailbox words of the design.
      - A command for channel 100 (``CMD_BAD_CHANNEL``), a late host start
        (``CMD_START_LATE``, channel inactive), handovers with a capture 2^25
        samples old, one in the future and one for channel 90, and slips of
-       the current and an old generation (``SLIPS``, ``SENSE``).
+       the current and an old generation (``SLIPS``, ``SENSE`` and the
+       ``carrier_sense`` output).
    * - ``late_handover``
      - A handover start acknowledged late: ``CMD_START_LATE`` with ``host``
        = 0, the stop word of the loss, ``evt_lock_lost`` and a re-search.
@@ -1134,27 +1146,138 @@ channel, fed with the mailbox words of the design.
        to 3, so noise alone triggers the false-lock step. A carrier step of
        500 Hz, the phase lock bit cleared, every word bit-exact.
 
-Two tests were added for the mutants M02 and M06, which the tests above let
-through. Each passes on the design and fails on a copy with its mutant
-applied (``make test-trk``, 19 passed and 0 failed on the design).
-``stop_bumps_generation`` stops a locked channel from the host and checks that ``chan_gen`` rises by one at the stop and by one more at the next start, that ``MBOX_STOP`` carries the new generation, and that a dump of the old generation sent after the stop only counts in ``STALE_DUMPS``.
-``host_update_if`` writes a different nonzero IF word to each input (1.023, 4.092 and 2.5575 MHz), sends a host update 40 Hz below a locked channel on input 2 and compares the mailbox words of the next 20 epochs with the model bit for bit.
+   * - ``stop_bumps_generation``
+     - A host stop of a locked channel. ``chan_gen`` rises by one at the
+       stop and by one more at the next start, ``MBOX_STOP`` carries the new
+       generation, and a dump of the old generation sent after the stop only
+       counts in ``STALE_DUMPS``.
+   * - ``host_update_if``
+     - A different IF word on each input (1.023, 4.092 and 2.5575 MHz) and a
+       host update 40 Hz below a locked channel on input 2. The mailbox words
+       of the next 20 epochs bit-exact.
+   * - ``bad_channel_ops``
+     - A start, a stop and an update for each of the channels 80, 100 and
+       127 complete with ``CMD_BAD_CHANNEL`` within 20 cycles, and
+       ``cmd_ready`` is high again. No mailbox word, no start notice and no
+       change of ``chan_gen``.
+   * - ``done_collision``
+     - A handover for channel 90 offered 0 to 39 cycles after a host start,
+       with the mailbox always ready. Every trial gives exactly one
+       ``CMD_OK`` for the start and one ``CMD_STALE`` with ``host`` = 0 for
+       the handover. The cover point is the one trial in which the discard
+       falls on the acknowledge's cycle and leaves one cycle after it.
+   * - ``gain_sets``
+     - PLL, FLL and DLL gains of set 1 written off their reset values, a channel
+       at 45 dB-Hz started 5 Hz off, then ``PL_THRESH`` at 0xFFFF for
+       120 epochs and back at its reset value. Every word bit-exact, and the
+       phase lock bit rises twice and falls once. The model uses the FLL
+       of each set at least once.
+   * - ``fll_gate``
+     - A channel at 45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off,
+       for 600 epochs, then ``PL_THRESH`` at 0xFFFF for 150 epochs and back
+       for 300. Every word bit-exact. Cover points in the model are updates
+       without the FLL before the C/N0 bound, with the set-0 FLL on the
+       strong channel, without it on the weak one, and with the set-0 FLL
+       again after the lock dropped.
+   * - ``weak_costas``
+     - A channel at 31 dB-Hz started at the right frequency for 1,500
+       epochs. Phase lock is reached, the normalized Costas error is used in
+       more than 100 updates, the FLL never acts, and every word is
+       bit-exact.
+   * - ``research_release``
+     - A channel without signal and ``CL_LIMIT`` at 4. Each loss is answered
+       with a handover of the request's generation. ``ATTEMPTS`` counts 1, 2
+       and 3 and is kept by the handover starts, the fourth loss releases
+       the channel (``evt_released``, ``RELEASES`` = 1, ``LOSSES`` = 4) and
+       sends no request, and every request and word matches the model.
+
+Mutants
+~~~~~~~
+
+The rows of unit ``trk`` in ``dv/mutants/mutants.tsv`` are deliberate test
+bugs. Each was applied to a copy of the tree, located by its text, and
+``make test-trk`` was run on the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 20 30
+
+   * - Row
+     - Fault
+     - Verdict
+     - Failing test
+   * - M02
+     - A host stop does not bump the generation.
+     - killed
+     - ``stop_bumps_generation``
+   * - M05
+     - A clear of a channel's code lock bit sets it instead.
+     - killed
+     - ``update_exact`` and 13 others
+   * - M06
+     - Folding a host carrier word adds the IF word instead of
+       subtracting it.
+     - killed
+     - ``host_update_if``
+   * - M12
+     - The completion of a stop for a missing channel is never raised.
+     - killed
+     - ``bad_channel_ops``
+   * - M13
+     - A sequencer completion that meets an acknowledge completion is
+       lost.
+     - killed
+     - ``done_collision``
+   * - M15
+     - A slip is taken without ``slip_valid``.
+     - killed
+     - ``command_errors``
+
+The unit was split into smaller modules after the table was drawn. M05 is
+still on its recorded line of ``drn_trk_chan.sv``. The other five rows now
+sit in ``drn_trk_seq.sv`` (M12 on line 234, M02 on 239, M15 on 402, M13 on
+443 and M06 on 528) and were found by the lines around them in the version
+of ``drn_trk.sv`` from which the table was drawn, because the text of M12
+alone occurs several times.
 
 Loop statistics
 ~~~~~~~~~~~~~~~
 
-``dv/scripts/run_loop_stats.sh`` builds ``dv/scripts/drn_loop_stats.cpp``
-with the tracking model and the dump generator and runs
-``dv/scripts/loop_theory.py``, which compares the PLL phase jitter with the
-thermal-noise figure of a Costas loop, sqrt(Bn / (C/N0) x (1 + 1 / (2 T
-C/N0))) / 2 pi cycles with Bn = 10 Hz and T = 1 ms. Each run starts a
-channel at 1,234.5 Hz with the register reset values, pulls it in at
-45 dB-Hz for 2 s, holds it at the test level for 1 s and then measures for
-10 s. The jitter is the standard deviation of the true phase error of the
-replica at mid-integration, taken modulo half a cycle. A slip is a change of
-that error by half a cycle or more. The 95 % interval assumes 4 Bn
-independent errors per second. The script needs NumPy and SciPy and runs
-outside ``make test``.
+``make measure`` runs ``dv/scripts/run_loop_stats.sh``, which builds
+``dv/scripts/drn_loop_stats.cpp`` with the tracking model and the dump
+generator and runs ``dv/scripts/loop_theory.py``. The script compares the PLL
+phase jitter with the thermal-noise figure of a Costas loop,
+sqrt(Bn / (C/N0) x (1 + 1 / (2 T C/N0))) / 2 pi cycles with Bn = 10 Hz and
+T = 1 ms. Every run uses the register reset values and a signal at
+1,234.5 Hz without Doppler rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Run
+   * - Jitter
+     - Start at the right frequency, pull in at 45 dB-Hz for 2 s, hold at the
+       test level (30, 35, 40 and 45 dB-Hz) for 1 s and measure for 10 s.
+       Seed 1.
+   * - Slips
+     - As the jitter case at 35 dB-Hz with 5 % of the samples blanked, on
+       seeds 1, 2 and 3.
+   * - Settling
+     - Start at the right frequency straight at 30 dB-Hz, and at 35 dB-Hz
+       next to the reset value of ``WEAK_CN0``, and run for 10 s from the
+       first update, on seeds 1, 2 and 3. Slips are counted from the first
+       update.
+
+The jitter is the standard deviation of the true phase error of the replica
+at mid-integration, taken modulo half a cycle. A slip is a change of that
+error by half a cycle or more. The 95 % interval assumes 4 Bn independent
+errors per second. A jitter case passes within 20 % of theory with no slip
+and no loss of lock, and a slip or settling case passes with no slip and no
+loss of lock. The script ends with the line ``N passed, N failed`` and exits
+with an error when a case fails. It needs NumPy and SciPy and runs outside
+``make test``.
 
 Results
 ~~~~~~~
@@ -1171,11 +1294,11 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - Failed
      - Failing tests
    * - ``corr``
-     - 8
+     - 9
      - 0
      -
    * - ``trk``
-     - 17
+     - 25
      - 0
      -
 
@@ -1189,34 +1312,45 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - Command
    * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
      - within 20 %
-     - 0.00309 cycle, 1.08
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.00310 cycle, 1.09 (1.02 to 1.17)
+     - ``make measure``
    * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
      - within 20 %
-     - 0.00574 cycle, 1.11
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.00571 cycle, 1.11 (1.04 to 1.19)
+     - ``make measure``
    * - PLL jitter at 35 dB-Hz against theory (0.00963 cycle)
      - within 20 %
-     - 0.01065 cycle, 1.11
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.01001 cycle, 1.04 (0.97 to 1.12)
+     - ``make measure``
    * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
      - within 20 %
-     - 0.02577 cycle, 1.32, not met
-     - ``dv/scripts/run_loop_stats.sh``
+     - 0.01944 cycle, 1.00 (0.93 to 1.07)
+     - ``make measure``
    * - Cycle slips in 10 s at 35 dB-Hz, 5 % of samples blanked
      - none
-     - none
-     - ``dv/scripts/run_loop_stats.sh``
+     - none on seeds 1, 2 and 3
+     - ``make measure``
+   * - Settling for 10 s at 30 dB-Hz from the right frequency
+     - no slip, lock held
+     - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.18 to
+       0.38 s
+     - ``make measure``
+   * - Settling for 10 s at 35 dB-Hz from the right frequency
+     - no slip, lock held
+     - 1,006, 0 and 9 half-cycle slips, no loss of lock. Seed 1 first
+       declared phase lock at 5.50 s and held it for 0.07 s in all. Not met
+     - ``make measure``
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
-     - 53
+     - 86
      - ``make test-trk``
    * - 80 dumps of one epoch on the large build
      - 80,000 cycles
-     - 4,320 cycles
+     - 6,960 cycles
      - ``make test-trk``
 
-The jitter and slip figures come from the model and the dump generator. The
+The jitter, slip and settling figures come from the model and the dump
+generator, and each jitter ratio is followed by its 95 % interval. The
 RTL matches the model word for word in every closed-loop test of ``trk``,
 over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.
 
@@ -1234,12 +1368,15 @@ The following is not verified by the suites ``corr`` and ``trk``:
   prompt halves and its behaviour at low C/N0 are not compared with
   correlated samples.
 * A real 500 Hz sideband lock is not produced. The false-lock step is
-  forced by register settings only. A release after more than one
-  re-search and a stop meeting a start are not driven.
+  forced by register settings only. A stop meeting a start is not driven.
 * Register writes in the middle of an update and the clear of a counter in
   the cycle of its increment are not tested.
 * The loop statistics use no Doppler rate and no pulse energy left after
   blanking.
+* The normalized Costas error is compared bit for bit at 31 and 32 dB-Hz
+  only. Whether those runs reach a decision-directed error larger than the
+  amplitude (the CORDIC ratio beyond one) is not counted, and
+  ``WEAK_CN0`` is exercised at its reset value only.
 
 Acquisition
 -----------

@@ -14,7 +14,9 @@ dwell on a fresh capture, and the result is handed to drn_trk as a
 ``drn_handover_t`` record.
 
 The unit is built from these modules: ``drn_acq_regs`` (registers and request
-queue), ``drn_acq_ctrl`` (search sequence), ``drn_acq_eval`` (pass tests),
+queue), ``drn_acq_ctrl`` (search sequence) with ``drn_acq_pass`` (pass
+sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
+``drn_acq_refine`` (quarter-bin refinement), ``drn_acq_eval`` (pass tests),
 ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
 ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
 ``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM) and
@@ -471,5 +473,7 @@ Not built
 
 Every part of the search described above is built. Timing at 613.8 MHz has
 not been checked by synthesis (the DR-11 row of the design review needs it).
-The detection thresholds and the reset values of ``VERIFY``, ``RESEARCH_THRESH``
-and ``SCALE`` are placeholders until they are tuned on the model.
+The reset values of ``REQ_THRESH`` and ``VERIFY`` are the thresholds with
+which the detection figure is measured on the model (``make measure``), so a
+search that leaves them unchanged runs at that operating point. The reset
+values of ``RESEARCH_THRESH`` and ``SCALE`` have not been tuned.

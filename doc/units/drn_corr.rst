@@ -42,6 +42,9 @@ Ports
      - in
      - Measurement epoch announcement (sample count S and time offset),
        valid for one cycle.
+   * - ``carrier_sense[c]``
+     - in
+     - Carrier sense bit of channel c from ``drn_trk``, the value in force.
    * - ``mbox_valid``, ``mbox_ready``, ``mbox``
      - in, out, in
      - Mailbox writes from ``drn_trk``. ``mbox_ready`` depends combinationally on
@@ -69,6 +72,14 @@ written back in stage 9, in cycle s + 9. The pipeline has one slot in each
 stage, so the write-back of slot s lands before its next read in cycle
 s + 10 and no bypass exists. Ticks must be at least 10 cycles apart. When the
 sample port pauses, the engines stop after slot 9 and wait for the next tick.
+
+``drn_corr_engine`` holds the sweep, the register file, the mailboxes and the
+stage registers. The logic between the registers is placed in three modules:
+``drn_corr_nco`` (stages 1 to 3, commands, oscillators and code),
+``drn_corr_accum`` (stages 4 to 8, wipe-off, accumulators, dumps and the next
+context) and ``drn_corr_meas`` (the measurement latch of stage 8 and its
+buffer). One record of type ``drn_corr_work_t`` carries a slot visit from
+stage to stage.
 
 The register file is split into a numeric bank and an accumulator bank of
 10 entries each. Both use the ``drn_ram_1r1w`` wrapper and stay in flops
@@ -383,13 +394,27 @@ replaces it. The announcement must arrive before the tick of sample S.
 
 When sample S is processed every slot latches, into its engine's measurement
 buffer, the values with which it processes that sample: E, the chip index x
-and code fraction phi from before the sample's advance, K and theta from
-before the sample's advance, the carrier word in force after step 1, C/N0
-and lock after the mailbox, and its generation. A slot that does not process
-sample S (idle, armed for a later sample, or stopped or started by a mailbox
-entry in that visit) latches ``active`` = 0 and its generation, and its other
-fields read 0. Every slot of every engine latches during the same sample, in
-stage 8 of its visit.
+and code fraction phi from before the sample's advance, the carrier phase
+from before the sample's advance, the carrier word in force after step 1,
+C/N0 and lock after the mailbox, and its generation. A slot that does not
+process sample S (idle, armed for a later sample, or stopped or started by a
+mailbox entry in that visit) latches ``active`` = 0 and its generation, and
+its other fields read 0. Every slot of every engine latches during the same
+sample, in stage 8 of its visit.
+
+The latched carrier phase carries the half-cycle correction of frame sync.
+The slot samples ``carrier_sense`` of its channel in the same stage 8 cycle
+in which it latches, and when the bit is set it adds half a cycle to the
+64-bit phase formed by K and theta:
+
+.. code-block:: text
+
+   {K_m, theta_m} = {K, theta} + sense x 2^31   (modulo 2^64)
+
+so ``theta_m = theta xor (sense << 31)`` and ``K_m = K + (sense and theta[31])``.
+A slip that toggles the bit after that cycle affects the next epoch only, so
+the correction of an entry always belongs to its own sample S. The entry does
+not carry the bit, which ``drn_trk`` shows in ``CHAN_STATUS``.
 
 When the last slot has latched, the epoch is streamed from the buffer. The
 stream sends one ``drn_meas_t`` per channel of the build, in channel order,
@@ -409,7 +434,7 @@ leave at up to one per cycle.
    * - ``epoch``, ``chip``, ``code_fraction``
      - Code phase: E, x and phi.
    * - ``carrier_cycles``, ``carrier_fraction``
-     - Carrier phase: K and theta.
+     - Carrier phase K_m and theta_m, with the half-cycle correction.
    * - ``carrier_word``
      - Carrier word in force.
    * - ``cn0``, ``lock``
@@ -497,11 +522,13 @@ Assertions and formal proof
 
 Every module ends with concurrent assertions, compiled when ``SYNTHESIS`` is
 not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
-apart, that the register file is read only for the slot of the current cycle
-and written only for the slot that was read 9 cycles earlier (both against a
-reference counted from the tick), that a mailbox is written only when empty,
-that the acknowledge queue and the dump FIFO never overflow, and that every
-slot latched the same sample count for an epoch. ``drn_corr`` checks that the
+apart, and that the register file is read only for the slot of the current
+cycle and written only for the slot that was read 9 cycles earlier (both
+against a reference counted from the tick). ``drn_corr_mbox`` checks that a
+mailbox is written only when empty and that the acknowledge queue never
+overflows, ``drn_corr_accum`` that the dump FIFO never overflows, and
+``drn_corr_meas`` that every slot latched the same sample count for an epoch.
+``drn_corr`` checks that the
 engines latch an epoch in the same cycle, that an epoch is announced ahead of
 its sample and that held outputs stay stable.
 

@@ -90,6 +90,8 @@ class CorrModel {
   std::vector<CorrDump> dumps;
   std::vector<MboxAck> acks;
   std::vector<MeasEntry> meas;
+  // carrier sense of each channel as its slot samples it while latching a measurement
+  std::vector<bool> carrier_sense;
   uint32_t discard_count = 0;
   uint32_t late_count = 0;
 

@@ -65,6 +65,8 @@ class Harness {
     seen.clear();
     done.clear();
     research.clear();
+    research_expected.clear();
+    modes = Modes{};
     symbols = 0;
     inits = 0;
     lock_lost = 0;
@@ -144,7 +146,16 @@ class Harness {
       MboxWord word;
       SymbolOut symbol;
       bool loss = false;
+      bool locked_before = d.channel < CHANNELS && model.channel(d.channel).phase_lock;
+      int bound = model.regs.cn0_k >= 7 ? 255 : 1 << (model.regs.cn0_k + 1);
+      int updates_before = d.channel < CHANNELS ? model.channel(d.channel).updates : 0;
       if (model.update(d, word, symbol, loss)) {
+        const auto &c = model.channel(d.channel);
+        modes.normalized += c.normalized;
+        modes.fll_unlocked += c.fll_engaged && !locked_before;
+        modes.fll_locked += c.fll_engaged && locked_before;
+        modes.fll_early += !c.fll_engaged && updates_before < bound;
+        modes.fll_weak += !c.fll_engaged && !locked_before && updates_before >= bound;
         if (loss) {
           bool again = false;
           expect(model.lose(d.channel, again), cycle);
@@ -347,6 +358,15 @@ class Harness {
   std::vector<std::string> first_mismatch;
   uint64_t worst_latency = 0;
   std::function<void(const MboxWord &)> on_word;
+
+  // loop modes the model went through, as cover points
+  struct Modes {
+    int normalized = 0;
+    int fll_unlocked = 0;
+    int fll_locked = 0;
+    int fll_early = 0;
+    int fll_weak = 0;
+  } modes;
 };
 
 ChanCommand host_start(int channel, int prn, double doppler_hz, uint64_t start) {
@@ -763,8 +783,8 @@ void test_registers(Results &results, Harness &h) {
   };
   const Expect values[] = {{0x000, 0xD7A00008}, {0x004, 0x00010000}, {0x010, 34251},
                            {0x014, (8u << 16) | 51227}, {0x018, (14u << 16) | 37992}, {0x01C, (3u << 16) | 47791},
-                           {0x020, (13u << 16) | 65301}, {0x03C, (11u << 16) | 61173}, {0x040, (28u << 16) | 53495},
-                           {0x050, (24u << 16) | 35826}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
+                           {0x020, (13u << 16) | 65301}, {0x03C, 0}, {0x040, 0}, {0x050, (24u << 16) | 35826},
+                           {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
                            {0x070, 200}, {0x074, 131072}, {0x078, 50}, {0x07C, 3}, {0x080, 122760}, {0x084, 3},
                            {0x088, 715827883}, {0x090, 0}, {0x0A0, 0}, {0x400, 0}, {0x400 + 4 * 79, 0}};
   for (const auto &v : values) {
@@ -878,6 +898,10 @@ void test_command_errors(Results &results, Harness &h) {
   RegResult sense = h.regs.read(0x400 + 4 * 8);
   check.expect(slips.data == h.model.slips && h.model.slips == 3, format("SLIPS %u, 3 expected", slips.data));
   check.expect(((sense.data >> 11) & 1) == 1, format("SENSE of CHAN_STATUS[8] %08x after three slips", sense.data));
+  Bits exported = from_port(h.bench.top.carrier_sense, CHANNELS);
+  check.expect(exported.get(8, 1) == 1 && exported.get(9, 1) == 0,
+               format("carrier_sense bits 8 and 9 at %d and %d after the slips", int(exported.get(8, 1)),
+                      int(exported.get(9, 1))));
   check.expect(h.seen.size() == 1 + 1, format("%zu mailbox words", h.seen.size()));
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("command_errors", check.ok(), check.why());
@@ -1085,6 +1109,322 @@ void test_host_update_if(Results &results, Harness &h) {
   results.check("host_update_if", check.ok(), check.why());
 }
 
+
+// every operation on a channel beyond the build's count completes at once with CMD_BAD_CHANNEL
+void test_bad_channel_ops(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.command(host_start(2, 3, 500, h.now + 10000));
+  h.settle();
+  size_t words = h.seen.size();
+  int inits = h.inits;
+  const int ops[] = {1, 2, 3};
+  const int channels[] = {CHANNELS, 100, 127};
+  int reports = 0;
+  for (int op : ops) {
+    for (int channel : channels) {
+      ChanCommand c = host_start(0, 1, 0, h.now + 10000);
+      c.op = op;
+      c.channel = channel;
+      size_t done_before = h.done.size();
+      uint64_t at = h.bench.cycle;
+      h.command(c);
+      h.bench.wait_for([&h, done_before] { return h.done.size() > done_before; }, 100);
+      bool answered = h.done.size() == done_before + 1 && h.done.back().status == CMD_BAD_CHANNEL &&
+                      h.done.back().host && h.done.back().channel == channel;
+      check.expect(answered, format("op %d on channel %d: %s", op, channel,
+                                    h.done.size() > done_before
+                                        ? format("status %d host %d", h.done.back().status, h.done.back().host).c_str()
+                                        : "no completion within 100 cycles"));
+      if (answered) {
+        reports++;
+        check.expect(h.done.back().cycle - at < 20, format("op %d on channel %d answered after %llu cycles", op,
+                                                           channel, (unsigned long long)(h.done.back().cycle - at)));
+      }
+      h.bench.step(5);
+      check.expect(h.bench.top.cmd_ready, format("cmd_ready low after op %d on channel %d", op, channel));
+    }
+  }
+  h.settle();
+  check.expect(reports == 9, format("%d of 9 commands answered with CMD_BAD_CHANNEL", reports));
+  check.expect(h.seen.size() == words, "a command for a missing channel wrote a mailbox word");
+  check.expect(h.inits == inits, "a command for a missing channel sent a start notice");
+  for (int c = 0; c < CHANNELS; c++)
+    check.expect(h.generation(c) == h.model.channel(c).gen,
+                 format("chan_gen[%d] %d, model %d", c, h.generation(c), h.model.channel(c).gen));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("bad_channel_ops", check.ok(), check.why());
+}
+
+// an acknowledge completion and a sequencer completion meeting in one cycle: the acknowledge goes out first
+void test_done_collision(Results &results, Harness &h) {
+  Checker check;
+  h.mbox_stall = 0;
+  Handover ho;
+  ho.channel = 90;
+  ho.gen = 0;
+  ho.prn = 3;
+  ho.code = codes[2];
+  ho.capture_count = h.now - 1000;
+
+  // sweep the handover across the acknowledge of a host start, so one trial lands its discard on the same cycle
+  struct Trial {
+    int64_t start_done = 0;
+    int64_t discard_done = 0;
+    int64_t latency = 0;
+  };
+  std::vector<Trial> trials;
+  std::map<int64_t, int> latencies;
+  for (int offset = 0; offset < 40; offset++) {
+    h.restart();
+    h.command(host_start(11, 6, 200, h.now + 10000));
+    uint64_t accepted = h.bench.cycle;
+    h.bench.step(offset);
+    h.ho = ho;
+    h.ho.capture_count = h.now - 1000;
+    h.ho_pending = true;
+    uint64_t offered = h.bench.cycle;
+    h.bench.wait_for([&h] { return h.done.size() >= 2 && !h.ho_pending; }, 400);
+    h.bench.step(20);
+    int ok = 0;
+    int stale = 0;
+    Trial t;
+    for (const auto &d : h.done) {
+      if (d.host && d.channel == 11 && d.status == CMD_OK) {
+        ok++;
+        t.start_done = int64_t(d.cycle - accepted);
+      } else if (!d.host && d.channel == 90 && d.status == CMD_STALE) {
+        stale++;
+        t.discard_done = int64_t(d.cycle - accepted);
+        t.latency = int64_t(d.cycle - offered);
+      }
+    }
+    check.expect(ok == 1 && stale == 1 && h.done.size() == 2,
+                 format("offset %d: %zu completions, %d CMD_OK for the start, %d CMD_STALE for the handover", offset,
+                        h.done.size(), ok, stale));
+    check.expect(h.mismatches == 0, h.why());
+    RegResult r = h.regs.read(0x0A4);
+    check.expect(r.done && r.data == 1, format("offset %d: HO_DISCARDED %u", offset, r.data));
+    if (std::getenv("DRN_VERBOSE"))
+      std::printf("  offset %d: start done %+lld, discard done %+lld\n", offset, (long long)t.start_done,
+                  (long long)t.discard_done);
+    if (ok == 1 && stale == 1) {
+      trials.push_back(t);
+      latencies[t.latency]++;
+    }
+  }
+
+  // the usual discard latency is the most frequent one; a collision shows as one cycle more, right behind the start
+  int64_t usual = 0;
+  int most = 0;
+  for (const auto &[latency, count] : latencies)
+    if (count > most) {
+      most = count;
+      usual = latency;
+    }
+  int collisions = 0;
+  for (const auto &t : trials) collisions += t.latency == usual + 1 && t.discard_done == t.start_done + 1;
+  check.expect(trials.size() == 40, format("%zu of 40 trials complete", trials.size()));
+  check.expect(collisions == 1, format("%d trials with both completions in one cycle", collisions));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  h.mbox_stall = 8;
+  results.check("done_collision", check.ok(), check.why());
+}
+
+// distinct gain sets, used by the phase lock bit from before each update, through a lock, a drop and a relock
+void test_gain_sets(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+
+  // set 1 off the reset values, so an update run on the wrong set shows in its word
+  struct Write {
+    uint16_t offset;
+    Gain gain;
+    Gain *model;
+  };
+  TrkRegs &r = h.model.regs;
+  const Write writes[] = {{0x030, {33001, 0}, &r.pll_p[1]}, {0x034, {49999, 8}, &r.pll_w[1]},
+                          {0x038, {37001, 14}, &r.pll_a[1]}, {0x03C, {50001, 11}, &r.fll_w[1]},
+                          {0x040, {53501, 27}, &r.fll_a[1]}, {0x054, {30001, 23}, &r.dll[1]}};
+  for (const auto &w : writes) {
+    uint32_t value = (uint32_t(w.gain.shift) << 16) | w.gain.mantissa;
+    RegResult done = h.regs.write(w.offset, value);
+    RegResult back = h.regs.read(w.offset);
+    check.expect(done.done && !done.error && back.data == value, format("offset %03x read back %08x", w.offset, back.data));
+    *w.model = w.gain;
+  }
+
+  int channel = 37;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(81);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 1900;
+  h.command(host_start(channel, 16, 1905, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 700);
+  check.expect(t.locked, format("no phase lock on set 1 gains (first lock after %d updates)", t.lock_at));
+
+  // a threshold that no signal meets drops the phase lock bit, and the reset value brings it back
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 120);
+  check.expect(!t.locked, "phase lock bit held with PL_THRESH at 0xFFFF");
+  h.regs.write(0x064, 8192);
+  h.model.regs.pl_thresh = 8192;
+  run_epochs(h, tracks, 400);
+  h.settle();
+  check.expect(t.locked, "no phase lock after PL_THRESH returned to its reset value");
+
+  int rises = 0;
+  int falls = 0;
+  for (size_t k = 1; k < h.seen.size(); k++) {
+    if (h.seen[k].word.op != MBOX_UPDATE || h.seen[k - 1].word.op != MBOX_UPDATE) continue;
+    bool before = h.seen[k - 1].word.lock & 2;
+    bool after = h.seen[k].word.lock & 2;
+    rises += !before && after;
+    falls += before && !after;
+  }
+  check.expect(rises == 2 && falls == 1, format("phase lock rose %d and fell %d times, 2 and 1 expected", rises, falls));
+  check.expect(h.modes.fll_locked > 0 && h.modes.fll_unlocked > 0,
+               format("set-1 FLL in %d updates, set-0 FLL in %d", h.modes.fll_locked, h.modes.fll_unlocked));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("gain_sets", check.ok(), check.why());
+}
+
+// a channel that never finds its signal is re-searched MAX_ATTEMPTS times, each handover keeps the count, then released
+void test_research_release(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x070, 4);
+  h.model.regs.cl_limit = 4;
+  int channel = 60;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(91);
+  t.gen.cn0_dbhz = 0;
+  h.command(host_start(channel, 21, -600, h.now + 10000));
+  h.settle();
+
+  const Layout &l = research_layout();
+  for (int attempt = 0; attempt <= 3; attempt++) {
+    for (int k = 0; k < 3000 && t.started; k++) run_epochs(h, tracks, 1);
+    h.settle(2000);
+    check.expect(!t.started, format("attempt %d: channel still running after 3,000 epochs", attempt));
+    check.expect(h.lock_lost == attempt + 1, format("attempt %d: %d lock-lost events", attempt, h.lock_lost));
+    RegResult status = h.regs.read(0x400 + 4 * channel);
+    int attempts = int((status.data >> 12) & 15);
+    check.expect(((status.data >> 8) & 1) == 0 && attempts == std::min(attempt + 1, 3),
+                 format("attempt %d: CHAN_STATUS %08x", attempt, status.data));
+    if (attempt == 3) break;
+
+    // acquisition answers the request with a handover of the request's own generation
+    check.expect(h.research.size() == size_t(attempt + 1) && h.research_expected.size() == size_t(attempt + 1),
+                 format("attempt %d: %zu re-search requests, %zu expected", attempt, h.research.size(),
+                        h.research_expected.size()));
+    if (h.research.size() != size_t(attempt + 1) || h.research_expected.size() != size_t(attempt + 1)) break;
+    const Bits &b = h.research.back();
+    const ResearchRequest &e = h.research_expected.back();
+    bool same = l.get(b, "channel") == uint64_t(e.channel) && l.get(b, "gen") == uint64_t(e.gen) &&
+                l.get(b, "input_sel") == uint64_t(e.input) && l.get(b, "prn") == uint64_t(e.prn) &&
+                same_code(get_code(l, b), e.code) && l.get(b, "centre_phase") == 0 &&
+                int32_t(l.get(b, "doppler")) == e.doppler && l.get(b, "phase_count") == e.phase_count;
+    check.expect(same, format("attempt %d: re-search request differs from the model (gen %d doppler %d)", attempt,
+                              int(l.get(b, "gen")), int32_t(l.get(b, "doppler"))));
+    Handover ho;
+    ho.channel = e.channel;
+    ho.gen = e.gen;
+    ho.input = e.input;
+    ho.prn = e.prn;
+    ho.code = e.code;
+    ho.code_phase = 200 + 100 * attempt;
+    ho.doppler = e.doppler;
+    ho.capture_count = h.now - 20000;
+    h.hand_over(ho);
+    h.settle();
+    check.expect(t.started, format("attempt %d: handover did not restart the channel", attempt));
+    RegResult restarted = h.regs.read(0x400 + 4 * channel);
+    check.expect(((restarted.data >> 12) & 15) == uint32_t(attempt + 1),
+                 format("attempt %d: CHAN_STATUS %08x after the handover start", attempt, restarted.data));
+  }
+
+  check.expect(h.released == 1, format("%d release events", h.released));
+  check.expect(h.research.size() == 3, format("%zu re-search requests in all, 3 expected", h.research.size()));
+  RegResult releases = h.regs.read(0x0B0);
+  RegResult losses = h.regs.read(0x0AC);
+  check.expect(releases.data == 1 && losses.data == 4,
+               format("RELEASES %u and LOSSES %u, expected 1 and 4", releases.data, losses.data));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("research_release", check.ok(), check.why());
+}
+
+// the fll acts on a strong channel only after the c/n0 bound and outside phase lock; a weak one pulls in on the pll
+void test_fll_gate(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const double cn0[2] = {45, 32};
+  const int channel[2] = {14, 15};
+  for (int k = 0; k < 2; k++) {
+    Track &t = tracks[channel[k]];
+    t.gen = DumpGen(111 + k);
+    t.gen.cn0_dbhz = cn0[k];
+    t.gen.doppler_hz = -700 + 900 * k;
+    h.command(host_start(channel[k], 30 + k, t.gen.doppler_hz + 4, h.now + 10000));
+  }
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(tracks[14].locked, "strong channel not in phase lock after 600 epochs");
+  Harness::Modes first = h.modes;
+
+  // a threshold no signal meets drops both locks, so the strong channel's set-0 fll comes back
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 150);
+  check.expect(!tracks[14].locked && !tracks[15].locked, "phase lock held with PL_THRESH at 0xFFFF");
+  h.regs.write(0x064, 8192);
+  h.model.regs.pl_thresh = 8192;
+  run_epochs(h, tracks, 300);
+  h.settle();
+
+  check.expect(first.fll_early >= 128, format("%d updates before the bound without the FLL", first.fll_early));
+  check.expect(first.fll_unlocked > 0 && first.fll_weak > 0,
+               format("FLL engaged in %d unlocked updates, held off by a weak C/N0 in %d", first.fll_unlocked,
+                      first.fll_weak));
+  check.expect(h.modes.fll_unlocked > first.fll_unlocked, "set-0 FLL not engaged again after the lock dropped");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_gate", check.ok(), check.why());
+}
+
+// a weak channel in phase lock runs on the normalized costas error
+void test_weak_costas(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  int channel = 66;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(121);
+  t.gen.cn0_dbhz = 31;
+  t.gen.doppler_hz = 2600;
+  h.command(host_start(channel, 40, 2600, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 1500);
+  h.settle();
+  check.expect(t.lock_at >= 0, "no phase lock at 31 dB-Hz in 1.5 s");
+  check.expect(h.modes.normalized > 100, format("normalized error used in %d updates", h.modes.normalized));
+  check.expect(h.modes.fll_unlocked == 0, format("FLL engaged in %d unlocked updates", h.modes.fll_unlocked));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("weak_costas", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1113,6 +1453,12 @@ int main(int argc, char **argv) {
     test_false_lock_step(results, *h);
     test_stop_generation(results, *h);
     test_host_update_if(results, *h);
+    test_bad_channel_ops(results, *h);
+    test_done_collision(results, *h);
+    test_gain_sets(results, *h);
+    test_research_release(results, *h);
+    test_fll_gate(results, *h);
+    test_weak_costas(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
