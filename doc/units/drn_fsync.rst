@@ -206,9 +206,15 @@ at the earliest 24 symbols (24 ms) after a steady job is queued and 13
 symbols after a confirming job is queued. A decoder that has read a codeword
 with ``intact`` at 1 for every symbol has read exactly what was stored.
 drn_ldpc drops a job when any response has ``intact`` at 0. Every response
-with ``last`` set and ``intact`` at 0 is counted in ``INVALID_COUNT``. An
-out-of-range request is a protocol error of the decoder. It is answered with
-``intact`` at 0, and drn_ldpc asserts that it never issues one.
+with ``last`` set and ``intact`` at 0 is counted in ``INVALID_COUNT``.
+
+A request whose channel is ``Cfg.num_channels`` or above, whose symbol index
+is 162 or above, or whose position is 1,000 or above is a defined read. It is
+answered 4 cycles later like any other request, with ``intact`` at 0 and
+``llr`` unspecified, and it is counted in ``INVALID_COUNT`` when ``last`` is
+set. Neither the ring nor the channel state is addressed for it, and it holds
+back ring writes for one cycle like any other read. drn_ldpc never issues such
+a request, because it drops jobs of an out-of-range channel before reading.
 
 The ring is two single-port RAM banks, one for even and one for odd words.
 Word 124 is kept in both banks, so the two words of any request are always in
@@ -237,7 +243,9 @@ the channel returns to searching, its frame position becomes the excluded
 index (ring index (P + 15) mod 1,000 is never used to open a candidate), and
 ``FAIL_LOSS_COUNT`` is incremented. The exclusion lasts until the next
 start. Results for a channel that is searching, not started or of another
-generation are ignored.
+generation are ignored, and so is a result whose channel is
+``Cfg.num_channels`` or above. Such a result is discarded before the result
+FIFO and takes no place in it.
 
 Event order and timing
 ----------------------

@@ -245,7 +245,9 @@ lands in its final cycle, so the stop decision costs no extra cycle.
 to the first cycle of ``frame_valid`` for that job. For N iterations and a
 codeword response latency of L cycles, it is 185 + L + 1,375 N. With the
 4-cycle latency of drn_fsync the worst case (N = 32) is 44,189 cycles, within
-the 60,000-cycle limit. A stall on ``frame_ready`` adds to this. Before the
+the specification's limit of 60,000 cycles. The test ldpc/latency_worst_case
+(``make test-ldpc``) measures this figure in RTL on input that does not
+converge. A stall on ``frame_ready`` adds to this. Before the
 first request, two cycles are spent taking the job from the queue.
 
 Soft controls
@@ -348,9 +350,6 @@ All functions above are built. The following are open:
   ``OFFSET`` (2 to 15) and of the soft scale (4 to 16) on the bit-exact model
   found no setting that reliably closes the gap, so ``CONFIG.OFFSET`` keeps
   its reset value of 4.
-* No make target measures the job latency yet. The 44,189 cycles above come
-  from the formula, which matched the designer's scratch testbench at a
-  response latency of 3 cycles.
 * The unit has not been synthesized, so its area and its timing at
   613.8 MHz are unknown. The two selectors carry 64 metrics through 19
   pipeline stages each and are the largest blocks.
