@@ -4,7 +4,7 @@ drn_ldpc: LDPC decoder
 drn_ldpc is one extended min-sum (EMS) decoder for the LDPC(162,81) code over
 GF(64), shared by every channel. drn_fsync queues a job for every complete
 frame. The decoder takes jobs in order, reads the 162 codeword symbols back
-from drn_fsync, builds an intrinsic list for each symbol, and runs flooding
+from drn_fsync, stores their soft values, and runs flooding
 iterations until the hard decisions satisfy every parity check or the
 iteration limit is reached. The 81 message symbols are then handed to drn_msg
 as a ``drn_frame_t``, whether the decoder converged or not.
@@ -162,13 +162,15 @@ belongs to the most significant bit, which is the first bit in time. Each
 #. The hard bit is 1 when v < 0 and 0 otherwise.
 #. The magnitude is \|v\|, 0 to 31.
 
-Intrinsic list
-~~~~~~~~~~~~~~
+Intrinsic vector
+~~~~~~~~~~~~~~~~
 
-The intrinsic metric of symbol x is the sum of the magnitudes of the bits in
-which x differs from the hard bits, saturated to 127. The symbol equal to the
-hard bits therefore has metric 0. The intrinsic list is the selection of 16
-entries (described next) from these 64 metrics.
+The intrinsic metric I(x) of symbol x is the sum of the magnitudes of the bits
+in which x differs from the hard bits, saturated to 127. The symbol equal to
+the hard bits therefore has metric 0. The 64 metrics are used as they are,
+with no selection and no offset, so I is a dense vector. The decoder keeps
+the hard bits and magnitudes of every symbol and computes I again wherever
+it is used.
 
 Selection of 16 entries
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -199,8 +201,8 @@ variable in iteration t, and C(0, e) expands to 64 zeros.
 For every edge e, the variable-to-check list is computed from the previous
 iteration's list of the partner p:
 
-#. V(x) = sat(E(I)(x) + E(C(t-1, p))(x)) for x = 0 to 63, where I is the
-   intrinsic list of column c(e).
+#. V(x) = sat(I(x) + E(C(t-1, p))(x)) for x = 0 to 63, where I is the
+   intrinsic vector of column c(e).
 #. U(e) is the selection of 16 entries from V.
 #. Every symbol of U(e) is multiplied by h(e). Metrics and max are kept.
 
@@ -222,7 +224,7 @@ Decision and stopping
 When C(t, e) is produced for the second edge e of column c, with first edge
 f, the decision for c is made:
 
-* P(x) = min(E(I)(x) + E(C(t, f))(x) + E(C(t, e))(x), 127);
+* P(x) = min(I(x) + E(C(t, f))(x) + E(C(t, e))(x), 127);
 * the decision is the symbol x with the smallest P(x), the smallest such x
   on a tie.
 
@@ -243,8 +245,8 @@ lands in its final cycle, so the stop decision costs no extra cycle.
 
 ``LAST_CYCLES`` counts from the cycle of the first codeword request of a job
 to the first cycle of ``frame_valid`` for that job. For N iterations and a
-codeword response latency of L cycles, it is 185 + L + 1,375 N. With the
-4-cycle latency of drn_fsync the worst case (N = 32) is 44,189 cycles, within
+codeword response latency of L cycles, it is 166 + L + 1,375 N. With the
+4-cycle latency of drn_fsync the worst case (N = 32) is 44,170 cycles, within
 the specification's limit of 60,000 cycles. The test ldpc/latency_worst_case
 (``make test-ldpc``) measures this figure in RTL on input that does not
 converge. A stall on ``frame_ready`` adds to this. Before the
@@ -323,8 +325,8 @@ Storage
    * - Check-to-variable lists, two banks (iteration parity)
      - 324 x 215 bits each
      - ``drn_ram_1r1w``
-   * - Intrinsic lists, two copies
-     - 162 x 215 bits each
+   * - Soft values of the codeword (hard bits and magnitudes), two copies
+     - 162 x 36 bits each
      - ``drn_ram_1r1w``
    * - Parity-check table (column, coefficient and its inverse)
      - 324 x 20 bits
@@ -333,7 +335,7 @@ Storage
      - ``Cfg.num_channels`` x 118 bits
      - ``drn_ram_1r1w``
 
-That is 225 Kbit of RAM on the large build. The two intrinsic copies are read
+That is 167 Kbit of RAM on the large build. The two soft-value copies are read
 by the variable-node path and the decision path in the same cycle. The
 first-edge rows and coefficients of the columns (162 x 13 bits), the edge
 order flags (324 bits), the syndrome and the message decisions are flops.
