@@ -136,6 +136,7 @@ module drn_fsync
   logic init_head_valid;
   drn_chan_init_t init_head;
   logic init_pop;
+  logic result_known;
   logic result_push_ready;
   logic result_head_valid;
   drn_frame_result_t result_head;
@@ -173,6 +174,9 @@ module drn_fsync
       .count     ()
   );
 
+  // results of channels that do not exist are ignored
+  assign result_known = result_valid && result.channel < CHANNEL_W'(NUM_CHANNELS);
+
   drn_fifo #(
       .T    (drn_frame_result_t),
       .DEPTH(RESULT_DEPTH)
@@ -180,7 +184,7 @@ module drn_fsync
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (1'b0),
-      .push_valid(result_valid),
+      .push_valid(result_known),
       .push_ready(result_push_ready),
       .push_data (result),
       .pop_valid (result_head_valid),
@@ -446,7 +450,7 @@ module drn_fsync
   assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> init_push_ready)
   else $error("drn_fsync: start FIFO overflow");
   a_result_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) result_known |-> result_push_ready)
   else $error("drn_fsync: result FIFO overflow");
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready)
