@@ -46,7 +46,7 @@ Counters are 32 bits and wrap. Every access is answered within 4 cycles.
      -
      - 11:8
      - RW
-     - 4
+     - 3
      - ``OFFSET``, added to a list's largest metric for symbols missing from
        the list.
    * - 0x010
