@@ -326,3 +326,7 @@ index starts at 0.
 A decoder that issues reads in consecutive cycles holds back ring writes, as
 described under Codeword reads. Symbols are lost only if more than eight of
 them arrive while writes are held back and the ring queue is full.
+
+One ``SOFT_SHIFT`` serves every channel, and prompt amplitudes differ from
+channel to channel with C/N0. drn_ldpc is tuned for a noise-free amplitude of
+10 after scaling, so channels far from that decode with some loss.
