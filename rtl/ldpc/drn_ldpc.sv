@@ -47,7 +47,7 @@ module drn_ldpc
   localparam logic [31:0] ID_VALUE = 32'hD7A0_0000 | 32'(REGION_LDPC);
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [ITER_W-1:0] LIMIT_RESET = ITER_W'(LDPC_MAX_ITER);
-  localparam logic [OFFSET_W-1:0] OFFSET_RESET = OFFSET_W'(4);
+  localparam logic [OFFSET_W-1:0] OFFSET_RESET = OFFSET_W'(3);
 
   typedef enum logic [2:0] {
     S_IDLE,

@@ -38,7 +38,6 @@ module drn_ldpc_core
   localparam int unsigned GROUP_SIZE = GF_SIZE / GROUPS;
 
   typedef struct packed {
-    logic load;
     edge_t ctx;
     logic [K_W-1:0] k;
     logic parity;
@@ -76,11 +75,8 @@ module drn_ldpc_core
     return {column, second};
   endfunction
 
-  // intrinsic metric of every symbol from one response
-  function automatic dense_t intrinsic(logic [GF_BITS-1:0][SOFT_W-1:0] llr, logic invert);
-    logic [GF_BITS-1:0] hard;
-    logic [GF_BITS-1:0][SOFT_W-2:0] magnitude;
-    dense_t dense;
+  function automatic soft_t soft_of(logic [GF_BITS-1:0][SOFT_W-1:0] llr, logic invert);
+    soft_t result;
     for (int unsigned b = 0; b < GF_BITS; b++) begin
       logic signed [SOFT_W-1:0] value;
       value = llr[b];
@@ -90,20 +86,10 @@ module drn_ldpc_core
       if (invert) begin
         value = -value;
       end
-      hard[b] = value[SOFT_W-1];
-      magnitude[b] = value[SOFT_W-1] ? (SOFT_W - 1)'(-value) : value[SOFT_W-2:0];
+      result.hard[b] = value[SOFT_W-1];
+      result.magnitude[b] = value[SOFT_W-1] ? MAG_W'(-value) : value[SOFT_W-2:0];
     end
-    for (int unsigned x = 0; x < GF_SIZE; x++) begin
-      logic [MET_W+1:0] sum;
-      sum = '0;
-      for (int unsigned b = 0; b < GF_BITS; b++) begin
-        if (x[b] != hard[b]) begin
-          sum = sum + (MET_W + 2)'(magnitude[b]);
-        end
-      end
-      dense[x] = (sum > (MET_W + 2)'(MET_MAX)) ? MET_MAX : metric_t'(sum);
-    end
-    return dense;
+    return result;
   endfunction
 
   function automatic list_t scale(list_t list, gf_t factor);
@@ -175,28 +161,32 @@ module drn_ldpc_core
     end
   end
 
-  // intrinsic lists from the codeword
+  // soft values from the codeword
   logic load_valid;
-  dense_t load_dense;
+  soft_t load_soft;
   logic [VAR_W-1:0] load_index;
-  logic [VAR_W-1:0] load_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_valid <= 1'b0;
       load_index <= '0;
+      load_done  <= 1'b0;
     end else begin
       load_valid <= rsp_valid && !flush && !load_start;
       if (load_start || flush) begin
         load_index <= '0;
+        load_done  <= 1'b0;
       end else if (load_valid) begin
         load_index <= load_index + 1'b1;
+        if (load_index == VAR_W'(LDPC_N - 1)) begin
+          load_done <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    load_dense <= intrinsic(rsp_llr, polarity);
+    load_soft <= soft_of(rsp_llr, polarity);
   end
 
   // variable nodes
@@ -235,7 +225,6 @@ module drn_ldpc_core
   always_ff @(posedge clk) begin
     vn1_k <= phase[K_W-1:0];
     vn1_row <= ROW_W'(slot);
-    vn2_tag.load <= 1'b0;
     vn2_tag.ctx.column <= VAR_W'(edge_entry.column);
     vn2_tag.ctx.coef <= edge_entry.coef;
     vn2_tag.ctx.inverse <= edge_entry.inverse;
@@ -254,14 +243,11 @@ module drn_ldpc_core
   logic [MSG_ADDR_W-1:0] bank_waddr;
   list_t bank_wdata;
 
-  logic intrinsic_we;
-  logic [VAR_W-1:0] intrinsic_waddr;
-  list_t intrinsic_wdata;
   logic [VAR_W-1:0] vn_intrinsic_raddr;
-  list_t vn_intrinsic_rdata;
+  soft_t vn_intrinsic_rdata;
   logic app_read;
   logic [VAR_W-1:0] app_intrinsic_raddr;
-  list_t app_intrinsic_rdata;
+  soft_t app_intrinsic_rdata;
   logic [MSG_ADDR_W-1:0] app_message_raddr;
   logic vn_message_read;
   logic [MSG_ADDR_W-1:0] vn_message_raddr;
@@ -293,33 +279,33 @@ module drn_ldpc_core
 
   // two copies so the variable and decision paths read in the same cycle
   drn_ram_1r1w #(
-      .T    (list_t),
+      .T    (soft_t),
       .DEPTH(LDPC_N)
   ) u_intrinsic_vn (
       .clk  (clk),
-      .we   (intrinsic_we),
-      .waddr(intrinsic_waddr),
-      .wdata(intrinsic_wdata),
+      .we   (load_valid),
+      .waddr(load_index),
+      .wdata(load_soft),
       .re   (vn1_valid),
       .raddr(vn_intrinsic_raddr),
       .rdata(vn_intrinsic_rdata)
   );
 
   drn_ram_1r1w #(
-      .T    (list_t),
+      .T    (soft_t),
       .DEPTH(LDPC_N)
   ) u_intrinsic_app (
       .clk  (clk),
-      .we   (intrinsic_we),
-      .waddr(intrinsic_waddr),
-      .wdata(intrinsic_wdata),
+      .we   (load_valid),
+      .waddr(load_index),
+      .wdata(load_soft),
       .re   (app_read),
       .raddr(app_intrinsic_raddr),
       .rdata(app_intrinsic_rdata)
   );
 
   always_ff @(posedge clk) begin
-    vn3_intrinsic <= expand(vn_intrinsic_rdata, iter_offset);
+    vn3_intrinsic <= intrinsic(vn_intrinsic_rdata);
     vn3_message   <= first_iter ? '0 : expand(bank_rdata[!write_bank], iter_offset);
   end
 
@@ -329,24 +315,10 @@ module drn_ldpc_core
     end
   end
 
-  // the selector serves the load, then the variable nodes
-  logic select_in_valid;
-  dense_t select_in_metrics;
-  vn_tag_t select_in_tag;
+  // variable-to-check selection
   logic select_out_valid;
   list_t select_out_list;
   vn_tag_t select_out_tag;
-
-  always_comb begin
-    select_in_valid = vn3_valid || load_valid;
-    select_in_metrics = vn3_valid ? vn_sum : load_dense;
-    select_in_tag = vn3_tag;
-    if (!vn3_valid) begin
-      select_in_tag = '0;
-      select_in_tag.load = 1'b1;
-      select_in_tag.ctx.column = load_index;
-    end
-  end
 
   drn_ldpc_select #(
       .TAG_T(vn_tag_t)
@@ -354,41 +326,20 @@ module drn_ldpc_core
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .in_valid  (select_in_valid),
-      .in_metrics(select_in_metrics),
-      .in_tag    (select_in_tag),
+      .in_valid  (vn3_valid),
+      .in_metrics(vn_sum),
+      .in_tag    (vn3_tag),
       .out_valid (select_out_valid),
       .out_list  (select_out_list),
       .out_tag   (select_out_tag)
   );
-
-  assign intrinsic_we = select_out_valid && select_out_tag.load;
-  assign intrinsic_waddr = select_out_tag.ctx.column;
-  assign intrinsic_wdata = select_out_list;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_written <= '0;
-      load_done <= 1'b0;
-    end else begin
-      if (load_start || flush) begin
-        load_written <= '0;
-        load_done <= 1'b0;
-      end else if (intrinsic_we) begin
-        load_written <= load_written + 1'b1;
-        if (load_written == VAR_W'(LDPC_N - 1)) begin
-          load_done <= 1'b1;
-        end
-      end
-    end
-  end
 
   // variable-to-check lists, double buffered by row parity
   list_t [1:0][WEIGHT-1:0] vn_lists;
   edge_t [1:0][WEIGHT-1:0] vn_edges;
 
   always_ff @(posedge clk) begin
-    if (select_out_valid && !select_out_tag.load) begin
+    if (select_out_valid) begin
       vn_lists[select_out_tag.parity][select_out_tag.k] <= scale(
           select_out_list, select_out_tag.ctx.coef
       );
@@ -537,7 +488,7 @@ module drn_ldpc_core
   always_ff @(posedge clk) begin
     app1_list <= cn_list;
     app1_edge <= cn_edge;
-    app2_intrinsic <= expand(app_intrinsic_rdata, iter_offset);
+    app2_intrinsic <= intrinsic(app_intrinsic_rdata);
     app2_first <= expand(bank_rdata[write_bank], iter_offset);
     app2_own <= expand(app1_list, iter_offset);
     app2_edge <= app1_edge;
@@ -590,9 +541,6 @@ module drn_ldpc_core
   assert property (@(posedge clk) disable iff (!rst_n)
       decode_start |-> limit >= ITER_W'(1) && limit <= ITER_W'(LDPC_MAX_ITER))
   else $error("drn_ldpc_core: iteration limit out of range");
-  a_select_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) !(vn3_valid && load_valid))
-  else $error("drn_ldpc_core: load and decode met in the selector");
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !running)
   else $error("drn_ldpc_core: response while decoding");
@@ -601,7 +549,7 @@ module drn_ldpc_core
   else $error("drn_ldpc_core: iteration ended with messages in flight");
   a_list_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      select_out_valid && !select_out_tag.load |->
+      select_out_valid |->
       ROW_W'(slot) == select_out_tag.ctx.row || ROW_W'(slot) == select_out_tag.ctx.row + 1'b1)
   else $error("drn_ldpc_core: variable list late for its check slot");
 `endif

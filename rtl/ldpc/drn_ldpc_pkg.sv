@@ -18,6 +18,11 @@ package drn_ldpc_pkg;
   localparam int unsigned SLOT_PHASE_W = 4;
   localparam int unsigned SELECT_LATENCY = 19;
 
+  localparam int unsigned MAG_W = SOFT_W - 1;
+  localparam int unsigned HALF_BITS = GF_BITS / 2;
+  localparam int unsigned HALF_SIZE = 1 << HALF_BITS;
+  localparam int unsigned HALF_SUM_W = MET_W;
+
   typedef logic [GF_BITS-1:0] gf_t;
   typedef logic [MET_W-1:0] metric_t;
   typedef metric_t [GF_SIZE-1:0] dense_t;
@@ -32,6 +37,12 @@ package drn_ldpc_pkg;
     entry_t [LIST_LEN-1:0] entries;
     metric_t max;
   } list_t;
+
+  // soft values of one codeword symbol with the polarity applied
+  typedef struct packed {
+    gf_t hard;
+    logic [GF_BITS-1:0][MAG_W-1:0] magnitude;
+  } soft_t;
 
   // one parity-check table entry
   typedef struct packed {
@@ -94,6 +105,28 @@ package drn_ldpc_pkg;
       power[i] = gf_square(power[i-1]);
     end
     return gf_mul(gf_mul(gf_mul(power[0], power[1]), gf_mul(power[2], power[3])), power[4]);
+  endfunction
+
+  // the metric of symbol x is the sum of its two three-bit halves, each taken from eight partial sums
+  function automatic dense_t intrinsic(soft_t received);
+    logic [1:0][HALF_SIZE-1:0][HALF_SUM_W-1:0] half;
+    dense_t dense;
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned j = 0; j < HALF_SIZE; j++) begin
+        half[h][j] = '0;
+        for (int unsigned b = 0; b < HALF_BITS; b++) begin
+          if (j[b] != received.hard[h*HALF_BITS+b]) begin
+            half[h][j] = half[h][j] + HALF_SUM_W'(received.magnitude[h*HALF_BITS+b]);
+          end
+        end
+      end
+    end
+    for (int unsigned x = 0; x < GF_SIZE; x++) begin
+      logic [MET_W:0] sum;
+      sum = {1'b0, half[0][x%HALF_SIZE]} + {1'b0, half[1][x/HALF_SIZE]};
+      dense[x] = sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
+    end
+    return dense;
   endfunction
 
   function automatic metric_t list_default(metric_t max, logic [OFFSET_W-1:0] offset);

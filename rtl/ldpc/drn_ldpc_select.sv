@@ -63,11 +63,12 @@ module drn_ldpc_select
 
   // radix search for the 16th smallest key
   logic [KEY_W:0] radix_valid;
-  dense_t radix_metrics[KEY_W+1];
-  TAG_T radix_tag[KEY_W+1];
-  mask_t radix_lt[KEY_W+1];
-  mask_t radix_eq[KEY_W+1];
-  logic [TALLY_W-1:0] radix_count[KEY_W+1];
+  // packed so that synthesis keeps the stages as flops rather than inferring a memory
+  dense_t [KEY_W:0] radix_metrics;
+  TAG_T [KEY_W:0] radix_tag;
+  mask_t [KEY_W:0] radix_lt;
+  mask_t [KEY_W:0] radix_eq;
+  logic [KEY_W:0][TALLY_W-1:0] radix_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
