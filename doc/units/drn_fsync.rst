@@ -179,9 +179,10 @@ current epoch count and L the stored low 26 bits. This is exact as long as
 no more than 2^26 samples (1.09 s) pass between the first sync symbol and the
 job, which holds for symbols 1 ms apart.
 
-The job first passes a four-entry queue shared with the ring writes, so it
-leaves after every ring word written before it, including the last word of
-its own codeword. It then enters a four-entry job FIFO towards drn_ldpc. A
+The job first passes a four-entry queue and a two-entry output register
+shared with the ring writes, so it leaves after every ring word written before
+it, including the last word of its own codeword. The output register drives
+the ring RAM address from flops. It then enters a four-entry job FIFO towards drn_ldpc. A
 job that finds the job FIFO full is dropped and counted in
 ``JOB_DROP_COUNT``. drn_ldpc keeps ``job_ready`` high in normal operation.
 
@@ -261,7 +262,7 @@ already in the pipeline are discarded.
 
 When nothing waits, the pulses on ``slip``, ``evt_slip`` and ``evt_sync``
 come 5 cycles after the ``sym_valid`` cycle of the symbol that causes them,
-and a job appears on ``job_valid`` 6 cycles after the symbol that queues it.
+and a job appears on ``job_valid`` 7 cycles after the symbol that queues it.
 Both are later when events wait in the FIFOs, the pipeline or the ring
 queue.
 
