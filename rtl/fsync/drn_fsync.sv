@@ -252,6 +252,9 @@ module drn_fsync
   logic queue_head_valid;
   ring_entry_t queue_head;
   logic queue_pop;
+  logic write_valid;
+  ring_entry_t write_head;
+  logic write_pop;
   logic wr_ready;
   logic job_push_ready;
   logic job_push;
@@ -274,8 +277,22 @@ module drn_fsync
       .count     (queue_count)
   );
 
-  assign queue_pop = queue_head_valid && (!queue_head.write || wr_ready);
-  assign job_push = queue_pop && queue_head.job_valid;
+  // the ring address fans out to many macros, so it comes from flops
+  drn_skid #(
+      .T(ring_entry_t)
+  ) u_write_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_head_valid),
+      .in_ready (queue_pop),
+      .in_data  (queue_head),
+      .out_valid(write_valid),
+      .out_ready(write_pop),
+      .out_data (write_head)
+  );
+
+  assign write_pop = write_valid && (!write_head.write || wr_ready);
+  assign job_push = write_pop && write_head.job_valid;
   assign count_event[CNT_JOB_DROP] = job_push && !job_push_ready;
 
   drn_fifo #(
@@ -287,7 +304,7 @@ module drn_fsync
       .flush     (1'b0),
       .push_valid(job_push),
       .push_ready(job_push_ready),
-      .push_data (queue_head.job),
+      .push_data (write_head.job),
       .pop_valid (job_valid),
       .pop_ready (job_ready),
       .pop_data  (job),
@@ -304,11 +321,11 @@ module drn_fsync
       .cw_rsp_valid(cw_rsp_valid),
       .cw_rsp      (cw_rsp),
       .invalid_read(count_event[CNT_INVALID]),
-      .wr_valid    (queue_head_valid && queue_head.write),
+      .wr_valid    (write_valid && write_head.write),
       .wr_ready    (wr_ready),
-      .wr_channel  (queue_head.channel),
-      .wr_word     (queue_head.word),
-      .wr_data     (queue_head.data),
+      .wr_channel  (write_head.channel),
+      .wr_word     (write_head.word),
+      .wr_data     (write_head.data),
       .job_update  (job_update),
       .job_set     (job_set),
       .job_channel (job_channel),
@@ -427,7 +444,17 @@ module drn_fsync
     end
   end
 
-  // a clear wins over an event in the same cycle
+  // events are registered before the increment, and a clear still wins over an event of its own cycle
+  logic [NUM_COUNTERS-1:0] count_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_pending <= '0;
+    end else begin
+      count_pending <= count_event & ~counter_clear;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counters <= '0;
@@ -435,7 +462,7 @@ module drn_fsync
       for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
         if (counter_clear[k]) begin
           counters[k] <= '0;
-        end else if (count_event[k]) begin
+        end else if (count_pending[k]) begin
           counters[k] <= counters[k] + 1'b1;
         end
       end
