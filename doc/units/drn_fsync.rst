@@ -331,3 +331,8 @@ them arrive while writes are held back and the ring queue is full.
 One ``SOFT_SHIFT`` serves every channel, and prompt amplitudes differ from
 channel to channel with C/N0. drn_ldpc is tuned for a noise-free amplitude of
 10 after scaling, so channels far from that decode with some loss.
+
+The ring address of a bank fans out to every macro of that bank. A
+synthesis of the unit before the output register was added failed timing at
+the slow corner on paths from the write queue's read pointer to these
+addresses. The unit has not been synthesized again since.
