@@ -179,9 +179,10 @@ current epoch count and L the stored low 26 bits. This is exact as long as
 no more than 2^26 samples (1.09 s) pass between the first sync symbol and the
 job, which holds for symbols 1 ms apart.
 
-The job first passes a four-entry queue shared with the ring writes, so it
-leaves after every ring word written before it, including the last word of
-its own codeword. It then enters a four-entry job FIFO towards drn_ldpc. A
+The job first passes a four-entry queue and a two-entry output register
+shared with the ring writes, so it leaves after every ring word written before
+it, including the last word of its own codeword. The output register drives
+the ring RAM address from flops. It then enters a four-entry job FIFO towards drn_ldpc. A
 job that finds the job FIFO full is dropped and counted in
 ``JOB_DROP_COUNT``. drn_ldpc keeps ``job_ready`` high in normal operation.
 
@@ -206,9 +207,15 @@ at the earliest 24 symbols (24 ms) after a steady job is queued and 13
 symbols after a confirming job is queued. A decoder that has read a codeword
 with ``intact`` at 1 for every symbol has read exactly what was stored.
 drn_ldpc drops a job when any response has ``intact`` at 0. Every response
-with ``last`` set and ``intact`` at 0 is counted in ``INVALID_COUNT``. An
-out-of-range request is a protocol error of the decoder. It is answered with
-``intact`` at 0, and drn_ldpc asserts that it never issues one.
+with ``last`` set and ``intact`` at 0 is counted in ``INVALID_COUNT``.
+
+A request whose channel is ``Cfg.num_channels`` or above, whose symbol index
+is 162 or above, or whose position is 1,000 or above is a defined read. It is
+answered 4 cycles later like any other request, with ``intact`` at 0 and
+``llr`` unspecified, and it is counted in ``INVALID_COUNT`` when ``last`` is
+set. Neither the ring nor the channel state is addressed for it, and it holds
+back ring writes for one cycle like any other read. drn_ldpc never issues such
+a request, because it drops jobs of an out-of-range channel before reading.
 
 The ring is two single-port RAM banks, one for even and one for odd words.
 Word 124 is kept in both banks, so the two words of any request are always in
@@ -237,7 +244,9 @@ the channel returns to searching, its frame position becomes the excluded
 index (ring index (P + 15) mod 1,000 is never used to open a candidate), and
 ``FAIL_LOSS_COUNT`` is incremented. The exclusion lasts until the next
 start. Results for a channel that is searching, not started or of another
-generation are ignored.
+generation are ignored, and so is a result whose channel is
+``Cfg.num_channels`` or above. Such a result is discarded before the result
+FIFO and takes no place in it.
 
 Event order and timing
 ----------------------
@@ -253,7 +262,7 @@ already in the pipeline are discarded.
 
 When nothing waits, the pulses on ``slip``, ``evt_slip`` and ``evt_sync``
 come 5 cycles after the ``sym_valid`` cycle of the symbol that causes them,
-and a job appears on ``job_valid`` 6 cycles after the symbol that queues it.
+and a job appears on ``job_valid`` 7 cycles after the symbol that queues it.
 Both are later when events wait in the FIFOs, the pipeline or the ring
 queue.
 
@@ -318,3 +327,12 @@ index starts at 0.
 A decoder that issues reads in consecutive cycles holds back ring writes, as
 described under Codeword reads. Symbols are lost only if more than eight of
 them arrive while writes are held back and the ring queue is full.
+
+One ``SOFT_SHIFT`` serves every channel, and prompt amplitudes differ from
+channel to channel with C/N0. drn_ldpc is tuned for a noise-free amplitude of
+10 after scaling, so channels far from that decode with some loss.
+
+The ring address of a bank fans out to every macro of that bank. A
+synthesis of the unit before the output register was added failed timing at
+the slow corner on paths from the write queue's read pointer to these
+addresses. The unit has not been synthesized again since.
