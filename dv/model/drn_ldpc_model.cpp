@@ -30,20 +30,29 @@ EmsDecoder::EmsDecoder(const LdpcCode &code) : code_(code) {
 
 // the 16 smallest keys (metric, symbol), stored relative to the smallest
 EmsDecoder::List EmsDecoder::select(const Dense &metrics) {
-  std::array<int, 64> order;
-  for (int x = 0; x < 64; x++) order[x] = x;
-  std::partial_sort(order.begin(), order.begin() + 16, order.end(), [&](int a, int b) {
-    return metrics[a] != metrics[b] ? metrics[a] < metrics[b] : a < b;
-  });
+  std::array<int, 256> histogram{};
+  for (uint8_t m : metrics) histogram[m]++;
+  int threshold = 0;
+  int below = 0;
+  while (below + histogram[threshold] < 16) below += histogram[threshold++];
+
+  // every symbol under the threshold, then the smallest symbols at it
   List list;
-  uint8_t smallest = metrics[order[0]];
+  int n = 0;
+  int at_threshold = 16 - below;
+  uint8_t smallest = 255;
   uint8_t largest = 0;
-  for (int n = 0; n < 16; n++) {
-    list.entries[n].symbol = uint8_t(order[n]);
-    list.entries[n].metric = uint8_t(metrics[order[n]] - smallest);
-    largest = std::max(largest, list.entries[n].metric);
+  for (int x = 0; x < 64; x++) {
+    uint8_t m = metrics[x];
+    if (m > threshold || (m == threshold && at_threshold-- <= 0)) continue;
+    list.entries[n].symbol = uint8_t(x);
+    list.entries[n].metric = m;
+    smallest = std::min(smallest, m);
+    largest = std::max(largest, m);
+    n++;
   }
-  list.max = largest;
+  for (auto &entry : list.entries) entry.metric = uint8_t(entry.metric - smallest);
+  list.max = uint8_t(largest - smallest);
   return list;
 }
 
@@ -100,11 +109,10 @@ EmsDecoder::Result EmsDecoder::decode(const std::vector<std::array<int, 6>> &sof
       const List *u = &to_check[4 * r];
       auto combine = [](const List &list, const Dense &dense) {
         Dense out;
-        for (int s = 0; s < 64; s++) {
-          uint8_t best = 127;
-          for (const auto &item : list.entries) best = std::min(best, sat(item.metric + dense[s ^ item.symbol]));
-          out[s] = best;
-        }
+        out.fill(255);
+        for (const auto &item : list.entries)
+          for (int s = 0; s < 64; s++) out[s] = std::min<uint8_t>(out[s], uint8_t(item.metric + dense[s ^ item.symbol]));
+        for (auto &value : out) value = std::min<uint8_t>(value, 127);
         return out;
       };
       Dense a = combine(u[0], expand(u[1]));

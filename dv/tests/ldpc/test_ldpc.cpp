@@ -1,9 +1,6 @@
 #include <array>
-#include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <map>
 #include <random>
@@ -20,7 +17,39 @@
 #include "drn_ldpc_model.h"
 #include "drn_pack.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "verilated.h"
+
+// decoder region
+#define DRN_LDPC_BASE DRN_REGION_BASE(DRN_REGION_LDPC)
+#define DRN_LDPC_CTRL 0x008u
+#define DRN_LDPC_CONFIG 0x00Cu
+#define DRN_LDPC_STATUS 0x010u
+#define DRN_LDPC_COMMAND 0x014u
+#define DRN_LDPC_JOBS 0x020u
+#define DRN_LDPC_DECODED 0x024u
+#define DRN_LDPC_CONVERGED 0x028u
+#define DRN_LDPC_DROP_FULL 0x02Cu
+#define DRN_LDPC_DROP_STALE 0x030u
+#define DRN_LDPC_DROP_INVALID 0x034u
+#define DRN_LDPC_DROP_FLUSH 0x038u
+#define DRN_LDPC_LAST_CYCLES 0x03Cu
+#define DRN_LDPC_LAST_RESULT 0x040u
+#define DRN_LDPC_TABLE(e) (0x400u + 4u * (e))
+
+#define DRN_LDPC_CTRL_ENABLE (1u << 0)
+#define DRN_LDPC_CONFIG_WORD(limit, offset) ((limit) | ((offset) << 8))
+#define DRN_LDPC_STATUS_BUSY (1u << 0)
+#define DRN_LDPC_STATUS_TABLE_READY (1u << 1)
+#define DRN_LDPC_STATUS_TABLE_ERROR (1u << 2)
+#define DRN_LDPC_STATUS_CHECKING (1u << 3)
+#define DRN_LDPC_STATUS_FRAME_PENDING (1u << 4)
+#define DRN_LDPC_STATUS_QUEUE_COUNT(v) (((v) >> 16) & 0xFFu)
+#define DRN_LDPC_COMMAND_FLUSH (1u << 0)
+#define DRN_LDPC_COMMAND_CLEAR (1u << 1)
+#define DRN_LDPC_LAST_RESULT_ITERATIONS(v) ((v) & 0x3Fu)
+#define DRN_LDPC_LAST_RESULT_CONVERGED (1u << 8)
+#define DRN_LDPC_TABLE_ENTRY(column, coeff) ((column) | ((coeff) << 8))
 
 namespace {
 
@@ -33,30 +62,9 @@ constexpr int CHANNELS = 80;
 constexpr int ITERATION_CYCLES = 1375;
 constexpr int FIXED_LATENCY = 185;
 constexpr int LATENCY_LIMIT = 60000;
-
-enum LdpcReg : uint16_t {
-  ID_OFFSET = 0x000,
-  VERSION_OFFSET = 0x004,
-  CTRL = 0x008,
-  CONFIG = 0x00C,
-  STATUS = 0x010,
-  COMMAND = 0x014,
-  JOBS = 0x020,
-  DECODED = 0x024,
-  CONVERGED = 0x028,
-  DROP_FULL = 0x02C,
-  DROP_STALE = 0x030,
-  DROP_INVALID = 0x034,
-  DROP_FLUSH = 0x038,
-  LAST_CYCLES = 0x03C,
-  LAST_RESULT = 0x040,
-  TABLE = 0x400,
-};
-
-constexpr uint32_t STATUS_BUSY = 1;
-constexpr uint32_t STATUS_TABLE_READY = 2;
-constexpr uint32_t STATUS_TABLE_ERROR = 4;
-constexpr uint32_t STATUS_CHECKING = 8;
+constexpr double SOFT_SCALE = 8.0;
+constexpr int FLOAT_FRAMES = 40;
+constexpr double FLOAT_EBN0_DB = 2.5;
 
 struct Job {
   int channel = 0;
@@ -297,7 +305,7 @@ class Ldpc : public drn::Agent {
     bool ok = true;
     for (int e = 0; e < 324; e++) {
       const auto &entry = code.rows[e / 4][e % 4];
-      auto result = regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+      auto result = regs.write(DRN_LDPC_TABLE(e), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
       ok = ok && result.done && !result.error;
     }
     return ok;
@@ -305,13 +313,13 @@ class Ldpc : public drn::Agent {
 
   // the check takes 327 cycles, its result counts once CHECKING has cleared
   bool enable() {
-    regs.write(CTRL, 1);
+    regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
     for (int n = 0; n < 100; n++) {
       bench.step(8);
-      uint32_t status = reg(STATUS);
-      if (status & STATUS_CHECKING) continue;
-      if (status & STATUS_TABLE_READY) return true;
-      if (status & STATUS_TABLE_ERROR) return false;
+      uint32_t status = reg(DRN_LDPC_STATUS);
+      if (status & DRN_LDPC_STATUS_CHECKING) continue;
+      if (status & DRN_LDPC_STATUS_TABLE_READY) return true;
+      if (status & DRN_LDPC_STATUS_TABLE_ERROR) return false;
     }
     return false;
   }
@@ -343,7 +351,7 @@ class Ldpc : public drn::Agent {
   void configure(int new_limit, int new_offset) {
     limit = new_limit;
     offset = new_offset;
-    auto result = regs.write(CONFIG, uint32_t(new_limit) | uint32_t(new_offset) << 8);
+    auto result = regs.write(DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(uint32_t(new_limit), uint32_t(new_offset)));
     check.expect(result.done && !result.error, "CONFIG write refused");
   }
 
@@ -362,8 +370,8 @@ class Ldpc : public drn::Agent {
 
   // every job ends in exactly one counter
   void compare_counters(uint32_t decoded, uint32_t full, uint32_t stale, uint32_t invalid, uint32_t flush) {
-    uint32_t jobs = reg(JOBS);
-    uint32_t seen[5] = {reg(DECODED), reg(DROP_FULL), reg(DROP_STALE), reg(DROP_INVALID), reg(DROP_FLUSH)};
+    uint32_t jobs = reg(DRN_LDPC_JOBS);
+    uint32_t seen[5] = {reg(DRN_LDPC_DECODED), reg(DRN_LDPC_DROP_FULL), reg(DRN_LDPC_DROP_STALE), reg(DRN_LDPC_DROP_INVALID), reg(DRN_LDPC_DROP_FLUSH)};
     uint32_t expect[5] = {decoded, full, stale, invalid, flush};
     const char *names[5] = {"DECODED", "DROP_FULL", "DROP_STALE", "DROP_INVALID", "DROP_FLUSH"};
     uint32_t sum = 0;
@@ -373,7 +381,7 @@ class Ldpc : public drn::Agent {
     }
     check.expect(jobs == uint32_t(jobs_offered) && jobs == sum,
                  format("JOBS %u, offered %d, sum of outcomes %u", jobs, jobs_offered, sum));
-    check.expect(reg(CONVERGED) == uint32_t(converged_seen), "CONVERGED differs from the frames seen");
+    check.expect(reg(DRN_LDPC_CONVERGED) == uint32_t(converged_seen), "CONVERGED differs from the frames seen");
   }
 
   void finish(drn::Results &results, const std::string &name) {
@@ -447,42 +455,42 @@ void model_tables(Ldpc &l, drn::Results &results) {
 void table_load(Ldpc &l, drn::Results &results) {
   l.begin(false);
   auto &check = l.check;
-  check.expect(l.reg(ID_OFFSET) == 0xD7A0000A && l.reg(VERSION_OFFSET) == 0x00010000, "ID or VERSION");
-  check.expect(l.reg(CONFIG) == (32u | 4u << 8), format("CONFIG reset value %08x", l.reg(CONFIG)));
+  check.expect(l.reg(DRN_ID) == DRN_ID_VALUE(DRN_REGION_LDPC) && l.reg(DRN_VERSION) == DRN_VERSION_VALUE, "ID or VERSION");
+  check.expect(l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 4u), format("CONFIG reset value %08x", l.reg(DRN_LDPC_CONFIG)));
 
   // a check after reset fails until every entry has been written
   for (int e = 0; e < 300; e++) {
     const auto &entry = l.code.rows[e / 4][e % 4];
-    l.regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+    l.regs.write(DRN_LDPC_TABLE(e), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
   }
-  check.expect(!l.enable() && (l.reg(STATUS) & STATUS_TABLE_ERROR), "partly written table accepted");
-  l.regs.write(CTRL, 0);
+  check.expect(!l.enable() && (l.reg(DRN_LDPC_STATUS) & DRN_LDPC_STATUS_TABLE_ERROR), "partly written table accepted");
+  l.regs.write(DRN_LDPC_CTRL, 0);
   check.expect(l.load_table(), "table write refused while disabled");
   check.expect(l.enable(), "complete table rejected");
 
   // no table access while enabled
-  auto write = l.regs.write(TABLE + 4 * 7, 5 | 9 << 8);
-  auto read = l.regs.read(TABLE + 4 * 7);
+  auto write = l.regs.write(DRN_LDPC_TABLE(7), DRN_LDPC_TABLE_ENTRY(5, 9));
+  auto read = l.regs.read(DRN_LDPC_TABLE(7));
   check.expect(write.done && write.error, "table write accepted while enabled");
   check.expect(read.done && read.error, "table read accepted while enabled");
-  l.regs.write(CTRL, 0);
-  check.expect(!(l.reg(STATUS) & STATUS_TABLE_READY), "TABLE_READY still set after disable");
+  l.regs.write(DRN_LDPC_CTRL, 0);
+  check.expect(!(l.reg(DRN_LDPC_STATUS) & DRN_LDPC_STATUS_TABLE_READY), "TABLE_READY still set after disable");
   const auto &entry = l.code.rows[1][3];
-  check.expect(l.reg(TABLE + 4 * 7) == (uint32_t(entry.column) | uint32_t(entry.coeff) << 8),
+  check.expect(l.reg(DRN_LDPC_TABLE(7)) == DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff),
                "refused write changed the entry");
-  auto column = l.regs.write(TABLE + 4 * 7, 162 | 9 << 8);
-  auto coeff = l.regs.write(TABLE + 4 * 7, 5);
+  auto column = l.regs.write(DRN_LDPC_TABLE(7), DRN_LDPC_TABLE_ENTRY(162, 9));
+  auto coeff = l.regs.write(DRN_LDPC_TABLE(7), DRN_LDPC_TABLE_ENTRY(5, 0));
   check.expect(column.error && coeff.error, "column 162 or coefficient 0 accepted");
 
   // a column used three times is rejected
   const auto &other = l.code.rows[2][0];
-  l.regs.write(TABLE + 4 * 7, uint32_t(other.column) | uint32_t(entry.coeff) << 8);
-  check.expect(!l.enable() && (l.reg(STATUS) & STATUS_TABLE_ERROR), "table with a column of weight 3 accepted");
-  l.regs.write(CTRL, 0);
-  l.regs.write(TABLE + 4 * 7, uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+  l.regs.write(DRN_LDPC_TABLE(7), DRN_LDPC_TABLE_ENTRY(other.column, entry.coeff));
+  check.expect(!l.enable() && (l.reg(DRN_LDPC_STATUS) & DRN_LDPC_STATUS_TABLE_ERROR), "table with a column of weight 3 accepted");
+  l.regs.write(DRN_LDPC_CTRL, 0);
+  l.regs.write(DRN_LDPC_TABLE(7), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
   check.expect(l.enable(), "repaired table rejected");
-  auto limit = l.regs.write(CONFIG, 33);
-  check.expect(limit.error && l.reg(CONFIG) == (32u | 4u << 8), "ITER_LIMIT 33 accepted");
+  auto limit = l.regs.write(DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(33u, 0u));
+  check.expect(limit.error && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 4u), "ITER_LIMIT 33 accepted");
   l.finish(results, "table_load");
 }
 
@@ -537,17 +545,17 @@ void table_check_overlap(Ldpc &l, drn::Results &results) {
   l.begin(false);
   for (int e = 0; e < 300; e++) {
     const auto &entry = l.code.rows[e / 4][e % 4];
-    l.regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8);
+    l.regs.write(DRN_LDPC_TABLE(e), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
   }
-  l.regs.write(CTRL, 1);
+  l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
   l.bench.step(20);
-  l.regs.write(CTRL, 0);
+  l.regs.write(DRN_LDPC_CTRL, 0);
   int refused = 0;
   for (int e = 0; e < 324; e++) {
     const auto &entry = l.code.rows[e / 4][e % 4];
-    refused += l.regs.write(uint16_t(TABLE + 4 * e), uint32_t(entry.column) | uint32_t(entry.coeff) << 8).error;
+    refused += l.regs.write(DRN_LDPC_TABLE(e), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff)).error;
   }
-  l.regs.write(CTRL, 1);
+  l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
   l.bench.step(1000);
   l.check.expect(refused > 0, "no table write was refused while the check ran");
   l.bench.reset(6);
@@ -592,11 +600,11 @@ void latency_worst_case(Ldpc &l, drn::Results &results) {
   for (int n = 0; n < 3; n++) l.submit(l.make_job(n * 30, uint16_t(n)), l.random_soft(), 5);
   l.run_out();
   l.compare_counters(3, 0, 0, 0, 0);
-  uint32_t cycles = l.reg(LAST_CYCLES);
-  uint32_t last = l.reg(LAST_RESULT);
+  uint32_t cycles = l.reg(DRN_LDPC_LAST_CYCLES);
+  uint32_t last = l.reg(DRN_LDPC_LAST_RESULT);
   l.check.expect(l.converged_seen == 0, "random input converged");
   l.check.expect(l.max_latency <= LATENCY_LIMIT, format("worst latency %llu cycles", (unsigned long long)l.max_latency));
-  l.check.expect(cycles == l.last_latency && (last & 0x3f) == 32 && !(last & 0x100),
+  l.check.expect(cycles == l.last_latency && DRN_LDPC_LAST_RESULT_ITERATIONS(last) == 32 && !(last & DRN_LDPC_LAST_RESULT_CONVERGED),
                  format("LAST_CYCLES %u LAST_RESULT %03x, seen %llu", cycles, last, (unsigned long long)l.last_latency));
   std::printf("latency at 32 iterations: %llu cycles (limit %d)\n", (unsigned long long)l.max_latency, LATENCY_LIMIT);
   l.finish(results, "latency_worst_case");
@@ -606,15 +614,15 @@ void latency_worst_case(Ldpc &l, drn::Results &results) {
 void queue_full(Ldpc &l, drn::Results &results) {
   l.begin();
   l.configure(1, 4);
-  l.regs.write(CTRL, 0);
+  l.regs.write(DRN_LDPC_CTRL, 0);
   for (int n = 0; n < CHANNELS + 6; n++) {
     Job job = l.make_job(n % CHANNELS, uint16_t(n));
     l.submit(job, l.random_soft(), 1, n < CHANNELS);
   }
   l.bench.step(CHANNELS + 40);
-  uint32_t status = l.reg(STATUS);
-  l.check.expect(((status >> 16) & 0xff) == CHANNELS, format("QUEUE_COUNT %u", (status >> 16) & 0xff));
-  l.check.expect(l.reg(DROP_FULL) == 6 && l.drops == 6, format("DROP_FULL %u, %d evt_drop pulses", l.reg(DROP_FULL), l.drops));
+  uint32_t status = l.reg(DRN_LDPC_STATUS);
+  l.check.expect(DRN_LDPC_STATUS_QUEUE_COUNT(status) == CHANNELS, format("QUEUE_COUNT %u", DRN_LDPC_STATUS_QUEUE_COUNT(status)));
+  l.check.expect(l.reg(DRN_LDPC_DROP_FULL) == 6 && l.drops == 6, format("DROP_FULL %u, %d evt_drop pulses", l.reg(DRN_LDPC_DROP_FULL), l.drops));
   l.check.expect(l.frames_seen == 0, "a frame came out of a disabled decoder");
   l.check.expect(l.enable(), "table check failed on re-enable");
   l.run_out(CHANNELS * 3000);
@@ -678,9 +686,9 @@ void flush(Ldpc &l, drn::Results &results) {
   l.begin();
   for (int n = 0; n < 6; n++) l.submit(l.make_job(n, uint16_t(n)), l.random_soft(), 1, false);
   l.bench.step(400 + ITERATION_CYCLES);
-  l.regs.write(COMMAND, 1);
+  l.regs.write(DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_FLUSH);
   l.bench.step(200);
-  l.check.expect(!(l.reg(STATUS) & STATUS_BUSY) && ((l.reg(STATUS) >> 16) & 0xff) == 0, "decoder busy after flush");
+  l.check.expect(!(l.reg(DRN_LDPC_STATUS) & DRN_LDPC_STATUS_BUSY) && DRN_LDPC_STATUS_QUEUE_COUNT(l.reg(DRN_LDPC_STATUS)) == 0, "decoder busy after flush");
   l.pending.clear();
   l.compare_counters(0, 0, 0, 0, 6);
   l.check.expect(l.frames_seen == 0, "frame of a flushed job");
@@ -688,8 +696,8 @@ void flush(Ldpc &l, drn::Results &results) {
   l.submit(l.make_job(40, 99), l.noisy(l.codewords[3].symbols, 3.0, 8.0, 0), 1);
   l.run_out();
   l.compare_counters(1, 0, 0, 0, 6);
-  l.regs.write(COMMAND, 2);
-  l.check.expect(l.reg(JOBS) == 0 && l.reg(DECODED) == 0 && l.reg(LAST_CYCLES) == 0, "COMMAND.CLEAR left counters");
+  l.regs.write(DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_CLEAR);
+  l.check.expect(l.reg(DRN_LDPC_JOBS) == 0 && l.reg(DRN_LDPC_DECODED) == 0 && l.reg(DRN_LDPC_LAST_CYCLES) == 0, "COMMAND.CLEAR left counters");
   l.finish(results, "flush");
 }
 
@@ -703,11 +711,11 @@ void reset_mid_traffic(Ldpc &l, drn::Results &results) {
   top.eval();
   l.check.expect(!top.cw_rd_valid && !top.frame_valid, "request or frame in reset");
   top.rst_n = 1;
-  auto first = l.regs.read(ID_OFFSET);
-  l.check.expect(first.done && !first.error && first.data == 0xD7A0000A, "first-cycle register read failed");
-  l.check.expect(l.reg(JOBS) == 0 && l.reg(CTRL) == 0 && l.reg(CONFIG) == (32u | 4u << 8), "state survived reset");
+  auto first = l.regs.read(DRN_ID);
+  l.check.expect(first.done && !first.error && first.data == DRN_ID_VALUE(DRN_REGION_LDPC), "first-cycle register read failed");
+  l.check.expect(l.reg(DRN_LDPC_JOBS) == 0 && l.reg(DRN_LDPC_CTRL) == 0 && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 4u), "state survived reset");
   l.check.expect(!l.enable(), "table check passed after reset without a reload");
-  l.regs.write(CTRL, 0);
+  l.regs.write(DRN_LDPC_CTRL, 0);
   l.check.expect(l.load_table() && l.enable(), "reloaded table rejected");
   l.jobs_offered = 0;
   l.frames_seen = 0;
@@ -719,55 +727,39 @@ void reset_mid_traffic(Ldpc &l, drn::Results &results) {
   l.finish(results, "reset_mid_traffic");
 }
 
-// Eb/N0 at a frame error rate of 1e-2 by log-linear interpolation, or NAN
-double crossing(const std::vector<double> &ebn0, const std::vector<double> &fer) {
-  for (size_t k = 1; k < fer.size(); k++) {
-    if (fer[k - 1] >= 1e-2 && fer[k] < 1e-2) {
-      double high = std::log10(std::max(fer[k - 1], 1e-6));
-      double low = std::log10(std::max(fer[k], 1e-6));
-      return ebn0[k - 1] + (ebn0[k] - ebn0[k - 1]) * (high + 2.0) / (high - low);
-    }
-  }
-  return NAN;
-}
+// frames that the floating-point decoder decodes must also decode in the design, bit-exact with the model
+void float_decodable(Ldpc &l, drn::Results &results) {
+  l.begin();
+  std::mt19937 rng(2500);
+  int drawn = 0;
+  int sent = 0;
+  int model_wrong = 0;
+  while (sent < FLOAT_FRAMES && drawn < 2 * FLOAT_FRAMES) {
+    drawn++;
+    drn::Symbols message(drn::LDPC_K);
+    for (auto &symbol : message) symbol = rng() & 63;
+    auto codeword = l.code.encode(message);
+    std::vector<double> received;
+    auto llrs = drn::awgn_llrs(drn::symbols_to_bits(codeword), FLOAT_EBN0_DB, 0.5, rng, &received);
+    if (drn::decode_float(l.code, llrs, 32).symbols != codeword) continue;
 
-// frame error rate of the fixed-point model against the floating-point decoder, same noise for both
-void fer_target(Ldpc &l, drn::Results &results, int frames) {
-  drn::Checker check;
-  drn::EmsDecoder fixed(l.code);
-  fixed.offset = 4;
-  fixed.limit = 32;
-  std::vector<double> points;
-  std::vector<double> fer_fixed;
-  std::vector<double> fer_float;
-  for (int k = 0; k < 6; k++) {
-    double ebn0 = 1.25 + 0.25 * k;
-    std::mt19937 rng(1000 + k);
-    int errors_fixed = 0;
-    int errors_float = 0;
-    for (int f = 0; f < frames; f++) {
-      drn::Symbols message(drn::LDPC_K);
-      for (auto &symbol : message) symbol = rng() & 63;
-      auto codeword = l.code.encode(message);
-      std::vector<double> received;
-      auto llrs = drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, rng, &received);
-      errors_fixed += fixed.decode(drn::soft_from_received(received, 8.0), false).decisions != codeword;
-      errors_float += drn::decode_float(l.code, llrs, 32).symbols != codeword;
-    }
-    points.push_back(ebn0);
-    fer_fixed.push_back(double(errors_fixed) / frames);
-    fer_float.push_back(double(errors_float) / frames);
-    std::printf("fer at %.2f dB over %d frames: fixed %.4f, float %.4f\n", ebn0, frames, fer_fixed.back(),
-                fer_float.back());
+    Job job = l.make_job((sent * 7) % CHANNELS, uint16_t(sent));
+    job.polarity = sent % 2;
+    Soft soft = drn::soft_from_received(received, SOFT_SCALE);
+    if (job.polarity)
+      for (auto &symbol : soft)
+        for (auto &value : symbol) value = -value;
+    l.submit(job, soft, 10);
+    model_wrong += l.pending.back().result.decisions != codeword;
+    sent++;
   }
-  double at_fixed = crossing(points, fer_fixed);
-  double at_float = crossing(points, fer_float);
-  std::printf("Eb/N0 at FER 1e-2: fixed %.2f dB, float %.2f dB, gap %.2f dB (limit 0.3 dB)\n", at_fixed, at_float,
-              at_fixed - at_float);
-  check.expect(!std::isnan(at_fixed) && !std::isnan(at_float), "FER 1e-2 not crossed between 1.25 and 2.5 dB");
-  check.expect(at_fixed - at_float <= 0.3, format("fixed-point decoder %.2f dB behind the floating-point one",
-                                                  at_fixed - at_float));
-  results.check("fer_target", check.ok(), check.why());
+  l.run_out();
+  l.compare_counters(uint32_t(sent), 0, 0, 0, 0);
+  l.check.expect(sent == FLOAT_FRAMES, format("only %d of %d frames decoded by the floating-point decoder", sent, drawn));
+  l.check.expect(model_wrong == 0 && l.converged_seen == sent,
+                 format("%d of %d frames not decoded to the codeword sent, %d converged", model_wrong, sent,
+                        l.converged_seen));
+  l.finish(results, "float_decodable");
 }
 
 }  // namespace
@@ -790,8 +782,7 @@ int main(int argc, char **argv) {
     invalid_codeword(ldpc, results);
     flush(ldpc, results);
     reset_mid_traffic(ldpc, results);
-    const char *frames = Verilated::commandArgsPlusMatch("fer_frames=");
-    fer_target(ldpc, results, *frames ? std::atoi(frames + std::strlen("+fer_frames=")) : 400);
+    float_decodable(ldpc, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {

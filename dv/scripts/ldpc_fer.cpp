@@ -1,0 +1,266 @@
+#include <algorithm>
+#include <atomic>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <mutex>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "drn_frame.h"
+#include "drn_ldpc_code.h"
+#include "drn_ldpc_model.h"
+
+namespace {
+
+constexpr double TARGET_FER = 1e-2;
+constexpr double GAP_LIMIT_DB = 0.3;
+constexpr int BLOCK_FRAMES = 250;
+
+struct Options {
+  double from = 1.2;
+  double to = 2.6;
+  double step = 0.1;
+  int errors = 100;
+  long max_frames = 400000;
+  int threads = 2;
+  uint32_t seed = 7;
+  int offset = 4;
+  int limit = 32;
+  double scale = 8.0;
+  int resamples = 4000;
+  std::string table = "dv/tests/cases/ldpc_h.txt";
+};
+
+// frames of one point, split by which decoder failed
+struct Point {
+  double ebn0 = 0;
+  long frames = 0;
+  long fixed_only = 0;
+  long float_only = 0;
+  long both = 0;
+  bool fixed_active = true;
+  bool float_active = true;
+  long fixed_errors() const { return fixed_only + both; }
+  long float_errors() const { return float_only + both; }
+};
+
+struct Outcome {
+  bool fixed_error = false;
+  bool float_error = false;
+};
+
+Outcome run_frame(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options, double ebn0,
+                  std::mt19937 &rng, bool want_fixed, bool want_float) {
+  drn::Symbols message(drn::LDPC_K);
+  for (auto &symbol : message) symbol = rng() & 63;
+  auto codeword = code.encode(message);
+  std::vector<double> received;
+  auto llrs = drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, rng, &received);
+  Outcome outcome;
+  if (want_fixed) outcome.fixed_error = fixed.decode(drn::soft_from_received(received, options.scale), false).decisions != codeword;
+  if (want_float) outcome.float_error = drn::decode_float(code, llrs, options.limit).symbols != codeword;
+  return outcome;
+}
+
+// blocks of frames on every thread until each active decoder has its errors
+void run_point(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options, int index,
+               Point &point) {
+  std::mutex lock;
+  std::atomic<long> next_block{0};
+  auto done = [&] {
+    bool fixed_done = !point.fixed_active || point.fixed_errors() >= options.errors;
+    bool float_done = !point.float_active || point.float_errors() >= options.errors;
+    return (fixed_done && float_done) || point.frames >= options.max_frames;
+  };
+  auto worker = [&] {
+    for (;;) {
+      {
+        std::lock_guard<std::mutex> guard(lock);
+        if (done()) return;
+      }
+      long block = next_block++;
+      std::mt19937 rng(options.seed * 7919u + uint32_t(index) * 1000003u + uint32_t(block) * 104729u);
+      Point partial;
+      for (int f = 0; f < BLOCK_FRAMES; f++) {
+        Outcome outcome = run_frame(code, fixed, options, point.ebn0, rng, point.fixed_active, point.float_active);
+        partial.frames++;
+        partial.both += outcome.fixed_error && outcome.float_error;
+        partial.fixed_only += outcome.fixed_error && !outcome.float_error;
+        partial.float_only += outcome.float_error && !outcome.fixed_error;
+      }
+      std::lock_guard<std::mutex> guard(lock);
+      point.frames += partial.frames;
+      point.both += partial.both;
+      point.fixed_only += partial.fixed_only;
+      point.float_only += partial.float_only;
+    }
+  };
+  std::vector<std::thread> pool;
+  for (int t = 0; t < options.threads; t++) pool.emplace_back(worker);
+  for (auto &thread : pool) thread.join();
+}
+
+// Eb/N0 at the target by log-linear interpolation between the bracketing points, NAN if not bracketed
+double crossing(const std::vector<double> &ebn0, const std::vector<double> &fer, int *bracket = nullptr) {
+  for (size_t k = 1; k < fer.size(); k++) {
+    if (fer[k - 1] >= TARGET_FER && fer[k] < TARGET_FER) {
+      if (bracket) *bracket = int(k - 1);
+      double high = std::log10(fer[k - 1]);
+      double low = std::log10(std::max(fer[k], 1e-9));
+      return ebn0[k - 1] + (ebn0[k] - ebn0[k - 1]) * (high - std::log10(TARGET_FER)) / (high - low);
+    }
+  }
+  return NAN;
+}
+
+double percentile(std::vector<double> values, double q) {
+  std::sort(values.begin(), values.end());
+  size_t at = std::min(values.size() - 1, size_t(q * (values.size() - 1) + 0.5));
+  return values[at];
+}
+
+bool parse(int argc, char **argv, Options &options) {
+  for (int a = 1; a + 1 < argc; a += 2) {
+    std::string key = argv[a];
+    double value = std::atof(argv[a + 1]);
+    if (key == "--from") options.from = value;
+    else if (key == "--to") options.to = value;
+    else if (key == "--step") options.step = value;
+    else if (key == "--errors") options.errors = int(value);
+    else if (key == "--max-frames") options.max_frames = long(value);
+    else if (key == "--threads") options.threads = std::max(1, int(value));
+    else if (key == "--seed") options.seed = uint32_t(value);
+    else if (key == "--offset") options.offset = int(value);
+    else if (key == "--limit") options.limit = int(value);
+    else if (key == "--scale") options.scale = value;
+    else if (key == "--table") options.table = argv[a + 1];
+    else return false;
+  }
+  return argc % 2 == 1;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Options options;
+  if (!parse(argc, argv, options)) {
+    std::fprintf(stderr, "usage: ldpc_fer [--from dB] [--to dB] [--step dB] [--errors N] [--max-frames N] "
+                         "[--threads N] [--seed N] [--offset N] [--limit N] [--scale X] [--table file]\n");
+    return 2;
+  }
+  auto code = drn::LdpcCode::load(options.table);
+  drn::EmsDecoder fixed(code);
+  fixed.offset = options.offset;
+  fixed.limit = options.limit;
+
+  std::printf("fixed-point model: offset %d, soft scale %.2f, limit %d; floating-point reference: limit %d\n",
+              options.offset, options.scale, options.limit, options.limit);
+  std::printf("%7s %9s %8s %10s %8s %10s\n", "Eb/N0", "frames", "fixed", "fixed FER", "float", "float FER");
+
+  // a decoder drops out once a point with enough errors lies below the target
+  std::vector<Point> points;
+  bool fixed_active = true;
+  bool float_active = true;
+  int count = int(std::lround((options.to - options.from) / options.step)) + 1;
+  for (int k = 0; k < count && (fixed_active || float_active); k++) {
+    Point point;
+    point.ebn0 = options.from + k * options.step;
+    point.fixed_active = fixed_active;
+    point.float_active = float_active;
+    run_point(code, fixed, options, k, point);
+    auto show = [](bool active, long errors, long frames, char *text, size_t size) {
+      if (active) std::snprintf(text, size, "%8ld %10.2e", errors, double(errors) / frames);
+      else std::snprintf(text, size, "%8s %10s", "-", "-");
+    };
+    char fixed_text[32];
+    char float_text[32];
+    show(point.fixed_active, point.fixed_errors(), point.frames, fixed_text, sizeof fixed_text);
+    show(point.float_active, point.float_errors(), point.frames, float_text, sizeof float_text);
+    std::printf("%7.2f %9ld %s %s\n", point.ebn0, point.frames, fixed_text, float_text);
+    std::fflush(stdout);
+    if (point.fixed_active && point.fixed_errors() >= options.errors &&
+        double(point.fixed_errors()) / point.frames < TARGET_FER)
+      fixed_active = false;
+    if (point.float_active && point.float_errors() >= options.errors &&
+        double(point.float_errors()) / point.frames < TARGET_FER)
+      float_active = false;
+    points.push_back(point);
+  }
+
+  // crossings of both decoders over the points each one ran
+  std::vector<double> fixed_x, fixed_fer, float_x, float_fer;
+  std::vector<int> fixed_at, float_at;
+  for (size_t k = 0; k < points.size(); k++) {
+    const Point &p = points[k];
+    if (p.fixed_active) {
+      fixed_x.push_back(p.ebn0);
+      fixed_fer.push_back(double(p.fixed_errors()) / p.frames);
+      fixed_at.push_back(int(k));
+    }
+    if (p.float_active) {
+      float_x.push_back(p.ebn0);
+      float_fer.push_back(double(p.float_errors()) / p.frames);
+      float_at.push_back(int(k));
+    }
+  }
+  int fixed_bracket = -1;
+  int float_bracket = -1;
+  double at_fixed = crossing(fixed_x, fixed_fer, &fixed_bracket);
+  double at_float = crossing(float_x, float_fer, &float_bracket);
+  if (std::isnan(at_fixed) || std::isnan(at_float)) {
+    std::printf("FAIL: a frame error rate of 1e-2 is not bracketed by the points run\n");
+    return 1;
+  }
+  bool enough = true;
+  for (int j : {fixed_bracket, fixed_bracket + 1}) enough = enough && points[fixed_at[j]].fixed_errors() >= options.errors;
+  for (int j : {float_bracket, float_bracket + 1}) enough = enough && points[float_at[j]].float_errors() >= options.errors;
+
+  // paired bootstrap: each point redrawn as a multinomial over the four joint outcomes of its frames
+  std::mt19937 rng(options.seed + 99);
+  std::vector<double> gaps, fixed_draws, float_draws;
+  for (int r = 0; r < options.resamples; r++) {
+    std::vector<double> fixed_redrawn(fixed_fer.size()), float_redrawn(float_fer.size());
+    std::vector<double> fixed_point(points.size()), float_point(points.size());
+    for (size_t k = 0; k < points.size(); k++) {
+      const Point &p = points[k];
+      double n = double(p.frames);
+      long remaining = p.frames;
+      double left = 1.0;
+      long drawn[3] = {0, 0, 0};
+      double share[3] = {p.fixed_only / n, p.float_only / n, p.both / n};
+      for (int c = 0; c < 3; c++) {
+        double q = left > 0 ? std::min(1.0, share[c] / left) : 0.0;
+        drawn[c] = remaining > 0 && q > 0 ? std::binomial_distribution<long>(remaining, q)(rng) : 0;
+        remaining -= drawn[c];
+        left -= share[c];
+      }
+      fixed_point[k] = double(drawn[0] + drawn[2]) / n;
+      float_point[k] = double(drawn[1] + drawn[2]) / n;
+    }
+    for (size_t j = 0; j < fixed_at.size(); j++) fixed_redrawn[j] = fixed_point[fixed_at[j]];
+    for (size_t j = 0; j < float_at.size(); j++) float_redrawn[j] = float_point[float_at[j]];
+    double a = crossing(fixed_x, fixed_redrawn);
+    double b = crossing(float_x, float_redrawn);
+    if (std::isnan(a) || std::isnan(b)) continue;
+    fixed_draws.push_back(a);
+    float_draws.push_back(b);
+    gaps.push_back(a - b);
+  }
+  double gap = at_fixed - at_float;
+  std::printf("Eb/N0 at FER 1e-2: fixed %.3f dB (95%% %.3f to %.3f), float %.3f dB (95%% %.3f to %.3f)\n", at_fixed,
+              percentile(fixed_draws, 0.025), percentile(fixed_draws, 0.975), at_float, percentile(float_draws, 0.025),
+              percentile(float_draws, 0.975));
+  std::printf("gap %.3f dB, 95%% interval %.3f to %.3f dB (%zu of %d resamples bracketed), limit %.1f dB\n", gap,
+              percentile(gaps, 0.025), percentile(gaps, 0.975), gaps.size(), options.resamples, GAP_LIMIT_DB);
+  if (!enough) {
+    std::printf("FAIL: fewer than %d frame errors at a bracketing point\n", options.errors);
+    return 1;
+  }
+  bool met = gap <= GAP_LIMIT_DB;
+  std::printf("%s: fixed-point decoder %.3f dB behind the floating-point decoder\n", met ? "met" : "missed", gap);
+  return met ? 0 : 1;
+}
