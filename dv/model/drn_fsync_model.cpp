@@ -159,6 +159,7 @@ void FsyncModel::symbol(int channel, int gen, int32_t prompt, uint64_t epoch_cou
 }
 
 void FsyncModel::result(int channel, int gen, bool pass) {
+  if (channel >= int(channels_.size())) return;
   Channel &ch = channels_[channel];
   if (!ch.started || ch.gen != gen || !ch.synced) return;
   if (pass) {

@@ -13,7 +13,23 @@
 #include "drn_fsync_model.h"
 #include "drn_pack.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "verilated.h"
+
+// frame sync region
+#define DRN_FSYNC_BASE DRN_REGION_BASE(DRN_REGION_FSYNC)
+#define DRN_FSYNC_SOFT_SHIFT 0x008u
+#define DRN_FSYNC_LIMITS 0x00Cu
+#define DRN_FSYNC_SYNC_COUNT 0x010u
+#define DRN_FSYNC_SLIP_COUNT 0x014u
+#define DRN_FSYNC_MISS_LOSS_COUNT 0x018u
+#define DRN_FSYNC_FAIL_LOSS_COUNT 0x01Cu
+#define DRN_FSYNC_INVALID_COUNT 0x020u
+#define DRN_FSYNC_JOB_DROP_COUNT 0x024u
+#define DRN_FSYNC_STALE_COUNT 0x028u
+#define DRN_FSYNC_CHAN_STATE(c) (0x100u + 4u * (c))
+
+#define DRN_FSYNC_LIMITS_WORD(miss, fail) ((miss) | ((fail) << 8))
 
 namespace {
 
@@ -25,21 +41,7 @@ constexpr int CHANNELS = 80;
 constexpr int SLOT = 8;
 constexpr int SLOTS = 4;
 constexpr uint64_t SAMPLES_PER_SYMBOL = 61380;
-
-enum FsyncReg : uint16_t {
-  ID_OFFSET = 0x000,
-  VERSION_OFFSET = 0x004,
-  SOFT_SHIFT = 0x008,
-  LIMITS = 0x00C,
-  SYNC_COUNT = 0x010,
-  SLIP_COUNT = 0x014,
-  MISS_LOSS_COUNT = 0x018,
-  FAIL_LOSS_COUNT = 0x01C,
-  INVALID_COUNT = 0x020,
-  JOB_DROP_COUNT = 0x024,
-  STALE_COUNT = 0x028,
-  CHAN_STATE = 0x100,
-};
+constexpr uint16_t UNMAPPED_OFFSET = 0x0FC;
 
 // one channel's symbol stream: frames of hard bits with the sign, amplitude and corruption applied
 struct Stream {
@@ -95,6 +97,7 @@ class Fsync : public drn::Agent {
     drn::FsyncJob job;
     uint64_t due;
     int next_symbol = 0;
+    int last_symbol = 161;
   };
 
   void drive() override {
@@ -142,7 +145,7 @@ class Fsync : public drn::Agent {
       JobRead &read = reads.front();
       Bits request = drn::cw_rd_req_layout().make();
       const auto &layout = drn::cw_rd_req_layout();
-      bool last = read.next_symbol == 161;
+      bool last = read.next_symbol == read.last_symbol;
       layout.put(request, "channel", read.job.channel);
       layout.put(request, "seq", read.job.seq);
       layout.put(request, "position", read.job.position);
@@ -193,7 +196,7 @@ class Fsync : public drn::Agent {
 
     if (read_issued_) {
       JobRead &read = reads.front();
-      bool last = read.next_symbol == 161;
+      bool last = read.next_symbol == read.last_symbol;
       expected_.push_back({bench.cycle + 4, model.read(read.job.channel, read.job.seq, read.job.position,
                                                        read.next_symbol, last)});
       if (last) {
@@ -297,8 +300,8 @@ class Fsync : public drn::Agent {
     model.soft_shift = shift;
     model.miss_limit = miss_limit;
     model.fail_limit = fail_limit;
-    regs.write(SOFT_SHIFT, shift);
-    regs.write(LIMITS, miss_limit | fail_limit << 8);
+    regs.write(DRN_FSYNC_SOFT_SHIFT, shift);
+    regs.write(DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(miss_limit, fail_limit));
     check = drn::Checker();
     jobs_seen.clear();
     responses = 0;
@@ -328,12 +331,12 @@ class Fsync : public drn::Agent {
       uint16_t offset;
       uint32_t expect;
     };
-    for (const Row &row : {Row{"STALE_COUNT", STALE_COUNT, model.counters.stale},
-                           Row{"SYNC_COUNT", SYNC_COUNT, model.counters.sync},
-                           Row{"SLIP_COUNT", SLIP_COUNT, model.counters.slip},
-                           Row{"MISS_LOSS_COUNT", MISS_LOSS_COUNT, model.counters.miss_loss},
-                           Row{"FAIL_LOSS_COUNT", FAIL_LOSS_COUNT, model.counters.fail_loss},
-                           Row{"INVALID_COUNT", INVALID_COUNT, model.counters.invalid}}) {
+    for (const Row &row : {Row{"STALE_COUNT", DRN_FSYNC_STALE_COUNT, model.counters.stale},
+                           Row{"SYNC_COUNT", DRN_FSYNC_SYNC_COUNT, model.counters.sync},
+                           Row{"SLIP_COUNT", DRN_FSYNC_SLIP_COUNT, model.counters.slip},
+                           Row{"MISS_LOSS_COUNT", DRN_FSYNC_MISS_LOSS_COUNT, model.counters.miss_loss},
+                           Row{"FAIL_LOSS_COUNT", DRN_FSYNC_FAIL_LOSS_COUNT, model.counters.fail_loss},
+                           Row{"INVALID_COUNT", DRN_FSYNC_INVALID_COUNT, model.counters.invalid}}) {
       uint32_t seen = reg(row.offset);
       check.expect(seen == row.expect, format("%s %u, model %u", row.name, seen, row.expect));
     }
@@ -358,7 +361,7 @@ class Fsync : public drn::Agent {
                uint32_t(open) << 4 | uint32_t(ch.missed) << 8 | uint32_t(ch.failed) << 12 |
                uint32_t(ch.position) << 16;
     }
-    uint32_t seen = reg(uint16_t(CHAN_STATE + 4 * channel));
+    uint32_t seen = reg(DRN_FSYNC_CHAN_STATE(channel));
     check.expect((seen & mask) == (expect & mask), format("CHAN_STATE[%d] %08x, model %08x", channel, seen, expect));
   }
 
@@ -544,7 +547,7 @@ void decoder_stalled(Fsync &f, drn::Results &results) {
   f.bench.step(2000);
   f.run_out();
   f.compare_counters();
-  uint32_t dropped = f.reg(JOB_DROP_COUNT);
+  uint32_t dropped = f.reg(DRN_FSYNC_JOB_DROP_COUNT);
   f.check.expect(queued >= 6, format("only %zu jobs queued during the stall", queued));
   f.check.expect(f.jobs_seen.size() == 4 && dropped == queued - 4,
                  format("%zu jobs delivered and %u dropped of %zu", f.jobs_seen.size(), dropped, queued));
@@ -595,10 +598,16 @@ void read_edges(Fsync &f, drn::Results &results, bool out_of_range) {
       if (out_of_range && variant == 1) odd.position = 1005;
       f.reads.push_back({odd, f.bench.cycle + 300, 0});
     }
+
+    // symbol indices past the codeword, and a result for a channel the build does not have
+    if (out_of_range) {
+      f.reads.push_back({job, f.bench.cycle + 300, 250, 255});
+      f.result_at(90, 1, false, f.bench.cycle + 310);
+    }
   }
   f.run_out();
   f.compare_counters();
-  f.check.expect(f.model.counters.invalid >= 2, "model did not see the invalid reads");
+  f.check.expect(f.model.counters.invalid >= (out_of_range ? 3u : 2u), "model did not see the invalid reads");
   f.finish(results, out_of_range ? "read_out_of_range" : "read_full_rate");
 }
 
@@ -606,17 +615,17 @@ void registers(Fsync &f, drn::Results &results) {
   f.begin(4, 3, 3);
   f.bench.reset(6);
   f.bench.step(2);
-  f.check.expect(f.reg(SOFT_SHIFT) == 10 && f.reg(LIMITS) == (3u | 3u << 8), "reset values of SOFT_SHIFT or LIMITS");
-  auto refused = f.regs.write(SOFT_SHIFT, 24);
+  f.check.expect(f.reg(DRN_FSYNC_SOFT_SHIFT) == 10 && f.reg(DRN_FSYNC_LIMITS) == DRN_FSYNC_LIMITS_WORD(3u, 3u), "reset values of SOFT_SHIFT or LIMITS");
+  auto refused = f.regs.write(DRN_FSYNC_SOFT_SHIFT, 24);
   f.check.expect(refused.done && refused.error, "SOFT_SHIFT 24 not refused");
-  f.check.expect(f.reg(SOFT_SHIFT) == 10, "refused SOFT_SHIFT write changed the shift");
-  auto readonly = f.regs.write(SYNC_COUNT + 0x100 - 0x10 + 4 * 80, 1);
+  f.check.expect(f.reg(DRN_FSYNC_SOFT_SHIFT) == 10, "refused SOFT_SHIFT write changed the shift");
+  auto readonly = f.regs.write(DRN_FSYNC_CHAN_STATE(80), 1);
   f.check.expect(readonly.done && readonly.error, "CHAN_STATE[80] access not refused");
-  auto id = f.regs.write(ID_OFFSET, 0);
+  auto id = f.regs.write(DRN_ID, 0);
   f.check.expect(id.done && id.error, "write to ID not refused");
-  auto unmapped = f.regs.read(0x0FC);
+  auto unmapped = f.regs.read(UNMAPPED_OFFSET);
   f.check.expect(unmapped.done && unmapped.error, "unmapped offset 0x0FC answered without error");
-  f.check.expect(f.reg(VERSION_OFFSET) == 0x00010000, "VERSION");
+  f.check.expect(f.reg(DRN_VERSION) == DRN_VERSION_VALUE, "VERSION");
   f.finish(results, "registers");
 }
 
@@ -639,14 +648,14 @@ void reset_mid_traffic(Fsync &f, drn::Results &results) {
   top.rst_n = 1;
 
   // register access in the first cycle after reset
-  auto first = f.regs.read(ID_OFFSET);
-  f.check.expect(first.done && !first.error && first.data == 0xD7A00009, format("first-cycle ID read %08x", first.data));
-  f.check.expect(f.reg(SYNC_COUNT) == 0, "SYNC_COUNT survived reset");
+  auto first = f.regs.read(DRN_ID);
+  f.check.expect(first.done && !first.error && first.data == DRN_ID_VALUE(DRN_REGION_FSYNC), format("first-cycle ID read %08x", first.data));
+  f.check.expect(f.reg(DRN_FSYNC_SYNC_COUNT) == 0, "SYNC_COUNT survived reset");
   f.model = drn::FsyncModel(CHANNELS);
   f.model.soft_shift = 4;
   f.model.miss_limit = 3;
   f.model.fail_limit = 3;
-  f.regs.write(SOFT_SHIFT, 4);
+  f.regs.write(DRN_FSYNC_SOFT_SHIFT, 4);
   f.jobs_seen.clear();
   f.sync_events = 0;
   f.slip_events = 0;

@@ -12,7 +12,20 @@
 #include "drn_msg_model.h"
 #include "drn_pack.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "verilated.h"
+
+// message region
+#define DRN_MSG_BASE DRN_REGION_BASE(DRN_REGION_MSG)
+#define DRN_MSG_TYPE_MASK_LO 0x008u
+#define DRN_MSG_TYPE_MASK_HI 0x00Cu
+#define DRN_MSG_RELEASE_COUNT 0x010u
+#define DRN_MSG_DROP_STALE_COUNT 0x014u
+#define DRN_MSG_DROP_NOCONV_COUNT 0x018u
+#define DRN_MSG_DROP_CRC_COUNT 0x01Cu
+#define DRN_MSG_DROP_SOW_COUNT 0x020u
+#define DRN_MSG_DROP_MASKED_COUNT 0x024u
+#define DRN_MSG_SOW_JUMP_COUNT 0x028u
 
 namespace {
 
@@ -23,19 +36,7 @@ using drn::format;
 constexpr int CHANNELS = 80;
 constexpr uint64_t DECISION_DELAY = 10;
 
-enum MsgReg : uint16_t {
-  ID_OFFSET = 0x000,
-  VERSION_OFFSET = 0x004,
-  TYPE_MASK_LO = 0x008,
-  TYPE_MASK_HI = 0x00C,
-  RELEASE_COUNT = 0x010,
-  DROP_STALE_COUNT = 0x014,
-  DROP_NOCONV_COUNT = 0x018,
-  DROP_CRC_COUNT = 0x01C,
-  DROP_SOW_COUNT = 0x020,
-  DROP_MASKED_COUNT = 0x024,
-  SOW_JUMP_COUNT = 0x028,
-};
+constexpr uint16_t UNMAPPED_OFFSET = 0x02C;
 
 Bits frame_record(const drn::DecodedFrame &frame) {
   const auto &layout = drn::frame_layout();
@@ -56,7 +57,7 @@ Bits frame_record(const drn::DecodedFrame &frame) {
 Bits entry_record(const drn::MsgEntry &entry) {
   const auto &layout = drn::msg_entry_layout();
   Bits record = layout.make();
-  layout.put(record, "marker", 0xB2B0);
+  layout.put(record, "marker", DRN_MSG_MARKER);
   layout.put(record, "channel", entry.channel);
   layout.put(record, "gen", entry.gen);
   layout.put(record, "prn", entry.prn);
@@ -244,21 +245,21 @@ class Msg : public drn::Agent {
       uint16_t offset;
       uint32_t expect;
     };
-    for (const Row &row : {Row{"RELEASE_COUNT", RELEASE_COUNT, model.counters.release},
-                           Row{"DROP_STALE_COUNT", DROP_STALE_COUNT, model.counters.stale},
-                           Row{"DROP_NOCONV_COUNT", DROP_NOCONV_COUNT, model.counters.noconv},
-                           Row{"DROP_CRC_COUNT", DROP_CRC_COUNT, model.counters.crc},
-                           Row{"DROP_SOW_COUNT", DROP_SOW_COUNT, model.counters.sow},
-                           Row{"DROP_MASKED_COUNT", DROP_MASKED_COUNT, model.counters.masked},
-                           Row{"SOW_JUMP_COUNT", SOW_JUMP_COUNT, model.counters.sow_jump}}) {
+    for (const Row &row : {Row{"RELEASE_COUNT", DRN_MSG_RELEASE_COUNT, model.counters.release},
+                           Row{"DROP_STALE_COUNT", DRN_MSG_DROP_STALE_COUNT, model.counters.stale},
+                           Row{"DROP_NOCONV_COUNT", DRN_MSG_DROP_NOCONV_COUNT, model.counters.noconv},
+                           Row{"DROP_CRC_COUNT", DRN_MSG_DROP_CRC_COUNT, model.counters.crc},
+                           Row{"DROP_SOW_COUNT", DRN_MSG_DROP_SOW_COUNT, model.counters.sow},
+                           Row{"DROP_MASKED_COUNT", DRN_MSG_DROP_MASKED_COUNT, model.counters.masked},
+                           Row{"SOW_JUMP_COUNT", DRN_MSG_SOW_JUMP_COUNT, model.counters.sow_jump}}) {
       uint32_t seen = reg(row.offset);
       check.expect(seen == row.expect, format("%s %u, model %u", row.name, seen, row.expect));
     }
   }
 
   void set_mask(uint64_t mask) {
-    regs.write(TYPE_MASK_LO, uint32_t(mask));
-    regs.write(TYPE_MASK_HI, uint32_t(mask >> 32));
+    regs.write(DRN_MSG_TYPE_MASK_LO, uint32_t(mask));
+    regs.write(DRN_MSG_TYPE_MASK_HI, uint32_t(mask >> 32));
     model.type_mask = mask;
   }
 
@@ -419,21 +420,21 @@ void random_traffic(Msg &m, drn::Results &results) {
 
 void registers(Msg &m, drn::Results &results) {
   m.begin();
-  m.check.expect(m.reg(ID_OFFSET) == 0xD7A0000B && m.reg(VERSION_OFFSET) == 0x00010000, "ID or VERSION");
-  m.check.expect(m.reg(TYPE_MASK_LO) == 0xffffffff && m.reg(TYPE_MASK_HI) == 0xffffffff, "mask reset value");
-  auto id = m.regs.write(ID_OFFSET, 5);
+  m.check.expect(m.reg(DRN_ID) == DRN_ID_VALUE(DRN_REGION_MSG) && m.reg(DRN_VERSION) == DRN_VERSION_VALUE, "ID or VERSION");
+  m.check.expect(m.reg(DRN_MSG_TYPE_MASK_LO) == 0xffffffff && m.reg(DRN_MSG_TYPE_MASK_HI) == 0xffffffff, "mask reset value");
+  auto id = m.regs.write(DRN_ID, 5);
   m.check.expect(id.done && id.error, "write to ID not refused");
-  auto unmapped = m.regs.read(0x02C);
+  auto unmapped = m.regs.read(UNMAPPED_OFFSET);
   m.check.expect(unmapped.done && unmapped.error, "unmapped offset 0x02C answered without error");
-  auto timing = m.regs.read(RELEASE_COUNT);
+  auto timing = m.regs.read(DRN_MSG_RELEASE_COUNT);
   m.check.expect(timing.done && timing.cycles == 1, format("register answered after %d cycles", timing.cycles));
   m.start_channel(1, 1, 1);
   m.bench.step(4);
   m.frames.push_back(m.frame(1, 1, 0, 1, 1));
   m.run_out();
-  m.check.expect(m.reg(RELEASE_COUNT) == 1, "RELEASE_COUNT not 1");
-  m.regs.write(RELEASE_COUNT, 0);
-  m.check.expect(m.reg(RELEASE_COUNT) == 0, "RELEASE_COUNT not cleared by a write");
+  m.check.expect(m.reg(DRN_MSG_RELEASE_COUNT) == 1, "RELEASE_COUNT not 1");
+  m.regs.write(DRN_MSG_RELEASE_COUNT, 0);
+  m.check.expect(m.reg(DRN_MSG_RELEASE_COUNT) == 0, "RELEASE_COUNT not cleared by a write");
   m.finish(results, "registers");
 }
 
@@ -451,9 +452,9 @@ void reset_mid_traffic(Msg &m, drn::Results &results) {
                  format("active in reset: frame_ready %d entry_valid %d result_valid %d", top.frame_ready,
                         top.entry_valid, top.result_valid));
   top.rst_n = 1;
-  auto first = m.regs.read(ID_OFFSET);
-  m.check.expect(first.done && !first.error && first.data == 0xD7A0000B, "first-cycle register read failed");
-  m.check.expect(m.reg(RELEASE_COUNT) == 0 && m.reg(TYPE_MASK_HI) == 0xffffffff, "counters or mask survived reset");
+  auto first = m.regs.read(DRN_ID);
+  m.check.expect(first.done && !first.error && first.data == DRN_ID_VALUE(DRN_REGION_MSG), "first-cycle register read failed");
+  m.check.expect(m.reg(DRN_MSG_RELEASE_COUNT) == 0 && m.reg(DRN_MSG_TYPE_MASK_HI) == 0xffffffff, "counters or mask survived reset");
   m.model = drn::MsgModel(CHANNELS);
 
   // the channel is not started after reset, so its frames are stale
