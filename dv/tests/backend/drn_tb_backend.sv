@@ -1,27 +1,27 @@
 module drn_tb_backend
   import drn_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
     input  logic              [DRN_CFG_SMALL.num_channels-1:0][GEN_W-1:0] chan_gen,
-    input  logic                                     sym_valid,
-    input  drn_symbol_t                              sym,
-    input  logic                                     init_valid,
-    input  drn_chan_init_t                           init,
-    input  logic              [                 1:0] reg_sel,
-    input  drn_reg_req_t                             reg_req,
-    output drn_reg_rsp_t                             reg_rsp,
-    output logic                                     job_valid,
-    output drn_job_t                                 job,
-    output logic                                     result_valid,
-    output drn_frame_result_t                        result,
-    output logic                                     entry_valid,
-    input  logic                                     entry_ready,
-    output drn_msg_entry_t                           entry,
-    output logic                                     evt_sync,
-    output logic                                     evt_slip,
-    output logic                                     ldpc_drop,
-    output logic                                     msg_drop
+    input  logic                                                          sym_valid,
+    input  drn_symbol_t                                                   sym,
+    input  logic                                                          init_valid,
+    input  drn_chan_init_t                                                init,
+    input  logic              [                           1:0]            reg_sel,
+    input  drn_reg_req_t                                                  reg_req,
+    output drn_reg_rsp_t                                                  reg_rsp,
+    output logic                                                          job_valid,
+    output drn_job_t                                                      job,
+    output logic                                                          result_valid,
+    output drn_frame_result_t                                             result,
+    output logic                                                          entry_valid,
+    input  logic                                                          entry_ready,
+    output drn_msg_entry_t                                                entry,
+    output logic                                                          evt_sync,
+    output logic                                                          evt_slip,
+    output logic                                                          ldpc_drop,
+    output logic                                                          msg_drop
 );
 
   localparam drn_cfg_t Cfg = DRN_CFG_SMALL;
