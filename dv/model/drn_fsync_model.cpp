@@ -25,12 +25,13 @@ int FsyncModel::soft_symbol(int32_t prompt, int shift) {
 
 void FsyncModel::start(int channel, int gen) {
   Channel &ch = channels_[channel];
-  int position = ch.position;
   auto ram = ch.ram;
   ch = Channel();
   ch.started = true;
   ch.gen = gen;
-  ch.position = position;
+
+  // the stored last-sync index restarts at 0, which shows as P = 985 until the first sync
+  ch.position = RING - 15;
   ch.ram = ram;
 }
 
@@ -94,7 +95,6 @@ void FsyncModel::symbol(int channel, int gen, int32_t prompt, uint64_t epoch_cou
       if (match) {
         confirmed = true;
         ch.synced = true;
-        ch.ever_synced = true;
         ch.polarity = candidate.polarity;
         ch.position = ring_index(n - 15);
         ch.missed = 0;

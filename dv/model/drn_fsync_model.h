@@ -72,7 +72,6 @@ class FsyncModel {
     int64_t count = 0;
     uint16_t history = 0;
     bool synced = false;
-    bool ever_synced = false;
     int polarity = 0;
     int position = 0;
     int missed = 0;

@@ -212,7 +212,7 @@ int main(int argc, char **argv) {
   double at_fixed = crossing(fixed_x, fixed_fer, &fixed_bracket);
   double at_float = crossing(float_x, float_fer, &float_bracket);
   if (std::isnan(at_fixed) || std::isnan(at_float)) {
-    std::printf("FAIL: a frame error rate of 1e-2 is not bracketed by the points run\n");
+    std::printf("FAIL: a frame error rate of 1e-2 is not bracketed by the points run\n0 passed, 1 failed\n");
     return 1;
   }
   bool enough = true;
@@ -257,10 +257,11 @@ int main(int argc, char **argv) {
   std::printf("gap %.3f dB, 95%% interval %.3f to %.3f dB (%zu of %d resamples bracketed), limit %.1f dB\n", gap,
               percentile(gaps, 0.025), percentile(gaps, 0.975), gaps.size(), options.resamples, GAP_LIMIT_DB);
   if (!enough) {
-    std::printf("FAIL: fewer than %d frame errors at a bracketing point\n", options.errors);
+    std::printf("FAIL: fewer than %d frame errors at a bracketing point\n0 passed, 1 failed\n", options.errors);
     return 1;
   }
   bool met = gap <= GAP_LIMIT_DB;
   std::printf("%s: fixed-point decoder %.3f dB behind the floating-point decoder\n", met ? "met" : "missed", gap);
+  std::printf("%d passed, %d failed\n", met ? 1 : 0, met ? 0 : 1);
   return met ? 0 : 1;
 }

@@ -350,10 +350,6 @@ class Fsync : public drn::Agent {
   void compare_channel(int channel) {
     const auto &ch = model.channel(channel);
     uint32_t expect = 0;
-    uint32_t mask = ~0u;
-
-    // a start does not say what P shows before the first sync
-    if (!ch.ever_synced) mask = 0xffffu;
     if (ch.started) {
       int open = 0;
       for (const auto &candidate : ch.candidates) open += candidate.open;
@@ -362,7 +358,7 @@ class Fsync : public drn::Agent {
                uint32_t(ch.position) << 16;
     }
     uint32_t seen = reg(DRN_FSYNC_CHAN_STATE(channel));
-    check.expect((seen & mask) == (expect & mask), format("CHAN_STATE[%d] %08x, model %08x", channel, seen, expect));
+    check.expect(seen == expect, format("CHAN_STATE[%d] %08x, model %08x", channel, seen, expect));
   }
 
   void finish(drn::Results &results, const std::string &name) {
