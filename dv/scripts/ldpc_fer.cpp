@@ -117,6 +117,17 @@ double crossing(const std::vector<double> &ebn0, const std::vector<double> &fer,
   return NAN;
 }
 
+// a redrawn curve that no longer brackets the target is extended from its two nearest points
+double crossing_or_extended(const std::vector<double> &ebn0, const std::vector<double> &fer) {
+  double x = crossing(ebn0, fer);
+  if (!std::isnan(x) || fer.size() < 2) return x;
+  size_t k = fer.back() >= TARGET_FER ? fer.size() - 1 : 1;
+  double high = std::log10(std::max(fer[k - 1], 1e-9));
+  double low = std::log10(std::max(fer[k], 1e-9));
+  if (high <= low) return NAN;
+  return ebn0[k - 1] + (ebn0[k] - ebn0[k - 1]) * (high - std::log10(TARGET_FER)) / (high - low);
+}
+
 double percentile(std::vector<double> values, double q) {
   std::sort(values.begin(), values.end());
   size_t at = std::min(values.size() - 1, size_t(q * (values.size() - 1) + 0.5));
@@ -243,8 +254,8 @@ int main(int argc, char **argv) {
     }
     for (size_t j = 0; j < fixed_at.size(); j++) fixed_redrawn[j] = fixed_point[fixed_at[j]];
     for (size_t j = 0; j < float_at.size(); j++) float_redrawn[j] = float_point[float_at[j]];
-    double a = crossing(fixed_x, fixed_redrawn);
-    double b = crossing(float_x, float_redrawn);
+    double a = crossing_or_extended(fixed_x, fixed_redrawn);
+    double b = crossing_or_extended(float_x, float_redrawn);
     if (std::isnan(a) || std::isnan(b)) continue;
     fixed_draws.push_back(a);
     float_draws.push_back(b);
@@ -254,7 +265,7 @@ int main(int argc, char **argv) {
   std::printf("Eb/N0 at FER 1e-2: fixed %.3f dB (95%% %.3f to %.3f), float %.3f dB (95%% %.3f to %.3f)\n", at_fixed,
               percentile(fixed_draws, 0.025), percentile(fixed_draws, 0.975), at_float, percentile(float_draws, 0.025),
               percentile(float_draws, 0.975));
-  std::printf("gap %.3f dB, 95%% interval %.3f to %.3f dB (%zu of %d resamples bracketed), limit %.1f dB\n", gap,
+  std::printf("gap %.3f dB, 95%% interval %.3f to %.3f dB (%zu of %d resamples usable), limit %.1f dB\n", gap,
               percentile(gaps, 0.025), percentile(gaps, 0.975), gaps.size(), options.resamples, GAP_LIMIT_DB);
   if (!enough) {
     std::printf("FAIL: fewer than %d frame errors at a bracketing point\n0 passed, 1 failed\n", options.errors);
