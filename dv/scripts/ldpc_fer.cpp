@@ -1,5 +1,4 @@
 #include <algorithm>
-#include <atomic>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -66,23 +65,32 @@ Outcome run_frame(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const
   return outcome;
 }
 
-// blocks of frames on every thread until each active decoder has its errors
+// blocks of frames on every thread; the point ends at the first prefix of blocks with enough errors, so the
+// result does not depend on the thread count or timing
 void run_point(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options, int index,
                Point &point) {
   std::mutex lock;
-  std::atomic<long> next_block{0};
-  auto done = [&] {
-    bool fixed_done = !point.fixed_active || point.fixed_errors() >= options.errors;
-    bool float_done = !point.float_active || point.float_errors() >= options.errors;
-    return (fixed_done && float_done) || point.frames >= options.max_frames;
+  std::vector<Point> blocks;
+  std::vector<bool> finished;
+  long next_block = 0;
+  long prefix = 0;
+  Point total = point;
+  auto enough = [&](const Point &p) {
+    bool fixed_done = !p.fixed_active || p.fixed_errors() >= options.errors;
+    bool float_done = !p.float_active || p.float_errors() >= options.errors;
+    return (fixed_done && float_done) || p.frames >= options.max_frames;
   };
+  bool done = false;
   auto worker = [&] {
     for (;;) {
+      long block;
       {
         std::lock_guard<std::mutex> guard(lock);
-        if (done()) return;
+        if (done) return;
+        block = next_block++;
+        blocks.resize(next_block);
+        finished.resize(next_block, false);
       }
-      long block = next_block++;
       std::mt19937 rng(options.seed * 7919u + uint32_t(index) * 1000003u + uint32_t(block) * 104729u);
       Point partial;
       for (int f = 0; f < BLOCK_FRAMES; f++) {
@@ -93,15 +101,22 @@ void run_point(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Op
         partial.float_only += outcome.float_error && !outcome.fixed_error;
       }
       std::lock_guard<std::mutex> guard(lock);
-      point.frames += partial.frames;
-      point.both += partial.both;
-      point.fixed_only += partial.fixed_only;
-      point.float_only += partial.float_only;
+      blocks[block] = partial;
+      finished[block] = true;
+      while (!done && prefix < long(finished.size()) && finished[prefix]) {
+        total.frames += blocks[prefix].frames;
+        total.both += blocks[prefix].both;
+        total.fixed_only += blocks[prefix].fixed_only;
+        total.float_only += blocks[prefix].float_only;
+        prefix++;
+        done = enough(total);
+      }
     }
   };
   std::vector<std::thread> pool;
   for (int t = 0; t < options.threads; t++) pool.emplace_back(worker);
   for (auto &thread : pool) thread.join();
+  point = total;
 }
 
 // Eb/N0 at the target by log-linear interpolation between the bracketing points, NAN if not bracketed
@@ -148,6 +163,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--offset") options.offset = int(value);
     else if (key == "--limit") options.limit = int(value);
     else if (key == "--scale") options.scale = value;
+    else if (key == "--resamples") options.resamples = std::max(1, int(value));
     else if (key == "--table") options.table = argv[a + 1];
     else return false;
   }
@@ -160,7 +176,7 @@ int main(int argc, char **argv) {
   Options options;
   if (!parse(argc, argv, options)) {
     std::fprintf(stderr, "usage: ldpc_fer [--from dB] [--to dB] [--step dB] [--errors N] [--max-frames N] "
-                         "[--threads N] [--seed N] [--offset N] [--limit N] [--scale X] [--table file]\n");
+                         "[--threads N] [--seed N] [--offset N] [--limit N] [--scale X] [--resamples N] [--table file]\n");
     return 2;
   }
   auto code = drn::LdpcCode::load(options.table);
