@@ -65,8 +65,8 @@ Outcome run_frame(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const
   return outcome;
 }
 
-// blocks of frames on every thread; the point ends at the first prefix of blocks with enough errors, so the
-// result does not depend on the thread count or timing
+// blocks of frames on every thread, ending at the first prefix of blocks with enough errors so that the result
+// does not depend on the thread count or timing
 void run_point(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options, int index,
                Point &point) {
   std::mutex lock;

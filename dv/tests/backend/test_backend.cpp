@@ -71,7 +71,7 @@ constexpr double DATA_NOISE = 0.6;
 
 enum Region { FSYNC = 0, LDPC = 1, MSG = 2 };
 
-// one channel's prompts: clean sync and status symbols, noisy codeword symbols
+// prompts of one channel, with noise on the codeword symbols only
 struct Stream {
   int channel = 0;
   int gen = 1;
