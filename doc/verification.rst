@@ -32,6 +32,11 @@ Running
      - Builds and runs every suite in ``dv/tests``.
    * - ``make test-<suite>``
      - Builds and runs one suite (for example ``make test-host``).
+   * - ``dv/scripts/run_ldpc_fer.sh [folder] [options]``
+     - Measures the frame error rate of the decoder model against the
+       floating-point decoder, part of ``make measure``. Options of
+       ``dv/scripts/ldpc_fer.cpp`` (for example ``--offset``, ``--scale``,
+       ``--errors``) follow the folder.
    * - ``python3 dv/gen/gen_codes.py``
      - Writes ``dv/tests/cases/codes.txt``.
    * - ``python3 dv/gen/gen_ldpc.py``
@@ -184,9 +189,9 @@ Test plan
 ---------
 
 The tables below give every test of the suites ``top_smoke``, ``ldpc``,
-``fsync``, ``msg`` and ``host``, what it checks and its cover points. A cover
-point is a condition that the test itself checks was reached, so a test that
-misses one fails instead of passing without effect.
+``fsync``, ``msg``, ``backend`` and ``host``, what it checks and its cover
+points. A cover point is a condition that the test itself checks was
+reached, so a test that misses one fails instead of passing without effect.
 
 top_smoke
 ~~~~~~~~~
@@ -302,13 +307,16 @@ to soft values (saturated at 31).
        in the first cycle after it, reset values, table check fails until
        the table is reloaded, decoding afterwards.
      - reset during an iteration
-   * - ``fer_target``
-     - Model only: frame error rate of the EMS model (offset 4, soft scale 8)
-       and of the floating-point decoder on the same noise, from 1.25 to
-       2.5 dB. The Eb/N0 at a frame error rate of 10^-2 of the EMS model
-       must be within 0.3 dB of the floating-point one. The number of frames
-       per point is set with ``+fer_frames=N`` (400 in ``make test``).
-     - crossing of 10^-2 for both
+   * - ``float_decodable``
+     - 40 frames at 2.5 dB, drawn on a fixed seed and kept only when the
+       floating-point decoder decodes them, half with inverted polarity.
+       Every frame must decode to the codeword sent, bit-exact with the
+       model, with the latency of the chapter.
+     - 40 converged frames
+
+The frame error rate target is not measured in this suite, because a few
+hundred frames per point give only a handful of errors near 10^-2. It is
+measured on the models by ``make measure`` (see Results below).
 
 Every test that decodes also checks that every job offered ends in exactly
 one of ``DECODED``, ``DROP_FULL``, ``DROP_STALE``, ``DROP_INVALID`` and
@@ -371,8 +379,11 @@ counters and ``CHAN_STATE`` of the channels used.
        number and of another channel (not intact).
      - back-to-back reads
    * - ``read_out_of_range``
-     - Reads of channel 85 and position 1,005, answered with ``intact`` at 0.
-     - out-of-range requests
+     - Reads of channel 85, of position 1,005 and of symbol indices 250 to
+       255, answered 4 cycles later with ``intact`` at 0 and counted in
+       ``INVALID_COUNT``, and a result for channel 90, which is ignored. No
+       assertion may fire.
+     - out-of-range requests and result
    * - ``registers``
      - Reset values of ``SOFT_SHIFT`` (10) and ``LIMITS``, a shift of 24
        refused, ``CHAN_STATE[80]`` refused, ID not writable, unmapped offset.
@@ -383,9 +394,8 @@ counters and ``CHAN_STATE`` of the channels used.
        of a channel not started since reset are stale, a new start syncs.
      - reset with a synced channel
 
-The value of P in ``CHAN_STATE`` is compared only once the channel has synced
-since its last start, because the chapter does not say what a start does to
-it.
+``CHAN_STATE`` is compared in full, with P at 985 from a start until the
+first sync, as the chapter's known limits give it.
 
 msg
 ~~~
@@ -439,6 +449,40 @@ field, and every test ends by comparing the seven counters.
        it, counters and mask at reset values, frames of a channel not
        started since reset are stale.
      - reset during a check
+
+backend
+~~~~~~~
+
+The top is ``drn_tb_backend``, which connects ``drn_fsync``, ``drn_ldpc`` and
+``drn_msg`` of the small build port to port: jobs, codeword reads and
+frames between the units, and the results of ``drn_msg`` back to
+``drn_fsync``. The testbench plays ``drn_trk`` (symbols, starts and
+``chan_gen``) and ``drn_host`` (``entry_ready`` and the three register
+regions). Each channel sends one symbol every 96 cycles, with clean sync and
+status symbols and codeword symbols with Gaussian noise of 0.6 times the
+amplitude (about 4.4 dB Eb/N0), at a soft value of 8 and ``SOFT_SHIFT`` 10.
+The expected values come from the three models chained at each job: the
+frame sync model reads the codeword, the decoder model decodes it, and the
+message model decides the frame. Jobs, results and entries are compared in
+order, and every test ends by comparing the counters of the three regions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``frames_to_entries``
+     - Two channels, one inverted, five frames each after different lead-in
+       lengths. Two frames carry codewords whose CRC fails and one message
+       type is masked. Every other frame becomes an entry equal to the
+       model's, field by field and payload bit by bit.
+     - confirming and steady jobs, CRC drop, masked drop
+   * - ``entry_backpressure``
+     - Three frames on each of two channels with ``entry_ready`` high 10 %
+       of the time: six entries, no job dropped or invalidated.
+     - frame waiting at the decoder output
 
 host
 ~~~~
@@ -864,10 +908,10 @@ Results
 -------
 
 The counts below are from ``make test-host``, ``make test-fsync``,
-``make test-msg``, ``make test-ldpc`` and ``make test-top_smoke`` on the RTL
-of this landing. Every failing test is a known failure, listed in
-``dv/tests/known_failures.txt`` and in the known issues chapter, so each of
-these runs closes with ``0 failed``.
+``make test-msg``, ``make test-ldpc``, ``make test-backend`` and
+``make test-top_smoke`` on the RTL of this landing. Every failing test is a
+known failure, listed in ``dv/tests/known_failures.txt`` and in the known
+issues chapter, so each of these runs closes with ``0 failed``.
 
 .. list-table::
    :header-rows: 1
@@ -882,17 +926,21 @@ these runs closes with ``0 failed``.
      - 0
      -
    * - ``fsync``
-     - 10
-     - 1
-     - ``read_out_of_range``
+     - 11
+     - 0
+     -
    * - ``msg``
      - 8
      - 0
      -
    * - ``ldpc``
-     - 12
-     - 1
-     - ``fer_target``
+     - 13
+     - 0
+     -
+   * - ``backend``
+     - 2
+     - 0
+     -
    * - ``top_smoke``
      - 4
      - 1
@@ -913,27 +961,69 @@ these runs closes with ``0 failed``.
    * - Frame error rate of the decoder at 10^-2, distance to the
        floating-point model
      - 0.3 dB
-     - 0.40 dB (2.00 against 1.60 dB), not met
-     - ``make test-ldpc``
+     - 0.38 dB (1.96 against 1.58 dB), 95 % interval 0.34 to 0.41 dB,
+       not met
+     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``)
 
-The frame error rate figure uses 400 frames per point, so each rate near
-10^-2 rests on about four errors and the distance is known to about 0.1 dB.
-It was measured with ``CONFIG.OFFSET`` at its reset value of 4 and a soft
-scale of 8 per unit of signal amplitude. Neither has been tuned.
+The frame error rate is measured on the decoder model and the
+floating-point belief-propagation decoder (both at 32 iterations), not on
+the RTL. The ``ldpc`` suite shows the RTL bit-exact with the model on its own
+jobs. Both decoders see the same noisy frames on a 0.1 dB grid, and every
+point runs until each decoder that still needs it has 100 frame errors, so
+both points that bracket 10^-2 carry at least 100 errors. The crossings are
+interpolated log-linearly. The interval comes from 4,000 redraws of the error
+counts of every point, paired between the two decoders, and covers counting
+noise only, not the interpolation between grid points. The decoder runs with
+``OFFSET`` 4 and a noise-free bit scaled to 8.
+
+.. list-table:: Frame error rate, ``make measure``
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Eb/N0 (dB)
+     - Frames
+     - Decoder errors
+     - Floating-point errors
+     - Decoder FER
+   * - 1.5
+     - 6,250
+     - 783
+     - 111
+     - 1.25 x 10^-1
+   * - 1.6
+     - 12,250
+     - 999
+     - 106
+     - 8.16 x 10^-2
+   * - 1.9
+     - 7,750
+     - 104
+     - not run
+     - 1.34 x 10^-2
+   * - 2.0
+     - 13,000
+     - 104
+     - not run
+     - 8.00 x 10^-3
+
+The floating-point decoder crosses 10^-2 between 1.5 dB (1.78 x 10^-2) and
+1.6 dB (8.65 x 10^-3). It is not run once a point with 100 errors lies below
+10^-2.
 
 Not covered
 -----------
 
 The following is not verified by the suites ``host``, ``fsync``, ``msg``,
-``ldpc`` and ``top_smoke``:
+``ldpc``, ``backend`` and ``top_smoke``:
 
 * ``drn_top_large`` is not built by any suite, because its Verilator build
   takes about eight minutes.
-* No top-level test carries a frame from samples to the message ring. The
-  path is covered only unit by unit.
-* The decoder is compared with the model on 134 jobs, 80 of them of one
-  iteration, and on seven random inputs at 32 iterations. Wider random
-  sweeps have not been run.
+* No top-level test carries a frame from samples to the message ring.
+  ``backend`` carries frames from symbols to ring entries through the three
+  units, on two channels at a time and without resets or retasks.
+* The decoder is compared with the model on 174 jobs in ``ldpc``, 80 of them
+  of one iteration, on seven random inputs at 32 iterations, and on 16 jobs
+  in ``backend``. Wider random sweeps have not been run.
 * The register bus time-out of ``drn_host`` is checked with one silent unit.
   A late answer after the time-out is not driven.
 * Measurement entries are checked for layout and drops in ``host``, but the
