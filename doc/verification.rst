@@ -239,7 +239,8 @@ The top is ``drn_ldpc`` (large build). The testbench plays ``drn_fsync``
 ``drn_msg`` (``frame_ready``, random in some tests) and ``drn_trk``
 (``chan_gen``). Expected frames come from the bit-exact EMS model on the
 same soft values. Noisy inputs are galois codewords with AWGN, scaled by 8
-to soft values (saturated at 31).
+to soft values (saturated at 31), or by 10, the chapter's operating point, in
+``float_decodable``.
 
 .. list-table::
    :header-rows: 1
@@ -267,7 +268,7 @@ to soft values (saturated at 31).
      - 24 jobs at 1.0, 1.5, 2.0 and 3.0 dB, a third with inverted polarity:
        decoded bits, iterations and convergence bit-exact against the model,
        frame header copied from the job, latency equal to
-       185 + 4 + 1,375 N cycles.
+       166 + 4 + 1,375 N cycles.
      - converged and non-converged frames
    * - ``decode_config``
      - Limits of 5, 32, 12 and 1 with offsets of 4, 1, 9 and 15, soft value
@@ -281,7 +282,7 @@ to soft values (saturated at 31).
      - four inputs
    * - ``latency_worst_case``
      - Non-converging input at 32 iterations: latency at most 60,000 cycles
-       (the chapter gives 44,189), ``LAST_CYCLES`` and ``LAST_RESULT``.
+       (the chapter gives 44,170), ``LAST_CYCLES`` and ``LAST_RESULT``.
      - 32 iterations, not converged
    * - ``queue_full``
      - Decoder disabled: 80 jobs queue (``QUEUE_COUNT``), six more are
@@ -460,7 +461,7 @@ frames between the units, and the results of ``drn_msg`` back to
 ``chan_gen``) and ``drn_host`` (``entry_ready`` and the three register
 regions). Each channel sends one symbol every 96 cycles, with clean sync and
 status symbols and codeword symbols with Gaussian noise of 0.6 times the
-amplitude (about 4.4 dB Eb/N0), at a soft value of 8 and ``SOFT_SHIFT`` 10.
+amplitude (about 4.4 dB Eb/N0), at a soft value of 10 and ``SOFT_SHIFT`` 10.
 The expected values come from the three models chained at each job: the
 frame sync model reads the codeword, the decoder model decodes it, and the
 message model decides the frame. Jobs, results and entries are compared in
@@ -956,13 +957,12 @@ issues chapter, so each of these runs closes with ``0 failed``.
      - Make target
    * - Decoder latency at 32 iterations
      - 60,000 cycles
-     - 44,189 cycles
+     - 44,170 cycles
      - ``make test-ldpc``
    * - Frame error rate of the decoder at 10^-2, distance to the
        floating-point model
      - 0.3 dB
-     - 0.38 dB (1.96 against 1.58 dB), 95 % interval 0.34 to 0.41 dB,
-       not met
+     - 0.21 dB (1.78 against 1.58 dB), 95 % interval 0.17 to 0.24 dB
      - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``)
 
 The frame error rate is measured on the decoder model and the
@@ -973,8 +973,8 @@ point runs until each decoder that still needs it has 100 frame errors, so
 both points that bracket 10^-2 carry at least 100 errors. The crossings are
 interpolated log-linearly. The interval comes from 4,000 redraws of the error
 counts of every point, paired between the two decoders, and covers counting
-noise only, not the interpolation between grid points. The decoder runs with
-``OFFSET`` 4 and a noise-free bit scaled to 8.
+noise only, not the interpolation between grid points. The decoder runs at
+the chapter's operating point (``OFFSET`` 3, a noise-free bit scaled to 10).
 
 .. list-table:: Frame error rate, ``make measure``
    :header-rows: 1
@@ -986,28 +986,28 @@ noise only, not the interpolation between grid points. The decoder runs with
      - Floating-point errors
      - Decoder FER
    * - 1.5
-     - 6,250
-     - 783
-     - 111
-     - 1.25 x 10^-1
+     - 6,000
+     - 357
+     - 104
+     - 5.95 x 10^-2
    * - 1.6
-     - 12,250
-     - 999
+     - 12,000
+     - 386
+     - 101
+     - 3.22 x 10^-2
+   * - 1.7
+     - 6,000
      - 106
-     - 8.16 x 10^-2
-   * - 1.9
-     - 7,750
-     - 104
      - not run
-     - 1.34 x 10^-2
-   * - 2.0
-     - 13,000
-     - 104
+     - 1.77 x 10^-2
+   * - 1.8
+     - 11,250
+     - 100
      - not run
-     - 8.00 x 10^-3
+     - 8.89 x 10^-3
 
-The floating-point decoder crosses 10^-2 between 1.5 dB (1.78 x 10^-2) and
-1.6 dB (8.65 x 10^-3). It is not run once a point with 100 errors lies below
+The floating-point decoder crosses 10^-2 between 1.5 dB (1.73 x 10^-2) and
+1.6 dB (8.42 x 10^-3). It is not run once a point with 100 errors lies below
 10^-2.
 
 Not covered

@@ -64,7 +64,7 @@ EmsDecoder::Dense EmsDecoder::expand(const List &list) const {
 }
 
 EmsDecoder::Result EmsDecoder::decode(const std::vector<std::array<int, 6>> &soft, bool polarity) const {
-  // intrinsic lists
+  // intrinsic vectors, used whole
   std::vector<Dense> intrinsic(LDPC_N);
   for (int v = 0; v < LDPC_N; v++) {
     int hard = 0;
@@ -83,7 +83,7 @@ EmsDecoder::Result EmsDecoder::decode(const std::vector<std::array<int, 6>> &sof
         if (((x ^ hard) >> b) & 1) sum += magnitude[b];
       metrics[x] = sat(sum);
     }
-    intrinsic[v] = expand(select(metrics));
+    intrinsic[v] = metrics;
   }
 
   std::vector<Dense> check_previous(324);

@@ -30,7 +30,7 @@ class EmsDecoder {
 
   explicit EmsDecoder(const LdpcCode &code);
 
-  int offset = 4;
+  int offset = 3;
   int limit = 32;
 
   // soft[v][b] as read back from drn_fsync, b = 5 for the most significant bit

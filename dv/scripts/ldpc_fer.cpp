@@ -27,9 +27,9 @@ struct Options {
   long max_frames = 400000;
   int threads = 2;
   uint32_t seed = 7;
-  int offset = 4;
+  int offset = 3;
   int limit = 32;
-  double scale = 8.0;
+  double scale = 10.0;
   int resamples = 4000;
   std::string table = "dv/tests/cases/ldpc_h.txt";
 };

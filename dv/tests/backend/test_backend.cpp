@@ -66,7 +66,7 @@ constexpr uint64_t SYMBOL_CYCLES = 96;
 constexpr uint64_t SAMPLES_PER_SYMBOL = 61380;
 constexpr int SOFT_SHIFT = 10;
 constexpr int CLEAN_AMPLITUDE = 24 << SOFT_SHIFT;
-constexpr int DATA_AMPLITUDE = 8 << SOFT_SHIFT;
+constexpr int DATA_AMPLITUDE = 10 << SOFT_SHIFT;
 constexpr double DATA_NOISE = 0.6;
 
 enum Region { FSYNC = 0, LDPC = 1, MSG = 2 };

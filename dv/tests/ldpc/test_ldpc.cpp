@@ -60,9 +60,9 @@ using Soft = std::vector<std::array<int, 6>>;
 
 constexpr int CHANNELS = 80;
 constexpr int ITERATION_CYCLES = 1375;
-constexpr int FIXED_LATENCY = 185;
+constexpr int FIXED_LATENCY = 166;
 constexpr int LATENCY_LIMIT = 60000;
-constexpr double SOFT_SCALE = 8.0;
+constexpr double SOFT_SCALE = 10.0;
 constexpr int FLOAT_FRAMES = 40;
 constexpr double FLOAT_EBN0_DB = 2.5;
 
@@ -339,7 +339,7 @@ class Ldpc : public drn::Agent {
     latency_min = 4;
     latency_max = 4;
     check_latency = true;
-    offset = 4;
+    offset = 3;
     limit = 32;
     bench.new_errors();
     if (load) {
@@ -411,7 +411,7 @@ class Ldpc : public drn::Agent {
   int latency_min = 4;
   int latency_max = 4;
   bool check_latency = true;
-  int offset = 4;
+  int offset = 3;
   int limit = 32;
   int frames_seen = 0;
   int converged_seen = 0;
@@ -456,7 +456,7 @@ void table_load(Ldpc &l, drn::Results &results) {
   l.begin(false);
   auto &check = l.check;
   check.expect(l.reg(DRN_ID) == DRN_ID_VALUE(DRN_REGION_LDPC) && l.reg(DRN_VERSION) == DRN_VERSION_VALUE, "ID or VERSION");
-  check.expect(l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 4u), format("CONFIG reset value %08x", l.reg(DRN_LDPC_CONFIG)));
+  check.expect(l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 3u), format("CONFIG reset value %08x", l.reg(DRN_LDPC_CONFIG)));
 
   // a check after reset fails until every entry has been written
   for (int e = 0; e < 300; e++) {
@@ -490,7 +490,7 @@ void table_load(Ldpc &l, drn::Results &results) {
   l.regs.write(DRN_LDPC_TABLE(7), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
   check.expect(l.enable(), "repaired table rejected");
   auto limit = l.regs.write(DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(33u, 0u));
-  check.expect(limit.error && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 4u), "ITER_LIMIT 33 accepted");
+  check.expect(limit.error && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 3u), "ITER_LIMIT 33 accepted");
   l.finish(results, "table_load");
 }
 
@@ -713,7 +713,7 @@ void reset_mid_traffic(Ldpc &l, drn::Results &results) {
   top.rst_n = 1;
   auto first = l.regs.read(DRN_ID);
   l.check.expect(first.done && !first.error && first.data == DRN_ID_VALUE(DRN_REGION_LDPC), "first-cycle register read failed");
-  l.check.expect(l.reg(DRN_LDPC_JOBS) == 0 && l.reg(DRN_LDPC_CTRL) == 0 && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 4u), "state survived reset");
+  l.check.expect(l.reg(DRN_LDPC_JOBS) == 0 && l.reg(DRN_LDPC_CTRL) == 0 && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 3u), "state survived reset");
   l.check.expect(!l.enable(), "table check passed after reset without a reload");
   l.regs.write(DRN_LDPC_CTRL, 0);
   l.check.expect(l.load_table() && l.enable(), "reloaded table rejected");
