@@ -53,7 +53,8 @@ ignore writes. On the small build only region 2 exists.
      - 31:0
      - RW
      - 0
-     - Snapshot NCO word of this input, 2^-32 cycles per sample.
+     - Snapshot NCO word of this input, 2^-32 cycles per sample. A
+       write ends reuse of this input's snapshot.
    * - 0x010
      - STAT_LEN
      - 19:0
@@ -262,7 +263,7 @@ ignore writes. On the small build only region 2 exists.
      - BLANK_RESUME
      - 15:0
      - RW
-     - 1,024
+     - 64
      - Longest gap of non-candidates inside one run. A run, and a
        suspension by the cap, end after this many + 1 quiet samples.
    * - 0x100 + 4b

@@ -54,6 +54,10 @@ Ports
      - out
      - One-cycle pulse when a blank run reaches ``BLANK_CAP`` and blanking
        is suspended.
+   * - ``if_write``
+     - out
+     - One-cycle pulse to drn_snap in the cycle in which a write of
+       ``IF_WORD`` is answered.
 
 Sample alignment
 ----------------
@@ -144,13 +148,13 @@ Power and threshold. For sample j with DC-removed value e:
 E is the power estimate (30 bits unsigned, 8 fraction bits relative to P,
 readable as ``BLANK_EST``) as left by sample j - 1. ``BLANK_THRESH`` has 4
 fraction bits, so the reset value 192 blanks at 12 times the mean power
-(10.8 dB). A sample is saturated when its aligned I or Q code is -8 or +7.
+(10.8 dB).
 
 Arming. The blanker counts the samples it has seen since it was enabled
 (saturating at 65,535). Sample j is armed when that count, taken before j,
 is at least ``BLANK_SETTLE``, so the first ``BLANK_SETTLE`` samples after
 reset or enable are never blanked while E settles. A sample is a candidate
-when it is armed and either over or saturated.
+when it is armed and over. ADC saturation plays no part in the decision.
 
 Runs and the cap. A run is a sequence of candidates in which at most
 ``BLANK_RESUME`` non-candidates separate two candidates. The run state (run
@@ -173,39 +177,34 @@ and enable. Per sample:
 A run therefore blanks at most ``BLANK_CAP`` pulse samples. After that,
 blanking is suspended until no candidate has been seen for
 ``BLANK_RESUME`` + 1 samples. A CW jammer or a lasting power step is then
-followed by the estimate at its normal rate instead of being blanked.
+followed by the estimate at its normal rate instead of being blanked, and
+the suspension ends once the estimate has risen far enough that the power
+no longer crosses the threshold.
 
-A run is meant to outlast the gaps between the blank windows of one
-interferer. A jammer that saturates only some of its samples leaves gaps of
-a few tens of samples between candidates, and if each gap ended the run the
-cap would never be reached while the saturated samples and their windows
-kept almost every sample blanked. With the reset values (a cap of 1,024
-pulse samples and a quiet spell of 1,025 samples, both about 16.7 us) the two
-pulses of a DME pair fall into one run, and a pair that follows more than
-1,025 quiet samples later starts a new run. A pair whose pulses are strong enough to give more than
-``BLANK_CAP`` pulse samples loses its tail to the cap, so ``BLANK_CAP``
-should be raised where such pulses are expected. Setting ``BLANK_RESUME``
-equal to ``BLANK_POST`` ends a run together with its blank window.
+The reset value of ``BLANK_RESUME`` (64 samples, about 1 us) only bridges
+the dips of a pulse's power around the threshold near its edges. The two
+pulses of a DME pair are therefore separate runs, each with its own cap,
+and so are pulses of different pairs.
 
-Note that saturation in noise alone also keeps a run alive. With a
-probability p per sample that noise saturates I or Q, a run outlives its
-last candidate by about (exp(p R) - 1) / p samples, with R =
-``BLANK_RESUME`` + 1. A quantizer step of half the noise deviation gives p
-of about 1/750 and, at the reset value, about 2,200 samples. Pulses that
-come closer together than this add up toward the cap, so where saturation
-in noise is more frequent ``BLANK_RESUME`` should be lowered.
+Saturated codes are not candidates, because at a gain where noise reaches
+full scale often, saturation marks noise as much as pulses and would keep
+runs alive and blanking suspended. A pulse that drives the ADC into
+saturation is still blanked when its power crosses the threshold. At a
+gain so high that clipping keeps pulses within 10.8 dB of the mean noise
+power, ``BLANK_THRESH`` must be lowered to detect them. In Gaussian noise
+a sample crosses the threshold with probability exp(-``BLANK_THRESH`` / 16)
+(about 6 x 10^-6 at the reset value).
 
 Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
-is a pulse and over (power, not saturation alone), and s =
-``BLANK_SHIFT.EST`` otherwise:
+is a pulse and s = ``BLANK_SHIFT.EST`` otherwise:
 
 .. code-block:: text
 
    E = E + floor((P * 256 - E) / 2^s)
 
 The slow update lets a pulse barely raise its own threshold, while a lasting
-step still moves the estimate. A saturated sample that is not over updates
-at the normal rate.
+step still moves the estimate. A candidate that is not a pulse (while
+suspended or at the cap) updates at the normal rate.
 
 Blank window. Output sample m is blanked when a pulse occurred at any
 sample j with m - ``BLANK_POST`` <= j <= m + ``BLANK_PRE`` (``BLANK_PRE``
@@ -225,12 +224,13 @@ bypassed). Each is the complex filter
    H(z) = (1 - w z^-1) / (1 - rho w z^-1),   rho = 1 - 2^-K
 
 with K = ``NOTCH_CFG.POLE`` and a zero w that adapts by LMS. Each notch
-keeps a state f (I and Q, 24 bits signed, 12 fraction bits like e) and a
-zero w (I and Q, 18 bits signed, 16 fraction bits). Both are 0 after reset
-and held at 0 while the notch is bypassed (its ``NOTCH_EN`` bit or
-``CLEAN_EN`` is 0). A bypassed notch passes its input unchanged.
+keeps a state f (I and Q, 24 bits signed, 12 fraction bits like e), a zero
+w (I and Q, 18 bits signed, 16 fraction bits) and a pending step d (I and
+Q). All three are 0 after reset and held at 0 while the notch is bypassed
+(its ``NOTCH_EN`` bit or ``CLEAN_EN`` is 0). A bypassed notch passes its
+input unchanged.
 
-For one sample, with f and w as left by the previous sample:
+For one sample, with f, w and d as left by the previous sample:
 
 .. code-block:: text
 
@@ -241,19 +241,32 @@ For one sample, with f and w as left by the previous sample:
    f   = sat24(u + (p - l))
    g_i = f_i * v_i + f_q * v_q                     (f before this update)
    g_q = f_i * v_q - f_q * v_i
-   w   = sat18(w + floor(g / 2^(8 + M)))           (per component)
+   t   = sat18(w + d)                              (per component)
+   w   = t  when t_i^2 + t_q^2 <= 2^32, else w is kept
+   d   = floor(g / 2^(8 + M))                      (per component)
 
 with M = ``NOTCH_CFG.STEP``. satN clamps to the N-bit two's complement
-range. w is not updated for a blanked sample, so the zeros of a blank run
-do not pull the notch. The products are exact, and every shift is an
-arithmetic shift right. The cleaned sample c is v of notch 1.
+range. d is set to 0 for a blanked sample, so the zeros of a blank run do
+not pull the notch. The products are exact, and every shift is an
+arithmetic shift right. The cleaned sample c of the path is v of notch 1.
+
+The step found on sample n is applied after sample n + 1 has been
+filtered, so the zero used for sample n + 2 is the first to include it.
+The one-sample delay leaves time to square the candidate t before it is
+used.
+
+The candidate test keeps \|w\| <= 1 at every sample. Because p - l is p
+scaled by rho (to within rounding), the pole radius never exceeds rho for
+any step size and input, and the filter stays stable. A candidate outside the unit circle is
+dropped as a whole, so w does not move on that sample. With a large step
+(small M) the candidates can stay outside and the zero then stops where it
+is. With \|w\| <= 1, \|f\| stays below 2^K (\|u\| + 3), so f never saturates
+for ``POLE`` of 6 or less.
 
 Each notch reports w in ``NOTCH0_ZI`` and ``NOTCH0_ZQ`` (``NOTCH1_...``
-for notch 1). The notch centre is atan2(w_q, w_i) / 2 pi times 61.38 MHz.
-The magnitude r = \|w\| approaches 1 while a tone is being cancelled, and
-the attenuation at the centre is (1 - r) / (1 - rho r). The adaptation does
-not bound r, so rho r can exceed 1, in which case f is held by its
-saturation.
+for notch 1). The notch centre is atan2(w_q, w_i) / 2 pi times 61.38 MHz,
+and the attenuation at the centre is (1 - r) / (1 - rho r) with
+r = \|w\|, which approaches 1 while a tone is being cancelled.
 
 Correlator output
 -----------------
@@ -436,7 +449,8 @@ Soft controls
    * - write of ``IF_WORD``
      - The new word is used for the phase step after sample n when the
        write is answered no later than two cycles after the tick of sample
-       n, and from the following step otherwise.
+       n, and from the following step otherwise. ``if_write`` pulses in
+       the cycle in which the write is answered, whatever the value.
    * - write of ``STAT_LEN``
      - Restarts the statistics window and clears the accumulators. Samples
        whose tick comes after the cycle in which the write is answered

@@ -26,6 +26,9 @@ Ports
    * - ``snap_valid``, ``snap_sample``
      - in
      - Snapshot samples of every front end.
+   * - ``if_write``
+     - in
+     - ``if_write`` of every front end (a write of its ``IF_WORD``).
    * - ``cap_ctl``
      - out
      - Capture start to the front ends: ``start`` pulses in the tick cycle
@@ -55,8 +58,9 @@ Capture description
 
 The unit keeps one description of the stored capture: valid, input, N,
 length, NCO offset and start count. It is cleared by reset, by
-``cap_abort``, by ``CTRL.INVALIDATE`` and at the start of every capture, and
-becomes valid when a capture completes. Beside it the unit keeps a 64-bit
+``cap_abort``, by ``CTRL.INVALIDATE``, by a write of its input's
+``IF_WORD`` and at the start of every capture, and becomes valid when a
+capture completes. Beside it the unit keeps a 64-bit
 map of the PRNs served from the capture and the capture's age, the number of
 ticks since its first sample (``tick.count`` - start, saturating at
 2^32 - 1).
@@ -92,9 +96,25 @@ of the last word keep old contents. Three cycles after the last sample's
 ``snap_valid`` the description becomes valid and ``cap_done`` pulses with
 ``reused`` = 0 and S0. A capture of N = 10 takes 226,083 samples, 11.05 ms.
 
-The NCO word compared for reuse is the offset only. The IF part comes from
-the front end's ``IF_WORD`` register, so software must write
-``CTRL.INVALIDATE`` after changing ``IF_WORD`` of an input.
+IF changes
+----------
+
+The stored samples were mixed with the NCO word ``IF_WORD`` + offset of
+their input, and only the offset is part of the description. A write of
+``IF_WORD`` therefore ends reuse of that input's samples. In the cycle in
+which ``if_write`` of input n is high:
+
+* a valid description of input n is cleared together with the map, as by
+  ``CTRL.INVALIDATE``,
+* a request for input n accepted in that cycle or in one of the two
+  cycles before it (its decision is not yet made) is served by a new
+  capture,
+* a capture of input n in progress (the cycles after the decision up to
+  the one before ``cap_done``) still completes with ``cap_done`` and
+  ``reused`` = 0, but its description stays invalid, so the next request
+  captures again.
+
+Writes of ``IF_WORD`` of other inputs have no effect on the unit.
 
 Replay
 ------
