@@ -496,6 +496,7 @@ AcqSnapshot acq_synthesize(const AcqSignal &signal, uint64_t start_count, uint32
 
   // the warm-up settles the dc estimate and the quantizer threshold before the capture restart
   FeModel front_end;
+  front_end.config.if_word = signal.if_word;
   uint64_t first = start_count > WARMUP ? start_count - WARMUP : 0;
   synth.index = first;
   for (uint64_t n = first; int(out.size()) < count; n++) {
@@ -505,6 +506,47 @@ AcqSnapshot acq_synthesize(const AcqSignal &signal, uint64_t start_count, uint32
     if (n >= start_count && y.snap) out.push_back(uint8_t(((y.snap_i & 3) << 2) | (y.snap_q & 3)));
   }
   return out;
+}
+
+AcqTrial::AcqTrial(const AcqTrialOptions &options, const std::vector<CodeParams> &codes, int trial_index,
+                   bool with_signal)
+    : index(trial_index), signal(with_signal), rng_(options.seed * 1000003ull + uint64_t(trial_index) * 2 +
+                                                    (with_signal ? 1 : 0)) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  request.prn = 1 + int(rng_() % codes.size());
+  double doppler = signal ? -10000.0 + 20000.0 * uniform(rng_) : 0.0;
+
+  source.present = signal;
+  source.cn0_dbhz = options.cn0;
+  source.doppler_hz = doppler;
+  source.chip_at_zero = 10230.0 * uniform(rng_);
+  source.carrier_phase = 2 * 3.14159265358979 * uniform(rng_);
+  source.code = codes[request.prn - 1];
+  source.data_seed = uint32_t(rng_());
+  source.noise_seed = uint32_t(rng_());
+
+  settings.lanes = options.lanes;
+  settings.verify_alpha = options.verify_alpha;
+  settings.edge_alpha = options.edge_alpha;
+  settings.edge_noncoh = options.edge_noncoh;
+
+  request.chips = code_chips(source.code);
+  request.full = true;
+  request.noncoh = options.noncoh;
+  request.alpha = options.alpha;
+  request.beta = options.beta;
+  request.verify = true;
+  request.fresh = true;
+  request.handover = true;
+
+  next_start_ = 1'000'000 + (rng_() % 61380);
+}
+
+uint64_t AcqTrial::next_capture(int noncoh) {
+  int length = (noncoh + 1) * ACQ_PHASES + ACQ_PARTIAL_SAMPLES;
+  uint64_t start = next_start_;
+  next_start_ += uint64_t(3) * length + 460'000 + (rng_() % 1000);
+  return start;
 }
 
 double acq_true_phase(const AcqSignal &signal, uint64_t start_count) {

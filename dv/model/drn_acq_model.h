@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <random>
 #include <vector>
 
 #include "drn_code.h"
@@ -190,9 +191,42 @@ struct AcqSignal {
   CodeParams code;
   // further satellites in the same snapshot
   std::vector<Satellite> others;
+  // IF_WORD of the front end at the capture, the satellite's Doppler is taken at the input
+  uint32_t if_word = 0;
 };
 
 AcqSnapshot acq_synthesize(const AcqSignal &signal, uint64_t start_count, uint32_t nco_offset, int count);
+
+// one search of the detection measurement, drawn from its seed and index
+struct AcqTrialOptions {
+  double cn0 = 40.0;
+  uint32_t seed = 1;
+  int lanes = 1024;
+  int noncoh = 10;
+  uint16_t alpha = 0x0300;
+  uint16_t beta = 0x0100;
+  uint16_t verify_alpha = 0x0280;
+  uint16_t edge_alpha = 0x0366;
+  int edge_noncoh = 5;
+};
+
+class AcqTrial {
+ public:
+  AcqTrial(const AcqTrialOptions &options, const std::vector<CodeParams> &codes, int index, bool signal);
+
+  // start count of the next capture, which lasts 3 x length samples and is followed by the search time
+  uint64_t next_capture(int noncoh);
+
+  int index = 0;
+  bool signal = false;
+  AcqSignal source;
+  AcqSettings settings;
+  AcqRequest request;
+
+ private:
+  std::mt19937_64 rng_;
+  uint64_t next_start_ = 0;
+};
 
 // true half-chip phase of the code epoch on the snapshot of a capture at start_count, 0 to 20,459.99
 double acq_true_phase(const AcqSignal &signal, uint64_t start_count);

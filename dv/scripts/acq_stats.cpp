@@ -51,54 +51,39 @@ struct Row {
   uint32_t floor = 0;
 };
 
-uint32_t hz_word(double hz) { return uint32_t(int32_t(std::lround(hz / HZ_PER_WORD))); }
+
+drn::AcqTrialOptions trial_options(const Options &options) {
+  drn::AcqTrialOptions trial;
+  trial.cn0 = options.cn0;
+  trial.seed = options.seed;
+  trial.lanes = options.lanes;
+  trial.noncoh = options.noncoh;
+  trial.alpha = options.alpha;
+  trial.beta = options.beta;
+  trial.verify_alpha = options.verify_alpha;
+  trial.edge_alpha = options.edge_alpha;
+  trial.edge_noncoh = options.edge_noncoh;
+  return trial;
+}
 
 Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, int index, bool signal) {
-  std::mt19937_64 rng(options.seed * 1000003ull + uint64_t(index) * 2 + (signal ? 1 : 0));
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  drn::AcqTrial trial(trial_options(options), codes, index, signal);
+  const drn::AcqSignal &source = trial.source;
+  const drn::AcqRequest &request = trial.request;
   Row row;
   row.index = index;
   row.signal = signal;
-  row.prn = 1 + int(rng() % codes.size());
-  row.doppler = signal ? -10000.0 + 20000.0 * uniform(rng) : 0.0;
-
-  drn::AcqSignal source;
-  source.present = signal;
-  source.cn0_dbhz = options.cn0;
-  source.doppler_hz = row.doppler;
-  source.chip_at_zero = 10230.0 * uniform(rng);
-  source.carrier_phase = 2 * 3.14159265358979 * uniform(rng);
-  source.code = codes[row.prn - 1];
-  source.data_seed = uint32_t(rng());
-  source.noise_seed = uint32_t(rng());
-
-  drn::AcqSettings settings;
-  settings.lanes = options.lanes;
-  settings.verify_alpha = options.verify_alpha;
-  settings.edge_alpha = options.edge_alpha;
-  settings.edge_noncoh = options.edge_noncoh;
-
-  drn::AcqRequest request;
-  request.prn = row.prn;
-  request.chips = drn::code_chips(source.code);
-  request.full = true;
-  request.noncoh = options.noncoh;
-  request.alpha = options.alpha;
-  request.beta = options.beta;
-  request.verify = true;
-  request.fresh = true;
-  request.handover = true;
+  row.prn = request.prn;
+  row.doppler = source.doppler_hz;
 
   // each capture starts after the previous one and the search time, as on the large build
-  uint64_t next_start = 1'000'000 + (rng() % 61380);
   std::vector<std::unique_ptr<drn::AcqSnapshot>> store;
   auto capture = [&](uint32_t nco, int noncoh, bool) {
     int length = (noncoh + 1) * drn::ACQ_PHASES + drn::ACQ_PARTIAL_SAMPLES;
     drn::AcqCapture served;
-    served.start_count = next_start;
-    store.push_back(std::make_unique<drn::AcqSnapshot>(drn::acq_synthesize(source, next_start, nco, length)));
+    served.start_count = trial.next_capture(noncoh);
+    store.push_back(std::make_unique<drn::AcqSnapshot>(drn::acq_synthesize(source, served.start_count, nco, length)));
     served.samples = store.back().get();
-    next_start += uint64_t(3) * length + 460'000 + (rng() % 1000);
     return served;
   };
   const drn::AcqSnapshot *built = nullptr;
@@ -108,7 +93,7 @@ Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, i
     built = served.samples;
   };
   drn::AcqSearchOptions search_options;
-  drn::AcqResult result = drn::acq_search(request, settings, capture, raw, search_options);
+  drn::AcqResult result = drn::acq_search(request, trial.settings, capture, raw, search_options);
 
   row.outcome = result.outcome;
   row.bin = drn::acq_bin_index(result.candidate_bin);

@@ -135,6 +135,7 @@ inline Probe &probe() {
 struct Stream {
   uint64_t start = 0;
   uint32_t nco = 0;
+  uint32_t if_word = 0;
   int input = 0;
   std::shared_ptr<drn::AcqSnapshot> samples;
 };
@@ -179,7 +180,12 @@ class Env : public drn::Agent {
   void drive() override {
     auto &top = bench_.top;
     bool ticking = phase_ == 0;
-    if (ticking) count = next_count_++;
+    if (ticking && planned_) {
+      count = planned_start_;
+      next_count_ = count + 1;
+    } else if (ticking) {
+      count = next_count_++;
+    }
     Bits tick = tick_layout().make();
     tick_layout().put(tick, "valid", ticking);
     tick_layout().put(tick, "count", count);
@@ -215,6 +221,7 @@ class Env : public drn::Agent {
       uint32_t nco = uint32_t(cap_ctl_layout().get(ctl, "nco_offset"));
       restart(input, count, nco);
       starts++;
+      planned_ = false;
     }
     if (ticking) {
       for (int input = 0; input < INPUTS; input++) {
@@ -236,6 +243,12 @@ class Env : public drn::Agent {
       event.fresh = cap_req_layout().get(req, "fresh");
       event.accepted_cycle = cycle;
       captures.push_back(event);
+      if (plan_start) {
+        // ticks up to the capture start carry the planned count, so its first sample gets exactly that count
+        planned_start_ = plan_start(event.noncoh);
+        planned_ = true;
+        if (planned_start_ < next_count_) plan_missed++;
+      }
     }
     if (top.cap_done) {
       Bits rsp = drn::from_port(top.cap_rsp, cap_rsp_layout().width());
@@ -247,6 +260,7 @@ class Env : public drn::Agent {
         break;
       }
       done_pulses++;
+      planned_ = false;
     }
     if (top.cap_abort) abort_pulses++;
     if (top.replay_req_valid && top.replay_req_ready) {
@@ -276,8 +290,10 @@ class Env : public drn::Agent {
     stream.start = start;
     stream.nco = nco;
     stream.input = input;
-    stream.samples = std::make_shared<drn::AcqSnapshot>(
-        drn::acq_synthesize(signals[input], start, nco, snapshot_length));
+    drn::AcqSignal source = signals[input];
+    source.if_word = if_words[input];
+    stream.if_word = if_words[input];
+    stream.samples = std::make_shared<drn::AcqSnapshot>(drn::acq_synthesize(source, start, nco, snapshot_length));
     streams[input] = stream;
     history[start] = stream;
   }
@@ -294,7 +310,15 @@ class Env : public drn::Agent {
     starts = 0;
   }
 
+  // the tick count restarts here, only while the design is in reset
+  void set_count(uint64_t next) { next_count_ = next; }
+
   std::array<drn::AcqSignal, INPUTS> signals;
+  // IF_WORD of each emulated front end, taken at its capture start
+  std::array<uint32_t, INPUTS> if_words{};
+  // start count of each new capture, from its N
+  std::function<uint64_t(int)> plan_start;
+  int plan_missed = 0;
   std::array<Stream, INPUTS> streams;
   std::map<uint64_t, Stream> history;
   int snapshot_length = 11 * 20460 + 1023;
@@ -318,6 +342,8 @@ class Env : public drn::Agent {
   drn::Bench<Top> &bench_;
   int phase_ = 0;
   uint64_t next_count_ = 1000;
+  bool planned_ = false;
+  uint64_t planned_start_ = 0;
   std::array<uint64_t, 4> recent_{};
   std::deque<Output> outputs_;
 };
@@ -363,6 +389,7 @@ class Harness {
   void idle() {
     auto &top = bench.top;
     top.research_valid = 0;
+    top.if_write = 0;
     Bits research = research_layout().make();
     drn::to_port(top.research, research);
     set_gen(0, 0);

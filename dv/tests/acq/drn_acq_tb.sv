@@ -19,6 +19,7 @@ module drn_acq_tb
     input drn_tick_t tick,
     input logic [Cfg.num_inputs-1:0] snap_valid,
     input drn_snap_sample_t [Cfg.num_inputs-1:0] snap_sample,
+    input logic [Cfg.num_inputs-1:0] if_write,
     output drn_cap_ctl_t cap_ctl,
     input logic research_valid,
     output logic research_ready,

@@ -316,6 +316,46 @@ void reuse(Acq &a, drn::Results &results) {
   reuse_case(a, results, predict, "reuse_after_abort", make(18, 1, 1, false), false);
 }
 
+// an IF_WORD write between two searches on one input: the second search must capture again, so its Doppler is
+// taken against the new word
+void reuse_if_change(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  const double doppler = 1800.0;
+  const double if_step = 2500.0;
+  a.snap_access(true, acq::SNAP_CTRL, 1);
+  a.signal(0, 19, 48, doppler, 5555.5, 81);
+  a.env.if_words[0] = 0;
+  Search first = a.search(20, 2, 1000, 1);
+  drn::AcqResult model;
+  Seen seen;
+  bool ran = run_search(a, first, check, model, seen);
+  uint64_t old_start = ran && !a.env.captures.empty() ? a.env.captures[0].start_count : 0;
+
+  // the front end pulses if_write in the cycle its IF_WORD write is answered
+  a.env.if_words[0] = acq::hz_word(if_step);
+  a.bench.top.if_write = 1;
+  a.bench.step();
+  a.bench.top.if_write = 0;
+
+  // submit when a capture would start a whole number of code periods after the old one, so one pass covers the
+  // signal on either capture
+  a.bench.wait_for([&] { return (a.env.count + 1030 - old_start) % drn::ACQ_INPUT_PER_MS == 0; }, 700000);
+  Search second = a.search(19, 2, 0, 1);
+  second.request.start_phase =
+      (int(std::lround(drn::acq_true_phase(a.env.signals[0], old_start))) - LANES / 2 + drn::ACQ_PHASES) %
+      drn::ACQ_PHASES;
+  if (ran && run_search(a, second, check, model, seen)) {
+    bool reused = !a.env.captures.empty() && a.env.captures[0].reused;
+    double error = word_hz(seen.doppler) - (doppler - if_step);
+    check.expect(!reused, "the capture made before the IF_WORD write was reused");
+    check.expect(seen.outcome() == drn::ACQ_FOUND && std::fabs(error) <= 625.0,
+                 format("outcome %d, Doppler %.1f Hz against %.1f Hz at the new IF_WORD", seen.outcome(),
+                        word_hz(seen.doppler), doppler - if_step));
+  }
+  a.env.if_words[0] = 0;
+  results.check("reuse_if_change", check.ok(), check.why());
+}
+
 // abort while capturing and while replaying, then a submit in the first cycle after the abort write
 void abort_case(Acq &a, drn::Results &results, bool in_replay, const char *name) {
   drn::Checker check;
@@ -679,7 +719,10 @@ int main(int argc, char **argv) {
       doppler(a, results, 9800.0, "doppler_p9800", 4);
       doppler(a, results, 10000.0, "doppler_p10000", 5);
     }
-    if (want("reuse")) reuse(a, results);
+    if (want("reuse")) {
+      reuse(a, results);
+      reuse_if_change(a, results);
+    }
     if (want("abort")) {
       abort_case(a, results, false, "abort_capture");
       abort_case(a, results, true, "abort_replay");
