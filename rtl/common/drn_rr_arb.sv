@@ -11,27 +11,34 @@ module drn_rr_arb #(
     output logic             grant_valid
 );
 
-  logic [IDX_W-1:0] last;
+  logic [N-1:0] above_last;
+  logic [N-1:0] masked;
+  logic [N-1:0] masked_first;
+  logic [N-1:0] request_first;
+
+  // masked and unmasked priority, lowest index first
+  assign masked        = request & above_last;
+  assign masked_first  = masked & (~masked + N'(1));
+  assign request_first = request & (~request + N'(1));
+
+  assign grant         = (masked != '0) ? masked_first : request_first;
+  assign grant_valid   = request != '0;
 
   always_comb begin
-    grant       = '0;
     grant_index = '0;
-    grant_valid = 1'b0;
-    for (int unsigned step = 1; step <= N; step++) begin
-      automatic logic [IDX_W-1:0] candidate = IDX_W'((int'(last) + step) % N);
-      if (!grant_valid && request[candidate]) begin
-        grant_valid      = 1'b1;
-        grant_index      = candidate;
-        grant[candidate] = 1'b1;
+    for (int unsigned k = 0; k < N; k++) begin
+      if (grant[k]) begin
+        grant_index = grant_index | IDX_W'(k);
       end
     end
   end
 
+  // requests above the last grant go first; reset acts as a grant of N - 1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last <= IDX_W'(N - 1);
+      above_last <= '0;
     end else if (advance && grant_valid) begin
-      last <= grant_index;
+      above_last <= ~(grant | (grant - N'(1)));
     end
   end
 
