@@ -9,6 +9,7 @@ module drn_fe_notch
     localparam int unsigned SUM_W   = PROD_W + 1,
     localparam int unsigned P_W     = SUM_W - Z_FRAC,
     localparam int unsigned G_SHIFT = 8,
+    localparam int unsigned D_W     = Z_W + 2,
     localparam int unsigned NOTCHES = 2
 ) (
     input  logic                                 clk,
@@ -42,11 +43,21 @@ module drn_fe_notch
     logic signed [Y_W-1:0] q;
   } y_t;
 
+  typedef struct packed {
+    logic signed [D_W-1:0] i;
+    logic signed [D_W-1:0] q;
+  } d_t;
+
+  localparam logic signed [SUM_W-1:0] UNIT_NORM = SUM_W'(64'd1 << (2 * Z_FRAC));
+
   logic [8:0] stage;
   y_t x_hold;
   logic blank_hold;
   f_t [NOTCHES-1:0] state;
   z_t [NOTCHES-1:0] coef;
+  z_t [NOTCHES-1:0] trial;
+  d_t [NOTCHES-1:0] pending;
+  logic in_circle;
 
   f_t op_f;
   z_t op_b;
@@ -94,13 +105,28 @@ module drn_fe_notch
     return F_W'(value);
   endfunction
 
-  function automatic logic signed [Z_W-1:0] clamp_z(logic signed [SUM_W:0] value);
-    if (value > (SUM_W + 1)'(2 ** (Z_W - 1) - 1)) begin
+  function automatic logic signed [Z_W-1:0] clamp_z(logic signed [D_W:0] value);
+    if (value > (D_W + 1)'(2 ** (Z_W - 1) - 1)) begin
       return Z_W'(2 ** (Z_W - 1) - 1);
-    end else if (value < -(SUM_W + 1)'(2 ** (Z_W - 1))) begin
+    end else if (value < -(D_W + 1)'(2 ** (Z_W - 1))) begin
       return Z_W'(-(2 ** (Z_W - 1)));
     end
     return Z_W'(value);
+  endfunction
+
+  // a step wider than the zero's range saturates the trial alike, so D_W bits suffice
+  function automatic logic signed [D_W-1:0] clamp_d(logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'(2 ** (D_W - 1) - 1)) begin
+      return D_W'(2 ** (D_W - 1) - 1);
+    end else if (value < -SUM_W'(2 ** (D_W - 1))) begin
+      return D_W'(-(2 ** (D_W - 1)));
+    end
+    return D_W'(value);
+  endfunction
+
+  function automatic logic signed [Z_W-1:0] add_step(logic signed [Z_W-1:0] value,
+                                                     logic signed [D_W-1:0] step);
+    return clamp_z((D_W + 1)'(value) + (D_W + 1)'(step));
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -118,8 +144,9 @@ module drn_fe_notch
     end
   end
 
-  // Shared complex multiplier. Cycle 0 and 1 form the pole terms of notch 0 and 1
-  // (z times f), cycles 4 and 5 their gradients (conj(f) times y).
+  // Shared complex multiplier. Cycles 0 and 1 form the pole terms of notch 0 and 1
+  // (w times f), cycles 2 and 3 the squared magnitudes of their trial zeros, cycles 4
+  // and 5 their gradients (conj(f) times v).
   always_comb begin
     op_f = state[0];
     op_b = coef[0];
@@ -127,6 +154,14 @@ module drn_fe_notch
     if (stage[0]) begin
       op_f = state[1];
       op_b = coef[1];
+    end else if (stage[1]) begin
+      op_f = '{i: F_W'($signed(trial[0].i)), q: F_W'($signed(trial[0].q))};
+      op_b = trial[0];
+      correlate = 1'b1;
+    end else if (stage[2]) begin
+      op_f = '{i: F_W'($signed(trial[1].i)), q: F_W'($signed(trial[1].q))};
+      op_b = trial[1];
+      correlate = 1'b1;
     end else if (stage[3]) begin
       op_b = '{i: Z_W'(first.i), q: Z_W'(first.q)};
       correlate = 1'b1;
@@ -224,19 +259,28 @@ module drn_fe_notch
     end
   end
 
-  assign sum_f_i = (P_W + 1)'(stage[3] ? first_in.i : second_in.i) + (P_W + 1)'(step_i);
-  assign sum_f_q = (P_W + 1)'(stage[3] ? first_in.q : second_in.q) + (P_W + 1)'(step_q);
+  assign sum_f_i   = (P_W + 1)'(stage[3] ? first_in.i : second_in.i) + (P_W + 1)'(step_i);
+  assign sum_f_q   = (P_W + 1)'(stage[3] ? first_in.q : second_in.q) + (P_W + 1)'(step_q);
 
-  // filter state and zero, cleared while bypassed
+  // The step of one sample is applied after the next sample has been filtered. The
+  // trial zero is squared on the shared multiplier and kept only in_circle the unit
+  // circle, which bounds the pole radius by rho.
+  assign in_circle = sum_i <= UNIT_NORM;
+
+  // filter state, zero and pending step, cleared while bypassed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= '0;
-      coef  <= '0;
+      state   <= '0;
+      coef    <= '0;
+      trial   <= '0;
+      pending <= '0;
     end else begin
       for (int unsigned n = 0; n < NOTCHES; n++) begin
         if (!enable[n]) begin
-          state[n] <= '0;
-          coef[n]  <= '0;
+          state[n]   <= '0;
+          coef[n]    <= '0;
+          trial[n]   <= '0;
+          pending[n] <= '0;
         end
       end
       if (stage[3] && enable[0]) begin
@@ -245,25 +289,32 @@ module drn_fe_notch
       if (stage[4] && enable[1]) begin
         state[1] <= '{i: clamp_f(sum_f_i), q: clamp_f(sum_f_q)};
       end
-      if (stage[7] && enable[0] && !blank_hold) begin
-        coef[0] <= '{
-            i: clamp_z(adapt(coef[0].i, delta_i)),
-            q: clamp_z(adapt(coef[0].q, delta_q))
-        };
+
+      // trial zeros
+      if (stage[0] && enable[0]) begin
+        trial[0] <= '{i: add_step(coef[0].i, pending[0].i), q: add_step(coef[0].q, pending[0].q)};
       end
-      if (stage[8] && enable[1] && !blank_hold) begin
-        coef[1] <= '{
-            i: clamp_z(adapt(coef[1].i, delta_i)),
-            q: clamp_z(adapt(coef[1].q, delta_q))
-        };
+      if (stage[1] && enable[1]) begin
+        trial[1] <= '{i: add_step(coef[1].i, pending[1].i), q: add_step(coef[1].q, pending[1].q)};
+      end
+
+      // bound test
+      if (stage[4] && enable[0] && in_circle) begin
+        coef[0] <= trial[0];
+      end
+      if (stage[5] && enable[1] && in_circle) begin
+        coef[1] <= trial[1];
+      end
+
+      // next step, none for a blanked sample
+      if (stage[7] && enable[0]) begin
+        pending[0] <= blank_hold ? '0 : d_t'{i: clamp_d(delta_i), q: clamp_d(delta_q)};
+      end
+      if (stage[8] && enable[1]) begin
+        pending[1] <= blank_hold ? '0 : d_t'{i: clamp_d(delta_i), q: clamp_d(delta_q)};
       end
     end
   end
-
-  function automatic logic signed [SUM_W:0] adapt(logic signed [Z_W-1:0] value,
-                                                  logic signed [SUM_W-1:0] step);
-    return (SUM_W + 1)'(value) + (SUM_W + 1)'(step);
-  endfunction
 
   // gradient scaled by the step size in a stage of its own, ahead of the add
   always_ff @(posedge clk) begin
@@ -304,6 +355,17 @@ module drn_fe_notch
   a_bypass_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !enable[0] |=> coef[0] == '0)
   else $error("drn_fe_notch: bypassed zero not cleared");
+  for (genvar n = 0; n < NOTCHES; n++) begin : g_bound
+    logic signed [Z_W-1:0] zero_i;
+    logic signed [Z_W-1:0] zero_q;
+    logic [2*Z_W:0] norm;
+    assign zero_i = coef[n].i;
+    assign zero_q = coef[n].q;
+    assign norm = (2 * Z_W + 1)'(zero_i * zero_i) + (2 * Z_W + 1)'(zero_q * zero_q);
+    a_zero_inside :
+    assert property (@(posedge clk) disable iff (!rst_n) norm <= (2 * Z_W + 1)'(UNIT_NORM))
+    else $error("drn_fe_notch: zero outside the unit circle");
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
