@@ -22,7 +22,8 @@ module drn_fe
     input drn_reg_req_t reg_req,
     output drn_reg_rsp_t reg_rsp,
     output logic evt_blank_cap,
-    output logic evt_sat
+    output logic evt_sat,
+    output logic if_write
 );
 
   localparam int unsigned FRAC = 12;
@@ -108,7 +109,7 @@ module drn_fe
       post: 8'd8,
       cap: 16'd1024,
       settle: 16'd4096,
-      resume: 16'd1024,
+      resume: 16'd64,
       pole_shift: 4'd4,
       step_shift: 5'd14
   };
@@ -145,7 +146,6 @@ module drn_fe
   logic signed [Y_W-1:0] clean_i;
   logic signed [Y_W-1:0] clean_q;
   logic clean_blank;
-  logic saturated;
   logic blank_valid;
   logic signed [Y_W-1:0] blank_i;
   logic signed [Y_W-1:0] blank_q;
@@ -218,16 +218,6 @@ module drn_fe
       .dc_q   (dc_q)
   );
 
-  // saturated codes count as pulse samples
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      saturated <= 1'b0;
-    end else if (aligned_valid) begin
-      saturated <= aligned_i == 4'b1000 || aligned_i == 4'b0111 || aligned_q == 4'b1000
-          || aligned_q == 4'b0111;
-    end
-  end
-
   // pulse blanker
   drn_fe_blank #(
       .Y_W  (Y_W),
@@ -247,7 +237,6 @@ module drn_fe
       .x_valid   (y_valid),
       .x_i       (y_i),
       .x_q       (y_q),
-      .x_sat     (saturated),
       .out_valid (blank_valid),
       .out_i     (blank_i),
       .out_q     (blank_q),
@@ -567,8 +556,10 @@ module drn_fe
   // one response per request, one cycle after it is seen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_rsp <= '0;
+      reg_rsp  <= '0;
+      if_write <= 1'b0;
     end else begin
+      if_write <= write_hit && reg_addr == REG_IF_WORD;
       reg_rsp.ready <= reg_pending;
       reg_rsp.error <= reg_pending && (reg_write ? !write_hit : !read_hit);
       reg_rsp.rdata <= (reg_pending && !reg_write && read_hit) ? read_data : '0;

@@ -25,7 +25,6 @@ module drn_fe_blank
     input  logic                      x_valid,
     input  logic signed [    Y_W-1:0] x_i,
     input  logic signed [    Y_W-1:0] x_q,
-    input  logic                      x_sat,
     output logic                      out_valid,
     output logic signed [    Y_W-1:0] out_i,
     output logic signed [    Y_W-1:0] out_q,
@@ -40,7 +39,6 @@ module drn_fe_blank
   } iq_t;
 
   logic [4:0] stage;
-  logic sat_stage;
   iq_t [DEPTH-1:0] line;
   logic [DEPTH-1:0] pulses;
   logic [DEPTH-1:0] pre_mask;
@@ -127,17 +125,15 @@ module drn_fe_blank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line <= '0;
-      sat_stage <= '0;
     end else if (x_valid) begin
       line <= {line[DEPTH-2:0], iq_t'{i: x_i, q: x_q}};
-      sat_stage <= x_sat;
     end
   end
 
   // pulse decision
   assign over  = (EST_W + THR_W)'({power, 12'd0}) > limit;
   assign armed = settled >= settle;
-  assign raw   = enable && armed && (over_q || sat_stage);
+  assign raw   = enable && armed && over_q;
 
   always_comb begin
     pulse = 1'b0;
@@ -170,9 +166,6 @@ module drn_fe_blank
         if (settled != '1) begin
           settled <= settled + 1'b1;
         end
-        // A run ends only after a long quiet spell, not after each blank window. A jammer
-        // that saturates some of its samples leaves short gaps, and ending the run there
-        // would keep the cap from ever being reached.
         if (!raw) begin
           if (gap >= resume) begin
             run <= '0;
@@ -193,7 +186,7 @@ module drn_fe_blank
           end
         end
         pulses <= {pulses[DEPTH-2:0], pulse};
-        slow   <= pulse && over_q;
+        slow   <= pulse;
       end else if (stage[2]) begin
         est_error <= $signed({1'b0, power, 8'd0}) - $signed({1'b0, estimate});
       end

@@ -8,6 +8,7 @@ module drn_snap
     input drn_tick_t tick,
     input logic [Cfg.num_inputs-1:0] snap_valid,
     input drn_snap_sample_t [Cfg.num_inputs-1:0] snap_sample,
+    input logic [Cfg.num_inputs-1:0] if_write,
     output drn_cap_ctl_t cap_ctl,
     input logic cap_req_valid,
     output logic cap_req_ready,
@@ -99,6 +100,10 @@ module drn_snap
   logic [31:0] max_age;
   logic reuse;
   logic invalidate;
+  logic [(1<<INPUT_W)-1:0] if_write_by_input;
+  logic if_write_desc;
+  logic if_write_request;
+  logic stale_if;
 
   logic [(1<<INPUT_W)-1:0] valid_by_input;
   drn_snap_sample_t [(1<<INPUT_W)-1:0] sample_by_input;
@@ -173,6 +178,7 @@ module drn_snap
       desc <= '0;
       prn_map <= '0;
       reuse <= 1'b0;
+      stale_if <= 1'b0;
       cap_done <= 1'b0;
       cap_rsp <= '0;
     end else begin
@@ -182,7 +188,7 @@ module drn_snap
         desc <= '0;
         prn_map <= '0;
       end else begin
-        if (invalidate) begin
+        if (invalidate || if_write_desc) begin
           desc <= '0;
           prn_map <= '0;
         end
@@ -198,11 +204,12 @@ module drn_snap
           ST_DECIDE: begin
             reuse <= desc.valid && !request.fresh && desc.input_sel == request.input_sel
                 && desc.nco_offset == request.nco_offset && desc.noncoh >= request.noncoh
-                && age <= max_age && !prn_map[request.prn];
+                && age <= max_age && !prn_map[request.prn] && !if_write_request;
             state <= ST_RESOLVE;
           end
           ST_RESOLVE: begin
-            if (reuse) begin
+            stale_if <= 1'b0;
+            if (reuse && !if_write_request) begin
               prn_map[request.prn] <= 1'b1;
               cap_done <= 1'b1;
               cap_rsp <= '{reused: 1'b1, start_count: desc.start};
@@ -214,6 +221,9 @@ module drn_snap
             end
           end
           ST_ARM: begin
+            if (if_write_request) begin
+              stale_if <= 1'b1;
+            end
             if (tick.valid) begin
               desc.input_sel <= request.input_sel;
               desc.noncoh <= request.noncoh;
@@ -225,13 +235,19 @@ module drn_snap
             end
           end
           ST_CAPTURE: begin
+            if (if_write_request) begin
+              stale_if <= 1'b1;
+            end
             if (capture_take && last_sample) begin
               state <= ST_FINISH;
             end
           end
           ST_FINISH: begin
+            if (if_write_request) begin
+              stale_if <= 1'b1;
+            end
             if (!write_word) begin
-              desc.valid <= 1'b1;
+              desc.valid <= !stale_if && !if_write_request;
               cap_done <= 1'b1;
               cap_rsp <= '{reused: 1'b0, start_count: desc.start};
               state <= ST_IDLE;
@@ -263,6 +279,17 @@ module drn_snap
       sample_by_input[n] = snap_sample[n];
     end
   end
+
+  // an IF write of the stored or requested input ends reuse of its samples
+  always_comb begin
+    if_write_by_input = '0;
+    for (int unsigned n = 0; n < NUM_INPUTS; n++) begin
+      if_write_by_input[n] = if_write[n];
+    end
+  end
+
+  assign if_write_desc = desc.valid && if_write_by_input[desc.input_sel];
+  assign if_write_request = if_write_by_input[request.input_sel];
 
   assign sample_valid = valid_by_input[request.input_sel];
   assign sample = sample_by_input[request.input_sel];

@@ -71,6 +71,7 @@ module drn_top
   drn_snap_sample_t [NUM_INPUTS-1:0] fe_snap_sample;
   logic [NUM_INPUTS-1:0] fe_evt_blank_cap;
   logic [NUM_INPUTS-1:0] fe_evt_sat;
+  logic [NUM_INPUTS-1:0] fe_if_write;
   drn_cap_ctl_t cap_ctl;
   drn_tick_t tick;
   drn_epoch_t epoch;
@@ -176,7 +177,8 @@ module drn_top
         .reg_req      (reg_req[int'(REGION_FE0)+n]),
         .reg_rsp      (reg_rsp[int'(REGION_FE0)+n]),
         .evt_blank_cap(fe_evt_blank_cap[n]),
-        .evt_sat      (fe_evt_sat[n])
+        .evt_sat      (fe_evt_sat[n]),
+        .if_write     (fe_if_write[n])
     );
   end
 
@@ -209,6 +211,7 @@ module drn_top
       .tick            (tick),
       .snap_valid      (fe_snap_valid),
       .snap_sample     (fe_snap_sample),
+      .if_write        (fe_if_write),
       .cap_ctl         (cap_ctl),
       .cap_req_valid   (cap_req_valid),
       .cap_req_ready   (cap_req_ready),
