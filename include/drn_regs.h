@@ -132,4 +132,74 @@
 #define DRN_MSG_MARKER 0xB2B0u
 #define DRN_MEAS_MARKER 0xB2B1u
 
+/* front-end regions (drn_fe), one per input */
+#define DRN_FE_BASE(input) DRN_REGION_BASE(DRN_REGION_FE0 + (input))
+#define DRN_FE_CTRL 0x008u
+#define DRN_FE_IF_WORD 0x00Cu
+#define DRN_FE_STAT_LEN 0x010u
+#define DRN_FE_SAT_LIMIT 0x014u
+#define DRN_FE_NCO_OFFSET 0x018u
+#define DRN_FE_EARLY 0x020u
+#define DRN_FE_STALE 0x024u
+#define DRN_FE_UNDERRUN 0x028u
+#define DRN_FE_DC_I 0x030u
+#define DRN_FE_DC_Q 0x034u
+#define DRN_FE_SNAP_MAG 0x038u
+#define DRN_FE_SNAP_THRESH 0x03Cu
+#define DRN_FE_STAT_SEQ 0x040u
+#define DRN_FE_STAT_MAG 0x044u
+#define DRN_FE_STAT_POW 0x048u
+#define DRN_FE_STAT_SAT 0x04Cu
+#define DRN_FE_STAT_BLANK 0x050u
+#define DRN_FE_CLEAN_CTRL 0x060u
+#define DRN_FE_BLANK_THRESH 0x064u
+#define DRN_FE_BLANK_SHIFT 0x068u
+#define DRN_FE_BLANK_WINDOW 0x06Cu
+#define DRN_FE_BLANK_CAP 0x070u
+#define DRN_FE_BLANK_SETTLE 0x074u
+#define DRN_FE_BLANK_EST 0x078u
+#define DRN_FE_BLANK_CAPS 0x07Cu
+#define DRN_FE_NOTCH_CFG 0x080u
+#define DRN_FE_NOTCH0_ZI 0x088u
+#define DRN_FE_NOTCH0_ZQ 0x08Cu
+#define DRN_FE_NOTCH1_ZI 0x090u
+#define DRN_FE_NOTCH1_ZQ 0x094u
+#define DRN_FE_BLANK_RESUME 0x098u
+#define DRN_FE_HIST_I(code) (0x100u + 4u * (code))
+#define DRN_FE_HIST_Q(code) (0x140u + 4u * (code))
+
+#define DRN_FE_CTRL_DC_EN (1u << 0)
+#define DRN_FE_CTRL_WORD(dc_en, dc_shift, req_shift) \
+  ((dc_en) | ((dc_shift) << 4) | ((req_shift) << 8))
+#define DRN_FE_CLEAN_EN (1u << 0)
+#define DRN_FE_BLANK_EN (1u << 1)
+#define DRN_FE_NOTCH_EN(notch) (1u << (2 + (notch)))
+#define DRN_FE_BLANK_SHIFT_WORD(est, slow) ((est) | ((slow) << 8))
+#define DRN_FE_BLANK_WINDOW_WORD(pre, post) ((pre) | ((post) << 8))
+#define DRN_FE_NOTCH_CFG_WORD(pole, step) ((pole) | ((step) << 8))
+#define DRN_FE_BLANK_RESUME_RESET 64u
+
+/* snapshot region (drn_snap) */
+#define DRN_SNAP_BASE DRN_REGION_BASE(DRN_REGION_SNAP)
+#define DRN_SNAP_CTRL 0x008u
+#define DRN_SNAP_MAX_AGE 0x00Cu
+#define DRN_SNAP_STATUS 0x010u
+#define DRN_SNAP_START_LO 0x014u
+#define DRN_SNAP_START_HI 0x018u
+#define DRN_SNAP_NCO 0x01Cu
+#define DRN_SNAP_LENGTH 0x020u
+#define DRN_SNAP_AGE 0x024u
+#define DRN_SNAP_PRN_LO 0x028u
+#define DRN_SNAP_PRN_HI 0x02Cu
+#define DRN_SNAP_CAPTURES 0x030u
+#define DRN_SNAP_REUSES 0x034u
+#define DRN_SNAP_ABORTS 0x038u
+
+#define DRN_SNAP_CTRL_INVALIDATE (1u << 0)
+#define DRN_SNAP_STATUS_VALID (1u << 0)
+#define DRN_SNAP_STATUS_CAPTURE_BUSY (1u << 1)
+#define DRN_SNAP_STATUS_REPLAY_BUSY (1u << 2)
+#define DRN_SNAP_STATUS_INPUT(v) (((v) >> 4) & 0x3u)
+#define DRN_SNAP_STATUS_NONCOH(v) (((v) >> 8) & 0xFu)
+
 #endif
