@@ -462,7 +462,7 @@ Soft controls
      - ``CLEAN_EN`` selects the cleaned path as described above, from the
        same sample as a write of ``CTRL`` would apply. A 0 in
        ``BLANK_EN`` clears the blanker state, and a 1 starts the settle
-       count from 0. A 0 in a ``NOTCH_EN`` bit clears that notch's f and w.
+       count from 0. A 0 in a ``NOTCH_EN`` bit clears that notch's f, w and d.
    * - write of a blanker or notch setting
      - Takes effect within one sample period. For a bit-exact comparison,
        change these settings only while the blanker or notch concerned is
@@ -479,9 +479,9 @@ Reset
 Reset clears the alignment state, the DC estimates, the NCO, the offset, the
 magnitude estimate, the statistics (accumulators, readable copies and
 ``STAT_SEQ``), the blanker's delay line, estimate and run state, both
-notches' state and zero, the counters and the outputs, and loads the
-register reset values. The first accepted strobe of input 0 after reset opens the first
-window.
+notches' state, zero and pending step, the counters and the outputs, and
+loads the register reset values. The first accepted strobe of input 0
+after reset opens the first window.
 
 Errors and counters
 -------------------
