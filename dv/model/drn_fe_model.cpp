@@ -95,15 +95,14 @@ int64_t saturate(int64_t value, int bits) {
 
 }  // namespace
 
-bool FeModel::blank_decision(int x_i, int x_q, int64_t e_i, int64_t e_q) {
+bool FeModel::blank_decision(int64_t e_i, int64_t e_q) {
   int64_t a_i = floor_shift(e_i, 6);
   int64_t a_q = floor_shift(e_q, 6);
   uint64_t power = uint64_t(a_i * a_i + a_q * a_q);
   bool over = power * 4096 > blank_estimate * config.blank_thresh;
-  bool saturated = x_i == -8 || x_i == 7 || x_q == -8 || x_q == 7;
   bool armed = settle_count_ >= config.blank_settle;
   if (settle_count_ < 65535) settle_count_++;
-  bool candidate = armed && (over || saturated);
+  bool candidate = armed && over;
 
   bool pulse = false;
   if (!candidate) {
@@ -126,7 +125,7 @@ bool FeModel::blank_decision(int x_i, int x_q, int64_t e_i, int64_t e_q) {
     }
   }
 
-  int shift = pulse && over ? config.slow_shift : config.est_shift;
+  int shift = pulse ? config.slow_shift : config.est_shift;
   int64_t step = floor_shift(int64_t(power * 256) - int64_t(blank_estimate), shift);
   blank_estimate = uint64_t(int64_t(blank_estimate) + step);
   return pulse;
@@ -144,16 +143,22 @@ void FeModel::notch(Notch &n, int64_t &u_i, int64_t &u_q, bool blank) const {
   int64_t g_q = n.f_i * v_q - n.f_q * v_i;
   n.f_i = saturate(u_i + (p_i - l_i), 24);
   n.f_q = saturate(u_q + (p_q - l_q), 24);
-  if (!blank) {
-    n.w_i = saturate(n.w_i + floor_shift(g_i, 8 + config.notch_step), 18);
-    n.w_q = saturate(n.w_q + floor_shift(g_q, 8 + config.notch_step), 18);
+
+  // the step of the previous sample, kept only inside the unit circle
+  int64_t t_i = saturate(n.w_i + n.d_i, 18);
+  int64_t t_q = saturate(n.w_q + n.d_q, 18);
+  if (t_i * t_i + t_q * t_q <= (int64_t(1) << 32)) {
+    n.w_i = t_i;
+    n.w_q = t_q;
   }
+  n.d_i = blank ? 0 : floor_shift(g_i, 8 + config.notch_step);
+  n.d_q = blank ? 0 : floor_shift(g_q, 8 + config.notch_step);
   u_i = v_i;
   u_q = v_q;
 }
 
 // blanker decision on the entering sample, window and notches on the one 17 samples older
-void FeModel::clean(int x_i, int x_q, int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank) {
+void FeModel::clean(int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank) {
   int64_t j = entered_++;
   delay_.push_back({e_i, e_q});
   if (delay_.size() > 18) delay_.pop_front();
@@ -165,7 +170,7 @@ void FeModel::clean(int x_i, int x_q, int64_t e_i, int64_t e_q, int64_t &c_i, in
     gap_ = 0;
     suspended_ = false;
     pulses_.clear();
-  } else if (blank_decision(x_i, x_q, e_i, e_q)) {
+  } else if (blank_decision(e_i, e_q)) {
     pulses_.push_back(j);
   }
   for (int k = 0; k < 2; k++)
@@ -229,7 +234,7 @@ FeSampleOut FeModel::process(int x_i, int x_q, bool restart, uint32_t restart_of
   int64_t e_i = remove_dc(x_i, dc_i);
   int64_t e_q = remove_dc(x_q, dc_q);
   bool blank = false;
-  clean(x_i, x_q, e_i, e_q, e_i, e_q, blank);
+  clean(e_i, e_q, e_i, e_q, blank);
   out.i = requantize(int32_t(e_i));
   out.q = requantize(int32_t(e_q));
   out.blank = blank;

@@ -26,7 +26,7 @@ struct FeConfig {
   int slow_shift = 16;
   int blank_pre = 2;
   int blank_post = 8;
-  uint32_t blank_resume = 1024;
+  uint32_t blank_resume = 64;
   uint32_t blank_cap = 1024;
   uint32_t blank_settle = 4096;
   int notch_pole = 4;
@@ -38,6 +38,9 @@ struct Notch {
   int64_t f_q = 0;
   int64_t w_i = 0;
   int64_t w_q = 0;
+  // step found on the last sample, applied after the next one
+  int64_t d_i = 0;
+  int64_t d_q = 0;
 };
 
 struct FeStats {
@@ -97,8 +100,8 @@ class FeModel {
  private:
   void update_stats(int x_i, int x_q, bool blank);
   int32_t remove_dc(int x, int32_t &dc) const;
-  void clean(int x_i, int x_q, int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank);
-  bool blank_decision(int x_i, int x_q, int64_t e_i, int64_t e_q);
+  void clean(int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank);
+  bool blank_decision(int64_t e_i, int64_t e_q);
   void notch(Notch &state, int64_t &u_i, int64_t &u_q, bool blank) const;
   int requantize(int32_t e) const;
   int quantize(int64_t y) const;

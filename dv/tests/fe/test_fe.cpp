@@ -14,6 +14,7 @@
 #include "drn_bench.h"
 #include "drn_code.h"
 #include "drn_fe_model.h"
+#include "drn_regs.h"
 #include "drn_pack.h"
 #include "drn_regbus.h"
 #include "drn_signal.h"
@@ -30,37 +31,38 @@ constexpr uint64_t SAMPLE_DELAY = 14;
 constexpr uint64_t SNAP_DELAY = 13;
 
 enum FeReg : uint16_t {
-  ID = 0x000,
-  VERSION = 0x004,
-  CTRL = 0x008,
-  IF_WORD = 0x00C,
-  STAT_LEN = 0x010,
-  SAT_LIMIT = 0x014,
-  NCO_OFFSET = 0x018,
-  EARLY = 0x020,
-  STALE = 0x024,
-  UNDERRUN = 0x028,
-  DC_I = 0x030,
-  DC_Q = 0x034,
-  SNAP_MAG = 0x038,
-  SNAP_THRESH = 0x03C,
-  STAT_SEQ = 0x040,
-  STAT_MAG = 0x044,
-  STAT_POW = 0x048,
-  STAT_SAT = 0x04C,
-  STAT_BLANK = 0x050,
-  CLEAN_CTRL = 0x060,
-  BLANK_THRESH = 0x064,
-  BLANK_SHIFT = 0x068,
-  BLANK_WINDOW = 0x06C,
-  BLANK_CAP = 0x070,
-  BLANK_SETTLE = 0x074,
-  BLANK_EST = 0x078,
-  BLANK_CAPS = 0x07C,
-  NOTCH_CFG = 0x080,
-  NOTCH0_ZI = 0x088,
-  HIST_I = 0x100,
-  HIST_Q = 0x140,
+  ID = DRN_ID,
+  VERSION = DRN_VERSION,
+  CTRL = DRN_FE_CTRL,
+  IF_WORD = DRN_FE_IF_WORD,
+  STAT_LEN = DRN_FE_STAT_LEN,
+  SAT_LIMIT = DRN_FE_SAT_LIMIT,
+  NCO_OFFSET = DRN_FE_NCO_OFFSET,
+  EARLY = DRN_FE_EARLY,
+  STALE = DRN_FE_STALE,
+  UNDERRUN = DRN_FE_UNDERRUN,
+  DC_I = DRN_FE_DC_I,
+  DC_Q = DRN_FE_DC_Q,
+  SNAP_MAG = DRN_FE_SNAP_MAG,
+  SNAP_THRESH = DRN_FE_SNAP_THRESH,
+  STAT_SEQ = DRN_FE_STAT_SEQ,
+  STAT_MAG = DRN_FE_STAT_MAG,
+  STAT_POW = DRN_FE_STAT_POW,
+  STAT_SAT = DRN_FE_STAT_SAT,
+  STAT_BLANK = DRN_FE_STAT_BLANK,
+  CLEAN_CTRL = DRN_FE_CLEAN_CTRL,
+  BLANK_THRESH = DRN_FE_BLANK_THRESH,
+  BLANK_SHIFT = DRN_FE_BLANK_SHIFT,
+  BLANK_WINDOW = DRN_FE_BLANK_WINDOW,
+  BLANK_CAP = DRN_FE_BLANK_CAP,
+  BLANK_SETTLE = DRN_FE_BLANK_SETTLE,
+  BLANK_EST = DRN_FE_BLANK_EST,
+  BLANK_CAPS = DRN_FE_BLANK_CAPS,
+  NOTCH_CFG = DRN_FE_NOTCH_CFG,
+  NOTCH0_ZI = DRN_FE_NOTCH0_ZI,
+  BLANK_RESUME = DRN_FE_BLANK_RESUME,
+  HIST_I = DRN_FE_HIST_I(0),
+  HIST_Q = DRN_FE_HIST_Q(0),
 };
 
 struct Seen {
@@ -224,6 +226,11 @@ class Fe {
                           strobes_seen[port].size(), accepted[port].size()));
       strobes_seen[port].clear();
       accepted[port].clear();
+      seen_power[port] = 0;
+      for (const auto &seen : samples_seen[port]) seen_power[port] += seen.i * seen.i + seen.q * seen.q;
+      input_power[port] = 0;
+      for (const auto &strobe : schedule[port])
+        input_power[port] += strobe.second.i * strobe.second.i + strobe.second.q * strobe.second.q;
       compare(label + format(" input %d samples", port), samples_seen[port], expect_samples);
       compare(label + format(" input %d snapshot", port), snaps_seen[port], expect_snaps);
       samples_seen[port].clear();
@@ -327,6 +334,9 @@ class Fe {
   bool check_hold = false;
   // expected blank flag of every tick of the last segment
   std::array<std::vector<uint8_t>, PORTS> blank_flags;
+  // sums of i^2 + q^2 over the last segment, of the outputs seen and of the input codes
+  std::array<double, PORTS> seen_power{};
+  std::array<double, PORTS> input_power{};
   std::array<uint32_t, PORTS> sat_pulses{};
   std::array<uint32_t, PORTS> blank_pulses{};
   std::array<bool, PORTS> any_accepted{};
@@ -342,8 +352,8 @@ std::function<IqCode(int)> random_codes(std::mt19937 &rng) {
 void registers(Fe &f, drn::Results &results) {
   f.reset();
   for (int port = 0; port < PORTS; port++) {
-    f.check.expect(f.read(port, ID) == 0xD7A00002u + port, format("input %d ID", port));
-    f.check.expect(f.read(port, VERSION) == 0x00010000u, format("input %d VERSION", port));
+    f.check.expect(f.read(port, ID) == DRN_ID_VALUE(DRN_REGION_FE0 + port), format("input %d ID", port));
+    f.check.expect(f.read(port, VERSION) == DRN_VERSION_VALUE, format("input %d VERSION", port));
     f.check.expect(f.read(port, CTRL) == 0xA1, format("input %d CTRL reset value", port));
     f.check.expect(f.read(port, IF_WORD) == 0, "IF_WORD reset value");
     f.check.expect(f.read(port, STAT_LEN) == 61380, "STAT_LEN reset value");
@@ -663,13 +673,14 @@ void snapshot_path(Fe &f, drn::Results &results) {
 // blanker and notch registers, written while both are disabled
 void clean_setup(Fe &f, int port, const drn::FeConfig &c) {
   f.write(port, BLANK_THRESH, c.blank_thresh);
-  f.write(port, BLANK_SHIFT, uint32_t(c.est_shift) | uint32_t(c.slow_shift) << 8);
-  f.write(port, BLANK_WINDOW, uint32_t(c.blank_pre) | uint32_t(c.blank_post) << 8);
+  f.write(port, BLANK_SHIFT, DRN_FE_BLANK_SHIFT_WORD(uint32_t(c.est_shift), uint32_t(c.slow_shift)));
+  f.write(port, BLANK_WINDOW, DRN_FE_BLANK_WINDOW_WORD(uint32_t(c.blank_pre), uint32_t(c.blank_post)));
   f.write(port, BLANK_CAP, c.blank_cap);
   f.write(port, BLANK_SETTLE, c.blank_settle);
-  f.write(port, NOTCH_CFG, uint32_t(c.notch_pole) | uint32_t(c.notch_step) << 8);
-  f.write(port, CLEAN_CTRL, uint32_t(c.clean_enable) | uint32_t(c.blank_enable) << 1 |
-                                uint32_t(c.notch_enable[0]) << 2 | uint32_t(c.notch_enable[1]) << 3);
+  f.write(port, BLANK_RESUME, c.blank_resume);
+  f.write(port, NOTCH_CFG, DRN_FE_NOTCH_CFG_WORD(uint32_t(c.notch_pole), uint32_t(c.notch_step)));
+  f.write(port, CLEAN_CTRL, (c.clean_enable ? DRN_FE_CLEAN_EN : 0) | (c.blank_enable ? DRN_FE_BLANK_EN : 0) |
+                                (c.notch_enable[0] ? DRN_FE_NOTCH_EN(0) : 0) | (c.notch_enable[1] ? DRN_FE_NOTCH_EN(1) : 0));
   drn::FeConfig &m = f.models[port].config;
   m.clean_enable = c.clean_enable;
   m.blank_enable = c.blank_enable;
@@ -681,6 +692,7 @@ void clean_setup(Fe &f, int port, const drn::FeConfig &c) {
   m.blank_post = c.blank_post;
   m.blank_cap = c.blank_cap;
   m.blank_settle = c.blank_settle;
+  m.blank_resume = c.blank_resume;
   m.notch_pole = c.notch_pole;
   m.notch_step = c.notch_step;
 }
@@ -719,6 +731,7 @@ void clean_registers(Fe &f, drn::Results &results) {
     f.check.expect(f.read(port, BLANK_SHIFT) == (10u | 16u << 8), "BLANK_SHIFT reset value");
     f.check.expect(f.read(port, BLANK_WINDOW) == (2u | 8u << 8), "BLANK_WINDOW reset value");
     f.check.expect(f.read(port, BLANK_CAP) == 1024, "BLANK_CAP reset value");
+    f.check.expect(f.read(port, BLANK_RESUME) == 64 && DRN_FE_BLANK_RESUME_RESET == 64, "BLANK_RESUME reset value");
     f.check.expect(f.read(port, BLANK_SETTLE) == 4096, "BLANK_SETTLE reset value");
     f.check.expect(f.read(port, BLANK_EST) == 0 && f.read(port, BLANK_CAPS) == 0, "blanker state after reset");
     f.check.expect(f.read(port, NOTCH_CFG) == (4u | 14u << 8), "NOTCH_CFG reset value");
@@ -756,7 +769,11 @@ void blank_pulses(Fe &f, drn::Results &results) {
       c.blank_thresh = 100;
       c.notch_enable = {true, false};
     }
-    if (port == 2) c.blank_cap = 64;
+    // candidates come from power alone, so input 2's jammer is made strong enough to cross a threshold of 6
+    if (port == 2) {
+      c.blank_cap = 64;
+      c.blank_thresh = 96;
+    }
     clean_setup(f, port, c);
     f.write(port, STAT_LEN, 2000);
     f.models[port].config.stat_length = 2000;
@@ -765,7 +782,7 @@ void blank_pulses(Fe &f, drn::Results &results) {
     synth[port].pulses.push_back({20e-6, 1.5 + port, 50e3});
     synth[port].pulses.push_back({60e-6, 4.0, -300e3});
     jammed[port] = synth[port];
-    jammed[port].tones.push_back({700e3, 3.2, 0.0});
+    jammed[port].tones.push_back({700e3, port == 2 ? 8.0 : 3.2, 0.0});
   }
   uint64_t start = f.bench.cycle + 5;
   const int count = 8000;
@@ -859,18 +876,198 @@ void notch_tones(Fe &f, drn::Results &results) {
   f.finish(results, "notch_tones");
 }
 
-// sample and snap_sample hold between their valid pulses, also across capture starts
-void outputs_held(Fe &f, drn::Results &results) {
+// CLEAN_CTRL written while samples flow: the cleaned path switched on and off at chosen cycles against the ticks,
+// every output against the model. The chapter times CLEAN_EN only, so BLANK_EN and NOTCH_EN change only in writes
+// that set CLEAN_EN or leave it at 0. Without notches only the cleaned path and the blanker are switched.
+void clean_switching(Fe &f, drn::Results &results, bool notches, const char *name) {
+  f.reset();
+  const uint32_t mask = notches ? 0xf : DRN_FE_CLEAN_EN | DRN_FE_BLANK_EN;
+  const uint32_t presets[PORTS] = {0xe & mask, 0x2, 0x0};
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(81), drn::SignalSynth(82), drn::SignalSynth(83)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.blank_settle = 200;
+    c.notch_step = 10;
+    c.blank_enable = presets[port] & DRN_FE_BLANK_EN;
+    c.notch_enable = {bool(presets[port] & DRN_FE_NOTCH_EN(0)), bool(presets[port] & DRN_FE_NOTCH_EN(1))};
+    clean_setup(f, port, c);
+    synth[port].gain = 1.5;
+    synth[port].tones.push_back({0.9e6 * (port + 1), 1.5, 0.2});
+    for (int n = 0; n < 12; n++) synth[port].pulses.push_back({(40.0 + 43.0 * n + 7.0 * port) * 1e-6, 8.0, 2e5});
+  }
+  uint64_t start = f.bench.cycle + 6;
+  const int count = 5000;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + port, count, 10, [&synth, port](int) { return synth[port].next(); });
+  auto tick_cycle = [start](int k) { return start + 10 * uint64_t(k) + SAMPLE_DELAY + 1; };
+
+  struct Switch {
+    int port;
+    int tick;
+    int offset;
+    uint32_t value;
+  };
+  // CLEAN_EN, BLANK_EN and the two NOTCH_EN bits in bits 0 to 3, each write answered 3 to 7 cycles after a tick so
+  // that it applies from the next sample
+  const Switch switches[] = {
+      {0, 300, 5, 0xf},  {1, 300, 7, 0x3},  {2, 350, 6, 0xd}, {1, 900, 3, 0x2},  {0, 1200, 5, 0xe},
+      {2, 1400, 4, 0xc}, {1, 1700, 4, 0xa}, {0, 2100, 6, 0xf}, {2, 2500, 5, 0x4}, {1, 2900, 6, 0xb},
+      {0, 3300, 3, 0xe}, {2, 3600, 7, 0x5}, {1, 4000, 5, 0xa}, {0, 4200, 7, 0xf},
+  };
+  for (const auto &change : switches) {
+    uint64_t w = tick_cycle(change.tick) + change.offset;
+    f.bench.step(w - 1 - f.bench.cycle);
+    uint32_t value = change.value & mask;
+    f.write(change.port, CLEAN_CTRL, value);
+    f.changes[change.port].insert({w + 3, [value](drn::FeModel &m) {
+                                     m.config.clean_enable = value & 1;
+                                     m.config.blank_enable = (value >> 1) & 1;
+                                     m.config.notch_enable = {bool((value >> 2) & 1), bool((value >> 3) & 1)};
+                                   }});
+  }
+  f.run_segment(name);
+  check_clean_state(f);
+  f.finish(results, name);
+}
+
+enum class ToneCase { full_scale, stepping, gone, fast };
+
+// the largest adaptation step (STEP 0), or STEP 10, 7 and 4 for a steady tone, on both notches at three pole
+// settings: every output against the model, the pole radius rho |w| from the zero registers at most 1, and no
+// 2,000-sample chunk with more output power than twice the input power
+void notch_bounded(Fe &f, drn::Results &results, ToneCase tone, const char *name) {
+  f.reset();
+  const int poles[PORTS] = {2, 4, 8};
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(61), drn::SignalSynth(62), drn::SignalSynth(63)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.notch_enable = {true, true};
+    c.notch_pole = poles[port];
+    c.notch_step = tone == ToneCase::fast ? 10 - 3 * port : 0;
+    clean_setup(f, port, c);
+    synth[port].gain = tone == ToneCase::full_scale ? 1.0 : tone == ToneCase::fast ? 1.5 : 2.0;
+    synth[port].tones.push_back({1.5e6, tone == ToneCase::full_scale ? 7.5 : 2.0, 0.0});
+  }
+
+  const int chunk = 2000;
+  const int chunks = 10;
+  double worst_radius = 0.0;
+  double worst_gain = 0.0;
+  for (int n = 0; n < chunks; n++) {
+    uint64_t start = f.bench.cycle + 5;
+    for (int port = 0; port < PORTS; port++) {
+      auto &source = synth[port];
+      if (tone == ToneCase::stepping && n % 2 == 0) source.tones[0].frequency_hz = n % 4 ? -2.3e6 : 1.5e6 + 0.4e6 * n;
+      if (tone == ToneCase::gone && n == chunks / 2) source.tones.clear();
+      f.periodic(port, start + port, chunk, 10, [&source](int) { return source.next(); });
+    }
+    f.run_segment(format("%s chunk %d", name, n));
+    for (int port = 0; port < PORTS; port++) {
+      double rho = 1.0 - std::ldexp(1.0, -poles[port]);
+      for (int k = 0; k < 2; k++) {
+        double zi = int32_t(f.read(port, uint16_t(NOTCH0_ZI + 8 * k))) / 65536.0;
+        double zq = int32_t(f.read(port, uint16_t(NOTCH0_ZI + 8 * k + 4))) / 65536.0;
+        worst_radius = std::max(worst_radius, rho * std::hypot(zi, zq));
+      }
+      if (n > 0) worst_gain = std::max(worst_gain, f.seen_power[port] / std::max(f.input_power[port], 1.0));
+    }
+  }
+  check_clean_state(f);
+  f.check.expect(worst_radius <= 1.0, format("pole radius %.3f", worst_radius));
+  f.check.expect(worst_gain <= 2.0, format("output power %.2f times the input power", worst_gain));
+  f.finish(results, name);
+}
+
+// dme pairs at random (poisson) spacing and 5 % duty, strong enough to clip: every pulse blanked within 1 us of
+// its peak, counts against the model
+void blank_dme_poisson(Fe &f, drn::Results &results) {
+  f.reset();
+  // input 2 sits at a gain where noise alone saturates about one sample in ten, and the clipped pulses reach only
+  // about 6 times the mean power, so its threshold is 5 times the estimate
+  const double gains[PORTS] = {1.0, 1.5, 3.0};
+  const double amplitudes[PORTS] = {30.0, 12.0, 30.0};
+  const uint32_t thresholds[PORTS] = {192, 192, 80};
+  const int count = 200000;
+  const double duration = count / drn::SignalSynth::SAMPLE_RATE;
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(71), drn::SignalSynth(72), drn::SignalSynth(73)};
+  std::mt19937 rng(74);
+  // a pair is about 7 us above half amplitude, so 5 % duty is a mean rate of 7,143 pairs per second
+  std::exponential_distribution<double> spacing(0.05 / 7e-6);
+  std::vector<drn::PulsePair> pairs;
+  for (double t = 20e-6; t < duration; t += 24e-6 + spacing(rng))
+    pairs.push_back({t, 1.0, double(int(rng() % 2001) - 1000) * 1e3});
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.blank_settle = 300;
+    c.blank_thresh = thresholds[port];
+    clean_setup(f, port, c);
+    f.write(port, STAT_LEN, 50000);
+    f.models[port].config.stat_length = 50000;
+    f.models[port].restart_stats();
+    synth[port].gain = gains[port];
+    synth[port].pulses = pairs;
+    for (auto &pair : synth[port].pulses) pair.amplitude = amplitudes[port];
+  }
+  uint64_t start = f.bench.cycle + 5;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + port, count, 10, [&synth, port](int) { return synth[port].next(); });
+  f.run_segment("dme poisson");
+  check_clean_state(f);
+
+  int close = 0;
+  for (size_t n = 1; n < pairs.size(); n++)
+    if (pairs[n].time_s - pairs[n - 1].time_s < 50e-6) close++;
+  f.check.expect(close > 0, "no two pairs within 50 us");
+  for (int port = 0; port < PORTS; port++) {
+    uint32_t blanked = f.read(port, STAT_BLANK);
+    f.check.expect(blanked == f.models[port].last_window.blanked,
+                   format("input %d STAT_BLANK %u, expected %u", port, blanked, f.models[port].last_window.blanked));
+    const auto &flags = f.blank_flags[port];
+    int missed = 0;
+    int peaks = 0;
+    for (const auto &pair : pairs)
+      for (double peak : {pair.time_s, pair.time_s + pair.spacing_s}) {
+        size_t output = size_t(std::lround(peak * drn::SignalSynth::SAMPLE_RATE)) + 17;
+        if (output + 61 >= flags.size()) continue;
+        peaks++;
+        bool blanked_near = false;
+        for (size_t k = output - 61; k <= output + 61; k++) blanked_near = blanked_near || flags[k];
+        if (!blanked_near) missed++;
+      }
+    size_t total = 0;
+    for (uint8_t flag : flags) total += flag;
+    f.check.expect(missed == 0, format("input %d: %d of %d pulses without a blanked sample near the peak", port, missed, peaks));
+    f.check.expect(total < flags.size() * 3 / 20,
+                   format("input %d: %zu of %zu samples blanked", port, total, flags.size()));
+  }
+  f.finish(results, "blank_dme_poisson");
+}
+
+// sample and snap_sample hold between their valid pulses, also across capture starts, with or without the
+// blanker and notches
+void outputs_held(Fe &f, drn::Results &results, bool clean, const char *name) {
   std::mt19937 rng(12);
   f.reset();
+  for (int port = 0; clean && port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = port != 1;
+    c.notch_enable = {port != 2, true};
+    c.blank_settle = 100;
+    c.blank_thresh = 48;
+    clean_setup(f, port, c);
+  }
   f.check_hold = true;
   uint64_t start = f.bench.cycle + 5;
   for (int port = 0; port < PORTS; port++) f.periodic(port, start + port, 3000, 10, random_codes(rng));
   for (int c = 0; c < 12; c++)
     f.captures[start + 10 * uint64_t(200 + 230 * c) + SAMPLE_DELAY + 1] = {c % 3, uint32_t(rng())};
-  f.run_segment("held");
+  f.run_segment(name);
   f.check_hold = false;
-  f.finish(results, "outputs_held");
+  f.finish(results, name);
 }
 
 // reset while samples flow, registers in the first cycle after release, then a clean restart
@@ -889,7 +1086,7 @@ void reset_mid_traffic(Fe &f, drn::Results &results) {
   f.bench.top.rst_n = 1;
   f.clear_observed();
   for (int port = 0; port < PORTS; port++) {
-    f.check.expect(f.read(port, ID) == 0xD7A00002u + port, format("input %d ID right after reset", port));
+    f.check.expect(f.read(port, ID) == DRN_ID_VALUE(DRN_REGION_FE0 + port), format("input %d ID right after reset", port));
     f.check.expect(f.read(port, CTRL) == 0xA1, "CTRL not reset");
     f.check.expect(f.read(port, DC_I) == 0 && f.read(port, EARLY) == 0 && f.read(port, STAT_SEQ) == 0,
                    "state kept over reset");
@@ -996,11 +1193,19 @@ int main(int argc, char **argv) {
     register_write_timing(fe, results);
     snapshot_path(fe, results);
     reset_mid_traffic(fe, results);
-    outputs_held(fe, results);
+    outputs_held(fe, results, false, "outputs_held");
+    outputs_held(fe, results, true, "outputs_held_clean");
     clean_registers(fe, results);
     blank_pulses(fe, results);
     blank_cw_jammer(fe, results);
     notch_tones(fe, results);
+    notch_bounded(fe, results, ToneCase::full_scale, "notch_full_scale");
+    notch_bounded(fe, results, ToneCase::stepping, "notch_tone_step");
+    notch_bounded(fe, results, ToneCase::gone, "notch_tone_gone");
+    notch_bounded(fe, results, ToneCase::fast, "notch_fast_step");
+    blank_dme_poisson(fe, results);
+    clean_switching(fe, results, false, "clean_switching");
+    clean_switching(fe, results, true, "clean_switching_notches");
     signal_synth(fe, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
