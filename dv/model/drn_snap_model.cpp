@@ -32,6 +32,7 @@ bool SnapModel::decide(const SnapRequest &raw, uint64_t count) {
   clear();
   pending_ = request;
   capturing = true;
+  if_changed_ = false;
   return false;
 }
 
@@ -57,13 +58,19 @@ void SnapModel::capture_sample(int value) {
 
 void SnapModel::capture_end() {
   capturing = false;
+  captures++;
+  if (if_changed_) return;
   description.valid = true;
   description.input = pending_.input;
   description.noncoh = pending_.noncoh;
   description.length = capture_length(pending_.noncoh);
   description.nco_offset = pending_.nco_offset;
   description.start = start_;
-  captures++;
+}
+
+void SnapModel::if_write(int input) {
+  if (description.valid && description.input == input) clear();
+  if (capturing && pending_.input == input) if_changed_ = true;
 }
 
 void SnapModel::clear() {

@@ -43,6 +43,8 @@ class SnapModel {
   void capture_sample(int value);
   void capture_end();
   void clear();
+  // an IF_WORD write of one input: its description is cleared, and a capture of it in progress completes invalid
+  void if_write(int input);
   // an abort loses the word being filled, whose lanes keep their old contents
   void abort();
 
@@ -63,6 +65,7 @@ class SnapModel {
   SnapRequest pending_;
   uint32_t written_ = 0;
   uint64_t start_ = 0;
+  bool if_changed_ = false;
 };
 
 }  // namespace drn

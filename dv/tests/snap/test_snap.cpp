@@ -13,6 +13,7 @@
 #include "drn_bench.h"
 #include "drn_pack.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "drn_snap_model.h"
 #include "verilated.h"
 
@@ -28,21 +29,21 @@ constexpr uint64_t COUNT_BASE = 0xfffe'0000ull;
 constexpr uint64_t SNAP_DELAY = 12;
 
 enum SnapReg : uint16_t {
-  ID = 0x000,
-  VERSION = 0x004,
-  CTRL = 0x008,
-  MAX_AGE = 0x00C,
-  STATUS = 0x010,
-  START_LO = 0x014,
-  START_HI = 0x018,
-  NCO = 0x01C,
-  LENGTH = 0x020,
-  AGE = 0x024,
-  PRN_LO = 0x028,
-  PRN_HI = 0x02C,
-  CAPTURES = 0x030,
-  REUSES = 0x034,
-  ABORTS = 0x038,
+  ID = DRN_ID,
+  VERSION = DRN_VERSION,
+  CTRL = DRN_SNAP_CTRL,
+  MAX_AGE = DRN_SNAP_MAX_AGE,
+  STATUS = DRN_SNAP_STATUS,
+  START_LO = DRN_SNAP_START_LO,
+  START_HI = DRN_SNAP_START_HI,
+  NCO = DRN_SNAP_NCO,
+  LENGTH = DRN_SNAP_LENGTH,
+  AGE = DRN_SNAP_AGE,
+  PRN_LO = DRN_SNAP_PRN_LO,
+  PRN_HI = DRN_SNAP_PRN_HI,
+  CAPTURES = DRN_SNAP_CAPTURES,
+  REUSES = DRN_SNAP_REUSES,
+  ABORTS = DRN_SNAP_ABORTS,
 };
 
 const drn::Layout &tick_layout() {
@@ -89,6 +90,7 @@ class Snap {
     top.cap_req_valid = 0;
     top.cap_req = 0;
     top.cap_abort = 0;
+    top.if_write = 0;
     top.replay_req_valid = 0;
     top.replay_req = 0;
     drn::to_port(top.tick, tick_layout().make());
@@ -99,6 +101,8 @@ class Snap {
     cap_pending = false;
     replay_pending = false;
     abort_at = ~0ull;
+    if_writes.clear();
+    last_if_write.fill(~0ull);
     bench.reset();
     model = SnapModel(INPUTS);
     pending_outputs.clear();
@@ -144,6 +148,8 @@ class Snap {
     top.replay_req_valid = replay_pending;
     top.replay_req = (uint64_t(replay_start) << 18) | replay_length;
     top.cap_abort = bench.cycle == abort_at;
+    auto write = if_writes.find(bench.cycle);
+    top.if_write = write == if_writes.end() ? 0 : write->second;
   }
 
   void observe() {
@@ -186,10 +192,20 @@ class Snap {
       }
     }
 
-    // decision two cycles after acceptance
+    // an IF_WORD write acts before the decision of its own cycle
+    for (int input = 0; input < INPUTS; input++) {
+      if (!((top.if_write >> input) & 1)) continue;
+      model.if_write(input);
+      last_if_write[input] = cycle;
+    }
+
+    // decision two cycles after acceptance, a new capture when the input's IF_WORD was written since acceptance
     if (cycle == decision_at) {
       decision_at = ~0ull;
-      bool reuse = model.decide(wanted, tick_count);
+      SnapRequest decided = wanted;
+      uint64_t written = last_if_write[wanted.input];
+      if (written != ~0ull && written + 2 >= cycle) decided.fresh = true;
+      bool reuse = model.decide(decided, tick_count);
       if (reuse) {
         done_expected = cycle + 1;
         expect_reused = true;
@@ -364,6 +380,9 @@ class Snap {
   uint32_t captured = 0;
   uint64_t abort_at = ~0ull;
   uint32_t aborts = 0;
+  // if_write bits by cycle, and the last cycle each input's bit was seen
+  std::map<uint64_t, uint32_t> if_writes;
+  std::array<uint64_t, INPUTS> last_if_write{};
 
   bool replay_pending = false;
   uint32_t replay_start = 0;
@@ -387,8 +406,8 @@ SnapRequest request(int input, int prn, int noncoh, uint32_t offset, bool fresh 
 
 void registers(Snap &s, drn::Results &results) {
   s.reset();
-  s.check.expect(s.read(ID) == 0xD7A00005u, "ID");
-  s.check.expect(s.read(VERSION) == 0x00010000u, "VERSION");
+  s.check.expect(s.read(ID) == DRN_ID_VALUE(DRN_REGION_SNAP), "ID");
+  s.check.expect(s.read(VERSION) == DRN_VERSION_VALUE, "VERSION");
   s.check.expect(s.read(MAX_AGE) == 30690000u, "MAX_AGE reset value");
   for (uint16_t offset : {STATUS, START_LO, START_HI, NCO, LENGTH, PRN_LO, PRN_HI, CAPTURES, REUSES, ABORTS})
     s.check.expect(s.read(offset) == 0, format("offset 0x%03x not 0 after reset", offset));
@@ -658,6 +677,54 @@ void partial_word_kept(Snap &s, drn::Results &results) {
   s.finish(results, "partial_word_kept");
 }
 
+// IF_WORD writes: another input's write changes nothing, the input's own write ends reuse of a stored capture, of a
+// capture in progress and of a request whose decision is not yet made
+void if_write_rules(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(50);
+  Completion c = s.capture(request(1, 1, 1, 0x77));
+  s.if_writes[s.bench.cycle + 2] = 1u << 0;
+  s.bench.step(5);
+  c = s.capture(request(1, 2, 1, 0x77));
+  s.check.expect(c.reused, "a write of input 0 ended reuse of input 1");
+
+  s.if_writes[s.bench.cycle + 2] = 1u << 1;
+  s.bench.step(5);
+  s.check_description();
+  c = s.capture(request(1, 3, 1, 0x77));
+  s.check.expect(!c.reused, "capture reused after its input's IF_WORD write");
+
+  // a write during the capture leaves it invalid once it completes
+  s.cap_request = request(2, 4, 0, 0x77);
+  s.cap_pending = true;
+  s.completion = Completion();
+  s.bench.wait_for([&s] { return s.capture_input >= 0; }, 1000);
+  s.if_writes[s.bench.cycle + 20000] = 1u << 2;
+  s.check.expect(s.bench.wait_for([&s] { return s.completion.done; }, 2'000'000), "capture got no cap_done");
+  s.check.expect(!s.completion.reused, "capture in progress reported as reused");
+  s.bench.step(2);
+  s.check_description();
+  c = s.capture(request(2, 5, 0, 0x77));
+  s.check.expect(!c.reused, "capture written over by an IF_WORD write was reused");
+
+  // a write in the cycle of acceptance or in one of the two cycles after it
+  for (int offset = 0; offset < 3; offset++) {
+    c = s.capture(request(2, 10 + offset, 0, 0x77));
+    s.check.expect(c.reused, format("setup for offset %d: valid reuse refused", offset));
+    uint64_t accept = s.bench.cycle;
+    s.if_writes[accept + offset] = 1u << 2;
+    c = s.capture(request(2, 20 + offset, 0, 0x77));
+    s.check.expect(c.accept_cycle == accept, format("request accepted at %llu, not at %llu",
+                                                    (unsigned long long)c.accept_cycle, (unsigned long long)accept));
+    s.check.expect(!c.reused, format("write %d cycles after acceptance: capture reused", offset));
+  }
+  uint32_t captures = s.read(CAPTURES);
+  uint32_t reuses = s.read(REUSES);
+  s.check.expect(captures == s.model.captures && reuses == s.model.reuses,
+                 format("CAPTURES %u REUSES %u, expected %u %u", captures, reuses, s.model.captures, s.model.reuses));
+  s.finish(results, "if_write_rules");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -674,6 +741,7 @@ int main(int argc, char **argv) {
     reset_mid_capture(snap, results);
     full_capture(snap, results);
     partial_word_kept(snap, results);
+    if_write_rules(snap, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
