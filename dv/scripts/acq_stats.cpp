@@ -233,7 +233,5 @@ int main(int argc, char **argv) {
               detection_met ? "" : ": below 90 %");
   std::printf("%s acq_stats/false_alarm%s\n", false_alarm_met ? "PASS" : "FAIL",
               false_alarm_met ? "" : ": above 1 %");
-  int failed = int(!detection_met) + int(!false_alarm_met);
-  std::printf("%d passed, %d failed\n", 2 - failed, failed);
-  return failed ? 1 : 0;
+  return detection_met && false_alarm_met ? 0 : 1;
 }

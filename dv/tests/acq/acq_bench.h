@@ -17,6 +17,7 @@
 #include "drn_code.h"
 #include "drn_pack.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -27,8 +28,8 @@ using drn::format;
 using drn::Layout;
 
 enum AcqReg : uint16_t {
-  ID = 0x000,
-  VERSION = 0x004,
+  ID = DRN_ID,
+  VERSION = DRN_VERSION,
   CMD = 0x008,
   STATUS = 0x00C,
   REQ_CTRL = 0x010,
@@ -61,12 +62,12 @@ enum AcqReg : uint16_t {
 };
 
 enum SnapReg : uint16_t {
-  SNAP_CTRL = 0x008,
-  SNAP_MAX_AGE = 0x00C,
-  SNAP_STATUS = 0x010,
-  SNAP_CAPTURES = 0x030,
-  SNAP_REUSES = 0x034,
-  SNAP_ABORTS = 0x038,
+  SNAP_CTRL = DRN_SNAP_CTRL,
+  SNAP_MAX_AGE = DRN_SNAP_MAX_AGE,
+  SNAP_STATUS = DRN_SNAP_STATUS,
+  SNAP_CAPTURES = DRN_SNAP_CAPTURES,
+  SNAP_REUSES = DRN_SNAP_REUSES,
+  SNAP_ABORTS = DRN_SNAP_ABORTS,
 };
 
 constexpr uint32_t CMD_SUBMIT = 1;

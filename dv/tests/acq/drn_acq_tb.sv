@@ -55,6 +55,7 @@ module drn_acq_tb
       .tick            (tick),
       .snap_valid      (snap_valid),
       .snap_sample     (snap_sample),
+      .if_write        (if_write),
       .cap_ctl         (cap_ctl),
       .cap_req_valid   (cap_req_valid),
       .cap_req_ready   (cap_req_ready),

@@ -114,7 +114,7 @@ void registers(Acq &a, drn::Results &results) {
     uint16_t offset;
     uint32_t value;
   };
-  const Expect resets[] = {{acq::ID, 0xD7A00006},       {acq::VERSION, 0x00010000},     {acq::STATUS, 0},
+  const Expect resets[] = {{acq::ID, DRN_ID_VALUE(DRN_REGION_ACQ)}, {acq::VERSION, DRN_VERSION_VALUE},     {acq::STATUS, 0},
                            {acq::SCALE, 0x0502},         {acq::DRIFT, 0x15B2},           {acq::VERIFY, 0x04000400},
                            {acq::EDGE, 5},               {acq::MAX_AGE, 3069000},        {acq::RESEARCH, 4},
                            {acq::RESEARCH_THRESH, 0x01800800}, {acq::CYCLES, 0},         {acq::SEARCHES, 0},
@@ -126,10 +126,10 @@ void registers(Acq &a, drn::Results &results) {
   }
   auto ro = a.regs.write(acq::ID, 0);
   check.expect(ro.done && ro.error, "write to ID not refused");
-  auto unmapped = a.regs.read(0xFFC);
+  auto unmapped = a.regs.read(DRN_REGION_SIZE - 4);
   check.expect(unmapped.done && unmapped.error, "unmapped read not refused");
-  auto snap_id = a.snap_access(false, 0x000, 0);
-  check.expect(snap_id.done && snap_id.data == 0xD7A00005, format("snapshot ID %08x", snap_id.data));
+  auto snap_id = a.snap_access(false, DRN_ID, 0);
+  check.expect(snap_id.done && snap_id.data == DRN_ID_VALUE(DRN_REGION_SNAP), format("snapshot ID %08x", snap_id.data));
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
   results.check("registers", check.ok(), check.why());
 }
@@ -266,7 +266,7 @@ void reuse_case(Acq &a, drn::Results &results, SnapPredict &predict, const char 
 // DR-5: snapshot reuse and the cases that must capture again
 void reuse(Acq &a, drn::Results &results) {
   SnapPredict predict;
-  a.snap_access(true, acq::SNAP_CTRL, 1);
+  a.snap_access(true, acq::SNAP_CTRL, DRN_SNAP_CTRL_INVALIDATE);
   for (int input = 0; input < 3; input++) a.signal(input, 11 + input, 46, -3000 + 2500 * input, 97.0 * input, 50 + input);
   auto make = [&](int prn, int noncoh, int input, bool fresh) {
     Search s = a.search(prn, noncoh, 0, 1);
@@ -308,7 +308,7 @@ void reuse(Acq &a, drn::Results &results) {
     check.expect(seen.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", seen.outcome()));
     check.expect(a.env.abort_pulses == 1, format("%d cap_abort cycles", a.env.abort_pulses));
     check.expect(a.snap_access(false, acq::SNAP_ABORTS, 0).data - aborts_before == 1, "ABORTS counter");
-    check.expect((a.snap_access(false, acq::SNAP_STATUS, 0).data & 1) == 0, "description still valid");
+    check.expect((a.snap_access(false, acq::SNAP_STATUS, 0).data & DRN_SNAP_STATUS_VALID) == 0, "description still valid");
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
     predict.valid = false;
     results.check("reuse_abort_setup", check.ok(), check.why());
@@ -322,7 +322,7 @@ void reuse_if_change(Acq &a, drn::Results &results) {
   drn::Checker check;
   const double doppler = 1800.0;
   const double if_step = 2500.0;
-  a.snap_access(true, acq::SNAP_CTRL, 1);
+  a.snap_access(true, acq::SNAP_CTRL, DRN_SNAP_CTRL_INVALIDATE);
   a.signal(0, 19, 48, doppler, 5555.5, 81);
   a.env.if_words[0] = 0;
   Search first = a.search(20, 2, 1000, 1);
