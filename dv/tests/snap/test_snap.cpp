@@ -717,6 +717,9 @@ void if_write_rules(Snap &s, drn::Results &results) {
     s.check.expect(c.accept_cycle == accept, format("request accepted at %llu, not at %llu",
                                                     (unsigned long long)c.accept_cycle, (unsigned long long)accept));
     s.check.expect(!c.reused, format("write %d cycles after acceptance: capture reused", offset));
+    uint32_t reuses = s.read(REUSES);
+    s.check.expect(reuses == s.model.reuses, format("write %d cycles after acceptance: REUSES %u, expected %u", offset,
+                                                    reuses, s.model.reuses));
   }
   uint32_t captures = s.read(CAPTURES);
   uint32_t reuses = s.read(REUSES);
