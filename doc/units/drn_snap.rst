@@ -111,8 +111,8 @@ which ``if_write`` of input n is high:
   capture,
 * a capture of input n in progress (the cycles after the decision up to
   the one before ``cap_done``) still completes with ``cap_done`` and
-  ``reused`` = 0, but its description stays invalid, so the next request
-  captures again.
+  ``reused`` = 0, but its description stays invalid and the map is cleared
+  at completion, so the next request captures again.
 
 Writes of ``IF_WORD`` of other inputs have no effect on the unit.
 

@@ -248,6 +248,9 @@ module drn_snap
             end
             if (!write_word) begin
               desc.valid <= !stale_if && !if_write_request;
+              if (stale_if || if_write_request) begin
+                prn_map <= '0;
+              end
               cap_done <= 1'b1;
               cap_rsp <= '{reused: 1'b0, start_count: desc.start};
               state <= ST_IDLE;
