@@ -28,7 +28,8 @@ Ports
      - Snapshot samples of every front end.
    * - ``if_write``
      - in
-     - ``if_write`` of every front end (a write of its ``IF_WORD``).
+     - ``if_write`` of every front end (a write of its ``IF_WORD``). The
+       port reads 0 where it is left unconnected.
    * - ``cap_ctl``
      - out
      - Capture start to the front ends: ``start`` pulses in the tick cycle

@@ -8,7 +8,7 @@ module drn_snap
     input drn_tick_t tick,
     input logic [Cfg.num_inputs-1:0] snap_valid,
     input drn_snap_sample_t [Cfg.num_inputs-1:0] snap_sample,
-    input logic [Cfg.num_inputs-1:0] if_write,
+    input logic [Cfg.num_inputs-1:0] if_write = '0,
     output drn_cap_ctl_t cap_ctl,
     input logic cap_req_valid,
     output logic cap_req_ready,
