@@ -28,7 +28,8 @@ Ports
      - Snapshot samples of every front end.
    * - ``if_write``
      - in
-     - ``if_write`` of every front end (a write of its ``IF_WORD``).
+     - ``if_write`` of every front end (a write of its ``IF_WORD``). The
+       port reads 0 where it is left unconnected.
    * - ``cap_ctl``
      - out
      - Capture start to the front ends: ``start`` pulses in the tick cycle
@@ -111,8 +112,8 @@ which ``if_write`` of input n is high:
   capture,
 * a capture of input n in progress (the cycles after the decision up to
   the one before ``cap_done``) still completes with ``cap_done`` and
-  ``reused`` = 0, but its description stays invalid, so the next request
-  captures again.
+  ``reused`` = 0, but its description stays invalid and the map is cleared
+  at completion, so the next request captures again.
 
 Writes of ``IF_WORD`` of other inputs have no effect on the unit.
 

@@ -8,7 +8,7 @@ module drn_snap
     input drn_tick_t tick,
     input logic [Cfg.num_inputs-1:0] snap_valid,
     input drn_snap_sample_t [Cfg.num_inputs-1:0] snap_sample,
-    input logic [Cfg.num_inputs-1:0] if_write,
+    input logic [Cfg.num_inputs-1:0] if_write = '0,
     output drn_cap_ctl_t cap_ctl,
     input logic cap_req_valid,
     output logic cap_req_ready,
@@ -248,6 +248,9 @@ module drn_snap
             end
             if (!write_word) begin
               desc.valid <= !stale_if && !if_write_request;
+              if (stale_if || if_write_request) begin
+                prn_map <= '0;
+              end
               cap_done <= 1'b1;
               cap_rsp <= '{reused: 1'b0, start_count: desc.start};
               state <= ST_IDLE;
