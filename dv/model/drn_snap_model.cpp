@@ -59,7 +59,10 @@ void SnapModel::capture_sample(int value) {
 void SnapModel::capture_end() {
   capturing = false;
   captures++;
-  if (if_changed_) return;
+  if (if_changed_) {
+    prn_map = 0;
+    return;
+  }
   description.valid = true;
   description.input = pending_.input;
   description.noncoh = pending_.noncoh;

@@ -44,6 +44,7 @@ class SnapModel {
   void capture_end();
   void clear();
   // an IF_WORD write of one input: its description is cleared, and a capture of it in progress completes invalid
+  // with the map cleared
   void if_write(int input);
   // an abort loses the word being filled, whose lanes keep their old contents
   void abort();

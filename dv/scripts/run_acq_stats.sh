@@ -12,7 +12,7 @@ match() {
   if ! make -s -f dv/scripts/suite.mk SUITE=acq_cycles OUT="$out/match" SUITE_CPP=dv/tests/acq_cycles/acq_match.cpp \
     SUITE_VFLAGS="+define+DRN_ACQ_LARGE -MAKEFLAGS OPT_FAST=-O2" \
     >"$out/match.build.log" 2>&1; then
-    echo "FAIL acq_match/build (see $out/match.build.log)" >"$out/match_build.log"
+    echo "FAIL build (see $out/match.build.log)" >"$out/match_build.log"
     return
   fi
   for part in $(seq 0 $((parts - 1))); do
