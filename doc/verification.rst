@@ -690,8 +690,9 @@ with the model.
      - Both notches at ``STEP`` 0 (the largest step) with ``POLE`` 2, 4 and
        8 on the three inputs, a tone at full scale (codes up to the clamp)
        for 20,000 samples in chunks of 2,000. Samples bit-exact, and after
-       every chunk rho \|w\| of both zeros at most 1 and, from the second
-       chunk on, no chunk with more than twice the input power at the output.
+       every chunk the pole radius rho \|w\| of both zeros at most rho
+       and, from the second chunk on, no chunk with more than twice the
+       input power at the output.
    * - ``notch_tone_step``
      - The same settings with a tone of twice the noise deviation that
        steps to a new frequency every 4,000 samples (+1.5, -2.3, +3.1,

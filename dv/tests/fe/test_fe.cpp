@@ -933,7 +933,7 @@ void clean_switching(Fe &f, drn::Results &results, bool notches, const char *nam
 enum class ToneCase { full_scale, stepping, gone, fast };
 
 // the largest adaptation step (STEP 0), or STEP 10, 7 and 4 for a steady tone, on both notches at three pole
-// settings: every output against the model, the pole radius rho |w| from the zero registers at most 1, and no
+// settings: every output against the model, the pole radius rho |w| from the zero registers at most rho, and no
 // 2,000-sample chunk with more output power than twice the input power
 void notch_bounded(Fe &f, drn::Results &results, ToneCase tone, const char *name) {
   f.reset();
@@ -952,6 +952,7 @@ void notch_bounded(Fe &f, drn::Results &results, ToneCase tone, const char *name
 
   const int chunk = 2000;
   const int chunks = 10;
+  // pole radius over rho, which the chapter bounds by 1
   double worst_radius = 0.0;
   double worst_gain = 0.0;
   for (int n = 0; n < chunks; n++) {
@@ -964,17 +965,16 @@ void notch_bounded(Fe &f, drn::Results &results, ToneCase tone, const char *name
     }
     f.run_segment(format("%s chunk %d", name, n));
     for (int port = 0; port < PORTS; port++) {
-      double rho = 1.0 - std::ldexp(1.0, -poles[port]);
       for (int k = 0; k < 2; k++) {
         double zi = int32_t(f.read(port, uint16_t(NOTCH0_ZI + 8 * k))) / 65536.0;
         double zq = int32_t(f.read(port, uint16_t(NOTCH0_ZI + 8 * k + 4))) / 65536.0;
-        worst_radius = std::max(worst_radius, rho * std::hypot(zi, zq));
+        worst_radius = std::max(worst_radius, std::hypot(zi, zq));
       }
       if (n > 0) worst_gain = std::max(worst_gain, f.seen_power[port] / std::max(f.input_power[port], 1.0));
     }
   }
   check_clean_state(f);
-  f.check.expect(worst_radius <= 1.0, format("pole radius %.3f", worst_radius));
+  f.check.expect(worst_radius <= 1.0, format("pole radius %.3f times rho", worst_radius));
   f.check.expect(worst_gain <= 2.0, format("output power %.2f times the input power", worst_gain));
   f.finish(results, name);
 }
