@@ -259,11 +259,17 @@ module drn_fe_notch
     end
   end
 
-  assign sum_f_i   = (P_W + 1)'(stage[3] ? first_in.i : second_in.i) + (P_W + 1)'(step_i);
-  assign sum_f_q   = (P_W + 1)'(stage[3] ? first_in.q : second_in.q) + (P_W + 1)'(step_q);
+  // The new state is clamped a cycle after its add. Each gradient reads its notch's
+  // state from before this update, so the clamp can wait.
+  always_ff @(posedge clk) begin
+    if (stage[3] || stage[4]) begin
+      sum_f_i <= (P_W + 1)'(stage[3] ? first_in.i : second_in.i) + (P_W + 1)'(step_i);
+      sum_f_q <= (P_W + 1)'(stage[3] ? first_in.q : second_in.q) + (P_W + 1)'(step_q);
+    end
+  end
 
   // The step of one sample is applied after the next sample has been filtered. The
-  // trial zero is squared on the shared multiplier and kept only in_circle the unit
+  // trial zero is squared on the shared multiplier and kept only inside the unit
   // circle, which bounds the pole radius by rho.
   assign in_circle = sum_i <= UNIT_NORM;
 
@@ -283,10 +289,10 @@ module drn_fe_notch
           pending[n] <= '0;
         end
       end
-      if (stage[3] && enable[0]) begin
+      if (stage[4] && enable[0]) begin
         state[0] <= '{i: clamp_f(sum_f_i), q: clamp_f(sum_f_q)};
       end
-      if (stage[4] && enable[1]) begin
+      if (stage[5] && enable[1]) begin
         state[1] <= '{i: clamp_f(sum_f_i), q: clamp_f(sum_f_q)};
       end
 
@@ -361,7 +367,7 @@ module drn_fe_notch
     logic [2*Z_W:0] norm;
     assign zero_i = coef[n].i;
     assign zero_q = coef[n].q;
-    assign norm = (2 * Z_W + 1)'(zero_i * zero_i) + (2 * Z_W + 1)'(zero_q * zero_q);
+    assign norm   = (2 * Z_W + 1)'(zero_i * zero_i) + (2 * Z_W + 1)'(zero_q * zero_q);
     a_zero_inside :
     assert property (@(posedge clk) disable iff (!rst_n) norm <= (2 * Z_W + 1)'(UNIT_NORM))
     else $error("drn_fe_notch: zero outside the unit circle");
