@@ -257,11 +257,13 @@ used.
 
 The candidate test keeps \|w\| <= 1 at every sample. Because p - l is p
 scaled by rho (to within rounding), the pole radius never exceeds rho for
-any step size and input, and the filter stays stable. A candidate outside the unit circle is
-dropped as a whole, so w does not move on that sample. With a large step
-(small M) the candidates can stay outside and the zero then stops where it
-is. With \|w\| <= 1, \|f\| stays below 2^K (\|u\| + 3), so f never saturates
-for ``POLE`` of 6 or less.
+any step size and input, and the filter stays stable. A candidate outside
+the unit circle is dropped as a whole, so w does not move on that sample.
+With a large step (small M) the candidates can stay outside and the zero
+then stops where it is. With \|w\| <= 1, \|f\| stays below
+2^K (\|u\| + 3), so f never saturates for ``POLE`` of 6 or less. Above
+that, a tone near full scale can saturate f, and the notch then cancels
+it only in part.
 
 Each notch reports w in ``NOTCH0_ZI`` and ``NOTCH0_ZQ`` (``NOTCH1_...``
 for notch 1). The notch centre is atan2(w_q, w_i) / 2 pi times 61.38 MHz,
