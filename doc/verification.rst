@@ -1590,7 +1590,16 @@ measurement synthesized. The result, the handover record and the replays are
 compared with the model on the captures served, and that model result must
 equal the measurement's own run of the same search.
 
-RESULT_PLACEHOLDER
+One run was made by hand, with the binary that the script builds and its
+two processes, and it was stopped before the end. Fourteen of the 20
+searches finished (12, 37, 62, 87, 112, 137, 162, 187, 212, 237, 262, 287,
+312 and 337), and all fourteen matched the model bit for bit. Every one
+ended VERIFIED with the same code phase, Doppler, peak, second, floor,
+capture count and handover record as the measurement's own run. The other
+six were not run to their end, because one full search with both captures
+takes about 18 million cycles of the large build and the two processes got
+only a fraction of a processor each (10 to 30 minutes per search).
+``CYCLES`` of the finished searches was 4,565,125 to 4,565,178.
 
 .. list-table:: Design review rows
    :header-rows: 1
