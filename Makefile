@@ -51,6 +51,7 @@ mutants: | $(BUILD)
 measure: | $(BUILD)
 	@dv/scripts/run_acq_stats.sh $(BUILD)/acq_stats
 	@dv/scripts/run_loop_stats.sh $(BUILD)/loop_stats
+	@dv/scripts/run_ldpc_fer.sh $(BUILD)/ldpc_fer
 
 synth: | $(BUILD)
 	@syn/run_synth.sh $(BUILD)/synth drn_top_large

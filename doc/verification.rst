@@ -88,10 +88,6 @@ are driven directly. Harness headers in ``dv/tb`` are shared by all suites.
    * - ``drn_samples.h``
      - Sample driver for up to three input ports, one sample per 10 cycles
        on each port with a programmable skew of 0 to 9 cycles.
-   * - ``drn_regmap.h``
-     - Register offsets and fields of the unit regions that
-       ``include/drn_regs.h`` does not name yet, with the names of the
-       register chapters.
    * - ``drn_top_env.h``
      - Top-level environment for ``drn_top_small`` and ``drn_top_large``:
        APB master, AXI slave, one synthesizer per input, register helpers,

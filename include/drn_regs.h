@@ -176,6 +176,19 @@
 #define DRN_TRK_STATUS_CN0(v) (((v) >> 16) & 0xFFu)
 #define DRN_TRK_STATUS_RESEARCH (1u << 24)
 #define DRN_TRK_STATUS_LOSS (1u << 25)
+#define DRN_TRK_FLL_W0 0x01Cu
+#define DRN_TRK_FLL_A0 0x020u
+#define DRN_TRK_FLL_W1 0x03Cu
+#define DRN_TRK_FLL_A1 0x040u
+
+#define DRN_TRK_FILTER_WORD(cn0_k, pl_k, fl_k) ((cn0_k) | ((pl_k) << 4) | ((fl_k) << 8))
+#define DRN_TRK_CHAN_GEN(v) ((v) & 0xFFu)
+#define DRN_TRK_CHAN_ACTIVE (1u << 8)
+#define DRN_TRK_CHAN_CODE_LOCK (1u << 9)
+#define DRN_TRK_CHAN_PHASE_LOCK (1u << 10)
+#define DRN_TRK_CHAN_SENSE (1u << 11)
+#define DRN_TRK_CHAN_CN0(v) (((v) >> 16) & 0xFFu)
+
 /* front-end regions (drn_fe), one per input */
 #define DRN_FE_BASE(input) DRN_REGION_BASE(DRN_REGION_FE0 + (input))
 #define DRN_FE_CTRL 0x008u
@@ -223,6 +236,9 @@
 #define DRN_FE_NOTCH_CFG_WORD(pole, step) ((pole) | ((step) << 8))
 #define DRN_FE_BLANK_RESUME_RESET 64u
 
+#define DRN_FE_NOTCH_ZI(k) (0x088u + 8u * (k))
+#define DRN_FE_NOTCH_ZQ(k) (0x08Cu + 8u * (k))
+
 /* snapshot region (drn_snap) */
 #define DRN_SNAP_BASE DRN_REGION_BASE(DRN_REGION_SNAP)
 #define DRN_SNAP_CTRL 0x008u
@@ -245,5 +261,154 @@
 #define DRN_SNAP_STATUS_REPLAY_BUSY (1u << 2)
 #define DRN_SNAP_STATUS_INPUT(v) (((v) >> 4) & 0x3u)
 #define DRN_SNAP_STATUS_NONCOH(v) (((v) >> 8) & 0xFu)
+
+/* time base region (drn_time) */
+#define DRN_TIME_BASE DRN_REGION_BASE(DRN_REGION_TIME)
+#define DRN_TIME_COUNT_LO 0x008u
+#define DRN_TIME_COUNT_HI 0x00Cu
+#define DRN_TIME_OFFSET_LO 0x010u
+#define DRN_TIME_OFFSET_HI 0x014u
+#define DRN_TIME_ADJ_AT_LO 0x018u
+#define DRN_TIME_ADJ_AT_HI 0x01Cu
+#define DRN_TIME_ADJ_OFFSET_LO 0x020u
+#define DRN_TIME_ADJ_OFFSET_HI 0x024u
+#define DRN_TIME_ADJ_CTRL 0x028u
+#define DRN_TIME_EPOCH_CTRL 0x030u
+#define DRN_TIME_EPOCH_PERIOD 0x034u
+#define DRN_TIME_EPOCH_NEXT_LO 0x038u
+#define DRN_TIME_EPOCH_NEXT_HI 0x03Cu
+#define DRN_TIME_EPOCH_SKIP 0x040u
+#define DRN_TIME_PPS_CTRL 0x050u
+#define DRN_TIME_PPS_EN (1u << 0)
+#define DRN_TIME_EPOCH_EN (1u << 0)
+#define DRN_TIME_PPS_DELAY 0x054u
+#define DRN_TIME_PPS_WIDTH 0x058u
+#define DRN_TIME_EVT_STATUS 0x060u
+#define DRN_TIME_EVT_COUNT_LO 0x064u
+#define DRN_TIME_EVT_COUNT_HI 0x068u
+#define DRN_TIME_EVT_PHASE 0x06Cu
+#define DRN_TIME_EVT_POP 0x070u
+#define DRN_TIME_EVT_OVERFLOW 0x074u
+
+#define DRN_TIME_ADJ_CTRL_ARM (1u << 0)
+#define DRN_TIME_ADJ_CTRL_CANCEL (1u << 1)
+#define DRN_TIME_ADJ_CTRL_ARMED (1u << 0)
+#define DRN_TIME_ADJ_CTRL_BUSY (1u << 1)
+
+/* acquisition region (drn_acq) */
+#define DRN_ACQ_BASE DRN_REGION_BASE(DRN_REGION_ACQ)
+#define DRN_ACQ_CMD 0x008u
+#define DRN_ACQ_STATUS 0x00Cu
+#define DRN_ACQ_REQ_CTRL 0x010u
+#define DRN_ACQ_REQ_RANGE 0x014u
+#define DRN_ACQ_REQ_NCO 0x018u
+#define DRN_ACQ_REQ_THRESH 0x01Cu
+#define DRN_ACQ_REQ_TAPS 0x020u
+#define DRN_ACQ_RESULT 0x080u
+#define DRN_ACQ_RESULT_PHASE 0x084u
+#define DRN_ACQ_RESULT_DOPPLER 0x088u
+#define DRN_ACQ_RESULT_PEAK 0x08Cu
+#define DRN_ACQ_RESULT_SECOND 0x090u
+#define DRN_ACQ_RESULT_FLOOR 0x094u
+#define DRN_ACQ_RESULT_COUNT_LO 0x098u
+#define DRN_ACQ_RESULT_COUNT_HI 0x09Cu
+#define DRN_ACQ_REQ_INIT 0x024u
+#define DRN_ACQ_REQ_OUT 0x028u
+#define DRN_ACQ_REQ_LENGTH 0x02Cu
+#define DRN_ACQ_SCALE 0x040u
+#define DRN_ACQ_DRIFT 0x044u
+#define DRN_ACQ_VERIFY 0x048u
+#define DRN_ACQ_EDGE 0x04Cu
+#define DRN_ACQ_MAX_AGE 0x050u
+#define DRN_ACQ_RESEARCH 0x054u
+#define DRN_ACQ_RESEARCH_THRESH 0x058u
+#define DRN_ACQ_CYCLES 0x060u
+#define DRN_ACQ_SEARCHES 0x064u
+#define DRN_ACQ_DROPS 0x068u
+#define DRN_ACQ_RESULT_AGE 0x0A0u
+
+#define DRN_ACQ_CMD_SUBMIT (1u << 0)
+#define DRN_ACQ_CMD_ABORT (1u << 1)
+#define DRN_ACQ_CMD_FLUSH (1u << 2)
+#define DRN_ACQ_STATUS_BUSY (1u << 0)
+#define DRN_ACQ_REQ_RANGE_WORD(start, passes) ((start) | ((passes) << 16))
+#define DRN_ACQ_REQ_THRESH_WORD(alpha, beta) ((alpha) | ((beta) << 16))
+#define DRN_ACQ_REQ_CTRL_WORD(input, prn, n) ((input) | ((prn) << 8) | ((n) << 16))
+#define DRN_ACQ_REQ_FULL (1u << 20)
+#define DRN_ACQ_REQ_VERIFY (1u << 21)
+#define DRN_ACQ_REQ_FRESH (1u << 22)
+#define DRN_ACQ_REQ_HANDOVER (1u << 23)
+#define DRN_ACQ_REQ_CHANNEL(c) ((c) << 24)
+#define DRN_ACQ_OUTCOME(v) ((v) & 0x7u)
+#define DRN_ACQ_OUTCOME_FOUND 2u
+#define DRN_ACQ_RESULT_HANDED_OVER (1u << 5)
+#define DRN_ACQ_RESULT_PRN(v) (((v) >> 8) & 0x3Fu)
+#define DRN_ACQ_RESULT_CHANNEL(v) (((v) >> 16) & 0x7Fu)
+
+/* correlator region (drn_corr) */
+#define DRN_CORR_BASE DRN_REGION_BASE(DRN_REGION_CORR)
+#define DRN_CORR_MEAS_DROP_COUNT 0x01Cu
+
+/* frame sync region (drn_fsync) */
+#define DRN_FSYNC_BASE DRN_REGION_BASE(DRN_REGION_FSYNC)
+#define DRN_FSYNC_SOFT_SHIFT 0x008u
+#define DRN_FSYNC_LIMITS 0x00Cu
+#define DRN_FSYNC_SYNC_COUNT 0x010u
+#define DRN_FSYNC_SLIP_COUNT 0x014u
+#define DRN_FSYNC_MISS_LOSS_COUNT 0x018u
+#define DRN_FSYNC_FAIL_LOSS_COUNT 0x01Cu
+#define DRN_FSYNC_INVALID_COUNT 0x020u
+#define DRN_FSYNC_JOB_DROP_COUNT 0x024u
+#define DRN_FSYNC_STALE_COUNT 0x028u
+#define DRN_FSYNC_CHAN_STATE(c) (0x100u + 4u * (c))
+
+#define DRN_FSYNC_CHAN_STARTED (1u << 0)
+#define DRN_FSYNC_CHAN_SYNCED (1u << 1)
+#define DRN_FSYNC_CHAN_POLARITY (1u << 2)
+#define DRN_FSYNC_LIMITS_WORD(miss, fail) ((miss) | ((fail) << 8))
+
+/* decoder region (drn_ldpc) */
+#define DRN_LDPC_BASE DRN_REGION_BASE(DRN_REGION_LDPC)
+#define DRN_LDPC_CTRL 0x008u
+#define DRN_LDPC_CONFIG 0x00Cu
+#define DRN_LDPC_STATUS 0x010u
+#define DRN_LDPC_COMMAND 0x014u
+#define DRN_LDPC_JOBS 0x020u
+#define DRN_LDPC_DECODED 0x024u
+#define DRN_LDPC_CONVERGED 0x028u
+#define DRN_LDPC_DROP_FULL 0x02Cu
+#define DRN_LDPC_DROP_STALE 0x030u
+#define DRN_LDPC_DROP_INVALID 0x034u
+#define DRN_LDPC_DROP_FLUSH 0x038u
+#define DRN_LDPC_TABLE(e) (0x400u + 4u * (e))
+#define DRN_LDPC_LAST_CYCLES 0x03Cu
+#define DRN_LDPC_LAST_RESULT 0x040u
+
+#define DRN_LDPC_CTRL_ENABLE (1u << 0)
+#define DRN_LDPC_STATUS_BUSY (1u << 0)
+#define DRN_LDPC_COMMAND_FLUSH (1u << 0)
+#define DRN_LDPC_COMMAND_CLEAR (1u << 1)
+#define DRN_LDPC_STATUS_TABLE_READY (1u << 1)
+#define DRN_LDPC_STATUS_TABLE_ERROR (1u << 2)
+#define DRN_LDPC_TABLE_WORD(column, coeff) ((column) | ((coeff) << 8))
+#define DRN_LDPC_CONFIG_WORD(limit, offset) ((limit) | ((offset) << 8))
+#define DRN_LDPC_STATUS_CHECKING (1u << 3)
+#define DRN_LDPC_STATUS_FRAME_PENDING (1u << 4)
+#define DRN_LDPC_STATUS_QUEUE_COUNT(v) (((v) >> 16) & 0xFFu)
+#define DRN_LDPC_LAST_RESULT_ITERATIONS(v) ((v) & 0x3Fu)
+#define DRN_LDPC_LAST_RESULT_CONVERGED (1u << 8)
+#define DRN_LDPC_TABLE_ENTRY(column, coeff) ((column) | ((coeff) << 8))
+
+/* message region (drn_msg) */
+#define DRN_MSG_BASE DRN_REGION_BASE(DRN_REGION_MSG)
+#define DRN_MSG_TYPE_MASK_LO 0x008u
+#define DRN_MSG_TYPE_MASK_HI 0x00Cu
+#define DRN_MSG_RELEASE_COUNT 0x010u
+#define DRN_MSG_DROP_STALE_COUNT 0x014u
+#define DRN_MSG_DROP_NOCONV_COUNT 0x018u
+#define DRN_MSG_DROP_CRC_COUNT 0x01Cu
+#define DRN_MSG_DROP_SOW_COUNT 0x020u
+#define DRN_MSG_DROP_MASKED_COUNT 0x024u
+#define DRN_MSG_SOW_JUMP_COUNT 0x028u
 
 #endif

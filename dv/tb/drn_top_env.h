@@ -12,7 +12,7 @@
 #include "drn_axi.h"
 #include "drn_bench.h"
 #include "drn_code.h"
-#include "drn_regmap.h"
+#include "drn_regs.h"
 #include "drn_samples.h"
 #include "drn_signal.h"
 

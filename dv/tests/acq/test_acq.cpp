@@ -115,7 +115,7 @@ void registers(Acq &a, drn::Results &results) {
     uint32_t value;
   };
   const Expect resets[] = {{acq::ID, DRN_ID_VALUE(DRN_REGION_ACQ)}, {acq::VERSION, DRN_VERSION_VALUE},     {acq::STATUS, 0},
-                           {acq::SCALE, 0x0502},         {acq::DRIFT, 0x15B2},           {acq::VERIFY, 0x04000400},
+                           {acq::SCALE, 0x0502},         {acq::DRIFT, 0x15B2},           {acq::VERIFY, 0x03660280},
                            {acq::EDGE, 5},               {acq::MAX_AGE, 3069000},        {acq::RESEARCH, 4},
                            {acq::RESEARCH_THRESH, 0x01800800}, {acq::CYCLES, 0},         {acq::SEARCHES, 0},
                            {acq::DROPS, 0},              {acq::RESULT, 0}};

@@ -19,42 +19,6 @@
 #include "drn_regs.h"
 #include "verilated.h"
 
-// unit regions
-#define DRN_FSYNC_SOFT_SHIFT 0x008u
-#define DRN_FSYNC_LIMITS 0x00Cu
-#define DRN_FSYNC_SYNC_COUNT 0x010u
-#define DRN_FSYNC_SLIP_COUNT 0x014u
-#define DRN_FSYNC_MISS_LOSS_COUNT 0x018u
-#define DRN_FSYNC_FAIL_LOSS_COUNT 0x01Cu
-#define DRN_FSYNC_INVALID_COUNT 0x020u
-#define DRN_FSYNC_JOB_DROP_COUNT 0x024u
-#define DRN_FSYNC_STALE_COUNT 0x028u
-#define DRN_FSYNC_LIMITS_WORD(miss, fail) ((miss) | ((fail) << 8))
-#define DRN_LDPC_CTRL 0x008u
-#define DRN_LDPC_STATUS 0x010u
-#define DRN_LDPC_JOBS 0x020u
-#define DRN_LDPC_DECODED 0x024u
-#define DRN_LDPC_CONVERGED 0x028u
-#define DRN_LDPC_DROP_FULL 0x02Cu
-#define DRN_LDPC_DROP_STALE 0x030u
-#define DRN_LDPC_DROP_INVALID 0x034u
-#define DRN_LDPC_DROP_FLUSH 0x038u
-#define DRN_LDPC_TABLE(e) (0x400u + 4u * (e))
-#define DRN_LDPC_CTRL_ENABLE (1u << 0)
-#define DRN_LDPC_STATUS_TABLE_READY (1u << 1)
-#define DRN_LDPC_STATUS_TABLE_ERROR (1u << 2)
-#define DRN_LDPC_STATUS_CHECKING (1u << 3)
-#define DRN_LDPC_TABLE_ENTRY(column, coeff) ((column) | ((coeff) << 8))
-#define DRN_MSG_TYPE_MASK_LO 0x008u
-#define DRN_MSG_TYPE_MASK_HI 0x00Cu
-#define DRN_MSG_RELEASE_COUNT 0x010u
-#define DRN_MSG_DROP_STALE_COUNT 0x014u
-#define DRN_MSG_DROP_NOCONV_COUNT 0x018u
-#define DRN_MSG_DROP_CRC_COUNT 0x01Cu
-#define DRN_MSG_DROP_SOW_COUNT 0x020u
-#define DRN_MSG_DROP_MASKED_COUNT 0x024u
-#define DRN_MSG_SOW_JUMP_COUNT 0x028u
-
 namespace {
 
 using Top = Vdrn_tb_backend;

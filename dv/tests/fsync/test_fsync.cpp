@@ -16,21 +16,6 @@
 #include "drn_regs.h"
 #include "verilated.h"
 
-// frame sync region
-#define DRN_FSYNC_BASE DRN_REGION_BASE(DRN_REGION_FSYNC)
-#define DRN_FSYNC_SOFT_SHIFT 0x008u
-#define DRN_FSYNC_LIMITS 0x00Cu
-#define DRN_FSYNC_SYNC_COUNT 0x010u
-#define DRN_FSYNC_SLIP_COUNT 0x014u
-#define DRN_FSYNC_MISS_LOSS_COUNT 0x018u
-#define DRN_FSYNC_FAIL_LOSS_COUNT 0x01Cu
-#define DRN_FSYNC_INVALID_COUNT 0x020u
-#define DRN_FSYNC_JOB_DROP_COUNT 0x024u
-#define DRN_FSYNC_STALE_COUNT 0x028u
-#define DRN_FSYNC_CHAN_STATE(c) (0x100u + 4u * (c))
-
-#define DRN_FSYNC_LIMITS_WORD(miss, fail) ((miss) | ((fail) << 8))
-
 namespace {
 
 using Top = Vdrn_fsync;

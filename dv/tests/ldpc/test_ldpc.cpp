@@ -20,37 +20,6 @@
 #include "drn_regs.h"
 #include "verilated.h"
 
-// decoder region
-#define DRN_LDPC_BASE DRN_REGION_BASE(DRN_REGION_LDPC)
-#define DRN_LDPC_CTRL 0x008u
-#define DRN_LDPC_CONFIG 0x00Cu
-#define DRN_LDPC_STATUS 0x010u
-#define DRN_LDPC_COMMAND 0x014u
-#define DRN_LDPC_JOBS 0x020u
-#define DRN_LDPC_DECODED 0x024u
-#define DRN_LDPC_CONVERGED 0x028u
-#define DRN_LDPC_DROP_FULL 0x02Cu
-#define DRN_LDPC_DROP_STALE 0x030u
-#define DRN_LDPC_DROP_INVALID 0x034u
-#define DRN_LDPC_DROP_FLUSH 0x038u
-#define DRN_LDPC_LAST_CYCLES 0x03Cu
-#define DRN_LDPC_LAST_RESULT 0x040u
-#define DRN_LDPC_TABLE(e) (0x400u + 4u * (e))
-
-#define DRN_LDPC_CTRL_ENABLE (1u << 0)
-#define DRN_LDPC_CONFIG_WORD(limit, offset) ((limit) | ((offset) << 8))
-#define DRN_LDPC_STATUS_BUSY (1u << 0)
-#define DRN_LDPC_STATUS_TABLE_READY (1u << 1)
-#define DRN_LDPC_STATUS_TABLE_ERROR (1u << 2)
-#define DRN_LDPC_STATUS_CHECKING (1u << 3)
-#define DRN_LDPC_STATUS_FRAME_PENDING (1u << 4)
-#define DRN_LDPC_STATUS_QUEUE_COUNT(v) (((v) >> 16) & 0xFFu)
-#define DRN_LDPC_COMMAND_FLUSH (1u << 0)
-#define DRN_LDPC_COMMAND_CLEAR (1u << 1)
-#define DRN_LDPC_LAST_RESULT_ITERATIONS(v) ((v) & 0x3Fu)
-#define DRN_LDPC_LAST_RESULT_CONVERGED (1u << 8)
-#define DRN_LDPC_TABLE_ENTRY(column, coeff) ((column) | ((coeff) << 8))
-
 namespace {
 
 using Top = Vdrn_ldpc;

@@ -15,18 +15,6 @@
 #include "drn_regs.h"
 #include "verilated.h"
 
-// message region
-#define DRN_MSG_BASE DRN_REGION_BASE(DRN_REGION_MSG)
-#define DRN_MSG_TYPE_MASK_LO 0x008u
-#define DRN_MSG_TYPE_MASK_HI 0x00Cu
-#define DRN_MSG_RELEASE_COUNT 0x010u
-#define DRN_MSG_DROP_STALE_COUNT 0x014u
-#define DRN_MSG_DROP_NOCONV_COUNT 0x018u
-#define DRN_MSG_DROP_CRC_COUNT 0x01Cu
-#define DRN_MSG_DROP_SOW_COUNT 0x020u
-#define DRN_MSG_DROP_MASKED_COUNT 0x024u
-#define DRN_MSG_SOW_JUMP_COUNT 0x028u
-
 namespace {
 
 using Top = Vdrn_msg;
