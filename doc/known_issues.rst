@@ -9,115 +9,135 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``fsync/read_out_of_range``: codeword reads of channel 85 and of position
-  1,005 are answered with ``intact`` at 0 as the frame sync chapter states,
-  but the channel-range assertion of ``drn_fsync_chan`` and the address-range
-  assertion of the state RAM fire on them. The chapter calls such a read a
-  protocol error of the decoder, which ``drn_ldpc`` asserts it never issues.
-  Either the frame sync checks must tolerate the request or the test must
-  expect the assertion.
-* ``ldpc/fer_target``: target missed, see below.
+* ``fe/blank_dme_poisson``: DME pairs at 5 % duty with random spacing,
+  strong enough to clip the ADC, are not all blanked. 10, 32 and 33 of 44
+  pulses on the three inputs have no blanked sample within 1 us of their
+  peak (``make test-fe``). Samples, flags and counters match the model, so
+  the rule of the front-end chapter is at fault, not its implementation.
+  With candidates taken from power alone, the estimate follows each pulse's
+  rising edge at the normal rate, and a clipped pulse often stays below 12
+  times the raised estimate.
+* ``fe/clean_switching``: when ``CLEAN_EN`` is cleared while samples flow,
+  one snapshot sample differs from the model (input 1, sample 299) while the
+  correlator samples agree, so the snapshot path takes the switch one sample
+  apart from the correlator path.
+* ``fe/clean_switching_notches``: after ``CLEAN_EN`` is set with a notch
+  enabled while samples flow, the outputs drift from the model by one LSB
+  from about 90 to 130 samples on, and the zeros read back differ. The same
+  settings from reset match (``fe/notch_fast_step``).
+* ``snap/if_write_rules``: an ``IF_WORD`` write two cycles after a reusable
+  request is accepted turns it into a new capture, as specified, but
+  ``REUSES`` still counts it (5 where the chapter gives 4).
 
 Missed targets
 --------------
 
-* Decoder frame error rate: at 10^-2 the fixed-point decoder needs 2.00 dB
-  against 1.60 dB for the floating-point decoder, 0.40 dB apart against the
-  0.3 dB required (``make test-ldpc``, ``fer_target``, 400 frames per point
-  on a 0.25 dB grid). Two attempts were made on the bit-exact model. A sweep
-  of ``OFFSET`` and of the soft-value scale found no setting that closes the
-  gap reliably, and a finer quantization of the soft input (scale 12 and 16
-  within the 6-bit format) gave 0.30 to 0.32 dB at best on 500 and 600
-  frames per point. ``OFFSET`` stays at 4.
-* Tracking jitter at 30 dB-Hz: 0.0258 cycle against 0.0195 cycle from
-  theory (1.32 times, 95 % interval 1.24 to 1.42), where 20 % is allowed.
-  From 35 to 45 dB-Hz it is 1.08 to 1.11 times theory, and no slip occurs in
-  10 s at 35 dB-Hz with 5 % duty pulses blanked (``make measure``, model and
-  dump generator, with the register reset values). The 0.5 ms FLL
-  discriminator is noisy at that level and any FLL gain in lock raises the
-  PLL jitter.
-* A channel started at 30 dB-Hz with no frequency error does not settle in
-  the model. On three seeds it held phase lock for 143 to 578 updates in all,
-  slipped 284 to 480 half cycles and lost lock after 2.7 to 9.6 s. A channel
-  pulled in at a higher C/N0 holds at 30 dB-Hz.
 * Acquisition detection between -10 and -8 kHz is 27 of 49 searches at
   40 dB-Hz, against 93.6 % over the whole range (``make measure``). The
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
+* Timing at 613.8 MHz is not closed, see the synthesis entry below.
 
 Checks not run or not complete
 ------------------------------
 
-* The RTL has not been matched with the acquisition model on 20 of the 500
-  detection statistics searches. It matches on the 36 ``acq`` searches and
-  the two full searches of ``acq_cycles``, which are other draws under the
-  same synthesizer.
-* Mutants: the 30 rows of ``dv/mutants/mutants.tsv`` were drawn and
-  committed. The first run of ``make mutants``, stopped before the end,
-  finished 18 rows: 13 killed and 5 survived. M02 and M06 are now
-  killed by ``trk/stop_bumps_generation`` and ``trk/host_update_if`` (each
-  checked on a copy with its mutant). M09, M12 and M13 have no new test yet.
-  ``make mutants`` runs in CI for the units whose rows have all been run and
-  killed: ``drn_host``, ``drn_snap`` and ``drn_time``
-  (``dv/mutants/enabled_units.txt``). The
-  other units join when their rows have finished and every survivor has a
-  test.
-* ``make pnr`` has not passed. Two layouts of ``drn_cgen`` alone were
-  tried. At 25 % utilization global route showed a setup miss of 67 ps and
-  detailed route still had over 1,000 violations in its second iteration.
-  At 10 % utilization (after the write-back and last-index changes) the
-  first detailed-route iteration had 1,666 violations at 80 %, which points
-  at pin access for the block's 150 pins rather than at its logic. No other
-  block has been laid out.
-* Full-size synthesis and timing has no make target yet and has not been
-  run, so design review row DR-11 is not covered. The designers name the likely
-  critical paths in their chapters.
-* ``make coverage`` has been run on two suites only (``common`` and ``msg``),
-  not on the whole set.
+* Synthesis and timing (``make synth``). The flat synthesis of
+  ``drn_top_large`` stopped twice: once at the flow's memory size check
+  after 48 minutes (the acquisition lane accumulators and the decoder's
+  selection buffers were inferred as memories), and once when it was stopped
+  after 30 minutes, because on the loaded machine it progressed at a few
+  percent of one core and could not finish within about two hours. The
+  units were then synthesized one at a time, each as its own top with the
+  ports budgeted by ``syn/constraints.sdc``, from the RTL before this
+  landing's changes. Results are in the README. ``drn_fsync`` failed by
+  872 ps on its ring address (fixed in the RTL by registering the address,
+  not yet re-synthesized), ``drn_fe`` by 44 ps on the notch state (fixed by
+  clamping one cycle later, not yet re-synthesized with ``make synth``) and
+  ``drn_cgen`` by 58 ps on a path from its slot input to its chip output,
+  which only the unit-level port budget makes a port-to-port path. The
+  hierarchical synthesis of ``drn_trk`` crashes Yosys (signal 11), so
+  ``drn_trk`` was synthesized flat. ``drn_acq``, ``drn_corr`` and
+  ``drn_ldpc`` had not finished when this landing was made. The small build
+  has not been synthesized.
+* The RTL was matched with the acquisition model on 14 of the 20
+  statistics searches chosen (every 25th from 12), all bit for bit, on the
+  large build (``make measure``, run by hand and stopped). Searches 362 to
+  487 were not run to their end.
+* The decoder frame error rate is measured on the models only (``make
+  measure``). The RTL is matched with the model on the 174 jobs of ``ldpc``
+  and the 16 of ``backend``, not on the frames of the measurement. The
+  interval covers counting noise only.
+* ``backend`` runs two channels at a time, without resets or retasks, and
+  its models decide each frame when its job is queued.
+* Mutants. ``make mutants`` runs the rows of ``drn_host``, ``drn_snap``,
+  ``drn_time``, ``drn_trk`` and ``drn_ldpc`` in CI
+  (``dv/mutants/enabled_units.txt``). On the front end, M09 and M30 survive
+  ``fe`` (M30 is probably equivalent, an eqy proof was started and stopped
+  at 2,659 partitions), and on the acquisition engine M23 survived the
+  ``bit_exact`` and ``abort`` groups of ``acq``, whose whole suite was not
+  run on it. ``drn_fe`` and ``drn_acq`` stay out of CI until these are
+  settled.
+* ``make pnr`` has not passed. Only ``drn_cgen`` has been laid out.
+* ``make coverage`` has been run on two suites only (``common`` and
+  ``msg``), not on the whole set.
 * ``make formal``: both proofs pass. The ring proof is bounded to depth 16
   on rings of four entries, not unbounded.
-* ``top_smoke`` runs on ``drn_top_small`` only. The large build has no
-  top-level test.
-* ``top_e2e`` runs 25 ms of samples, not 50 ms, and has no message part:
-  the preloaded symbol ring, the CRC-passed entry in memory and the
-  rejected bad frame are not written. The top-level run with 20 channels
-  synced and AXI held off for 50 ms (DR-9) and the top-level DR-3, DR-6 and
-  DR-10 cases are not written.
+* ``top_e2e`` runs 25 ms of samples, not 50 ms. The top-level run with 20
+  channels synced and AXI held off for 50 ms (DR-9) and the top-level DR-3
+  and DR-10 cases are not written. A re-search that finds the signal within
+  the attempt limit, a loss whose signal does not return, and the
+  verification dwell are not written at the top level.
+* ``top_msg``, ``top_ctl`` and ``top_large`` track PRNs cut to 511 or 1,023
+  chips with the FLL gains and ``CL_THRESH`` at 0, because a full code of
+  1 ms is 613,800 cycles. Tracking at the shipped 1 ms operating point is
+  tested at the top level only by ``top_e2e``. In ``top_msg`` every soft
+  symbol saturates, so the decoder sees only clean codewords at the top
+  level.
+* ``acq_cycles`` does not write ``VERIFY`` and runs its dwells at the reset
+  value, while the model's default settings keep 0x0400.
+* The suites ``acq`` and ``top_e2e`` can exceed the 1,800 s wall-clock limit
+  of ``run_tests.sh`` on a heavily loaded machine.
 
 Design weaknesses
 -----------------
 
-* Blanker: a run ends only after ``BLANK_RESUME`` samples without a
-  candidate. Saturated samples from noise keep runs alive, so pulses closer
-  than about 2,200 samples share one cap at a quantizer step of half a
-  deviation, and frequent saturation can keep blanking suspended. The
-  chapter says to lower ``BLANK_RESUME`` then.
-* Notch adaptation does not limit the zero magnitude, so a fast step can
-  place the pole outside the unit circle. The default step kept it at or
-  below 0.996 in model runs.
-* Snapshot reuse compares the capture offset, not the front end's IF plus
-  the offset, because ``drn_snap`` cannot see ``IF_WORD``. Software must
-  invalidate the capture after changing ``IF_WORD``.
+* Loop settling at 35 dB-Hz: a channel started at the right frequency at
+  35 dB-Hz, next to the reset value of ``WEAK_CN0``, slipped 1,006 half
+  cycles on seed 1 and first declared phase lock at 5.50 s. Seed 3 slipped
+  9 half cycles and seed 2 none (``make measure``, model, which therefore
+  fails on this case). The FLL gate has no hysteresis, so the estimate noise
+  of C/N0 switches the set-0 FLL on and off.
+* Below ``WEAK_CN0`` only the PLL pulls in, so starts at 30 to 32 dB-Hz with
+  a carrier error of 20 Hz or more lost lock or slipped in model runs of a
+  scratch program, not a committed test.
+* After a pull-in at 45 dB-Hz from a start 5 to 150 Hz off, phase lock is
+  declared and dropped again one to two times within 4 s. From 75 Hz upward
+  the true phase error reaches 0.25 cycle while the phase lock bit is set.
+  This was seen in model runs of a scratch program, not in a committed test.
+* A notch with a large step (small ``STEP``) can stop adapting, because
+  every candidate zero falls outside the unit circle, and with ``POLE``
+  above 6 a tone near full scale saturates the notch state and is only
+  partly cancelled. The filter stays stable in both cases. With the reset
+  value of ``STEP`` (14) the model's zero on a 500 kHz tone at 2 noise
+  deviations wandered between 0.017 and 0.071 rad per sample (tone at
+  0.051) over 400,000 samples, so ``top_fe/cw_notch`` uses 18.
 * The measurement ring back-pressures ``drn_corr`` when its entry FIFO is
   full instead of dropping. The correlators cut the stream at the next epoch
   and count the unsent entries in ``MEAS_DROP_COUNT``, so every drop is
   still counted, but in ``drn_corr`` rather than in the ring.
-* Acquisition threshold reset values are placeholders. The detection
-  statistics use alpha 0x0300, beta 0x0100, verification alpha 0x0280 and
-  edge alpha 0x0366.
-* The loop processor has one DLL gain set, and the carrier sense bit is not
-  applied to the measurement output (software applies it).
-* ``drn_trk.sv``, ``drn_trk_loop.sv``, ``drn_acq_ctrl.sv`` and
-  ``drn_corr_engine.sv`` are longer than about 600 lines of logic and are
-  not yet split.
+* One ``SOFT_SHIFT`` serves every channel, so channels whose prompt
+  amplitude after the shift is far from 10 decode with some loss.
+* The ring address of ``drn_fsync`` still fans out to the 60 macros of each
+  bank, which only the RAM wrapper could split.
+* The loop processor keeps additions of up to 50 bits in one cycle.
+* ``drn_acq_ctrl.sv`` is 715 lines after its split (561 lines of logic
+  without port connections), and ``drn_trk_seq.sv`` 666 lines with its ports
+  and assertions.
 
 Specification gaps found by the tests
 -------------------------------------
 
-* The frame sync chapter does not say what the frame position P in
-  ``CHAN_STATE`` shows after a start. The design showed 985 where the
-  previous position was 100, so ``fsync`` compares P only after a sync.
 * ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
   failing table check was still running. The ``ldpc`` tests wait for
   ``CHECKING`` to clear.
@@ -131,6 +151,9 @@ Specification gaps found by the tests
 * The tracking chapter does not give the latched sample count after reset.
   A handover taken before the first tick after reset did not start the
   channel, so the ``trk`` tests wait for a tick after every reset.
+* The tracking chapter does not say what a command with op 0 for a missing
+  channel completes with. The design answers ``CMD_OK``. The host never
+  issues op 0, so no test covers it.
 * The correlator chapter does not list ``adv`` among the fields a start
   clears. The model clears it, as the first dump carrying epoch 1 requires,
   and the design agrees.
@@ -140,3 +163,5 @@ Specification gaps found by the tests
 * The snapshot chapter states no minimum spacing of ``snap_valid``. The
   read-back of a capture's last word needs at least three cycles between
   samples, which the front end's 30-cycle spacing meets.
+* The front-end chapter times only ``CLEAN_EN``, so the tests change
+  ``BLANK_EN`` and ``NOTCH_EN`` only while ``CLEAN_EN`` is 0.
