@@ -57,7 +57,10 @@ Checks not run or not complete
   ``drn_cgen`` by 58 ps on a path from its slot input to its chip output,
   which only the unit-level port budget makes a port-to-port path. The
   hierarchical synthesis of ``drn_trk`` crashes Yosys (signal 11), so
-  ``drn_trk`` was synthesized flat. ``drn_acq``, ``drn_corr`` and
+  ``drn_trk`` was synthesized flat, before its split and redesign. It failed
+  by 558 ps from the state RAM to the re-search request, by 370 ps in the
+  handover's start count, by 338 ps in the product of its multiplier and by
+  262 ps from the gain registers to the loop filter. ``drn_acq``, ``drn_corr`` and
   ``drn_ldpc`` had not finished when this landing was made. The small build
   has not been synthesized.
 * The RTL was matched with the acquisition model on 14 of the 20
@@ -131,6 +134,11 @@ Design weaknesses
 * The ring address of ``drn_fsync`` still fans out to the 60 macros of each
   bank, which only the RAM wrapper could split.
 * The loop processor keeps additions of up to 50 bits in one cycle.
+* ``drn_mult`` registers its operands and then forms the whole product in
+  its second stage, relying on retiming that the flow does not do. In the
+  flat synthesis of ``drn_trk`` that product missed by 338 ps. The multiply
+  has to be split across the two stages (partial products in the first, the
+  final sum in the second).
 * ``drn_acq_ctrl.sv`` is 715 lines after its split (561 lines of logic
   without port connections), and ``drn_trk_seq.sv`` 666 lines with its ports
   and assertions.

@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# builds and runs test suites, four at a time, then prints the closing count
+# builds and runs test suites, six at a time, then prints the closing count
 set -u
 out_root=$(realpath -m "$1")
 shift
 known=dv/tests/known_failures.txt
-jobs=${DRN_TEST_JOBS:-4}
+jobs=${DRN_TEST_JOBS:-6}
 mkdir -p "$out_root"
 
 run_suite() {

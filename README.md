@@ -64,18 +64,23 @@ two rings in memory over AXI4. Software controls it over APB4.
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys and the
-OpenROAD flow (for `make pnr`), with Python 3, NumPy, SciPy and galois for the
-table generators.
+OpenROAD flow (for `make synth` and `make pnr`), with Python 3, NumPy, SciPy
+and galois for the table generators, and ccache to share compiled objects
+between suites and mutant copies.
 
 ```
-make lint elab test
+make -j4 lint elab
+make test
+make mutants
 ```
 
-This is the command CI runs, after `make mutants` for the units whose mutant
-rows have all been killed. `make coverage` and `make formal` run the longer
-checks, `make measure` runs the acquisition and loop statistics on the model,
-and `make pnr` runs the reference flow on the blocks in `syn/blocks.txt`
-(it has not yet passed, see `doc/known_issues.rst`).
+These are the commands CI runs. `make mutants` runs the rows of the units
+listed in `dv/mutants/enabled_units.txt`, whose rows have all been killed.
+`make coverage` and `make formal` run the longer checks, `make measure` runs
+the acquisition, loop and decoder statistics on the model (and the RTL match
+of the acquisition statistics), `make synth` synthesizes and times a build
+for ASAP7, and `make pnr` runs the reference flow on the blocks in
+`syn/blocks.txt` (it has not yet passed, see `doc/known_issues.rst`).
 
 ## Measured results
 
@@ -87,12 +92,38 @@ RTL.
 |---|---|---|---|
 | Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,170 cycles; 4,581,702 with an edge-bin candidate | `make test-acq_cycles` |
 | Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm | `make measure` |
-| PLL jitter at 10 Hz, 35 to 45 dB-Hz (model) | within 20 % of theory | 1.08 to 1.11 times theory | `make measure` |
-| PLL jitter at 10 Hz, 30 dB-Hz (model) | within 20 % of theory | 1.32 times theory (missed) | `make measure` |
-| Cycle slips in 10 s at 35 dB-Hz, 5 % pulses blanked (model) | none | none | `make measure` |
-| LDPC FER distance to floating point at 10^-2 | 0.3 dB or less | 0.40 dB (missed) | `make test-ldpc` |
-| LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,189 cycles | `make test-ldpc` |
-| Loop update per dump | 1,000 cycles or fewer | 53 cycles; 80 dumps in 4,320 cycles | `make test-trk` |
+| RTL against the model on 20 of the 500 searches | bit for bit | 14 of 20 run, all bit for bit; 6 not run to their end | `make measure` |
+| PLL jitter at 10 Hz, 30 to 45 dB-Hz (model) | within 20 % of theory | 1.00 to 1.11 times theory | `make measure` |
+| Cycle slips in 10 s at 35 dB-Hz, 5 % pulses blanked (model, 3 seeds) | none | none | `make measure` |
+| Settling for 10 s at 30 dB-Hz from the right frequency (model, 3 seeds) | no slip (not a stated target) | no slip, lock held | `make measure` |
+| LDPC FER distance to floating point at 10^-2 (model) | 0.3 dB or less | 0.21 dB (95 % interval 0.17 to 0.24 dB) | `make measure` |
+| LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,170 cycles | `make test-ldpc` |
+| Loop update per dump | 1,000 cycles or fewer | 86 cycles; 80 dumps in 6,960 cycles | `make test-trk` |
 
-Misses, checks not yet run (layout, full synthesis, the mutant run in CI)
-and features not yet built are listed in `doc/known_issues.rst`.
+### Synthesis at 613.8 MHz
+
+The flat synthesis of `drn_top_large` did not finish on this machine, so the
+units were synthesized one at a time with `syn/run_synth.sh <folder> <unit>`
+(the script behind `make synth`), each unit as its own top with its ports
+budgeted by `syn/constraints.sdc`. These runs used the RTL as it stood
+before the timing fixes of `drn_fe` and `drn_fsync` in this release. Nets
+are buffered by `repair_design` before timing, and only data pins are
+timed. Slack is at the slow corner against the 1,629 ps period.
+
+| Unit | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
+|---|---|---|---|---|
+| `drn_host` | 50,728 | 7,105 | 0 | +129.1 |
+| `drn_time` | 8,030 | 1,213 | 0 | +418.8 |
+| `drn_snap` | 13,793 | 40,216 | 14 | +465.6 |
+| `drn_msg` | 35,347 | 4,820 | 0 | +268.8 |
+| `drn_fe` | 43,051 | 5,816 | 0 | -43.6 (notch state, since fixed) |
+| `drn_cgen` | 9,310 | 1,344 | 0 | -57.9 (slot input to chip output) |
+| `drn_fsync` | 33,666 | 29,500 | 136 | -872.0 (ring address, since fixed) |
+| `drn_trk`, flat | 82,550 | 14,015 | 9 | -558.2 (state RAM to re-search request) |
+
+`drn_trk` was synthesized flat, because the hierarchical run crashes Yosys,
+and from the loop processor as it stood before its split and redesign.
+`drn_acq`, `drn_corr` and `drn_ldpc` have not been timed with `make synth`,
+and the small build has not been synthesized. The misses,
+checks not yet run and features not yet built are listed in
+`doc/known_issues.rst`.
