@@ -81,7 +81,12 @@ Checks not run or not complete
   ``bit_exact`` and ``abort`` groups of ``acq``, whose whole suite was not
   run on it. ``drn_fe`` and ``drn_acq`` stay out of CI until these are
   settled.
-* ``make pnr`` has not passed. Only ``drn_cgen`` has been laid out.
+* ``make pnr`` has not passed. Only ``drn_cgen`` has been laid out. Its
+  third layout routed every net with no router DRC violation, but missed
+  setup by 99.4 ps at the slow corner on the path from its ``slot`` input to
+  its ``chip`` output, which crosses the block's logic between two port
+  budgets of 30 % of the period each, and hold by 1.2 ps on a register that
+  feeds itself (``make pnr``).
 * ``make coverage`` has been run on two suites only (``common`` and
   ``msg``), not on the whole set.
 * ``make formal``: both proofs pass. The ring proof is bounded to depth 16

@@ -11,7 +11,7 @@ if [ ! -f "$finish" ]; then
   echo "FAIL pnr $block: no final report"
   exit 1
 fi
-drc=$(grep -h "Number of violations" "$logs"/5_2_route.log 2>/dev/null | tail -1 | awk '{print $NF}')
+drc=$(grep -h "Number of violations" "$logs"/5_2_route.log 2>/dev/null | tail -1 | awk '{print $NF}' | tr -d .)
 if [ -z "$drc" ]; then
   echo "FAIL pnr $block: router violation count not found"
   status=1
