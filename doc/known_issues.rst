@@ -17,6 +17,15 @@ Failing tests
   With candidates taken from power alone, the estimate follows each pulse's
   rising edge at the normal rate, and a clipped pulse often stays below 12
   times the raised estimate.
+* ``top_ctl/pulses_in_lock``: with DME pulse pairs at 5 % duty on the input
+  of a tracked channel, 11 samples are blanked in the last window instead of
+  about 2,500, and the channel loses phase lock (``make test-top_ctl``). The
+  test passed against the blanker that counted saturated codes as
+  candidates. The pulses clip the ADC, and a clipped pulse stays below
+  ``BLANK_THRESH`` times the estimate, as in ``fe/blank_dme_poisson``. The
+  rule has to take clipping back in without letting noise that reaches full
+  scale keep runs alive, for example by counting a saturated sample as a
+  candidate only when the sample before it was saturated too.
 * ``fe/clean_switching``: when ``CLEAN_EN`` is cleared while samples flow,
   one snapshot sample differs from the model (input 1, sample 299) while the
   correlator samples agree, so the snapshot path takes the switch one sample
