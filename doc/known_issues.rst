@@ -72,10 +72,11 @@ Checks not run or not complete
   262 ps from the gain registers to the loop filter. ``drn_acq``, ``drn_corr`` and
   ``drn_ldpc`` had not finished when this landing was made. The small build
   has not been synthesized.
-* The RTL was matched with the acquisition model on 14 of the 20
-  statistics searches chosen (every 25th from 12), all bit for bit, on the
-  large build (``make measure``, run by hand and stopped). Searches 362 to
-  487 were not run to their end.
+* The RTL matched the acquisition model bit for bit on all 20 statistics
+  searches chosen (every 25th from 12) on the large build. Searches 12 to 337
+  ran on the RTL before the acquisition controller was split, 362 to 487 on
+  the RTL of this landing. The 20 were run by hand with the binary and
+  arguments of ``make measure``, in parts, not by one run of the target.
 * The decoder frame error rate is measured on the models only (``make
   measure``). The RTL is matched with the model on the 174 jobs of ``ldpc``
   and the 16 of ``backend``, not on the frames of the measurement. The
