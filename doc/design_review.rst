@@ -136,7 +136,8 @@ the last column come from the make target of the suite named.
      - medium
      - The two same-bin adjacent-phase cells are reduced to the larger first,
        and the insertion is pipelined.
-     - Not run. Synthesis timing of ``drn_acq`` has not been done.
+     - Not covered yet. ``make synth`` stopped before timing on the whole
+       block, and the synthesis of ``drn_acq`` alone had not finished.
    * - DR-12
      - Noncoherent RAM words that hold several bins of one address are read
        again before their write-back, and the update is lost.
