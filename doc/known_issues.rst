@@ -25,7 +25,9 @@ Failing tests
   ``BLANK_THRESH`` times the estimate, as in ``fe/blank_dme_poisson``. The
   rule has to take clipping back in without letting noise that reaches full
   scale keep runs alive, for example by counting a saturated sample as a
-  candidate only when the sample before it was saturated too.
+  candidate only when the sample before it was saturated too. The no-slip
+  figure at 35 dB-Hz with 5 % pulses in ``make measure`` takes the blanked
+  fraction as given in the dump generator and does not run the blanker.
 * ``fe/clean_switching``: when ``CLEAN_EN`` is cleared while samples flow,
   one snapshot sample differs from the model (input 1, sample 299) while the
   correlator samples agree, so the snapshot path takes the switch one sample
