@@ -71,8 +71,8 @@ Checks not run or not complete
   ``drn_trk`` was synthesized flat, before its split and redesign. It failed
   by 558 ps from the state RAM to the re-search request, by 370 ps in the
   handover's start count, by 338 ps in the product of its multiplier and by
-  262 ps from the gain registers to the loop filter. ``drn_acq``, ``drn_corr`` and
-  ``drn_ldpc`` had not finished when this landing was made. The small build
+  262 ps from the gain registers to the loop filter. ``drn_corr`` met timing (worst slack +36.0 ps).
+  ``drn_acq`` and ``drn_ldpc`` had not finished when this landing was made. The small build
   has not been synthesized.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337

@@ -116,6 +116,7 @@ timed. Slack is at the slow corner against the 1,629 ps period.
 | `drn_time` | 8,030 | 1,213 | 0 | +418.8 |
 | `drn_snap` | 13,793 | 40,216 | 14 | +465.6 |
 | `drn_msg` | 35,347 | 4,820 | 0 | +268.8 |
+| `drn_corr` | 855,405 | 133,757 | 0 | +36.0 |
 | `drn_fe` | 43,051 | 5,816 | 0 | -43.6 (notch state, since fixed) |
 | `drn_cgen` | 9,310 | 1,344 | 0 | -57.9 (slot input to chip output) |
 | `drn_fsync` | 33,666 | 29,500 | 136 | -872.0 (ring address, since fixed) |
@@ -123,7 +124,7 @@ timed. Slack is at the slow corner against the 1,629 ps period.
 
 `drn_trk` was synthesized flat, because the hierarchical run crashes Yosys,
 and from the loop processor as it stood before its split and redesign.
-`drn_acq`, `drn_corr` and `drn_ldpc` have not been timed with `make synth`,
+`drn_acq` and `drn_ldpc` have not been timed with `make synth`,
 and the small build has not been synthesized. The misses,
 checks not yet run and features not yet built are listed in
 `doc/known_issues.rst`.
