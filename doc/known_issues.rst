@@ -58,22 +58,22 @@ Checks not run or not complete
   after 48 minutes (the acquisition lane accumulators and the decoder's
   selection buffers were inferred as memories), and once when it was stopped
   after 30 minutes, because on the loaded machine it progressed at a few
-  percent of one core and could not finish within about two hours. The
-  units were then synthesized one at a time, each as its own top with the
-  ports budgeted by ``syn/constraints.sdc``, from the RTL before this
-  landing's changes. Results are in the README. ``drn_fsync`` failed by
-  872 ps on its ring address (fixed in the RTL by registering the address,
-  not yet re-synthesized), ``drn_fe`` by 44 ps on the notch state (fixed by
-  clamping one cycle later, not yet re-synthesized with ``make synth``) and
+  percent of one core and could not finish within about two hours. The units
+  were then synthesized one at a time, each as its own top with the ports
+  budgeted by ``syn/constraints.sdc``, from the RTL before this landing's
+  changes. Results are in the README. ``drn_fsync`` failed by 872 ps on its
+  ring address (fixed in the RTL by registering the address, not yet re-
+  synthesized), ``drn_fe`` by 44 ps on the notch state (fixed by clamping
+  one cycle later, not yet re-synthesized with ``make synth``) and
   ``drn_cgen`` by 58 ps on a path from its slot input to its chip output,
   which only the unit-level port budget makes a port-to-port path. The
   hierarchical synthesis of ``drn_trk`` crashes Yosys (signal 11), so
   ``drn_trk`` was synthesized flat, before its split and redesign. It failed
   by 558 ps from the state RAM to the re-search request, by 370 ps in the
   handover's start count, by 338 ps in the product of its multiplier and by
-  262 ps from the gain registers to the loop filter. ``drn_corr`` met timing (worst slack +36.0 ps).
-  ``drn_acq`` and ``drn_ldpc`` had not finished when this landing was made. The small build
-  has not been synthesized.
+  262 ps from the gain registers to the loop filter. ``drn_corr`` met timing
+  (worst slack +36.0 ps). ``drn_acq`` and ``drn_ldpc`` had not finished when
+  this landing was made. The small build has not been synthesized.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on
