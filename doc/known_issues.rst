@@ -62,8 +62,8 @@ Checks not run or not complete
   were then synthesized one at a time, each as its own top with the ports
   budgeted by ``syn/constraints.sdc``, from the RTL before this landing's
   changes. Results are in the README. ``drn_fsync`` failed by 872 ps on its
-  ring address (fixed in the RTL by registering the address, not yet re-
-  synthesized), ``drn_fe`` by 44 ps on the notch state (fixed by clamping
+  ring address (fixed in the RTL by registering the address, not yet
+  re-synthesized), ``drn_fe`` by 44 ps on the notch state (fixed by clamping
   one cycle later, not yet re-synthesized with ``make synth``) and
   ``drn_cgen`` by 58 ps on a path from its slot input to its chip output,
   which only the unit-level port budget makes a port-to-port path. The
