@@ -55,8 +55,14 @@ the last column come from the make target of the suite named.
        count.
      - ``time``: ``adjust_epochs``, ``adjust_boundary``, ``pps_seconds`` at
        the unit. ``top_e2e/time_steps`` steps the offset forwards and
-       backwards while tracking. A step between capture and handover is not
-       tested.
+       backwards while tracking. ``top_dr`` steps it forwards inside a search
+       capture and backwards inside the verification capture before its
+       handover (``fresh_capture_with_step``,
+       ``late_prn_verified_handover``), then on, after and before an epoch
+       while two channels track (``late_channel_locks``,
+       ``tracking_across_steps``). ``epochs_against_model`` and
+       ``pps_follows_steps`` compare the entries and ``pps_out`` with
+       ``drn_time_model``.
    * - DR-4
      - A host start that bypasses the loop processor leaves the old loop state
        in a retasked channel, the first start after reset reads unwritten loop
@@ -128,8 +134,11 @@ the last column come from the make target of the suite named.
      - The handover is taken from the verification capture and carries the
        snapshot age. No handover from a snapshot older than a programmable age
        without verification.
-     - ``acq``: ``old_capture_stale``, ``old_capture_verified``. The
-       top-level test with a late PRN locking is not written.
+     - ``acq``: ``old_capture_stale``, ``old_capture_verified``. ``top_dr``:
+       ``searches_on_one_capture``, ``stale_capture_no_handover``,
+       ``late_prn_verified_handover`` (the fifth PRN on one capture, handed
+       over from its verification capture with that capture's age) and
+       ``late_channel_locks``.
    * - DR-11
      - The detection list takes two cells per cycle through a one-cycle
        compare-and-insert loop, about 2.5 ns against 1.63 ns.

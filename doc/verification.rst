@@ -2334,6 +2334,137 @@ input 0's strobe.
      - ``EARLY``, ``STALE`` and ``UNDERRUN`` stay 0 on all three inputs.
      - skews 0, 3 and 8 cycles
 
+Top level, time steps and late handover
+---------------------------------------
+
+The suite ``top_dr`` runs ``drn_top_small`` through the cases DR-3 and DR-10
+of the design review as one scenario. Acquisition refuses any code length
+but 10,230 chips, so every satellite here is on its full code and the loops
+update once per millisecond. Input 0 carries four satellites at 50 dB-Hz
+with random data symbols. The AXI slave accepts addresses 70 % and data
+80 % of the cycles and answers after 0 to 24 cycles.
+
+``drn_time_model`` runs in lockstep with the block. It is fed input 0's
+strobes 14 cycles late, as the front-end chapter gives for ``sample_valid``,
+and every time register written over APB is entered into it when the write
+completes. Its epoch announcements (count and offset) and its PPS rises are
+the expected values.
+
+.. list-table:: Scenario
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Setting
+   * - Satellites
+     - PRN 5 at -1,562.5 Hz, PRN 11 at +4,062.5 Hz, PRN 17 at -5,312.5 Hz
+       and PRN 23 at +1,562.5 Hz, each at the centre of its bin. PRN 31 is
+       searched but absent.
+   * - Host channel
+     - Channel 14 is started by the host on PRN 5 before the first search,
+       with the prompt on the true code phase, and runs to the end.
+   * - Searches
+     - One pass of 256 lanes, N = 1, alpha 12, beta 1.5, each centred on the
+       true phase. PRN 5 takes a fresh capture. PRNs 11, 31, 17 and 23
+       follow on the same capture.
+   * - Ages
+     - ``MAX_AGE`` of the acquisition region is 127,000 samples, just above
+       the 125,829 samples that a capture with N = 1 takes, so PRN 17 and
+       PRN 23 find the capture too old for a handover without a dwell.
+   * - Late handover
+     - PRN 23 asks for verification and a handover to channel 9.
+       ``HO_MARGIN`` is 15,345 samples (0.25 ms).
+   * - Loop settings
+     - ``FILTER`` = 0x611 (C/N0 and phase lock filter shifts 1) and
+       ``PL_CONFIRM`` = 2, so that lock can be declared from the sixth
+       update. The other loop registers keep their reset values.
+   * - Epochs
+     - Every 12,276 samples (0.2 ms) from 1,000 samples after the host
+       start, into a measurement ring of 256 entries.
+   * - Time steps
+     - Five adjustments. The first applies 1 ms after the first submit,
+       inside its capture, and puts a whole second 3,000 samples later. The
+       second applies 1 ms after the late submit, inside the verification
+       capture, and puts the next whole second 2,000 samples later, which
+       steps receiver time back. While both channels run, the third applies
+       on an epoch and steps forward over two whole seconds, the fourth one
+       sample after an epoch steps back to a whole second 1,500 samples
+       later, and the fifth one sample before an epoch steps forward by 5.
+   * - PPS
+     - ``PPS_DELAY`` 5, ``PPS_WIDTH`` 200 cycles.
+
+The true phase of a search is taken in the convention of the handover
+record: the code epoch at sample count ``capture_count + 3 code_phase +
+SNAP_GROUP_DELAY``. A record's phase is a whole cell, so the handover places
+the late channel's prompt off by half the record's phase error in
+half-chips, up to 0.25 chip, and its 1 Hz DLL removes little of that within
+the run. That placement is computed from the record and the synthesizer and
+is the expected code error of the late channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``setup``
+     - Registers, ring, PPS and epochs configured, host start of channel 14
+       completes with ``CMD_OK``.
+     - host start on engine 1
+   * - ``fresh_capture_with_step``
+     - PRN 5 FOUND, not reused, phase within 2 half-chips of the truth at
+       the recorded capture count, Doppler word of its bin, ``CAPTURES`` 1.
+       The first step falls inside the capture.
+     - forward step inside a capture
+   * - ``searches_on_one_capture``
+     - PRN 11 FOUND and PRN 31 NOT_FOUND, both reused with the capture count
+       of PRN 5. ``CAPTURES`` 1, ``REUSES`` 2, and the PRN map holds PRNs 5,
+       11 and 31.
+     - three PRNs on one capture
+   * - ``stale_capture_no_handover``
+     - PRN 17 with a handover and no verification: outcome STALE, no
+       ``HANDED_OVER``, ``RESULT_AGE`` above ``MAX_AGE``, no handover
+       interrupt, channel 5 inactive, ``HO_DISCARDED`` and ``HO_TOO_OLD``
+       unchanged.
+     - handover refused for age
+   * - ``late_prn_verified_handover``
+     - PRN 23, the fifth PRN on the capture: VERIFIED and handed over to
+       channel 9. The record's capture count is the verification capture,
+       after the late submit, and its age is at least the capture length and
+       at most the samples from that capture to the read of the result. Phase within 2
+       half-chips of the truth, Doppler word within a quarter bin,
+       ``CAPTURES`` and ``REUSES`` one higher. The second step falls inside
+       the verification capture. Channel 9 becomes active without an
+       armed-start failure.
+     - handover from the verification capture, backward step before it
+   * - ``late_channel_locks``
+     - Channel 9 reaches code and phase lock and keeps them 1 ms later,
+       channel 14 keeps code lock, ``LOSSES`` stays 0.
+     - lock after five steps
+   * - ``epochs_against_model``
+     - Every entry lies on an epoch of the model, carries the model's offset
+       for that epoch, appears once per channel and in order. The model's
+       epochs are contiguous from the first one, channel 14 is in every one
+       of them, and channel 9 in every one from its first, which falls
+       after the earliest and before the latest start the handover allows.
+       ``EPOCH_SKIP`` and the model's skips are 0 and nothing is dropped.
+       The epochs next to the last three steps carry the offsets that the
+       time chapter gives.
+     - epoch on, one after and one before a step
+   * - ``tracking_across_steps``
+     - From code lock on (channel 14) or code and phase lock (channel 9),
+       every entry's prompt code phase is within 0.25 chip of the truth
+       (channel 14) or within 0.1 chip of the record's placement and 0.5 chip
+       of the truth (channel 9), and its carrier word within 25 Hz.
+     - at least 8 compared entries
+   * - ``pps_follows_steps``
+     - ``pps_out`` rises in exactly the cycles of the model's three whole
+       seconds (after the first, second and fourth steps) and nowhere else,
+       each pulse lasts ``PPS_WIDTH`` cycles, and ``OFFSET`` equals the
+       model's offset after all five adjustments.
+     - PPS moved back by a step, second skipped by a step
+
 Top-level results
 -----------------
 
@@ -2364,6 +2495,14 @@ the load. Processor time is the user time of the run.
        of wall time, 187 s of processor time. Search phase 13,202 against
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
+   * - ``make test-top_dr``
+     - 9 passed, 0 failed. 12.13 ms of samples (7.44 million cycles), 532 s
+       of wall time for the run of the binary. Phase errors of the four
+       found searches +0.07, +0.27, +0.67 and +0.66 half-chips. The late
+       channel was active at 4.44 ms of samples and locked 6.69 ms later,
+       with its prompt 0.33 chip behind the truth as its record's placement
+       gives. 93 entries on 58 epochs, none dropped or skipped, and the three
+       PPS rises in the model's cycles.
 
 Earlier runs of the same targets under a heavier load took 584 s of wall
 time and 129 s of processor time (``top_msg``) and 622 s and 243 s
@@ -2399,20 +2538,170 @@ Not covered at the top level
 
 * The short-code suites run the loops at 0.05 ms or 0.1 ms updates with the
   FLL off and ``CL_THRESH`` at 0. Tracking at the shipped 1 ms operating
-  point is only in ``top_e2e``.
+  point is only in ``top_e2e`` and ``top_dr``.
 * Every soft symbol of ``top_msg`` saturates, so the decoder sees clean
   codewords. Noisy codewords are decoded only in the ``ldpc`` suite.
-* Expected PPS cycles and event stamps are computed in the test from the time
-  base chapter. ``drn_time_model`` is not run at the top level.
+* Expected PPS cycles and event stamps of ``top_ctl`` are computed in the
+  test from the time base chapter. Only ``top_dr`` runs ``drn_time_model``
+  at the top level, for epochs and PPS.
 * ``search_abort`` checks that the aborted search reports neither FOUND nor a
   handover, not the exact outcome code.
 * The loss of lock in ``top_ctl`` is on a PRN that is not in the signal. A
-  re-search that finds the signal again within the attempt limit, a loss
-  whose signal does not return, and the verification dwell are not written
-  at the top level.
+  re-search that finds the signal again within the attempt limit and a loss
+  whose signal does not return are not written at the top level.
 * ``cw_notch`` uses ``NOTCH_CFG.STEP`` 18. With the reset value 14 the model's
   zero on the same tone at 2 noise deviations wandered between 0.017 and
   0.071 rad per sample over 400,000 samples, too far for a convergence
   check.
 * The top-level run with 20 channels synced and AXI held off for 50 ms
-  (DR-9) and the DR-3 and DR-10 cases are not written.
+  (DR-9) is not written.
+
+Features at the top level
+-------------------------
+
+The table maps each feature of the block to the top-level tests that drive
+it through the ports of ``drn_top_small`` or ``drn_top_large``. Tests are
+named as suite/test. Unit suites are not listed here. Where no top-level
+test drives a feature or part of one, the last column says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Feature
+     - Top-level tests
+     - Not driven at the top level
+   * - Sample inputs and alignment
+     - ``top_large/skewed_inputs`` (three inputs skewed by 0, 3 and 8
+       cycles, no early, stale or underrun count). Every other suite drives
+       input 0.
+     - Early strobes and underruns.
+   * - DC removal
+     - ``top_fe/dc_and_statistics``, against ``drn_fe_model``.
+     -
+   * - Statistics and saturation count
+     - ``top_fe/dc_and_statistics`` (window sums, histogram, saturation
+       count), ``top_ctl/front_end_sources`` (saturation interrupt),
+       ``top_e2e/saturation_in_lock`` (rails for 5 us in lock).
+     -
+   * - Pulse blanking
+     - ``top_ctl/front_end_sources`` (blank run cap counted),
+       ``top_ctl/pulses_in_lock`` (fails, see the known issues).
+     - Blanked samples against the model.
+   * - Notch filters
+     - ``top_fe/cw_notch`` (notch 0 converged on a tone, against the model).
+     - Notch 1 and the two notches in cascade.
+   * - Correlator requantization and snapshot path
+     - Every tracking and search test, among them
+       ``top_e2e/search_handover`` and ``top_large/search_handover_input2``
+       (input 2).
+     - A bit-exact comparison with the model.
+   * - Snapshot capture and reuse
+     - ``top_dr/fresh_capture_with_step``,
+       ``top_dr/searches_on_one_capture`` (reuse counts and PRN map),
+       ``top_ctl/search_abort`` (abort during a capture).
+     - Reuse refused for input, N, age or an ``IF_WORD`` write, and
+       ``CTRL.INVALIDATE``.
+   * - Acquisition
+     - One-pass ranged searches: ``top_e2e/search_handover``,
+       ``top_large/search_handover_input2`` (1,024 lanes),
+       ``top_dr/searches_on_one_capture`` (a found and an absent PRN).
+       Verification dwell: ``top_dr/late_prn_verified_handover``. Age
+       limit: ``top_dr/stale_capture_no_handover``.
+     - A full search, edge-bin candidates, a full request queue and
+       ``CMD.FLUSH``.
+   * - Handover
+     - ``top_e2e/handover_start``, ``top_large/search_handover_input2``,
+       ``top_dr/late_prn_verified_handover``, ``top_dr/late_channel_locks``.
+     - A handover discarded as stale or too old.
+   * - Correlators and measurement latches
+     - ``top_e2e/measurement_entries``,
+       ``top_large/measurement_entries_channel79`` (engine 7, slot 9),
+       ``top_dr/epochs_against_model``, ``top_dr/tracking_across_steps``.
+       A start whose count has passed: ``top_ctl/command_sources``.
+     -
+   * - Tracking loops at 1 ms
+     - ``top_e2e/track_to_lock`` (two channels, C/N0 within 4 dB),
+       ``top_dr/late_channel_locks``. False lock on a 500 Hz sideband and
+       its step: ``top_sideband/sideband_false_lock``.
+       ``top_ctl``, ``top_msg`` and ``top_large`` track codes cut to 511 or
+       1,023 chips with the FLL off.
+     -
+   * - Lock detectors, loss and re-search
+     - ``top_ctl/loss_sources`` (loss and release on an absent PRN).
+       ``top_trk``: ``track_before_loss``, ``loss_on_signal_removal``,
+       ``research_handover``, ``research_tracks``, ``research_phase_lock``,
+       ``research_not_found``, ``research_entries``.
+       ``top_sideband/research_release`` (release after the last attempt).
+       Half-cycle slip: ``top_trk``: ``carrier_step_slip``,
+       ``slip_phase_correction``, ``message_after_slip``, and
+       ``top_msg/inverted_sync_slip``.
+     -
+   * - Channel commands
+     - ``top_e2e``: ``host_start``, ``host_update``,
+       ``update_stopped_channel``. ``top_ctl/channel_stop_mid_traffic``,
+       ``top_msg/retask_new_prn``, ``top_msg/retask_stale_job``,
+       ``top_large/host_start_last_channel``.
+     -
+   * - Frame sync
+     - ``top_msg``: ``bad_crc_dropped`` (confirmation of a candidate),
+       ``sync_in_data``, ``inverted_sync_slip``, with each frame preloaded
+       through the backdoor of ``drn_fsync``.
+     - A sync search over whole frames of samples and the loss after missed
+       syncs.
+   * - Decoder
+     - ``top_msg``: ``preload_and_queue``, ``message_entry``,
+       ``retask_stale_job``, ``decoder_flush_queued_job``.
+       ``top_ctl/decoder_flush_idle``.
+     - Noisy codewords (every soft symbol saturates), the iteration limit
+       and a full job queue.
+   * - Messages
+     - ``top_msg``: ``message_entry``, ``bad_crc_dropped``,
+       ``type_63_masked``, ``message_ring_full`` (end of week),
+       ``sow_week_end_and_jump``.
+     -
+   * - Message ring
+     - ``top_msg``: ``message_ring_full``, ``sow_week_end_and_jump`` (wrap),
+       ``message_ring_bus_error``.
+     -
+   * - Measurement ring
+     - ``top_e2e/full_ring``, ``top_e2e/reset_mid_traffic``,
+       ``top_ctl/measurement_sources`` (bus error),
+       ``top_ctl/ring_reset_mid_traffic``, ``top_dr/epochs_against_model``.
+     - Errors on the first, a middle and the last of four outstanding
+       bursts, which the ``host`` suite covers.
+   * - APB registers
+     - ``top_smoke/id_registers``, ``top_smoke/read_only_and_strobes``,
+       ``top_large/id_registers``. Every suite programs the block over APB.
+     -
+   * - Receiver time and epochs
+     - ``top_e2e/time_steps``, ``top_dr/epochs_against_model`` (against
+       ``drn_time_model``), ``top_ctl/pps_after_adjustments``.
+     - ``ADJ_CTRL.CANCEL``.
+   * - PPS
+     - ``top_ctl/pps_after_adjustments``, ``top_dr/pps_follows_steps``.
+     -
+   * - Event capture
+     - ``top_ctl/event_capture``.
+     -
+   * - Interrupt
+     - Every source, see Interrupt sources below.
+       ``top_ctl/command_sources`` (two sources enabled).
+     -
+   * - Reset
+     - ``top_smoke``: ``reset_mid_traffic``, ``first_cycle_access``.
+       ``top_e2e/reset_mid_traffic`` (a burst open),
+       ``top_large``: ``reset_mid_traffic``, ``first_cycle_access``.
+     -
+   * - Soft controls
+     - ``top_ctl``: ``ring_reset_mid_traffic``, ``channel_stop_mid_traffic``,
+       ``search_abort``, ``decoder_flush_idle``, each with an access in the
+       next cycle. ``top_msg/decoder_flush_queued_job``.
+     - ``ADJ_CTRL.CANCEL``, snapshot ``CTRL.INVALIDATE`` and acquisition
+       ``CMD.FLUSH``.
+   * - Small build
+     - Every top-level suite but ``top_large``.
+     -
+   * - Large build
+     - ``top_large`` (three inputs, eight engines, 1,024 lanes).
+     - Messages, decoder, time and PPS on the large build.
