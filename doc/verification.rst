@@ -2465,6 +2465,27 @@ is the expected code error of the late channel.
        model's offset after all five adjustments.
      - PPS moved back by a step, second skipped by a step
 
+Limits of ``top_dr``
+~~~~~~~~~~~~~~~~~~~~
+
+* Channel 14 is held to code lock only. Started on the true phase and
+  frequency of PRN 5 at -1,562.5 Hz, it kept its carrier word 5 to 7 Hz
+  below the truth and declared no phase lock within 16 ms at the settings
+  above. A scratch run of the same scenario without the time steps gave
+  the same code phases and carrier words for it on all 84 common epochs,
+  so the steps are not the cause. The pull-in has not been compared with
+  the loop model.
+* The late channel's start sample is bounded by the handover rules, not
+  computed exactly, and its code error is compared with the placement that
+  its record gives rather than with zero.
+* Every adjustment is armed at least 2,000 samples ahead, so an arming
+  write inside the 80 cycles before ``ADJ_AT`` and ``ADJ_CTRL.CANCEL`` are
+  left to the ``time`` suite.
+* The run takes about 9 minutes of wall time on a loaded host, above the
+  aim of about 8 minutes for one suite. Two captures of 2 ms each and
+  about 6 ms of 1 ms loop updates before lock cannot be shortened while
+  acquisition searches only whole codes.
+
 Top-level results
 -----------------
 
@@ -2561,8 +2582,10 @@ Features at the top level
 
 The table maps each feature of the block to the top-level tests that drive
 it through the ports of ``drn_top_small`` or ``drn_top_large``. Tests are
-named as suite/test. Unit suites are not listed here. Where no top-level
-test drives a feature or part of one, the last column says so.
+named as suite/test, from the test lists of the suites' sources. A name
+here does not say that the test passes, and failing tests are in the known
+issues chapter. Unit suites are not listed. Where no top-level test drives
+a feature or part of one, the last column says so.
 
 .. list-table::
    :header-rows: 1
