@@ -2473,8 +2473,12 @@ Limits of ``top_dr``
   below the truth and declared no phase lock within 16 ms at the settings
   above. A scratch run of the same scenario without the time steps gave
   the same code phases and carrier words for it on all 84 common epochs,
-  so the steps are not the cause. The pull-in has not been compared with
-  the loop model.
+  so the steps are not the cause. In a scratch program the loop model,
+  driven by the dump generator at the same settings and started with a
+  carrier phase error of 0.16 to 0.34 cycle, declared phase lock only after
+  14 to 26 updates and was 3 to 6 Hz off at update 16, so a slow pull-in
+  near a quarter cycle is expected. Channel 14's own initial phase error
+  was not measured.
 * The late channel's start sample is bounded by the handover rules, not
   computed exactly, and its code error is compared with the placement that
   its record gives rather than with zero.
