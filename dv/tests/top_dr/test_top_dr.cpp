@@ -418,13 +418,15 @@ void late_handover(DrBench &b, drn::Results &results) {
   std::printf("  phase error %.2f half-chips, doppler word error %lld\n", error, (long long)doppler_error);
   check.expect(s.done && DRN_ACQ_OUTCOME(s.result) == OUTCOME_VERIFIED && (s.result & DRN_ACQ_RESULT_HANDED_OVER),
                format("late search result %08x, VERIFIED with handover expected", s.result));
-  check.expect(DRN_ACQ_RESULT_CHANNEL(s.result) == LATE_CHANNEL && DRN_ACQ_RESULT_PRN(s.result) == uint32_t(sat.code.prn),
+  check.expect(DRN_ACQ_RESULT_CHANNEL(s.result) == LATE_CHANNEL &&
+                   DRN_ACQ_RESULT_PRN(s.result) == uint32_t(sat.code.prn),
                format("late search result %08x", s.result));
   check.expect(std::fabs(error) <= 2, format("phase %u, %.1f half-chips off at the record's capture", s.phase, error));
   check.expect(std::llabs(doppler_error) <= QUARTER_BIN,
                format("doppler word %u, %lld from the truth", s.doppler, (long long)doppler_error));
   check.expect(b.snap(DRN_SNAP_CAPTURES) == captures + 1 && b.snap(DRN_SNAP_REUSES) == reuses + 1,
-               format("CAPTURES %u REUSES %u after the late search", b.snap(DRN_SNAP_CAPTURES), b.snap(DRN_SNAP_REUSES)));
+               format("CAPTURES %u REUSES %u after the late search", b.snap(DRN_SNAP_CAPTURES),
+                      b.snap(DRN_SNAP_REUSES)));
 
   // the record comes from the verification capture and carries its own age
   check.expect(s.capture > s.submit && s.capture > b.capture + CAPTURE_SAMPLES,
@@ -478,7 +480,8 @@ void lock_after_steps(DrBench &b, drn::Results &results) {
       },
       10 * drn::CYCLES_PER_MS, 4000);
   env.progress("lock check");
-  std::printf("  code lock of the host channel at %llu, lock of the late channel at %llu (%.2f ms after it was active)\n",
+  std::printf("  code lock of the host channel at %llu, lock of the late channel at %llu"
+              " (%.2f ms after it was active)\n",
               (unsigned long long)b.host_lock, (unsigned long long)b.late_lock,
               b.late_lock ? double(b.late_lock - b.late_active) / drn::SAMPLES_PER_MS : -1.0);
   check.expect(locked, format("host channel %08x, late channel %08x", env.chan_status(HOST_CHANNEL),
@@ -488,7 +491,8 @@ void lock_after_steps(DrBench &b, drn::Results &results) {
   uint32_t late = env.chan_status(LATE_CHANNEL);
   std::printf("  status 1 ms later: host channel %08x, late channel %08x\n", host, late);
   check.expect((late & LOCK) == LOCK && (late & DRN_TRK_CHAN_ACTIVE), format("late channel status %08x", late));
-  check.expect((host & DRN_TRK_CHAN_CODE_LOCK) && (host & DRN_TRK_CHAN_ACTIVE), format("host channel status %08x", host));
+  check.expect((host & DRN_TRK_CHAN_CODE_LOCK) && (host & DRN_TRK_CHAN_ACTIVE),
+               format("host channel status %08x", host));
   check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == 0, "loss of lock");
   env.finish(check, results, "late_channel_locks");
 }
@@ -528,7 +532,8 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
   for (const auto &entry : list) {
     auto epoch = grid.find(entry.count);
     check.expect(entry.marker == DRN_MEAS_MARKER && entry.zero_tail,
-                 format("entry at %llu: marker %04x or unused bits set", (unsigned long long)entry.count, entry.marker));
+                 format("entry at %llu: marker %04x or unused bits set", (unsigned long long)entry.count,
+                        entry.marker));
     check.expect(entry.channel == HOST_CHANNEL || entry.channel == LATE_CHANNEL,
                  format("entry for channel %d", entry.channel));
     check.expect(epoch != grid.end(), format("entry count %llu not a model epoch", (unsigned long long)entry.count));
@@ -575,7 +580,8 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
   double placement = (b.truth_phase(late_sat, b.late.capture) - double(b.late.phase)) / 2.0;
   std::printf("  late channel placement from its record: %.3f chips\n", placement);
 
-  // code phase at the prompt tap and Doppler against the synthesizer, from code lock (host channel) or lock (late channel)
+  // code phase at the prompt tap and Doppler against the synthesizer, from the host channel's code lock and the
+  // late channel's lock on
   int compared = 0;
   for (const auto &entry : list) {
     bool host = entry.channel == HOST_CHANNEL;
@@ -592,7 +598,8 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
     compared++;
     double expected = host ? 0.0 : placement;
     double tolerance = host ? CODE_TOLERANCE_CHIPS : PLACEMENT_TOLERANCE_CHIPS;
-    phase_check.expect(std::fabs(code_error - expected) <= tolerance && std::fabs(code_error) <= HANDOVER_TOLERANCE_CHIPS &&
+    phase_check.expect(std::fabs(code_error - expected) <= tolerance &&
+                           std::fabs(code_error) <= HANDOVER_TOLERANCE_CHIPS &&
                            std::fabs(doppler_error) <= DOPPLER_TOLERANCE_HZ,
                        format("channel %d epoch %llu: code %.3f chips (%.3f expected), doppler %.1f Hz off",
                               entry.channel, (unsigned long long)entry.count, code_error, expected, doppler_error));
@@ -614,7 +621,8 @@ void pps_moves(DrBench &b, drn::Results &results) {
                format("%zu rises of pps_out against %zu in the model", b.pps_rises.size(), b.model_rises.size()));
   for (size_t n = 0; n < b.pps_rises.size() && n < b.model_rises.size(); n++) {
     int64_t error = int64_t(b.pps_rises[n]) - int64_t(b.model_rises[n]);
-    std::printf("  pps %zu: cycle %llu, %lld from the model\n", n, (unsigned long long)b.pps_rises[n], (long long)error);
+    std::printf("  pps %zu: cycle %llu, %lld from the model\n", n, (unsigned long long)b.pps_rises[n],
+                (long long)error);
     check.expect(error == 0, format("pps %zu %lld cycles off", n, (long long)error));
     if (n < b.pps_falls.size())
       check.expect(b.pps_falls[n] - b.pps_rises[n] == PPS_WIDTH,
