@@ -2432,10 +2432,10 @@ is the expected code error of the late channel.
      - PRN 23, the fifth PRN on the capture: VERIFIED and handed over to
        channel 9. The record's capture count is the verification capture,
        after the late submit, and its age is at least the capture length and
-       at most the samples from that capture to the read of the result. Phase within 2
-       half-chips of the truth, Doppler word within a quarter bin,
-       ``CAPTURES`` and ``REUSES`` one higher. The second step falls inside
-       the verification capture. Channel 9 becomes active without an
+       at most the samples from that capture to the read of the result.
+       Phase within 2 half-chips of the truth, Doppler word within a quarter
+       bin, ``CAPTURES`` and ``REUSES`` one higher. The second step falls
+       inside the verification capture. Channel 9 becomes active without an
        armed-start failure.
      - handover from the verification capture, backward step before it
    * - ``late_channel_locks``
@@ -2639,7 +2639,8 @@ a feature or part of one, the last column says so.
        ``CMD.FLUSH``.
    * - Handover
      - ``top_e2e/handover_start``, ``top_large/search_handover_input2``,
-       ``top_dr/late_prn_verified_handover``, ``top_dr/late_channel_locks``.
+       ``top_dr/late_prn_verified_handover``, ``top_dr/late_channel_locks``,
+       ``top_trk/research_handover`` (from a re-search).
      - A handover discarded as stale or too old.
    * - Correlators and measurement latches
      - ``top_e2e/measurement_entries``,
@@ -2712,7 +2713,7 @@ a feature or part of one, the last column says so.
      - ``top_ctl/event_capture``.
      -
    * - Interrupt
-     - Every source, see Interrupt sources below.
+     - Every source, see Interrupt sources above.
        ``top_ctl/command_sources`` (two sources enabled).
      -
    * - Reset
