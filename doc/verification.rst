@@ -2395,11 +2395,10 @@ the expected values.
 
 The true phase of a search is taken in the convention of the handover
 record: the code epoch at sample count ``capture_count + 3 code_phase +
-SNAP_GROUP_DELAY``. A record's phase is a whole cell, so the handover places
-the late channel's prompt off by half the record's phase error in
-half-chips, up to 0.25 chip, and its 1 Hz DLL removes little of that within
-the run. That placement is computed from the record and the synthesizer and
-is the expected code error of the late channel.
+SNAP_GROUP_DELAY``. The handover places the late channel's prompt off by
+half the record's phase error in half-chips, and its 1 Hz DLL removes little
+of that within the run. That placement is computed from the record and the
+synthesizer and is the expected code error of the late channel.
 
 .. list-table::
    :header-rows: 1
@@ -2479,15 +2478,24 @@ Limits of ``top_dr``
   14 to 26 updates and was 3 to 6 Hz off at update 16, so a slow pull-in
   near a quarter cycle is expected. Channel 14's own initial phase error
   was not measured.
+* The four found searches reported phases 0.07 to 0.67 half-chips later
+  than the truth in the record's convention, none earlier. Lane j's chip 0
+  covers snapshot samples j and j + 1, centred on input samples 3j + 2 and
+  3j + 5 after the capture count, so the peak is expected about half a cell
+  after the convention's epoch. A handover would then start 0 to 3 samples
+  late (0.5 chip at most) rather than within 1.5 samples either way. The
+  tolerance of 2 half-chips hides this, and the late channel is compared
+  with its record's placement, so no test here fails on it.
 * The late channel's start sample is bounded by the handover rules, not
   computed exactly, and its code error is compared with the placement that
   its record gives rather than with zero.
 * Every adjustment is armed at least 2,000 samples ahead, so an arming
   write inside the 80 cycles before ``ADJ_AT`` and ``ADJ_CTRL.CANCEL`` are
   left to the ``time`` suite.
-* The run takes about 9 minutes of wall time on a loaded host, above the
-  aim of about 8 minutes for one suite. Two captures of 2 ms each and
-  about 6 ms of 1 ms loop updates before lock cannot be shortened while
+* The run took 436 s of wall time, and an earlier run of the same
+  scenario under a heavier load 532 s for the binary alone, against an aim
+  of about 8 minutes for one suite. Two captures of 2 ms each and about
+  6 ms of 1 ms loop updates before lock cannot be shortened while
   acquisition searches only whole codes.
 
 Top-level results
@@ -2521,8 +2529,8 @@ the load. Processor time is the user time of the run.
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
    * - ``make test-top_dr``
-     - 9 passed, 0 failed. 12.13 ms of samples (7.44 million cycles), 532 s
-       of wall time for the run of the binary. Phase errors of the four
+     - 9 passed, 0 failed. 12.13 ms of samples (7.44 million cycles), 436 s
+       of wall time, 407 s of processor time. Phase errors of the four
        found searches +0.07, +0.27, +0.67 and +0.66 half-chips. The late
        channel was active at 4.44 ms of samples and locked 6.69 ms later,
        with its prompt 0.33 chip behind the truth as its record's placement

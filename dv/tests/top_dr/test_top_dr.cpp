@@ -59,8 +59,8 @@ constexpr uint32_t PPS_WIDTH = 200;
 
 constexpr double CODE_TOLERANCE_CHIPS = 0.25;
 constexpr double DOPPLER_TOLERANCE_HZ = 25.0;
-// a handover is placed from a whole-cell phase, so it starts up to half a cell (0.25 chip) off, and the late channel
-// is compared with the placement that its record gives
+// a handover is placed from a whole-cell phase and starts up to a cell off, so the late channel is compared with the
+// placement that its record gives
 constexpr double PLACEMENT_TOLERANCE_CHIPS = 0.1;
 constexpr double HANDOVER_TOLERANCE_CHIPS = 0.5;
 constexpr uint32_t LOCK = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;
