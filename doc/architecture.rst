@@ -113,6 +113,10 @@ Storage
 Arrays larger than 4,096 bits go through the RAM wrappers ``drn_ram_sp`` and
 ``drn_ram_1r1w``. In simulation the wrappers hold a behavioural array. With
 ``DRN_ASAP7`` defined they tile the array over the ASAP7 SRAM macros, choosing
-the macro that wastes the fewest bits. The macros have no write mask, so every
+the macro that wastes the fewest bits among those that need at most 24
+macros for the array. The limit keeps the fanout of the address and write
+data within one cycle before placement, and it costs bits only on the frame
+sync ring, which takes 20 macros of 256 x 64 per bank instead of 60 of
+512 x 8. The macros have no write mask, so every
 write is a whole word, and the single-port macros need a stated port schedule
 wherever two users share one RAM.

@@ -148,8 +148,6 @@ Design weaknesses
   still counted, but in ``drn_corr`` rather than in the ring.
 * One ``SOFT_SHIFT`` serves every channel, so channels whose prompt
   amplitude after the shift is far from 10 decode with some loss.
-* The ring address of ``drn_fsync`` still fans out to the 60 macros of each
-  bank, which only the RAM wrapper could split.
 * The loop processor keeps additions of up to 50 bits in one cycle.
 * ``drn_mult`` registers its operands and then forms the whole product in
   its second stage, relying on retiming that the flow does not do. In the

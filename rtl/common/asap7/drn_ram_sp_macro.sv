@@ -20,14 +20,36 @@ module drn_ram_sp_macro #(
     return (a + b - 1) / b;
   endfunction
 
-  // smallest tiled bit count, then fewest macros
+  // smallest tiled bit count among the kinds that tile the array in at most
+  // MAX_TILES macros, then fewest macros. Above that count the address and
+  // write data fan out to too many macro pins for one cycle, so a larger kind
+  // that wastes bits is taken instead.
+  localparam int unsigned MAX_TILES = 24;
+
+  function automatic int unsigned tile_count(int unsigned k);
+    return ceil_div(WIDTH, KIND_BITS[k]) * ceil_div(DEPTH, KIND_WORDS[k]);
+  endfunction
+
+  function automatic bit any_within_limit();
+    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+      if (tile_count(k) <= MAX_TILES) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int unsigned pick_kind();
     int unsigned best = 0;
     longint unsigned best_bits = '1;
     int unsigned best_count = '1;
+    bit limited = any_within_limit();
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-      int unsigned count = ceil_div(WIDTH, KIND_BITS[k]) * ceil_div(DEPTH, KIND_WORDS[k]);
+      int unsigned count = tile_count(k);
       longint unsigned bits = longint'(count) * KIND_WORDS[k] * KIND_BITS[k];
+      if (limited && count > MAX_TILES) begin
+        continue;
+      end
       if (bits < best_bits || (bits == best_bits && count < best_count)) begin
         best = k;
         best_bits = bits;
