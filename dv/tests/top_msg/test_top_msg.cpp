@@ -8,12 +8,12 @@
 #include <vector>
 
 #include "Vdrn_top_small.h"
-#include "Vdrn_top_small___024root.h"
 #include "drn_frame.h"
 #include "drn_ldpc_code.h"
 #include "drn_ldpc_model.h"
 #include "drn_msg_model.h"
 #include "drn_pack.h"
+#include "drn_top_cases.h"
 #include "drn_top_env.h"
 #include "verilated.h"
 
@@ -26,9 +26,7 @@ constexpr int NUM_CHANNELS = 20;
 constexpr int CODE_LENGTH = 511;
 constexpr uint64_t SYMBOL_SAMPLES = 6 * CODE_LENGTH;
 constexpr int SPACING = 3;
-constexpr int SOFT_MAX = 31;
 constexpr int STREAM_SYMBOLS = 4096;
-constexpr int ARRIVING = 4;
 
 constexpr uint64_t MSG_BASE = 0x200000;
 constexpr int MSG_SIZE_LOG2 = 2;
@@ -40,20 +38,7 @@ constexpr int MASK_CHANNEL = 11;
 constexpr int SOW_CHANNEL = 14;
 constexpr int RETASK_CHANNEL = 17;
 
-const drn::Layout STATE_LAYOUT{
-    {"index", 10},   {"lap", 16},        {"staging", 42}, {"history", 16},         {"synced", 1},
-    {"polarity", 1}, {"sync_index", 10}, {"missed", 4},   {"failed", 4},           {"excluded", 1},
-    {"excluded_index", 10},              {"status", 12},  {"epoch_start", 26},     {"epoch_prev", 26},
-    {"candidates", 200}};
-
-uint64_t low26(int64_t value) { return uint64_t(value) & ((1ull << 26) - 1); }
-
-// a frame as software will see it, with its codeword's soft values for the decoder model
-struct Frame {
-  std::vector<uint8_t> message;
-  uint16_t status = 0;
-  std::vector<uint8_t> bits;
-};
+using Frame = drn::CaseFrame;
 
 struct Channel {
   int channel = 0;
@@ -78,120 +63,27 @@ struct MessageBench {
   std::vector<Expected> released;
   std::map<int, Channel> channels;
 
+  drn::FsyncBackdoor fsync{env.bench.top};
+
   drn::SignalSynth &synth() { return env.synths[0]; }
   drn::Satellite &sat(int n) { return synth().satellites[size_t(n)]; }
-  auto *root() { return env.bench.top.rootp; }
 
-  Frame make_frame(int type, uint32_t sow, bool crc_good) {
-    Frame frame;
-    drn::Message message = drn::make_message(type, sow, rng);
-    frame.message = message.bits;
-    if (!crc_good) frame.message[200] ^= 1;
-    frame.status = uint16_t(rng() & 0xfff);
-    auto symbols = drn::bits_to_symbols(frame.message);
-    auto codeword = code.encode(symbols);
-    frame.bits = drn::frame_bits(frame.status, codeword);
-    return frame;
-  }
+  Frame make_frame(int type, uint32_t sow, bool crc_good) { return drn::make_frame(code, rng, type, sow, crc_good); }
+  std::vector<uint8_t> next_frame_bits() { return drn::next_frame_bits(rng); }
+  drn::Bits read_state(int channel) { return fsync.read_state(channel); }
+  int next_index(int channel) { return fsync.next_index(channel); }
 
-  // the frame that follows: sync and status, then a random codeword
-  std::vector<uint8_t> next_frame_bits() {
-    drn::Symbols codeword(drn::LDPC_N);
-    for (auto &symbol : codeword) symbol = uint8_t(rng() & 63);
-    return drn::frame_bits(uint16_t(rng() & 0xfff), codeword);
-  }
-
-  // fsync state RAM and ring banks of the small build
-  drn::Bits read_state(int channel) {
-    auto &word = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_chan__DOT__u_state__DOT__g_flops__DOT__mem[channel];
-    drn::Bits bits = STATE_LAYOUT.make();
-    for (int w = 0; w < 12; w++) bits.word(w) = word[w];
-    return bits;
-  }
-
-  void write_state(int channel, const drn::Bits &bits) {
-    auto &word = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_chan__DOT__u_state__DOT__g_flops__DOT__mem[channel];
-    for (int w = 0; w < 12; w++) word[w] = bits.word(w) & (w == 11 ? 0x7ffffffu : 0xffffffffu);
-  }
-
-  int next_index(int channel) { return int(STATE_LAYOUT.get(read_state(channel), "index")); }
-
-  void write_ring_word(int channel, int word, uint64_t value) {
-    auto &even = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_ring__DOT__u_even__DOT__g_flops__DOT__mem;
-    auto &odd = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_ring__DOT__u_odd__DOT__g_flops__DOT__mem;
-    int addr = 64 * channel + word / 2;
-    if (word == 124 || word % 2 == 0) even[addr] = value;
-    if (word == 124 || word % 2 == 1) odd[addr] = value;
-  }
-
-  void write_delay(int channel, int64_t count, uint64_t epoch) {
-    auto &delay = root()->drn_top_small__DOT__u_top__DOT__u_fsync__DOT__u_chan__DOT__u_delay__DOT__g_flops__DOT__mem;
-    delay[16 * channel + int(count % 16)] = uint32_t(low26(int64_t(epoch)));
-  }
-
-  static int soft(uint8_t bit) { return bit ? -SOFT_MAX : SOFT_MAX; }
-
-  // synced on a frame at position i + 4 whose last four codeword symbols are still to arrive, or searching with
-  // one candidate at that frame's sync. Written between two symbols at the channel's next ring index i, with
-  // i = 1 mod 8 so that exactly one symbol is staged.
   void preload(int channel, int index, uint16_t seq, const Frame &frame, uint64_t rx_count, bool candidate) {
-    const int position = index + ARRIVING;
-    auto symbol_at = [&](int ring_index) { return frame.bits[size_t((ring_index - position + 2000) % 1000)]; };
-
-    drn::Bits state = STATE_LAYOUT.make();
-    STATE_LAYOUT.put(state, "index", uint64_t(index));
-    STATE_LAYOUT.put(state, "lap", uint64_t(uint16_t(seq + 1)));
-    uint64_t staging = 0;
-    int word_start = index & ~7;
-    for (int k = 0; k < index - word_start; k++)
-      staging |= uint64_t(soft(symbol_at(word_start + k)) & 63) << (6 * k);
-    STATE_LAYOUT.put(state, "staging", staging);
-    uint64_t history = 0;
-    for (int back = 1; back <= 16; back++) history |= uint64_t(symbol_at((index - back + 1000) % 1000)) << (back - 1);
-    STATE_LAYOUT.put(state, "history", history);
-    if (candidate) {
-      // candidate_t: valid, polarity, index, status, epoch; entry 0 in the low bits
-      uint64_t entry = 1ull << 49 | uint64_t((position + 15) % 1000) << 38 | uint64_t(frame.status) << 26 |
-                       low26(int64_t(rx_count));
-      STATE_LAYOUT.put(state, "candidates", entry);
-    } else {
-      STATE_LAYOUT.put(state, "synced", 1);
-      STATE_LAYOUT.put(state, "sync_index", uint64_t((position + 15) % 1000));
-    }
-    STATE_LAYOUT.put(state, "status", frame.status);
-    STATE_LAYOUT.put(state, "epoch_start", low26(int64_t(rx_count)));
-    STATE_LAYOUT.put(state, "epoch_prev", low26(int64_t(rx_count) - 1000 * int64_t(SYMBOL_SAMPLES)));
-    write_state(channel, state);
-
-    for (int word = 0; word < 125; word++) {
-      if (word == index / 8) continue;
-      uint64_t value = 0;
-      for (int k = 0; k < 8; k++) value |= uint64_t(soft(symbol_at(8 * word + k)) & 63) << (6 * k);
-      write_ring_word(channel, word, value);
-    }
-
-    // epochs of the last 16 symbol counts, spaced as the symbols are
-    int64_t next_count = int64_t(uint16_t(seq + 1)) * 1000 + index;
-    int64_t first = next_count + ARRIVING - 1000;
-    for (int64_t n = next_count - 16; n < next_count; n++)
-      write_delay(channel, n, uint64_t(int64_t(rx_count) + (n - first) * int64_t(SYMBOL_SAMPLES)));
+    fsync.preload(channel, index, seq, frame, rx_count, candidate);
   }
 
-  // stream symbols from count `from` on: the frame's last four codeword symbols, then `after`
   void plan_stream(const Channel &ch, int from, const Frame &frame, const std::vector<uint8_t> &after) {
-    auto &symbols = sat(ch.satellite).symbols;
-    long base = ch.first_symbol + from;
-    for (int k = 0; k < ARRIVING; k++) symbols[size_t(base + k)] = frame.bits[size_t(1000 - ARRIVING + k)];
-    for (size_t k = 0; k < after.size() && base + ARRIVING + long(k) < STREAM_SYMBOLS; k++)
-      symbols[size_t(base + ARRIVING + long(k))] = after[k];
+    drn::plan_stream(sat(ch.satellite), ch.first_symbol, from, frame, after);
   }
 
   // expected decoder and message outcome of a preloaded frame
   drn::MsgDecision expect(int channel, int gen, uint16_t seq, const Frame &frame, uint64_t rx_count) {
-    std::vector<std::array<int, 6>> values(drn::LDPC_N);
-    for (int m = 0; m < drn::LDPC_N; m++)
-      for (int b = 0; b < 6; b++) values[size_t(m)][size_t(5 - b)] = soft(frame.bits[size_t(drn::CODEWORD_OFFSET + 6 * m + b)]);
-    auto result = decoder.decode(values, false);
+    auto result = decoder.decode(drn::stored_codeword(frame, 0), false);
     drn::DecodedFrame decoded;
     decoded.channel = channel;
     decoded.gen = gen;
@@ -230,50 +122,7 @@ struct MessageBench {
 };
 
 drn::MsgEntry read_entry(MessageBench &b, uint64_t slot, bool &zero_tail) {
-  uint64_t addr = MSG_BASE + slot * DRN_MSG_ENTRY_BYTES;
-  uint64_t beat[16];
-  for (int k = 0; k < 16; k++) {
-    auto found = b.env.axi.memory.find(addr + 8 * uint64_t(k));
-    beat[k] = found == b.env.axi.memory.end() ? 0xdeadbeefdeadbeefull : found->second;
-  }
-  drn::MsgEntry entry;
-  entry.channel = int((beat[0] >> 16) & 0xff);
-  entry.gen = int((beat[0] >> 24) & 0xff);
-  entry.prn = int((beat[0] >> 32) & 0xff);
-  entry.type = int((beat[0] >> 40) & 0xff);
-  entry.status = uint16_t((beat[0] >> 48) & 0xffff);
-  entry.sow = uint32_t(beat[1]);
-  entry.iterations = int((beat[1] >> 32) & 0xff);
-  entry.flags = int((beat[1] >> 40) & 0xff);
-  entry.seq = uint16_t(beat[1] >> 48);
-  entry.rx_count = beat[2];
-  entry.bits.resize(drn::MESSAGE_BITS);
-  for (int i = 0; i < drn::MESSAGE_BITS; i++) {
-    int f = 511 - i;
-    entry.bits[size_t(i)] = uint8_t((beat[8 + f / 64] >> (f % 64)) & 1);
-  }
-  zero_tail = (beat[0] & 0xffff) == DRN_MSG_MARKER && !(beat[3] | beat[4] | beat[5] | beat[6] | beat[7]) &&
-              !(beat[8] & ((1ull << 26) - 1));
-  return entry;
-}
-
-std::string entry_diff(const drn::MsgEntry &seen, const drn::MsgEntry &want) {
-  std::string text;
-  auto field = [&](const char *name, uint64_t a, uint64_t b) {
-    if (a != b) text += format(" %s %llu/%llu", name, (unsigned long long)a, (unsigned long long)b);
-  };
-  field("channel", seen.channel, want.channel);
-  field("gen", seen.gen, want.gen);
-  field("prn", seen.prn, want.prn);
-  field("type", seen.type, want.type);
-  field("status", seen.status, want.status);
-  field("sow", seen.sow, want.sow);
-  field("iterations", seen.iterations, want.iterations);
-  field("flags", seen.flags, want.flags);
-  field("seq", seen.seq, want.seq);
-  field("rx_count", seen.rx_count, want.rx_count);
-  if (seen.bits != want.bits) text += " payload";
-  return text.empty() ? text : " (seen/expected)" + text;
+  return drn::read_message_entry(b.env.axi, MSG_BASE, slot, zero_tail);
 }
 
 }  // namespace
@@ -363,7 +212,7 @@ int main(int argc, char **argv) {
     for (const auto &candidate : seen)
       if (candidate.channel == want.channel && candidate.seq == want.seq) entry = &candidate;
     if (!check.expect(entry != nullptr, format("no entry for channel %d seq %u", want.channel, want.seq))) return;
-    std::string diff = entry_diff(*entry, want);
+    std::string diff = drn::entry_diff(*entry, want);
     check.expect(diff.empty(), format("channel %d seq %u:%s", want.channel, want.seq, diff.c_str()));
   };
   auto model_entry = [&](int channel, uint16_t seq) -> const drn::MsgEntry * {
@@ -653,9 +502,9 @@ int main(int argc, char **argv) {
                    format("good channel state %08x after the sync pattern in its data", state));
       check.expect(syncs == 1 && misses == 0, format("SYNC_COUNT %u MISS_LOSS_COUNT %u", syncs, misses));
       auto raw_state = b.read_state(GOOD_CHANNEL);
-      check.expect(STATE_LAYOUT.get(raw_state, "sync_index") == 5 + 15 && STATE_LAYOUT.get(raw_state, "missed") == 0,
-                   format("sync index %llu missed %llu", (unsigned long long)STATE_LAYOUT.get(raw_state, "sync_index"),
-                          (unsigned long long)STATE_LAYOUT.get(raw_state, "missed")));
+      check.expect(drn::fsync_state_layout().get(raw_state, "sync_index") == 5 + 15 && drn::fsync_state_layout().get(raw_state, "missed") == 0,
+                   format("sync index %llu missed %llu", (unsigned long long)drn::fsync_state_layout().get(raw_state, "sync_index"),
+                          (unsigned long long)drn::fsync_state_layout().get(raw_state, "missed")));
       env.finish(check, results, "sync_in_data");
     }
 
