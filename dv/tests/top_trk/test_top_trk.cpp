@@ -298,11 +298,17 @@ void slip_checks(TrackBench &b, SlipCase &slip, drn::Results &results) {
     check.expect((status & DRN_TRK_CHAN_ACTIVE) && (status & DRN_TRK_CHAN_SENSE) && (status & LOCKED) == LOCKED &&
                      int(DRN_TRK_CHAN_GEN(status)) == slip.gen,
                  format("tracking status %08x, active, locked and SENSE expected", status));
+    env.irq_path(check, DRN_IRQ_SLIP);
+    env.finish(check, results, "carrier_step_slip");
+  }
 
-    // carrier phase of the entries against the synthesizer, before and after the step
+  // carrier phase of the entries against the synthesizer, before and after the step
+  {
+    drn::Checker check;
     double reference = 0.0;
     int before = 0, raw_after = 0, corrected = 0, bad = 0;
-    uint64_t last_raw = 0, first_corrected = 0;
+    uint64_t last_raw = 0, first_corrected = 0, late_count = 0;
+    double late_offset = 0.0;
     bool order = true;
     for (const auto &entry : b.meas_entries()) {
       if (entry.channel != SLIP_CHANNEL || entry.gen != slip.gen || entry.count < slip.started.start + SLIP_PERIOD)
@@ -310,6 +316,10 @@ void slip_checks(TrackBench &b, SlipCase &slip, drn::Results &results) {
       double truth = slip.phase_before + s.doppler_hz * double(entry.count) / SAMPLE_RATE +
                      (entry.count >= slip.step_sample ? 0.5 : 0.0);
       double offset = drn::wrap(entry.carrier_cycles() - truth, 1.0);
+      if (!late_count && entry.count > slip.sync_end + 200) {
+        late_count = entry.count;
+        late_offset = offset;
+      }
       if (entry.count < slip.step_sample) {
         if (before == 0) reference = offset;
         before++;
@@ -327,6 +337,8 @@ void slip_checks(TrackBench &b, SlipCase &slip, drn::Results &results) {
     }
     std::printf("  carrier phase entries: %d before the step, %d after it uncorrected, %d corrected, %d off\n",
                 before, raw_after, corrected, bad);
+    std::printf("  phase minus truth %.3f cycle before the step, %.3f at %llu after the slip\n", reference, late_offset,
+                (unsigned long long)late_count);
     check.expect(before >= 3 && raw_after >= 3 && corrected >= 3 && bad == 0 && order,
                  format("%d entries before, %d uncorrected, %d corrected, %d off, in order %d", before, raw_after,
                         corrected, bad, order));
@@ -334,8 +346,7 @@ void slip_checks(TrackBench &b, SlipCase &slip, drn::Results &results) {
                  format("last uncorrected entry at %llu, first corrected at %llu, sync ends at %llu",
                         (unsigned long long)last_raw, (unsigned long long)first_corrected,
                         (unsigned long long)slip.sync_end));
-    env.irq_path(check, DRN_IRQ_SLIP);
-    env.finish(check, results, "carrier_step_slip");
+    env.finish(check, results, "slip_phase_correction");
   }
 
   {
