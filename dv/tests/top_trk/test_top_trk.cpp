@@ -447,6 +447,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
 
   uint32_t result = 0, phase = 0, doppler = 0;
   uint64_t capture = 0, age = 0, start = 0;
+  double placement = 0.0;
   {
     drn::Checker check;
     bool done = b.run_until([&] { return env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES) >= 1; }, 5 * drn::CYCLES_PER_MS);
@@ -468,6 +469,8 @@ void research_cases(TrackBench &b, drn::Results &results) {
     const int period = 2 * CODE_LENGTH;
     double truth = capture_phase(s, capture);
     double error = drn::wrap(double(phase) - truth, period);
+    // the start follows the reported phase, so its prompt trails the signal by half the phase error in chips
+    placement = -error / 2.0;
     double offset_hz = double(int32_t(doppler - HALF_BIN)) * NCO_HZ;
     std::printf("  re-search: result %08x phase %u (truth %.1f mod %d) doppler %u (%.2f Hz from the old one) capture "
                 "%llu age %llu, start expected at %llu\n",
@@ -581,8 +584,10 @@ void research_cases(TrackBench &b, drn::Results &results) {
       double doppler_error = entry.word_hz() - (old ? 0.0 : s.doppler_hz);
       if (entry.count < returning_start.start + CODE_PERIOD) continue;
       (old ? before : compared)++;
-      check.expect(std::fabs(code_error) <= 0.25, format("epoch %llu: code phase off by %.3f chips",
-                                                         (unsigned long long)entry.count, code_error));
+      double want = old ? 0.0 : placement;
+      check.expect(std::fabs(code_error - want) <= (old ? 0.25 : 0.1),
+                   format("epoch %llu: code phase off by %.3f chips, %.3f expected", (unsigned long long)entry.count,
+                          code_error, want));
       check.expect(std::fabs(doppler_error) <= 25, format("epoch %llu: carrier off by %.1f Hz",
                                                           (unsigned long long)entry.count, doppler_error));
     }
