@@ -2256,6 +2256,173 @@ edge is stamped with the latest tick at or before the cycle in which
        cycle. A flush with a queued job is in ``top_msg``.
      - flush while idle
 
+Top level tracking
+------------------
+
+The suites ``top_trk`` and ``top_sideband`` run ``drn_top_small`` from one
+test program, ``dv/tests/top_trk/test_top_trk.cpp``, which runs the cases of
+``top_sideband`` when it is given ``+sideband``. Each suite runs its cases as
+one scenario with every satellite on input 0. The acquisition searches whole
+10,230-chip codes only, so the re-search, release and sideband cases track
+full codes with 1 ms updates. Only the slip case uses a PRN cut to 511 chips,
+on the preload scaffolding of ``top_msg`` (``dv/tb/drn_top_cases.h``). The
+AXI slave accepts addresses 70 % and data 80 % of the cycles and answers
+after 0 to 24 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Reason
+   * - ``FLL_W0``, ``FLL_A0``, ``FLL_W1``, ``FLL_A1`` = 0
+     - The half-period prompts are 0 on the 511-chip code of the slip case,
+       and the sideband has to be found by the false-lock detector rather
+       than pulled off by the FLL.
+   * - ``FILTER`` with ``CN0_K`` and ``PL_K`` 0, ``PL_CONFIRM`` = 1
+       (2 in ``top_sideband``)
+     - Lock and loss are declared from single dumps within three updates. In
+       ``top_sideband`` phase lock needs two updates, so that the noise dumps
+       of the release case cannot clear its attempt count.
+   * - ``CL_THRESH`` = 160 (40 dB-Hz), ``CL_LIMIT`` = 1
+     - The first update below 40 dB-Hz loses lock. The slip channel reads
+       C/N0 13 dB low on its 0.05 ms dumps, so its satellite is at 63 dB-Hz,
+       the others at 54 dB-Hz.
+   * - ``MAX_ATTEMPTS`` = 1, ``HO_MARGIN`` = 3,069 samples
+     - One re-search per channel, and a handover start 0.05 ms after the
+       conversion plus whole code periods.
+   * - ``RESEARCH`` = 1, ``RESEARCH_THRESH`` alpha 20, beta 1.5
+     - A re-search capture of 2 ms. With N = 1 the 8,192 cells of a pass are
+       exponential on noise, so about 2.7 of them are expected above the
+       reset alpha of 8 times the floor, and a search for a lost satellite
+       could pass on noise. Alpha 20 puts that expectation at 2 x 10^-5.
+   * - Doppler 0, carrier phase 1/32 cycle
+     - The host starts are placed on the code phase and the carrier, as in
+       the short-code suites.
+   * - A returning satellite comes back 21,866 carrier NCO units (312.49 Hz)
+       higher
+     - A re-search capture is centred half a bin above the channel's
+       frequency, so a signal that returns at its old Doppler lies on the
+       edge between bins -1 and 0 and is handed over half a bin off. The
+       10 Hz PLL without FLL is not expected to pull that in within the run,
+       so the signal is placed on the centre of bin 0.
+   * - Its carrier phase is set when the re-search reports
+     - The start sample of the handover start is computed from the result
+       registers (phase, Doppler word, capture count and age) with the
+       conversion rules of the tracking chapter, and the carrier is placed
+       on the replica at that sample, because the 10 Hz PLL needs tens of
+       milliseconds to pull in an arbitrary phase.
+
+.. list-table:: ``top_trk``
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``setup``
+     - Register settings, both rings configured, no assertion in reset.
+     -
+   * - ``track_before_loss``
+     - Channels 3 and 15 (PRNs 3 and 7) reach code and phase lock. The
+       decoder table is loaded meanwhile.
+     - two 1 ms channels in lock
+   * - ``carrier_step_slip``
+     - Channel 8 on PRN 11 cut to 511 chips, preloaded with a frame at
+       position 5. The satellite's carrier turns by half a cycle a quarter
+       into symbol 5, the first sync symbol of the next frame. ``SLIP_COUNT``
+       and ``SLIPS`` are 1, frame sync stays synced with polarity 1 and no
+       missed sync, the channel keeps code and phase lock with ``SENSE``
+       set, and the slip interrupt reaches ``irq``.
+     - slip from a carrier step
+   * - ``slip_phase_correction``
+     - The carrier phase of channel 8's measurement entries (every 3,066
+       samples) minus the synthesizer's phase is constant before the step,
+       half a cycle off from the step to the slip, and back at its value
+       before the step from the first epoch after the end of the inverted
+       sync. Fails, see the known issues.
+     - half-cycle correction of the entries
+   * - ``message_after_slip``
+     - The frame before the step (sequence 40) and the next frame (sequence
+       42), preloaded after the slip with the polarity that frame sync holds
+       and completed by four symbols through the inverted carrier, are in
+       memory as the model decides them, the second with the polarity flag.
+     - message with polarity 1
+   * - ``loss_on_signal_removal``
+     - Channel 3's satellite is removed from the samples. Within three
+       updates the channel is inactive with the next generation,
+       ``ATTEMPTS`` is 1, ``LOSSES`` 1 and ``RELEASES`` 0, no release is
+       raised, and the loss interrupt reaches ``irq``.
+     - loss with an attempt left
+   * - ``research_handover``
+     - The re-search finds the returned satellite: FOUND with
+       ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
+       half-chips of the truth at its capture count, Doppler word 21,866
+       above the channel's within 10 Hz, capture after the loss. The
+       search-done and handover interrupts reach ``irq``.
+     - re-search handover
+   * - ``research_tracks``
+     - The handover start makes channel 3 active with the generation two
+       above the one before the loss, code lock follows, ``ATTEMPTS`` is
+       kept until phase lock, and no handover is discarded and no armed
+       start fails.
+     - handover start after a loss
+   * - ``research_phase_lock``
+     - Phase lock, and ``ATTEMPTS`` cleared by it.
+     - attempt count cleared
+   * - ``research_not_found``
+     - Channel 15 loses its satellite one update later, and the satellite
+       does not return. Its re-search reports NOT_FOUND with ``RESEARCH``
+       and without ``HANDED_OVER``, the channel stays inactive with
+       ``ATTEMPTS`` 1, ``LOSSES`` is 2 and ``RELEASES`` 0, and in the
+       0.5 ms after it no search, handover, release or armed-start failure
+       follows.
+     - re-search that finds nothing
+   * - ``research_entries``
+     - Measurement entries of channel 3 before the loss and from one code
+       period after the handover start: carrier word within 25 Hz of the
+       truth (0 Hz, then 312.49 Hz), and prompt code phase within 0.25 chip
+       of the truth before the loss. After the handover the prompt is
+       expected to trail the truth by half the search's phase error in chips
+       (0.3 chip in the recorded run), within 0.1 chip, because the start
+       follows the reported half-chip phase and the 1 Hz DLL does not pull
+       it in within the run.
+     - tracking after the re-search
+
+.. list-table:: ``top_sideband``
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``setup``
+     - Register settings, the measurement ring configured.
+     -
+   * - ``sideband_false_lock``
+     - Channel 6 on PRN 5 is started 500 Hz below its satellite, whose
+       carrier phase is placed so that the sideband's prompt lies on the I
+       axis, with ``FL_K`` 0 and ``FL_CONFIRM`` 1. Phase lock is declared on
+       the sideband at update 3, the second update at the filter bound of 2,
+       and the next update steps the carrier and clears phase lock. An entry in the middle of each of eight integrations
+       shows -500 Hz up to the integration after the step and 0 Hz (within
+       25 Hz) from the second after it, because an update's words take
+       effect at the next code epoch, and its lock field is set from the
+       integration after the lock to the step and clear after the step. The
+       channel stays active in its generation.
+     - false lock on the 500 Hz sideband
+   * - ``research_release``
+     - Channel 12 (PRN 9) loses its satellite after code lock. The
+       satellite returns for the re-search and leaves again before the
+       handover start. The first loss sets ``ATTEMPTS`` to 1, the re-search
+       hands over (FOUND, ``HANDED_OVER``, ``RESEARCH``), the start keeps
+       ``ATTEMPTS`` 1 with the generation two above the first, and when the
+       start loses lock on noise the channel is released: ``RELEASES`` 1,
+       ``LOSSES`` 2, generation three above the first, no further search in
+       the 0.5 ms after it, and the loss and release interrupts reach
+       ``irq``.
+     - release with the attempts spent
+
 Top level front end
 -------------------
 
@@ -2364,6 +2531,19 @@ the load. Processor time is the user time of the run.
        of wall time, 187 s of processor time. Search phase 13,202 against
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
+   * - ``make test-top_trk``
+     - 10 passed, 1 failed (``slip_phase_correction``). 10.59 ms of samples
+       (6.50 million cycles), 371 s of wall time, 351 s of processor time.
+       Loss one update after the removal, re-search phase 20,115 against
+       20,114.4 true, Doppler word 21,865, code and phase lock again at
+       10.10 ms, three updates after the handover's start sample (7.10 ms).
+       Entries after the slip are 0.469 cycle off the synthesizer's phase
+       where -0.031 cycle is expected.
+   * - ``make test-top_sideband``
+     - 3 passed, 0 failed. 10.62 ms of samples (6.52 million cycles), 653 s
+       of wall time, 440 s of processor time under a heavier load, with the
+       build. Carrier -500.0 Hz in integrations 0 and 1, -498.8 to -499.4 Hz
+       up to integration 5, then 0.8 and 1.4 Hz.
 
 Earlier runs of the same targets under a heavier load took 584 s of wall
 time and 129 s of processor time (``top_msg``) and 622 s and 243 s
@@ -2393,6 +2573,11 @@ environment's interrupt path check.
        ring advanced, message ring halted, half-cycle slip.
    * - ``top_large``
      - Search done, handover issued.
+   * - ``top_trk``
+     - Loss of code lock, search done and handover issued for a re-search,
+       half-cycle slip from a carrier step.
+   * - ``top_sideband``
+     - Loss of code lock, channel released after the last re-search.
 
 Not covered at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2406,10 +2591,10 @@ Not covered at the top level
   base chapter. ``drn_time_model`` is not run at the top level.
 * ``search_abort`` checks that the aborted search reports neither FOUND nor a
   handover, not the exact outcome code.
-* The loss of lock in ``top_ctl`` is on a PRN that is not in the signal. A
-  re-search that finds the signal again within the attempt limit, a loss
-  whose signal does not return, and the verification dwell are not written
-  at the top level.
+* The re-search cases of ``top_trk`` and ``top_sideband`` use one-window
+  re-search captures without a verification dwell, and the verification
+  dwell is not run at the top level. A satellite that returns at its old
+  Doppler, which the re-search hands over half a bin off, is not run.
 * ``cw_notch`` uses ``NOTCH_CFG.STEP`` 18. With the reset value 14 the model's
   zero on the same tone at 2 noise deviations wandered between 0.017 and
   0.071 rad per sample over 400,000 samples, too far for a convergence
