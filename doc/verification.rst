@@ -2540,10 +2540,11 @@ the load. Processor time is the user time of the run.
        Entries after the slip are 0.469 cycle off the synthesizer's phase
        where -0.031 cycle is expected.
    * - ``make test-top_sideband``
-     - 3 passed, 0 failed. 10.62 ms of samples (6.52 million cycles), 653 s
-       of wall time, 440 s of processor time under a heavier load, with the
-       build. Carrier -500.0 Hz in integrations 0 and 1, -498.8 to -499.4 Hz
-       up to integration 5, then 0.8 and 1.4 Hz.
+     - 3 passed, 0 failed. 10.62 ms of samples (6.52 million cycles), 365 s
+       of wall time, 347 s of processor time. Carrier -500.0 Hz in
+       integrations 0 and 1, -498.8 to -499.4 Hz up to integration 5, then
+       0.8 and 1.4 Hz. Both figures include the build of the suite from the
+       compiler cache.
 
 Earlier runs of the same targets under a heavier load took 584 s of wall
 time and 129 s of processor time (``top_msg``) and 622 s and 243 s
