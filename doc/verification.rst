@@ -2533,7 +2533,8 @@ the load. Processor time is the user time of the run.
        dropped, 13 compared.
    * - ``make test-top_trk``
      - 10 passed, 1 failed (``slip_phase_correction``). 10.59 ms of samples
-       (6.50 million cycles), 371 s of wall time, 351 s of processor time.
+       (6.50 million cycles), 371 s of wall time, 351 s of processor time,
+       with the build from the compiler cache.
        Loss one update after the removal, re-search phase 20,115 against
        20,114.4 true, Doppler word 21,865, code and phase lock again at
        10.10 ms, three updates after the handover's start sample (7.10 ms).
@@ -2543,8 +2544,7 @@ the load. Processor time is the user time of the run.
      - 3 passed, 0 failed. 10.62 ms of samples (6.52 million cycles), 365 s
        of wall time, 347 s of processor time. Carrier -500.0 Hz in
        integrations 0 and 1, -498.8 to -499.4 Hz up to integration 5, then
-       0.8 and 1.4 Hz. Both figures include the build of the suite from the
-       compiler cache.
+       0.8 and 1.4 Hz. The times include the build from the compiler cache.
 
 Earlier runs of the same targets under a heavier load took 584 s of wall
 time and 129 s of processor time (``top_msg``) and 622 s and 243 s
