@@ -340,8 +340,13 @@
 #define DRN_ACQ_REQ_HANDOVER (1u << 23)
 #define DRN_ACQ_REQ_CHANNEL(c) ((c) << 24)
 #define DRN_ACQ_OUTCOME(v) ((v) & 0x7u)
+#define DRN_ACQ_OUTCOME_NOT_FOUND 1u
 #define DRN_ACQ_OUTCOME_FOUND 2u
+#define DRN_ACQ_OUTCOME_VERIFIED 3u
+#define DRN_ACQ_OUTCOME_STALE 5u
 #define DRN_ACQ_RESULT_HANDED_OVER (1u << 5)
+#define DRN_ACQ_RESULT_RESEARCH (1u << 6)
+#define DRN_ACQ_RESULT_REUSED (1u << 7)
 #define DRN_ACQ_RESULT_PRN(v) (((v) >> 8) & 0x3Fu)
 #define DRN_ACQ_RESULT_CHANNEL(v) (((v) >> 16) & 0x7Fu)
 

@@ -41,10 +41,6 @@ constexpr uint32_t ACQ_MAX_AGE = 127000;
 constexpr uint32_t HANDOVER_MARGIN = 15345;
 constexpr uint64_t SEARCH_CYCLES = 3000000;
 
-constexpr uint32_t OUTCOME_NOT_FOUND = 1;
-constexpr uint32_t OUTCOME_VERIFIED = 3;
-constexpr uint32_t OUTCOME_STALE = 5;
-constexpr uint32_t RESULT_REUSED = 1u << 7;
 
 constexpr int HOST_CHANNEL = 14;
 constexpr int LATE_CHANNEL = 9;
@@ -329,7 +325,7 @@ void fresh_capture(DrBench &b, drn::Results &results) {
   b.capture = s.capture;
 
   b.expect_found(check, s, sat, "fresh search");
-  check.expect(DRN_ACQ_OUTCOME(s.result) == DRN_ACQ_OUTCOME_FOUND && !(s.result & RESULT_REUSED),
+  check.expect(DRN_ACQ_OUTCOME(s.result) == DRN_ACQ_OUTCOME_FOUND && !(s.result & DRN_ACQ_RESULT_REUSED),
                format("fresh search result %08x", s.result));
   check.expect(s.capture >= s.submit && s.capture < at && at < s.capture + CAPTURE_SAMPLES,
                format("step at %llu not inside the capture from %llu", (unsigned long long)at,
@@ -347,14 +343,14 @@ void reused_searches(DrBench &b, drn::Results &results) {
   Search found = b.search(present.code, 0, b.truth_phase(present, b.capture));
   b.finish_search(found);
   b.expect_found(check, found, present, "reused search");
-  check.expect(DRN_ACQ_OUTCOME(found.result) == DRN_ACQ_OUTCOME_FOUND && (found.result & RESULT_REUSED),
+  check.expect(DRN_ACQ_OUTCOME(found.result) == DRN_ACQ_OUTCOME_FOUND && (found.result & DRN_ACQ_RESULT_REUSED),
                format("reused search result %08x", found.result));
   check.expect(found.capture == b.capture, format("reused search capture %llu", (unsigned long long)found.capture));
 
   const auto &absent = b.codes[30];
   Search missing = b.search(absent, 0, -1);
   b.finish_search(missing);
-  check.expect(missing.done && DRN_ACQ_OUTCOME(missing.result) == OUTCOME_NOT_FOUND && (missing.result & RESULT_REUSED),
+  check.expect(missing.done && DRN_ACQ_OUTCOME(missing.result) == DRN_ACQ_OUTCOME_NOT_FOUND && (missing.result & DRN_ACQ_RESULT_REUSED),
                format("absent prn result %08x", missing.result));
 
   uint32_t captures = b.snap(DRN_SNAP_CAPTURES);
@@ -383,8 +379,8 @@ void stale_handover(DrBench &b, drn::Results &results) {
   uint32_t status = env.chan_status(STALE_CHANNEL);
 
   b.expect_found(check, s, sat, "stale search");
-  check.expect(DRN_ACQ_OUTCOME(s.result) == OUTCOME_STALE && !(s.result & DRN_ACQ_RESULT_HANDED_OVER) &&
-                   (s.result & RESULT_REUSED),
+  check.expect(DRN_ACQ_OUTCOME(s.result) == DRN_ACQ_OUTCOME_STALE && !(s.result & DRN_ACQ_RESULT_HANDED_OVER) &&
+                   (s.result & DRN_ACQ_RESULT_REUSED),
                format("stale search result %08x, STALE without handover expected", s.result));
   check.expect(s.capture == b.capture && s.age > ACQ_MAX_AGE && s.age <= s.finished - b.capture,
                format("capture %llu age %u against MAX_AGE %u", (unsigned long long)s.capture, s.age, ACQ_MAX_AGE));
@@ -416,7 +412,7 @@ void late_handover(DrBench &b, drn::Results &results) {
   double error = drn::wrap(double(s.phase) - b.truth_phase(sat, s.capture), HALF_CHIPS);
   int64_t doppler_error = int64_t(int32_t(s.doppler - drn::carrier_word(sat.doppler_hz)));
   std::printf("  phase error %.2f half-chips, doppler word error %lld\n", error, (long long)doppler_error);
-  check.expect(s.done && DRN_ACQ_OUTCOME(s.result) == OUTCOME_VERIFIED && (s.result & DRN_ACQ_RESULT_HANDED_OVER),
+  check.expect(s.done && DRN_ACQ_OUTCOME(s.result) == DRN_ACQ_OUTCOME_VERIFIED && (s.result & DRN_ACQ_RESULT_HANDED_OVER),
                format("late search result %08x, VERIFIED with handover expected", s.result));
   check.expect(DRN_ACQ_RESULT_CHANNEL(s.result) == LATE_CHANNEL &&
                    DRN_ACQ_RESULT_PRN(s.result) == uint32_t(sat.code.prn),
