@@ -222,6 +222,7 @@
 #define DRN_FE_NOTCH1_ZI 0x090u
 #define DRN_FE_NOTCH1_ZQ 0x094u
 #define DRN_FE_BLANK_RESUME 0x098u
+#define DRN_FE_BLANK_CLIP 0x09Cu
 #define DRN_FE_HIST_I(code) (0x100u + 4u * (code))
 #define DRN_FE_HIST_Q(code) (0x140u + 4u * (code))
 
@@ -235,6 +236,7 @@
 #define DRN_FE_BLANK_WINDOW_WORD(pre, post) ((pre) | ((post) << 8))
 #define DRN_FE_NOTCH_CFG_WORD(pole, step) ((pole) | ((step) << 8))
 #define DRN_FE_BLANK_RESUME_RESET 64u
+#define DRN_FE_BLANK_CLIP_RESET 12u
 
 #define DRN_FE_NOTCH_ZI(k) (0x088u + 8u * (k))
 #define DRN_FE_NOTCH_ZQ(k) (0x08Cu + 8u * (k))

@@ -266,6 +266,13 @@ ignore writes. On the small build only region 2 exists.
      - 64
      - Longest gap of non-candidates inside one run. A run, and a
        suspension by the cap, end after this many + 1 quiet samples.
+   * - 0x09C
+     - BLANK_CLIP
+     - 7:0
+     - RW
+     - 12
+     - Saturated samples in a row that make a sample clipped, so a
+       blank candidate. 0 leaves saturation out of the decision.
    * - 0x100 + 4b
      - HIST_I[b]
      - 19:0

@@ -133,8 +133,8 @@ The blanker compares the instantaneous power of each DC-removed sample with
 a programmable multiple of a running power estimate. Samples around a pulse
 are replaced by zero and flagged. It runs while ``CLEAN_EN`` and
 ``BLANK_EN`` are both 1. While it is disabled its estimate, run state,
-settle count and pending blank windows are held at 0 and no sample is
-blanked, but the delay line keeps running.
+settle count, saturated-sample count and pending blank windows are held at
+0 and no sample is blanked, but the delay line keeps running.
 
 Power and threshold. For sample j with DC-removed value e:
 
@@ -154,7 +154,17 @@ Arming. The blanker counts the samples it has seen since it was enabled
 (saturating at 65,535). Sample j is armed when that count, taken before j,
 is at least ``BLANK_SETTLE``, so the first ``BLANK_SETTLE`` samples after
 reset or enable are never blanked while E settles. A sample is a candidate
-when it is armed and over. ADC saturation plays no part in the decision.
+when it is armed and either over or clipped.
+
+Clipping. A pulse that drives the ADC into saturation loses most of its
+power to the clipping and can stay below the threshold, so long stretches of
+saturated codes count as pulses as well. A sample is saturated when its
+aligned I or Q code is -8 or +7 (the zero sample of an underrun is not). The
+blanker keeps the number of saturated samples in a row up to and including
+sample j (8 bits, stopping at 255). A sample that is not saturated sets it
+to 0. Sample j is clipped when ``BLANK_CLIP`` is not 0 and that number is at
+least ``BLANK_CLIP``. The number is kept from the first sample after reset or
+enable, armed or not.
 
 Runs and the cap. A run is a sequence of candidates in which at most
 ``BLANK_RESUME`` non-candidates separate two candidates. The run state (run
@@ -186,14 +196,18 @@ the dips of a pulse's power around the threshold near its edges. The two
 pulses of a DME pair are therefore separate runs, each with its own cap,
 and so are pulses of different pairs.
 
-Saturated codes are not candidates, because at a gain where noise reaches
-full scale often, saturation marks noise as much as pulses and would keep
-runs alive and blanking suspended. A pulse that drives the ADC into
-saturation is still blanked when its power crosses the threshold. At a
-gain so high that clipping keeps pulses within 10.8 dB of the mean noise
-power, ``BLANK_THRESH`` must be lowered to detect them. In Gaussian noise
-a sample crosses the threshold with probability exp(-``BLANK_THRESH`` / 16)
-(about 6 x 10^-6 at the reset value).
+In Gaussian noise a sample crosses the threshold with probability
+exp(-``BLANK_THRESH`` / 16) (about 6 x 10^-6 at the reset value). Noise that
+reaches full scale saturates samples singly or a few in a row, and a jammer
+that clips only at its peaks does the same. With the reset value of
+``BLANK_CLIP`` (12), noise that saturates one sample in three still makes a
+clipped sample with a probability of only about 2 x 10^-6, so saturated noise
+neither keeps a run alive nor joins two pulses into one run. The core of a
+clipped DME pulse saturates every sample for a few microseconds and is
+blanked whatever its power. A jammer that saturates nearly every sample is
+clipped throughout, reaches the cap and is then left unblanked like any
+lasting interferer. Saturated samples can be left out of the decision by
+writing 0 to ``BLANK_CLIP``.
 
 Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
 is a pulse and s = ``BLANK_SHIFT.EST`` otherwise:
@@ -480,7 +494,7 @@ Reset
 
 Reset clears the alignment state, the DC estimates, the NCO, the offset, the
 magnitude estimate, the statistics (accumulators, readable copies and
-``STAT_SEQ``), the blanker's delay line, estimate and run state, both
+``STAT_SEQ``), the blanker's delay line, estimate, run state and saturated-sample count, both
 notches' state, zero and pending step, the counters and the outputs, and
 loads the register reset values. The first accepted strobe of input 0
 after reset opens the first window.
