@@ -112,12 +112,12 @@ Cleaned sample
 --------------
 
 The cleaned sample c, with its blank flag, feeds both the correlator output
-and the snapshot path. While ``CLEAN_CTRL.CLEAN_EN`` is 0 (the reset state)
-c = e of the same sample and the flag is 0, and the pulse blanker and the
-notches hold their state cleared.
+and the snapshot path. For a sample governed by ``CLEAN_CTRL.CLEAN_EN`` = 0
+(the reset state) c = e of the same sample and the flag is 0, and the pulse
+blanker and the notches are cleared.
 
-While ``CLEAN_EN`` is 1, the c presented with sample n is the result of the
-blanker and the two notches for sample n - 17. The delay of 17 samples is
+For a sample n governed by ``CLEAN_EN`` = 1, the c presented with sample n
+is the result of the blanker and the two notches for sample n - 17. The delay of 17 samples is
 fixed whatever the other blanker and notch settings are, and it comes from
 the blanker's 16-entry delay line plus one sample of processing. Samples
 before the first sample after reset enter as zero. Setting or clearing
@@ -125,6 +125,23 @@ before the first sample after reset enter as zero. Setting or clearing
 snapshot path by 17 samples (about 2.8 chips), so it should be set before
 channels are started. The handover is not affected, because both paths see
 the same delay.
+
+Settings per sample. ``CLEAN_CTRL`` is taken once for every sample, in the
+cycle three cycles before the sample's tick, so a write answered in that
+cycle or earlier is seen. The value taken with sample n governs sample
+n + 1 as a whole: the choice of c or e on the correlator and snapshot paths
+alike, the blanker's decision on sample n + 1 and its blank window, and
+both notches. The first sample after reset is governed by the reset value.
+The lag of one sample is there because the notches filter the input of
+sample n + 1 while sample n is presented. A write made while no samples
+arrive is therefore first used by the second sample after the gap.
+
+A sample governed by ``BLANK_EN`` = 0 (or ``CLEAN_EN`` = 0) leaves the
+blanker cleared as described under Pulse blanker, and the pulses of earlier
+samples are forgotten. The first sample governed by both at 1 is decided
+from that cleared state and counts as the first sample of the settle time.
+Likewise a notch that is bypassed for a sample is left with f, w and d at 0,
+and the first sample for which it is enabled is filtered from f = w = d = 0.
 
 Pulse blanker
 -------------
@@ -164,7 +181,10 @@ blanker keeps the number of saturated samples in a row up to and including
 sample j (8 bits, stopping at 255). A sample that is not saturated sets it
 to 0. Sample j is clipped when ``BLANK_CLIP`` is not 0 and that number is at
 least ``BLANK_CLIP``. The number is kept from the first sample after reset or
-enable, armed or not.
+enable, armed or not. A pulse sample that is clipped also blanks the
+saturated samples before it in its row, as far as the delay line reaches
+(see Blank window), so a clipped pulse is blanked from its first saturated
+sample.
 
 Runs and the cap. A run is a sequence of candidates in which at most
 ``BLANK_RESUME`` non-candidates separate two candidates. The run state (run
@@ -221,8 +241,10 @@ step still moves the estimate. A candidate that is not a pulse (while
 suspended or at the cap) updates at the normal rate.
 
 Blank window. Output sample m is blanked when a pulse occurred at any
-sample j with m - ``BLANK_POST`` <= j <= m + ``BLANK_PRE`` (``BLANK_PRE``
-0 to 15). A blanked sample leaves the blanker with I = Q = 0 and its blank
+sample j with m - ``BLANK_POST`` <= j <= m + r_j. For a pulse that is not
+clipped r_j = ``BLANK_PRE`` (0 to 15). For a clipped pulse
+r_j = max(``BLANK_PRE``, min(s_j - 1, 15)), where s_j is the number of
+saturated samples in a row up to and including j. A blanked sample leaves the blanker with I = Q = 0 and its blank
 flag set. The flag travels with the sample through the notches to
 ``sample.blank``.
 
@@ -475,10 +497,11 @@ Soft controls
        This holds for any new length, including one below the count the
        running window has already reached.
    * - write of ``CLEAN_CTRL``
-     - ``CLEAN_EN`` selects the cleaned path as described above, from the
-       same sample as a write of ``CTRL`` would apply. A 0 in
-       ``BLANK_EN`` clears the blanker state, and a 1 starts the settle
-       count from 0. A 0 in a ``NOTCH_EN`` bit clears that notch's f, w and d.
+     - Taken with the next sample whose tick comes three or more cycles
+       after the cycle in which the write is answered, and applied to the
+       sample after it (see Settings per sample). A 0 in ``BLANK_EN``
+       clears the blanker state, and a 1 starts the settle count from 0.
+       A 0 in a ``NOTCH_EN`` bit clears that notch's f, w and d.
    * - write of a blanker or notch setting
      - Takes effect within one sample period. For a bit-exact comparison,
        change these settings only while the blanker or notch concerned is
