@@ -387,7 +387,7 @@ module drn_snap
 
   // counters; a write clears, keeping an event of the same cycle
   assign count_capture = state == ST_FINISH && !write_word && !cap_abort;
-  assign count_reuse   = state == ST_RESOLVE && reuse && !cap_abort;
+  assign count_reuse   = state == ST_RESOLVE && reuse && !if_write_request && !cap_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
