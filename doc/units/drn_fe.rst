@@ -150,8 +150,8 @@ The blanker compares the instantaneous power of each DC-removed sample with
 a programmable multiple of a running power estimate. Samples around a pulse
 are replaced by zero and flagged. It runs while ``CLEAN_EN`` and
 ``BLANK_EN`` are both 1. While it is disabled its estimate, run state,
-settle count, saturated-sample count and pending blank windows are held at
-0 and no sample is blanked, but the delay line keeps running.
+settle count, saturated-sample count, saturation rate and pending blank
+windows are held at 0 and no sample is blanked, but the delay line keeps running.
 
 Power and threshold. For sample j with DC-removed value e:
 
@@ -171,7 +171,7 @@ Arming. The blanker counts the samples it has seen since it was enabled
 (saturating at 65,535). Sample j is armed when that count, taken before j,
 is at least ``BLANK_SETTLE``, so the first ``BLANK_SETTLE`` samples after
 reset or enable are never blanked while E settles. A sample is a candidate
-when it is armed and either over or clipped.
+when it is armed and over, clipped or a rare saturation.
 
 Clipping. A pulse that drives the ADC into saturation loses most of its
 power to the clipping and can stay below the threshold, so long stretches of
@@ -185,6 +185,22 @@ enable, armed or not. A pulse sample that is clipped also blanks the
 saturated samples before it in its row, as far as the delay line reaches
 (see Blank window), so a clipped pulse is blanked from its first saturated
 sample.
+
+Saturation rate. Around the clipped core of a pulse, where its amplitude
+is near full scale, only some samples saturate. These are taken as
+candidates while saturation is otherwise rare. The blanker keeps the rate R
+of saturated samples (24 bits unsigned, 24 fraction bits, 0 after reset and
+enable). A saturated sample j is a rare saturation when ``BLANK_CLIP`` is
+not 0 and R * 64 < 2^24, with R as left by sample j - 1. After the decision on a sample that is not
+clipped, with sat = 1 for a saturated sample and 0 otherwise:
+
+.. code-block:: text
+
+   R = R + floor((sat * 2^24 - R) / 2^14)
+
+A clipped sample leaves R unchanged, so the cores of pulses do not count
+toward the rate. R is kept from the first sample after reset or enable,
+armed or not.
 
 Runs and the cap. A run is a sequence of candidates in which at most
 ``BLANK_RESUME`` non-candidates separate two candidates. The run state (run
@@ -217,17 +233,21 @@ pulses of a DME pair are therefore separate runs, each with its own cap,
 and so are pulses of different pairs.
 
 In Gaussian noise a sample crosses the threshold with probability
-exp(-``BLANK_THRESH`` / 16) (about 6 x 10^-6 at the reset value). Noise that
-reaches full scale saturates samples singly or a few in a row, and a jammer
-that clips only at its peaks does the same. With the reset value of
-``BLANK_CLIP`` (12), noise that saturates one sample in three still makes a
-clipped sample with a probability of only about 2 x 10^-6, so saturated noise
-neither keeps a run alive nor joins two pulses into one run. The core of a
-clipped DME pulse saturates every sample for a few microseconds and is
-blanked whatever its power. A jammer that saturates nearly every sample is
-clipped throughout, reaches the cap and is then left unblanked like any
-lasting interferer. Saturated samples can be left out of the decision by
-writing 0 to ``BLANK_CLIP``.
+exp(-``BLANK_THRESH`` / 16) (about 6 x 10^-6 at the reset value). At a gain
+where noise saturates fewer than one sample in 64 (a quantizer step of 0.4
+noise deviations or more), every saturated sample is a candidate, which
+blanks the edges of clipped pulses. At a higher gain R, which follows the
+rate with a time constant of 16,384 samples (0.27 ms), rises above 1/64 and
+only clipped samples are taken. Noise that reaches full scale saturates samples singly or a few in a
+row, and a jammer that clips only at its peaks does the same. With the
+reset value of ``BLANK_CLIP`` (12), noise that saturates one sample in three
+still makes a clipped sample with a probability of only about 2 x 10^-6, so
+saturated noise neither keeps a run alive nor joins two pulses into one run.
+The core of a clipped DME pulse saturates every sample for a few
+microseconds and is blanked whatever its power. A jammer that saturates
+nearly every sample is clipped throughout, reaches the cap and is then left
+unblanked like any lasting interferer. Writing 0 to ``BLANK_CLIP`` leaves
+saturation out of the decision, rare saturations included.
 
 Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
 is a pulse and s = ``BLANK_SHIFT.EST`` otherwise:
@@ -517,7 +537,8 @@ Reset
 
 Reset clears the alignment state, the DC estimates, the NCO, the offset, the
 magnitude estimate, the statistics (accumulators, readable copies and
-``STAT_SEQ``), the blanker's delay line, estimate, run state and saturated-sample count, both
+``STAT_SEQ``), the blanker's delay line, estimate, run state,
+saturated-sample count and saturation rate, both
 notches' state, zero and pending step, the counters and the outputs, and
 loads the register reset values. The first accepted strobe of input 0
 after reset opens the first window.
