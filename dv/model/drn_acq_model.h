@@ -30,8 +30,8 @@ struct AcqSettings {
   int partial_shift = 2;
   int power_shift = 5;
   int32_t drift = 5554;
-  uint16_t verify_alpha = 0x0400;
-  uint16_t edge_alpha = 0x0400;
+  uint16_t verify_alpha = 0x0280;
+  uint16_t edge_alpha = 0x0366;
   int edge_noncoh = 5;
   uint32_t max_age = 3069000;
 };

@@ -27,53 +27,6 @@ using drn::Bits;
 using drn::format;
 using drn::Layout;
 
-enum AcqReg : uint16_t {
-  ID = DRN_ID,
-  VERSION = DRN_VERSION,
-  CMD = 0x008,
-  STATUS = 0x00C,
-  REQ_CTRL = 0x010,
-  REQ_RANGE = 0x014,
-  REQ_NCO = 0x018,
-  REQ_THRESH = 0x01C,
-  REQ_TAPS = 0x020,
-  REQ_INIT = 0x024,
-  REQ_OUT = 0x028,
-  REQ_LENGTH = 0x02C,
-  SCALE = 0x040,
-  DRIFT = 0x044,
-  VERIFY = 0x048,
-  EDGE = 0x04C,
-  MAX_AGE = 0x050,
-  RESEARCH = 0x054,
-  RESEARCH_THRESH = 0x058,
-  CYCLES = 0x060,
-  SEARCHES = 0x064,
-  DROPS = 0x068,
-  RESULT = 0x080,
-  RESULT_PHASE = 0x084,
-  RESULT_DOPPLER = 0x088,
-  RESULT_PEAK = 0x08C,
-  RESULT_SECOND = 0x090,
-  RESULT_FLOOR = 0x094,
-  RESULT_COUNT_LO = 0x098,
-  RESULT_COUNT_HI = 0x09C,
-  RESULT_AGE = 0x0A0,
-};
-
-enum SnapReg : uint16_t {
-  SNAP_CTRL = DRN_SNAP_CTRL,
-  SNAP_MAX_AGE = DRN_SNAP_MAX_AGE,
-  SNAP_STATUS = DRN_SNAP_STATUS,
-  SNAP_CAPTURES = DRN_SNAP_CAPTURES,
-  SNAP_REUSES = DRN_SNAP_REUSES,
-  SNAP_ABORTS = DRN_SNAP_ABORTS,
-};
-
-constexpr uint32_t CMD_SUBMIT = 1;
-constexpr uint32_t CMD_ABORT = 2;
-constexpr uint32_t CMD_FLUSH = 4;
-
 inline const Layout &tick_layout() {
   static const Layout layout{{"valid", 1}, {"count", 64}};
   return layout;
@@ -458,19 +411,19 @@ class Harness {
     uint32_t ctrl = uint32_t(r.input) | uint32_t(r.prn) << 8 | uint32_t(r.noncoh & 15) << 16 | uint32_t(r.full) << 20 |
                     uint32_t(r.verify) << 21 | uint32_t(r.fresh) << 22 | uint32_t(r.handover) << 23 |
                     uint32_t(r.channel & 127) << 24;
-    regs.write(REQ_CTRL, ctrl);
-    regs.write(REQ_RANGE, uint32_t(r.start_phase & 0x7fff) | uint32_t(r.num_passes & 127) << 16);
-    regs.write(REQ_NCO, r.nco_offset);
-    regs.write(REQ_THRESH, uint32_t(r.alpha) | uint32_t(r.beta) << 16);
-    regs.write(REQ_TAPS, uint32_t(c.taps1) | uint32_t(c.taps2) << 16);
-    regs.write(REQ_INIT, uint32_t(c.init1) | uint32_t(c.init2) << 16);
-    regs.write(REQ_OUT, uint32_t(c.out1) | uint32_t(c.out2) << 16);
-    regs.write(REQ_LENGTH, uint32_t(c.trunc1) | uint32_t(c.length) << 16);
+    regs.write(DRN_ACQ_REQ_CTRL, ctrl);
+    regs.write(DRN_ACQ_REQ_RANGE, uint32_t(r.start_phase & 0x7fff) | uint32_t(r.num_passes & 127) << 16);
+    regs.write(DRN_ACQ_REQ_NCO, r.nco_offset);
+    regs.write(DRN_ACQ_REQ_THRESH, uint32_t(r.alpha) | uint32_t(r.beta) << 16);
+    regs.write(DRN_ACQ_REQ_TAPS, uint32_t(c.taps1) | uint32_t(c.taps2) << 16);
+    regs.write(DRN_ACQ_REQ_INIT, uint32_t(c.init1) | uint32_t(c.init2) << 16);
+    regs.write(DRN_ACQ_REQ_OUT, uint32_t(c.out1) | uint32_t(c.out2) << 16);
+    regs.write(DRN_ACQ_REQ_LENGTH, uint32_t(c.trunc1) | uint32_t(c.length) << 16);
   }
 
   drn::RegResult submit(const Search &s) {
     stage(s);
-    return regs.write(CMD, CMD_SUBMIT);
+    return regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
   }
 
   bool wait_done(int dones, uint64_t cycles) {
@@ -479,15 +432,15 @@ class Harness {
 
   Seen read_result() {
     Seen seen;
-    seen.result = regs.read(RESULT).data;
-    seen.phase = regs.read(RESULT_PHASE).data;
-    seen.doppler = regs.read(RESULT_DOPPLER).data;
-    seen.peak = regs.read(RESULT_PEAK).data;
-    seen.second = regs.read(RESULT_SECOND).data;
-    seen.floor = regs.read(RESULT_FLOOR).data;
-    seen.count = regs.read(RESULT_COUNT_LO).data | uint64_t(regs.read(RESULT_COUNT_HI).data) << 32;
-    seen.age = regs.read(RESULT_AGE).data;
-    seen.cycles = regs.read(CYCLES).data;
+    seen.result = regs.read(DRN_ACQ_RESULT).data;
+    seen.phase = regs.read(DRN_ACQ_RESULT_PHASE).data;
+    seen.doppler = regs.read(DRN_ACQ_RESULT_DOPPLER).data;
+    seen.peak = regs.read(DRN_ACQ_RESULT_PEAK).data;
+    seen.second = regs.read(DRN_ACQ_RESULT_SECOND).data;
+    seen.floor = regs.read(DRN_ACQ_RESULT_FLOOR).data;
+    seen.count = regs.read(DRN_ACQ_RESULT_COUNT_LO).data | uint64_t(regs.read(DRN_ACQ_RESULT_COUNT_HI).data) << 32;
+    seen.age = regs.read(DRN_ACQ_RESULT_AGE).data;
+    seen.cycles = regs.read(DRN_ACQ_CYCLES).data;
     return seen;
   }
 

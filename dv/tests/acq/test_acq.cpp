@@ -102,10 +102,10 @@ void compare_cells(const drn::AcqPass &pass, drn::Checker &check) {
 }
 
 void setup_settings(Acq &a) {
-  a.regs.write(acq::SCALE, uint32_t(a.settings.partial_shift) | uint32_t(a.settings.power_shift) << 8);
-  a.regs.write(acq::DRIFT, uint32_t(uint16_t(a.settings.drift)));
-  a.regs.write(acq::VERIFY, uint32_t(a.settings.verify_alpha) | uint32_t(a.settings.edge_alpha) << 16);
-  a.regs.write(acq::EDGE, uint32_t(a.settings.edge_noncoh));
+  a.regs.write(DRN_ACQ_SCALE, DRN_ACQ_SCALE_WORD(uint32_t(a.settings.partial_shift), uint32_t(a.settings.power_shift)));
+  a.regs.write(DRN_ACQ_DRIFT, uint32_t(uint16_t(a.settings.drift)));
+  a.regs.write(DRN_ACQ_VERIFY, DRN_ACQ_VERIFY_WORD(uint32_t(a.settings.verify_alpha), uint32_t(a.settings.edge_alpha)));
+  a.regs.write(DRN_ACQ_EDGE, uint32_t(a.settings.edge_noncoh));
 }
 
 void registers(Acq &a, drn::Results &results) {
@@ -114,17 +114,17 @@ void registers(Acq &a, drn::Results &results) {
     uint16_t offset;
     uint32_t value;
   };
-  const Expect resets[] = {{acq::ID, DRN_ID_VALUE(DRN_REGION_ACQ)}, {acq::VERSION, DRN_VERSION_VALUE},     {acq::STATUS, 0},
-                           {acq::SCALE, 0x0502},         {acq::DRIFT, 0x15B2},           {acq::VERIFY, 0x03660280},
-                           {acq::EDGE, 5},               {acq::MAX_AGE, 3069000},        {acq::RESEARCH, 4},
-                           {acq::RESEARCH_THRESH, 0x01800800}, {acq::CYCLES, 0},         {acq::SEARCHES, 0},
-                           {acq::DROPS, 0},              {acq::RESULT, 0}};
+  const Expect resets[] = {{DRN_ID, DRN_ID_VALUE(DRN_REGION_ACQ)}, {DRN_VERSION, DRN_VERSION_VALUE},     {DRN_ACQ_STATUS, 0},
+                           {DRN_ACQ_SCALE, 0x0502},         {DRN_ACQ_DRIFT, 0x15B2},           {DRN_ACQ_VERIFY, 0x03660280},
+                           {DRN_ACQ_EDGE, 5},               {DRN_ACQ_MAX_AGE, 3069000},        {DRN_ACQ_RESEARCH, 4},
+                           {DRN_ACQ_RESEARCH_THRESH, 0x01800800}, {DRN_ACQ_CYCLES, 0},         {DRN_ACQ_SEARCHES, 0},
+                           {DRN_ACQ_DROPS, 0},              {DRN_ACQ_RESULT, 0}};
   for (const auto &e : resets) {
     auto r = a.regs.read(e.offset);
     check.expect(r.done && !r.error && r.data == e.value,
                  format("offset %03x reads %08x (error %d), expected %08x", e.offset, r.data, r.error, e.value));
   }
-  auto ro = a.regs.write(acq::ID, 0);
+  auto ro = a.regs.write(DRN_ID, 0);
   check.expect(ro.done && ro.error, "write to ID not refused");
   auto unmapped = a.regs.read(DRN_REGION_SIZE - 4);
   check.expect(unmapped.done && unmapped.error, "unmapped read not refused");
@@ -154,7 +154,7 @@ void bit_exact(Acq &a, drn::Results &results) {
   a.env.clear_log();
   acq::probe().clear_logs();
   a.stage(s);
-  auto submitted = a.regs.write(acq::CMD, acq::CMD_SUBMIT);
+  auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
   // generation changes after queueing must not reach the record
   a.set_gen(5, 0x5B);
   bool ran = check.expect(submitted.done && !submitted.error, "submit refused") &&
@@ -246,7 +246,7 @@ struct SnapPredict {
 // one short search and the reuse decision drn_snap took for it
 void reuse_case(Acq &a, drn::Results &results, SnapPredict &predict, const char *name, Search s, bool expect_reuse) {
   drn::Checker check;
-  uint32_t reuses_before = a.snap_access(false, acq::SNAP_REUSES, 0).data;
+  uint32_t reuses_before = a.snap_access(false, DRN_SNAP_REUSES, 0).data;
   drn::AcqResult model;
   Seen seen;
   bool ran = run_search(a, s, check, model, seen);
@@ -256,7 +256,7 @@ void reuse_case(Acq &a, drn::Results &results, SnapPredict &predict, const char 
     check.expect(predicted == expect_reuse, "test sequence does not set up the intended case");
     check.expect(event.reused == expect_reuse, format("reused %d, expected %d", event.reused, expect_reuse));
     check.expect(a.env.starts == (expect_reuse ? 0 : 1), format("%d capture starts", a.env.starts));
-    uint32_t reuses = a.snap_access(false, acq::SNAP_REUSES, 0).data;
+    uint32_t reuses = a.snap_access(false, DRN_SNAP_REUSES, 0).data;
     check.expect(reuses - reuses_before == (expect_reuse ? 1u : 0u), "REUSES counter");
     predict.served(event);
   }
@@ -266,7 +266,7 @@ void reuse_case(Acq &a, drn::Results &results, SnapPredict &predict, const char 
 // DR-5: snapshot reuse and the cases that must capture again
 void reuse(Acq &a, drn::Results &results) {
   SnapPredict predict;
-  a.snap_access(true, acq::SNAP_CTRL, DRN_SNAP_CTRL_INVALIDATE);
+  a.snap_access(true, DRN_SNAP_CTRL, DRN_SNAP_CTRL_INVALIDATE);
   for (int input = 0; input < 3; input++) a.signal(input, 11 + input, 46, -3000 + 2500 * input, 97.0 * input, 50 + input);
   auto make = [&](int prn, int noncoh, int input, bool fresh) {
     Search s = a.search(prn, noncoh, 0, 1);
@@ -285,30 +285,30 @@ void reuse(Acq &a, drn::Results &results) {
   reuse_case(a, results, predict, "reuse_fresh", make(15, 1, 1, true), false);
 
   // age: a short MAX_AGE in drn_snap, and a wait past it
-  a.snap_access(true, acq::SNAP_MAX_AGE, 150000);
+  a.snap_access(true, DRN_SNAP_MAX_AGE, 150000);
   predict.max_age = 150000;
   a.bench.step(1'600'000);
   reuse_case(a, results, predict, "reuse_too_old", make(16, 1, 1, false), false);
-  a.snap_access(true, acq::SNAP_MAX_AGE, 30690000);
+  a.snap_access(true, DRN_SNAP_MAX_AGE, 30690000);
   predict.max_age = 30690000;
 
   // abort in mid-capture clears the description, so the next request captures again
   {
     drn::Checker check;
     a.env.clear_log();
-    uint32_t aborts_before = a.snap_access(false, acq::SNAP_ABORTS, 0).data;
+    uint32_t aborts_before = a.snap_access(false, DRN_SNAP_ABORTS, 0).data;
     auto submitted = a.submit(make(17, 1, 1, true));
     check.expect(submitted.done && !submitted.error, "submit refused");
     check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 400000), "capture never started");
     a.bench.step(20000);
-    a.regs.write(acq::CMD, acq::CMD_ABORT);
+    a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
     check.expect(a.wait_done(1, 1'000'000), "no evt_done after abort");
     a.bench.step(4);
     Seen seen = a.read_result();
     check.expect(seen.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", seen.outcome()));
     check.expect(a.env.abort_pulses == 1, format("%d cap_abort cycles", a.env.abort_pulses));
-    check.expect(a.snap_access(false, acq::SNAP_ABORTS, 0).data - aborts_before == 1, "ABORTS counter");
-    check.expect((a.snap_access(false, acq::SNAP_STATUS, 0).data & DRN_SNAP_STATUS_VALID) == 0, "description still valid");
+    check.expect(a.snap_access(false, DRN_SNAP_ABORTS, 0).data - aborts_before == 1, "ABORTS counter");
+    check.expect((a.snap_access(false, DRN_SNAP_STATUS, 0).data & DRN_SNAP_STATUS_VALID) == 0, "description still valid");
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
     predict.valid = false;
     results.check("reuse_abort_setup", check.ok(), check.why());
@@ -322,7 +322,7 @@ void reuse_if_change(Acq &a, drn::Results &results) {
   drn::Checker check;
   const double doppler = 1800.0;
   const double if_step = 2500.0;
-  a.snap_access(true, acq::SNAP_CTRL, DRN_SNAP_CTRL_INVALIDATE);
+  a.snap_access(true, DRN_SNAP_CTRL, DRN_SNAP_CTRL_INVALIDATE);
   a.signal(0, 19, 48, doppler, 5555.5, 81);
   a.env.if_words[0] = 0;
   Search first = a.search(20, 2, 1000, 1);
@@ -380,8 +380,8 @@ void abort_case(Acq &a, drn::Results &results, bool in_replay, const char *name)
     a.bench.step(30000);
   }
     a.stage(next);
-  auto abort = a.regs.write(acq::CMD, acq::CMD_ABORT);
-  auto submit = a.regs.write(acq::CMD, acq::CMD_SUBMIT);
+  auto abort = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+  auto submit = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
   check.expect(abort.done && !abort.error && submit.done && !submit.error, "abort or submit refused");
   check.expect(a.wait_done(1, 6'000'000), "no evt_done after abort");
   a.bench.step(4);
@@ -446,18 +446,18 @@ void queue_full(Acq &a, drn::Results &results) {
   running.request.fresh = true;
   a.env.clear_log();
   check.expect(!a.submit(running).error, "first submit refused");
-  check.expect(a.bench.wait_for([&] { return (a.regs.read(acq::STATUS).data & 1) != 0; }, 100), "never busy");
+  check.expect(a.bench.wait_for([&] { return (a.regs.read(DRN_ACQ_STATUS).data & 1) != 0; }, 100), "never busy");
   for (int n = 0; n < 8; n++) check.expect(!a.submit(a.search(41 + n, 1, 0, 1)).error, format("submit %d refused", n));
-  uint32_t status = a.regs.read(acq::STATUS).data;
-  check.expect((status & 3) == 3 && ((status >> 16) & 15) == 8, format("STATUS %08x with eight queued", status));
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  check.expect((status & 3) == 3 && DRN_ACQ_STATUS_QUEUED(status) == 8, format("STATUS %08x with eight queued", status));
   auto refused = a.submit(a.search(50, 1, 0, 1));
   check.expect(refused.done && refused.error, "ninth submit accepted");
-  check.expect(((a.regs.read(acq::STATUS).data >> 16) & 15) == 8, "ninth request queued");
+  check.expect(DRN_ACQ_STATUS_QUEUED(a.regs.read(DRN_ACQ_STATUS).data) == 8, "ninth request queued");
 
-  auto flush = a.regs.write(acq::CMD, acq::CMD_FLUSH);
+  auto flush = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH);
   check.expect(flush.done && !flush.error, "flush refused");
-  status = a.regs.read(acq::STATUS).data;
-  check.expect((status & 2) == 0 && ((status >> 16) & 15) == 0, format("STATUS %08x after flush", status));
+  status = a.regs.read(DRN_ACQ_STATUS).data;
+  check.expect((status & 2) == 0 && DRN_ACQ_STATUS_QUEUED(status) == 0, format("STATUS %08x after flush", status));
 
   struct Bad {
     const char *what;
@@ -465,27 +465,27 @@ void queue_full(Acq &a, drn::Results &results) {
     uint32_t command;
   };
   const Bad bads[] = {
-      {"N of 0", [](Search &s) { s.request.noncoh = 0; }, acq::CMD_SUBMIT},
-      {"N of 11", [](Search &s) { s.request.noncoh = 11; }, acq::CMD_SUBMIT},
-      {"start 20,460", [](Search &s) { s.request.start_phase = 20460; }, acq::CMD_SUBMIT},
-      {"zero passes", [](Search &s) { s.request.num_passes = 0; }, acq::CMD_SUBMIT},
-      {"channel 20", [](Search &s) { s.request.handover = true; s.request.channel = 20; }, acq::CMD_SUBMIT},
-      {"code length 10,229", [](Search &s) { s.code.length = 10229; }, acq::CMD_SUBMIT},
-      {"FLUSH with SUBMIT", [](Search &) {}, acq::CMD_SUBMIT | acq::CMD_FLUSH},
+      {"N of 0", [](Search &s) { s.request.noncoh = 0; }, DRN_ACQ_CMD_SUBMIT},
+      {"N of 11", [](Search &s) { s.request.noncoh = 11; }, DRN_ACQ_CMD_SUBMIT},
+      {"start 20,460", [](Search &s) { s.request.start_phase = 20460; }, DRN_ACQ_CMD_SUBMIT},
+      {"zero passes", [](Search &s) { s.request.num_passes = 0; }, DRN_ACQ_CMD_SUBMIT},
+      {"channel 20", [](Search &s) { s.request.handover = true; s.request.channel = 20; }, DRN_ACQ_CMD_SUBMIT},
+      {"code length 10,229", [](Search &s) { s.code.length = 10229; }, DRN_ACQ_CMD_SUBMIT},
+      {"FLUSH with SUBMIT", [](Search &) {}, DRN_ACQ_CMD_SUBMIT | DRN_ACQ_CMD_FLUSH},
   };
   for (const auto &bad : bads) {
     Search s = a.search(51, 1, 0, 1);
     bad.edit(s);
     a.stage(s);
-    auto r = a.regs.write(acq::CMD, bad.command);
+    auto r = a.regs.write(DRN_ACQ_CMD, bad.command);
     check.expect(r.done && r.error, format("submit with %s accepted", bad.what));
-    check.expect(((a.regs.read(acq::STATUS).data >> 16) & 15) == 0, format("submit with %s queued", bad.what));
+    check.expect(DRN_ACQ_STATUS_QUEUED(a.regs.read(DRN_ACQ_STATUS).data) == 0, format("submit with %s queued", bad.what));
   }
 
-  a.regs.write(acq::CMD, acq::CMD_ABORT);
+  a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
   check.expect(a.wait_done(1, 20'000'000), "no evt_done after abort");
   a.bench.step(20);
-  check.expect((a.regs.read(acq::STATUS).data & 1) == 0, "busy after abort with an empty queue");
+  check.expect((a.regs.read(DRN_ACQ_STATUS).data & 1) == 0, "busy after abort with an empty queue");
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
   results.check("queue_full", check.ok(), check.why());
 }
@@ -562,7 +562,7 @@ void research(Acq &a, drn::Results &results) {
 
   {
     drn::Checker check;
-    uint32_t drops = a.regs.read(acq::DROPS).data;
+    uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
     a.set_gen(6, 4);
     Search s = research_search(a, 26, 6, 0.0);
     s.request.gen = 3;
@@ -570,7 +570,7 @@ void research(Acq &a, drn::Results &results) {
     drive_research(a, s, s.request.nco_offset);
     a.bench.step(20000);
     check.expect(a.env.captures.empty() && a.env.evt_dones == 0, "stale re-search was searched");
-    uint32_t now = a.regs.read(acq::DROPS).data;
+    uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
     check.expect((now >> 16) - (drops >> 16) == 1 && (now & 0xffff) == (drops & 0xffff),
                  format("DROPS %08x after %08x", now, drops));
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
@@ -579,7 +579,7 @@ void research(Acq &a, drn::Results &results) {
 
   {
     drn::Checker check;
-    uint32_t drops = a.regs.read(acq::DROPS).data;
+    uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
     a.signal(0, 27, 0, 0, 0, 403);
     Search host = a.search(27, 1, 0, 1);
     host.request.fresh = true;
@@ -589,9 +589,9 @@ void research(Acq &a, drn::Results &results) {
     Search s = research_search(a, 28, 7, -700.0);
     drive_research(a, s, s.request.nco_offset);
     drive_research(a, s, s.request.nco_offset);
-    uint32_t status = a.regs.read(acq::STATUS).data;
-    check.expect(((status >> 16) & 15) == 1, format("STATUS %08x with one re-search queued", status));
-    uint32_t now = a.regs.read(acq::DROPS).data;
+    uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+    check.expect(DRN_ACQ_STATUS_QUEUED(status) == 1, format("STATUS %08x with one re-search queued", status));
+    uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
     check.expect((now & 0xffff) - (drops & 0xffff) == 1, format("DROPS %08x after %08x", now, drops));
     check.expect(a.wait_done(2, 20'000'000), "queued re-search never finished");
     a.bench.step(4);
@@ -623,9 +623,9 @@ void reset_mid_search(Acq &a, drn::Results &results) {
   a.bench.top.clk = 0;
   a.bench.top.eval();
   check.expect(a.bench.top.research_ready == 0, "research_ready high in the first cycle after reset");
-  auto status = a.regs.read(acq::STATUS);
+  auto status = a.regs.read(DRN_ACQ_STATUS);
   check.expect(status.done && !status.error && status.data == 0, format("STATUS %08x after reset", status.data));
-  check.expect(a.regs.read(acq::RESULT).data == 0 && a.regs.read(acq::SEARCHES).data == 0, "results survive reset");
+  check.expect(a.regs.read(DRN_ACQ_RESULT).data == 0 && a.regs.read(DRN_ACQ_SEARCHES).data == 0, "results survive reset");
   setup_settings(a);
 
   a.env.clear_log();
@@ -655,7 +655,7 @@ void stale_capture(Acq &a, drn::Results &results) {
   Search first = a.search(35, 1, 0, 1);
   first.request.fresh = true;
   first.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
-  a.regs.write(acq::MAX_AGE, 100000);
+  a.regs.write(DRN_ACQ_MAX_AGE, 100000);
   a.settings.max_age = 100000;
   drn::Checker setup;
   drn::AcqResult model;
@@ -691,7 +691,7 @@ void stale_capture(Acq &a, drn::Results &results) {
     }
     results.check(verify ? "old_capture_verified" : "old_capture_stale", check.ok(), check.why());
   }
-  a.regs.write(acq::MAX_AGE, 3069000);
+  a.regs.write(DRN_ACQ_MAX_AGE, 3069000);
   a.settings.max_age = 3069000;
   a.env.signals[0].others.clear();
 }
@@ -710,6 +710,9 @@ int main(int argc, char **argv) {
     a.bench.step(200);
     results.check("reset_quiet", a.bench.new_errors() == 0, "assertion failed in the design after reset");
     registers(a, results);
+    // dwells at alpha 4.0, above the reset values, so that the noise-only searches keep a margin from a false dwell
+    a.settings.verify_alpha = 0x0400;
+    a.settings.edge_alpha = 0x0400;
     setup_settings(a);
     if (want("bit_exact")) bit_exact(a, results);
     if (want("doppler")) {

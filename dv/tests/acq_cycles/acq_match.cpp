@@ -44,8 +44,8 @@ void match_one(Acq &a, drn::Results &results, const drn::AcqTrialOptions &option
   a.env.set_count(1000);
   a.bench.step(16);
   a.bench.new_errors();
-  a.regs.write(acq::VERIFY, uint32_t(trial.settings.verify_alpha) | uint32_t(trial.settings.edge_alpha) << 16);
-  a.regs.write(acq::EDGE, uint32_t(trial.settings.edge_noncoh));
+  a.regs.write(DRN_ACQ_VERIFY, DRN_ACQ_VERIFY_WORD(uint32_t(trial.settings.verify_alpha), uint32_t(trial.settings.edge_alpha)));
+  a.regs.write(DRN_ACQ_EDGE, uint32_t(trial.settings.edge_noncoh));
   a.settings = trial.settings;
   a.env.signals[0] = trial.source;
   a.env.plan_missed = 0;

@@ -40,6 +40,30 @@ void full_search(Acq &a, drn::Results &results, const char *name, int prn, doubl
   results.check(format("%s_cycles", name), cycles.ok(), cycles.why());
 }
 
+// the model's default settings are the register reset values, and the dwell thresholds are written as well
+void settings(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  const drn::AcqSettings &s = a.settings;
+  const struct {
+    uint16_t offset;
+    uint32_t value;
+  } expected[] = {
+      {DRN_ACQ_SCALE, DRN_ACQ_SCALE_WORD(uint32_t(s.partial_shift), uint32_t(s.power_shift))},
+      {DRN_ACQ_DRIFT, uint32_t(uint16_t(s.drift))},
+      {DRN_ACQ_VERIFY, DRN_ACQ_VERIFY_WORD(uint32_t(s.verify_alpha), uint32_t(s.edge_alpha))},
+      {DRN_ACQ_EDGE, uint32_t(s.edge_noncoh)},
+      {DRN_ACQ_MAX_AGE, s.max_age},
+  };
+  for (const auto &e : expected) {
+    auto r = a.regs.read(e.offset);
+    check.expect(r.done && !r.error && r.data == e.value,
+                 format("offset %03x reads %08x after reset, model settings %08x", e.offset, r.data, e.value));
+  }
+  a.regs.write(DRN_ACQ_VERIFY, DRN_ACQ_VERIFY_WORD(uint32_t(s.verify_alpha), uint32_t(s.edge_alpha)));
+  a.regs.write(DRN_ACQ_EDGE, uint32_t(s.edge_noncoh));
+  results.check("settings", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -51,6 +75,7 @@ int main(int argc, char **argv) {
     a.reset();
     a.bench.step(16);
     a.bench.new_errors();
+    settings(a, results);
     full_search(a, results, "full_search", 9, 3100.0, 1);
     full_search(a, results, "full_search_edge", 10, -9900.0, 2);
   } catch (const drn::Watchdog &stop) {
