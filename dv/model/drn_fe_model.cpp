@@ -1,5 +1,6 @@
 #include "drn_fe_model.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 namespace drn {
@@ -95,14 +96,16 @@ int64_t saturate(int64_t value, int bits) {
 
 }  // namespace
 
-bool FeModel::blank_decision(int64_t e_i, int64_t e_q) {
+bool FeModel::blank_decision(int64_t e_i, int64_t e_q, bool saturated) {
   int64_t a_i = floor_shift(e_i, 6);
   int64_t a_q = floor_shift(e_q, 6);
   uint64_t power = uint64_t(a_i * a_i + a_q * a_q);
   bool over = power * 4096 > blank_estimate * config.blank_thresh;
+  saturated_run_ = saturated ? std::min(saturated_run_ + 1, 255u) : 0;
+  bool clipped = config.blank_clip != 0 && saturated_run_ >= config.blank_clip;
   bool armed = settle_count_ >= config.blank_settle;
   if (settle_count_ < 65535) settle_count_++;
-  bool candidate = armed && over;
+  bool candidate = armed && (over || clipped);
 
   bool pulse = false;
   if (!candidate) {
@@ -158,7 +161,7 @@ void FeModel::notch(Notch &n, int64_t &u_i, int64_t &u_q, bool blank) const {
 }
 
 // blanker decision on the entering sample, window and notches on the one 17 samples older
-void FeModel::clean(int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank) {
+void FeModel::clean(int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q, bool &blank) {
   int64_t j = entered_++;
   delay_.push_back({e_i, e_q});
   if (delay_.size() > 18) delay_.pop_front();
@@ -166,11 +169,12 @@ void FeModel::clean(int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &
   if (!blanking) {
     blank_estimate = 0;
     settle_count_ = 0;
+    saturated_run_ = 0;
     run_ = 0;
     gap_ = 0;
     suspended_ = false;
     pulses_.clear();
-  } else if (blank_decision(e_i, e_q)) {
+  } else if (blank_decision(e_i, e_q, saturated)) {
     pulses_.push_back(j);
   }
   for (int k = 0; k < 2; k++)
@@ -234,7 +238,8 @@ FeSampleOut FeModel::process(int x_i, int x_q, bool restart, uint32_t restart_of
   int64_t e_i = remove_dc(x_i, dc_i);
   int64_t e_q = remove_dc(x_q, dc_q);
   bool blank = false;
-  clean(e_i, e_q, e_i, e_q, blank);
+  bool saturated = x_i == -8 || x_i == 7 || x_q == -8 || x_q == 7;
+  clean(e_i, e_q, saturated, e_i, e_q, blank);
   out.i = requantize(int32_t(e_i));
   out.q = requantize(int32_t(e_q));
   out.blank = blank;

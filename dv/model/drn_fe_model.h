@@ -29,6 +29,7 @@ struct FeConfig {
   uint32_t blank_resume = 64;
   uint32_t blank_cap = 1024;
   uint32_t blank_settle = 4096;
+  uint32_t blank_clip = 12;
   int notch_pole = 4;
   int notch_step = 14;
 };
@@ -100,8 +101,8 @@ class FeModel {
  private:
   void update_stats(int x_i, int x_q, bool blank);
   int32_t remove_dc(int x, int32_t &dc) const;
-  void clean(int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank);
-  bool blank_decision(int64_t e_i, int64_t e_q);
+  void clean(int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q, bool &blank);
+  bool blank_decision(int64_t e_i, int64_t e_q, bool saturated);
   void notch(Notch &state, int64_t &u_i, int64_t &u_q, bool blank) const;
   int requantize(int32_t e) const;
   int quantize(int64_t y) const;
@@ -118,6 +119,7 @@ class FeModel {
   std::deque<int64_t> pulses_;
   int64_t entered_ = 0;
   uint32_t settle_count_ = 0;
+  uint32_t saturated_run_ = 0;
   uint32_t run_ = 0;
   int gap_ = 0;
   bool suspended_ = false;
