@@ -61,6 +61,7 @@ enum FeReg : uint16_t {
   NOTCH_CFG = DRN_FE_NOTCH_CFG,
   NOTCH0_ZI = DRN_FE_NOTCH0_ZI,
   BLANK_RESUME = DRN_FE_BLANK_RESUME,
+  BLANK_CLIP = DRN_FE_BLANK_CLIP,
   HIST_I = DRN_FE_HIST_I(0),
   HIST_Q = DRN_FE_HIST_Q(0),
 };
@@ -678,6 +679,7 @@ void clean_setup(Fe &f, int port, const drn::FeConfig &c) {
   f.write(port, BLANK_CAP, c.blank_cap);
   f.write(port, BLANK_SETTLE, c.blank_settle);
   f.write(port, BLANK_RESUME, c.blank_resume);
+  f.write(port, BLANK_CLIP, c.blank_clip);
   f.write(port, NOTCH_CFG, DRN_FE_NOTCH_CFG_WORD(uint32_t(c.notch_pole), uint32_t(c.notch_step)));
   f.write(port, CLEAN_CTRL, (c.clean_enable ? DRN_FE_CLEAN_EN : 0) | (c.blank_enable ? DRN_FE_BLANK_EN : 0) |
                                 (c.notch_enable[0] ? DRN_FE_NOTCH_EN(0) : 0) | (c.notch_enable[1] ? DRN_FE_NOTCH_EN(1) : 0));
@@ -693,6 +695,7 @@ void clean_setup(Fe &f, int port, const drn::FeConfig &c) {
   m.blank_cap = c.blank_cap;
   m.blank_settle = c.blank_settle;
   m.blank_resume = c.blank_resume;
+  m.blank_clip = c.blank_clip;
   m.notch_pole = c.notch_pole;
   m.notch_step = c.notch_step;
 }
@@ -733,6 +736,7 @@ void clean_registers(Fe &f, drn::Results &results) {
     f.check.expect(f.read(port, BLANK_CAP) == 1024, "BLANK_CAP reset value");
     f.check.expect(f.read(port, BLANK_RESUME) == 64 && DRN_FE_BLANK_RESUME_RESET == 64, "BLANK_RESUME reset value");
     f.check.expect(f.read(port, BLANK_SETTLE) == 4096, "BLANK_SETTLE reset value");
+    f.check.expect(f.read(port, BLANK_CLIP) == 12 && DRN_FE_BLANK_CLIP_RESET == 12, "BLANK_CLIP reset value");
     f.check.expect(f.read(port, BLANK_EST) == 0 && f.read(port, BLANK_CAPS) == 0, "blanker state after reset");
     f.check.expect(f.read(port, NOTCH_CFG) == (4u | 14u << 8), "NOTCH_CFG reset value");
     for (uint16_t offset = NOTCH0_ZI; offset <= NOTCH0_ZI + 12; offset += 4)
@@ -746,6 +750,9 @@ void clean_registers(Fe &f, drn::Results &results) {
     f.check.expect(f.read(port, NOTCH_CFG) == 0x1f0fu, "NOTCH_CFG keeps bits 3:0 and 12:8");
     f.write(port, CLEAN_CTRL, 0xffffffffu);
     f.check.expect(f.read(port, CLEAN_CTRL) == 0xfu, "CLEAN_CTRL keeps bits 3:0");
+    f.write(port, BLANK_CLIP, 0xffffffffu);
+    f.check.expect(f.read(port, BLANK_CLIP) == 0xffu, "BLANK_CLIP keeps bits 7:0");
+    f.write(port, BLANK_CLIP, 12);
     f.write(port, CLEAN_CTRL, 0);
     f.write(port, BLANK_WINDOW, 2u | 8u << 8);
     f.write(port, NOTCH_CFG, 4u | 14u << 8);
@@ -769,7 +776,7 @@ void blank_pulses(Fe &f, drn::Results &results) {
       c.blank_thresh = 100;
       c.notch_enable = {true, false};
     }
-    // candidates come from power alone, so input 2's jammer is made strong enough to cross a threshold of 6
+    // input 2's jammer saturates most samples and crosses a threshold of 6, so its runs reach the cap
     if (port == 2) {
       c.blank_cap = 64;
       c.blank_thresh = 96;
@@ -845,6 +852,97 @@ void blank_cw_jammer(Fe &f, drn::Results &results) {
                           (unsigned long long)blanked_late[port]));
   }
   f.finish(results, "blank_cw_jammer");
+}
+
+// stretches of saturated codes around the BLANK_CLIP limit in noisy input, with a threshold of 16 times the estimate
+// that the stretches do not cross: BLANK_CLIP 0 (saturation left out), 5, and 255 (the count stops at 255)
+void blank_clip(Fe &f, drn::Results &results) {
+  f.reset();
+  const uint32_t clips[PORTS] = {0, 5, 255};
+  const std::vector<int> stretches[PORTS] = {
+      {1, 12, 40, 300}, {1, 4, 5, 6, 30, 3, 5}, {254, 255, 256, 300, 600}};
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(91), drn::SignalSynth(92), drn::SignalSynth(93)};
+  std::array<std::map<int, int>, PORTS> saturated;
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.blank_settle = 300;
+    c.blank_thresh = 255;
+    c.blank_clip = clips[port];
+    clean_setup(f, port, c);
+    f.write(port, STAT_LEN, 3000);
+    f.models[port].config.stat_length = 3000;
+    f.models[port].restart_stats();
+    synth[port].gain = 3.0;
+    // stretches 700 samples apart, so every one opens its own run
+    int at = 1000;
+    for (int length : stretches[port]) {
+      for (int k = 0; k < length; k++) saturated[port][at + k] = k;
+      at += length + 700;
+    }
+  }
+  // a clipped tone on I with Q inside the range, so the power stays below the threshold
+  auto clip_code = [](int k) { return drn::IqCode{k % 2 ? -8 : 7, k % 3 - 1}; };
+  uint64_t start = f.bench.cycle + 5;
+  const int count = 6000;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + port, count, 10, [&synth, &saturated, clip_code, port](int k) {
+      drn::IqCode x = synth[port].next();
+      auto found = saturated[port].find(k);
+      return found == saturated[port].end() ? x : clip_code(found->second);
+    });
+  f.run_segment("clip");
+  check_clean_state(f);
+  for (int port = 0; port < PORTS; port++) {
+    uint32_t blanked = f.read(port, STAT_BLANK);
+    f.check.expect(blanked == f.models[port].last_window.blanked,
+                   format("input %d STAT_BLANK %u, expected %u", port, blanked, f.models[port].last_window.blanked));
+    f.check.expect(f.models[port].blanked_samples > 0 || clips[port] == 0,
+                   format("input %d blanked nothing", port));
+  }
+  f.finish(results, "blank_clip");
+}
+
+// irregular master periods, a silent master and missing inputs with the blanker and both notches running
+void clean_irregular(Fe &f, drn::Results &results) {
+  std::mt19937 rng(16);
+  f.reset();
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(111), drn::SignalSynth(112), drn::SignalSynth(113)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = port != 1;
+    c.notch_enable = {true, port != 2};
+    c.blank_settle = 200;
+    c.blank_thresh = 64;
+    c.notch_step = 8;
+    clean_setup(f, port, c);
+    synth[port].gain = 2.0;
+    synth[port].tones.push_back({0.8e6 * (port + 1), 2.0, 0.5});
+    for (int n = 0; n < 10; n++) synth[port].pulses.push_back({(15.0 + 29.0 * n + 5.0 * port) * 1e-6, 6.0, 2e5});
+  }
+  uint64_t cycle = f.bench.cycle + 5;
+  for (int k = 0; k < 4000; k++) {
+    uint64_t period = 10 + (rng() % 4 == 0 ? rng() % 30 : 0);
+    bool master_silent = k % 700 > 680;
+    if (!master_silent) f.schedule[0][cycle] = synth[0].next();
+    for (int port = 1; port < PORTS; port++) {
+      int skew = port == 1 ? 2 : 7;
+      drn::IqCode x = synth[port].next();
+      if (k % 450 > 440 && port == 2) continue;
+      f.schedule[port][cycle + skew] = x;
+      if (rng() % 50 == 0) f.schedule[port][cycle + skew + 3 + rng() % 6] = synth[port].next();
+    }
+    if (rng() % 80 == 0) f.schedule[0][cycle + 4] = synth[0].next();
+    cycle += period;
+  }
+  f.run_segment("clean irregular");
+  check_clean_state(f);
+  f.check_counters();
+  for (int port = 0; port < PORTS; port++)
+    f.check.expect(f.models[port].blanked_samples > 0 || port == 1, format("input %d blanked nothing", port));
+  f.finish(results, "clean_irregular");
 }
 
 // two tones through the adaptive notches, zeros read back
@@ -1102,6 +1200,88 @@ void reset_mid_traffic(Fe &f, drn::Results &results) {
   f.finish(results, "reset_mid_traffic");
 }
 
+// reset clears the outputs: nothing is presented and sample, snap_sample and the event pulses stay 0 until the
+// first sample after reset
+void expect_quiet(Fe &f, uint64_t cycles, const std::string &label) {
+  auto &top = f.bench.top;
+  for (uint64_t n = 0; n < cycles; n++) {
+    f.bench.step();
+    top.eval();
+    bool quiet = top.sample_valid == 0 && top.snap_valid == 0 && top.sample == 0 && top.snap_sample == 0 &&
+                 top.strobe == 0 && top.evt_sat == 0 && top.evt_blank_cap == 0;
+    if (!f.check.expect(quiet, format("%s: outputs not cleared %llu cycles after reset (sample %03llx snap %03x)",
+                                      label.c_str(), (unsigned long long)n, (unsigned long long)top.sample,
+                                      unsigned(top.snap_sample))))
+      break;
+  }
+}
+
+// reset in mid-traffic with the blanker and both notches running, at three phases of the sample period, the
+// cleaned path switched on again by the first access after reset, then every output against a fresh model
+void reset_clean_traffic(Fe &f, drn::Results &results) {
+  for (int phase = 0; phase < 3; phase++) {
+    f.reset();
+    std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(101 + phase), drn::SignalSynth(104 + phase),
+                                              drn::SignalSynth(107 + phase)};
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.notch_enable = {true, true};
+    c.blank_settle = 100;
+    c.blank_thresh = 64;
+    c.notch_step = 8;
+    for (int port = 0; port < PORTS; port++) {
+      clean_setup(f, port, c);
+      synth[port].gain = 2.0;
+      synth[port].tones.push_back({1.1e6 * (port + 1), 2.0, 0.3});
+      for (int n = 0; n < 6; n++) synth[port].pulses.push_back({(20.0 + 35.0 * n) * 1e-6, 6.0, 1e5});
+    }
+    uint64_t start = f.bench.cycle + 5;
+    for (int port = 0; port < PORTS; port++)
+      f.periodic(port, start + port, 2000, 10, [&synth, port](int) { return synth[port].next(); });
+    f.run_segment(format("phase %d before reset", phase));
+    check_clean_state(f);
+
+    // strobes still running when reset is asserted, 3 + 3 phase cycles after one of them
+    uint64_t running = f.bench.cycle + 5;
+    for (int port = 0; port < PORTS; port++)
+      f.periodic(port, running + port, 40, 10, [&synth, port](int) { return synth[port].next(); });
+    f.bench.step(running + 200 + 3 + 3 * phase - f.bench.cycle);
+    f.bench.assert_reset();
+    f.idle();
+    for (auto &port : f.schedule) port.clear();
+    f.bench.step(3);
+    f.bench.top.rst_n = 1;
+    f.clear_observed();
+    for (auto &model : f.models) model = drn::FeModel();
+    f.any_accepted = {};
+    f.totals = {};
+    f.sat_pulses = {};
+    f.blank_pulses = {};
+    drn::FeConfig defaults;
+    for (int port = 0; port < PORTS; port++) {
+      f.write(port, CLEAN_CTRL, DRN_FE_CLEAN_EN | DRN_FE_BLANK_EN | DRN_FE_NOTCH_EN(0) | DRN_FE_NOTCH_EN(1));
+      drn::FeConfig &m = f.models[port].config;
+      m.clean_enable = true;
+      m.blank_enable = true;
+      m.notch_enable = {true, true};
+    }
+    f.check.expect(f.read(0, BLANK_SETTLE) == defaults.blank_settle && f.read(1, NOTCH_CFG) == 0x0e04u,
+                   "blanker or notch settings kept over reset");
+    expect_quiet(f, 40, format("phase %d", phase));
+    f.clear_observed();
+
+    start = f.bench.cycle + 5;
+    for (int port = 0; port < PORTS; port++)
+      f.periodic(port, start + port, 6000, 10, [&synth, port](int) { return synth[port].next(); });
+    f.run_segment(format("phase %d after reset", phase));
+    check_clean_state(f);
+    f.check_counters();
+    f.check_estimates();
+  }
+  f.finish(results, "reset_clean_traffic");
+}
+
 // the synthesizer itself: carrier power against the noise, data signs, code doppler, pulses and clamping
 void signal_synth(Fe &f, drn::Results &results) {
   auto codes = drn::load_codes("dv/tests/cases/codes.txt");
@@ -1193,11 +1373,14 @@ int main(int argc, char **argv) {
     register_write_timing(fe, results);
     snapshot_path(fe, results);
     reset_mid_traffic(fe, results);
+    reset_clean_traffic(fe, results);
     outputs_held(fe, results, false, "outputs_held");
     outputs_held(fe, results, true, "outputs_held_clean");
     clean_registers(fe, results);
     blank_pulses(fe, results);
     blank_cw_jammer(fe, results);
+    blank_clip(fe, results);
+    clean_irregular(fe, results);
     notch_tones(fe, results);
     notch_bounded(fe, results, ToneCase::full_scale, "notch_full_scale");
     notch_bounded(fe, results, ToneCase::stepping, "notch_tone_step");
