@@ -160,12 +160,20 @@ void FeModel::notch(Notch &n, int64_t &u_i, int64_t &u_q, bool blank) const {
   u_q = v_q;
 }
 
-// blanker decision on the entering sample, window and notches on the one 17 samples older
-void FeModel::clean(int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q, bool &blank) {
+// blanker decision on the entering sample, window and notches on the one 17 samples older, all under the
+// CLEAN_CTRL value taken with the sample before
+bool FeModel::blanked(int64_t m) const {
+  for (const auto &[pulse, reach] : pulses_)
+    if (pulse >= m - config.blank_post && pulse <= m + reach) return true;
+  return false;
+}
+
+void FeModel::clean(const CleanCtrl &governing, int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q,
+                    bool &blank) {
   int64_t j = entered_++;
   delay_.push_back({e_i, e_q});
   if (delay_.size() > 18) delay_.pop_front();
-  bool blanking = config.clean_enable && config.blank_enable;
+  bool blanking = governing.clean_enable && governing.blank_enable;
   if (!blanking) {
     blank_estimate = 0;
     settle_count_ = 0;
@@ -175,11 +183,14 @@ void FeModel::clean(int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int6
     suspended_ = false;
     pulses_.clear();
   } else if (blank_decision(e_i, e_q, saturated)) {
-    pulses_.push_back(j);
+    // a clipped pulse reaches back over its saturated row, as far as the delay line holds
+    bool clipped = config.blank_clip != 0 && saturated_run_ >= config.blank_clip;
+    int reach = clipped ? std::max(config.blank_pre, std::min(int(saturated_run_) - 1, 15)) : config.blank_pre;
+    pulses_.push_back({j, reach});
   }
   for (int k = 0; k < 2; k++)
-    if (!config.clean_enable || !config.notch_enable[k]) notches[k] = Notch();
-  if (!config.clean_enable) {
+    if (!governing.clean_enable || !governing.notch_enable[k]) notches[k] = Notch();
+  if (!governing.clean_enable) {
     c_i = e_i;
     c_q = e_q;
     blank = false;
@@ -193,23 +204,23 @@ void FeModel::clean(int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int6
     u_i = delay_.front().first;
     u_q = delay_.front().second;
   }
-  while (!pulses_.empty() && pulses_.front() < m - config.blank_post) pulses_.pop_front();
-  blank = false;
-  for (int64_t pulse : pulses_)
-    if (pulse >= m - config.blank_post && pulse <= m + config.blank_pre) blank = true;
+  while (!pulses_.empty() && pulses_.front().first < m - config.blank_post) pulses_.pop_front();
+  blank = blanked(m);
   if (blank) {
     u_i = 0;
     u_q = 0;
   }
   for (int k = 0; k < 2; k++)
-    if (config.notch_enable[k]) notch(notches[k], u_i, u_q, blank);
+    if (governing.notch_enable[k]) notch(notches[k], u_i, u_q, blank);
   c_i = u_i;
   c_q = u_q;
 }
 
 std::array<Notch, 2> FeModel::notches_ahead() const {
   std::array<Notch, 2> ahead = notches;
-  if (!config.clean_enable) return ahead;
+  for (int k = 0; k < 2; k++)
+    if (!taken_.clean_enable || !taken_.notch_enable[k]) ahead[k] = Notch();
+  if (!taken_.clean_enable) return ahead;
   int64_t m = entered_ - 17;
   int64_t u_i = 0;
   int64_t u_q = 0;
@@ -218,16 +229,13 @@ std::array<Notch, 2> FeModel::notches_ahead() const {
     u_i = delay_[size_t(m - oldest)].first;
     u_q = delay_[size_t(m - oldest)].second;
   }
-  bool blank = false;
-  if (config.blank_enable)
-    for (int64_t pulse : pulses_)
-      if (pulse >= m - config.blank_post && pulse <= m + config.blank_pre) blank = true;
+  bool blank = taken_.blank_enable && blanked(m);
   if (blank) {
     u_i = 0;
     u_q = 0;
   }
   for (int k = 0; k < 2; k++)
-    if (config.notch_enable[k]) notch(ahead[k], u_i, u_q, blank);
+    if (taken_.notch_enable[k]) notch(ahead[k], u_i, u_q, blank);
   return ahead;
 }
 
@@ -239,7 +247,9 @@ FeSampleOut FeModel::process(int x_i, int x_q, bool restart, uint32_t restart_of
   int64_t e_q = remove_dc(x_q, dc_q);
   bool blank = false;
   bool saturated = x_i == -8 || x_i == 7 || x_q == -8 || x_q == 7;
-  clean(e_i, e_q, saturated, e_i, e_q, blank);
+  CleanCtrl governing = taken_;
+  taken_ = CleanCtrl{config.clean_enable, config.blank_enable, config.notch_enable};
+  clean(governing, e_i, e_q, saturated, e_i, e_q, blank);
   out.i = requantize(int32_t(e_i));
   out.q = requantize(int32_t(e_q));
   out.blank = blank;

@@ -44,6 +44,13 @@ struct Notch {
   int64_t d_q = 0;
 };
 
+// the CLEAN_CTRL fields, taken with one sample and governing the next
+struct CleanCtrl {
+  bool clean_enable = false;
+  bool blank_enable = false;
+  std::array<bool, 2> notch_enable{};
+};
+
 struct FeStats {
   uint32_t magnitude = 0;
   uint32_t power = 0;
@@ -101,8 +108,10 @@ class FeModel {
  private:
   void update_stats(int x_i, int x_q, bool blank);
   int32_t remove_dc(int x, int32_t &dc) const;
-  void clean(int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q, bool &blank);
+  void clean(const CleanCtrl &governing, int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q,
+             bool &blank);
   bool blank_decision(int64_t e_i, int64_t e_q, bool saturated);
+  bool blanked(int64_t m) const;
   void notch(Notch &state, int64_t &u_i, int64_t &u_q, bool blank) const;
   int requantize(int32_t e) const;
   int quantize(int64_t y) const;
@@ -116,7 +125,9 @@ class FeModel {
   std::deque<std::pair<int64_t, int64_t>> history_;
 
   std::deque<std::pair<int64_t, int64_t>> delay_;
-  std::deque<int64_t> pulses_;
+  // pulse sample and how far ahead of the output sample it reaches
+  std::deque<std::pair<int64_t, int>> pulses_;
+  CleanCtrl taken_;
   int64_t entered_ = 0;
   uint32_t settle_count_ = 0;
   uint32_t saturated_run_ = 0;
