@@ -975,8 +975,8 @@ void notch_tones(Fe &f, drn::Results &results) {
 }
 
 // CLEAN_CTRL written while samples flow: the cleaned path switched on and off at chosen cycles against the ticks,
-// every output against the model. The chapter times CLEAN_EN only, so BLANK_EN and NOTCH_EN change only in writes
-// that set CLEAN_EN or leave it at 0. Without notches only the cleaned path and the blanker are switched.
+// every output against the model. BLANK_EN and NOTCH_EN change only in writes that set CLEAN_EN or leave it at 0.
+// Without notches only the cleaned path and the blanker are switched.
 void clean_switching(Fe &f, drn::Results &results, bool notches, const char *name) {
   f.reset();
   const uint32_t mask = notches ? 0xf : DRN_FE_CLEAN_EN | DRN_FE_BLANK_EN;
@@ -1006,7 +1006,7 @@ void clean_switching(Fe &f, drn::Results &results, bool notches, const char *nam
     uint32_t value;
   };
   // CLEAN_EN, BLANK_EN and the two NOTCH_EN bits in bits 0 to 3, each write answered 3 to 7 cycles after a tick so
-  // that it applies from the next sample
+  // that it is taken with the next sample
   const Switch switches[] = {
       {0, 300, 5, 0xf},  {1, 300, 7, 0x3},  {2, 350, 6, 0xd}, {1, 900, 3, 0x2},  {0, 1200, 5, 0xe},
       {2, 1400, 4, 0xc}, {1, 1700, 4, 0xa}, {0, 2100, 6, 0xf}, {2, 2500, 5, 0x4}, {1, 2900, 6, 0xb},
@@ -1026,6 +1026,61 @@ void clean_switching(Fe &f, drn::Results &results, bool notches, const char *nam
   f.run_segment(name);
   check_clean_state(f);
   f.finish(results, name);
+}
+
+// BLANK_EN and the NOTCH_EN bits switched while CLEAN_EN stays 1, and CLEAN_EN itself, by writes answered at every
+// offset from 0 to 9 cycles after a tick, with clipped pulses and a tone: every output and the state registers
+// against the model
+void clean_field_switching(Fe &f, drn::Results &results) {
+  std::mt19937 rng(18);
+  f.reset();
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(121), drn::SignalSynth(122), drn::SignalSynth(123)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.notch_enable = {true, port == 1};
+    c.blank_settle = 150;
+    c.notch_step = 9;
+    clean_setup(f, port, c);
+    f.write(port, STAT_LEN, 1000);
+    f.models[port].config.stat_length = 1000;
+    f.models[port].restart_stats();
+    synth[port].gain = 2.0;
+    synth[port].tones.push_back({-1.3e6 * (port + 1), 1.8, 0.4});
+    for (int n = 0; n < 14; n++) synth[port].pulses.push_back({(30.0 + 31.0 * n + 3.0 * port) * 1e-6, 12.0, 1e5});
+  }
+  uint64_t start = f.bench.cycle + 6;
+  const int count = 5000;
+  for (int port = 0; port < PORTS; port++)
+    f.periodic(port, start + port, count, 10, [&synth, port](int) { return synth[port].next(); });
+  auto tick_cycle = [start](int k) { return start + 10 * uint64_t(k) + SAMPLE_DELAY + 1; };
+
+  for (int n = 0; n < 40; n++) {
+    int port = n % PORTS;
+    int offset = n % 10;
+    uint64_t w = tick_cycle(200 + 110 * n) + offset;
+    // CLEAN_EN stays set in three writes of four
+    uint32_t value = (rng() % 4 ? DRN_FE_CLEAN_EN : 0) | (rng() % 16) << 1;
+    value &= 0xf;
+    f.bench.step(w - 1 - f.bench.cycle);
+    f.write(port, CLEAN_CTRL, value);
+    f.check.expect(f.bench.cycle - 1 == w, format("CLEAN_CTRL write %d answered at %llu, wanted %llu", n,
+                                                   (unsigned long long)(f.bench.cycle - 1), (unsigned long long)w));
+    f.changes[port].insert({w + 3, [value](drn::FeModel &m) {
+                              m.config.clean_enable = value & DRN_FE_CLEAN_EN;
+                              m.config.blank_enable = value & DRN_FE_BLANK_EN;
+                              m.config.notch_enable = {bool(value & DRN_FE_NOTCH_EN(0)), bool(value & DRN_FE_NOTCH_EN(1))};
+                            }});
+  }
+  f.run_segment("field switching");
+  check_clean_state(f);
+  for (int port = 0; port < PORTS; port++) {
+    uint32_t blanked = f.read(port, STAT_BLANK);
+    f.check.expect(blanked == f.models[port].last_window.blanked,
+                   format("input %d STAT_BLANK %u, expected %u", port, blanked, f.models[port].last_window.blanked));
+  }
+  f.finish(results, "clean_field_switching");
 }
 
 enum class ToneCase { full_scale, stepping, gone, fast };
@@ -1389,6 +1444,7 @@ int main(int argc, char **argv) {
     blank_dme_poisson(fe, results);
     clean_switching(fe, results, false, "clean_switching");
     clean_switching(fe, results, true, "clean_switching_notches");
+    clean_field_switching(fe, results);
     signal_synth(fe, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
