@@ -697,6 +697,11 @@ with the model.
      - Early strobes, a silent master, a missing input and master periods up
        to 34 cycles, then ``EARLY``, ``STALE`` and ``UNDERRUN`` against the
        model and cleared by a write. Each case must occur.
+   * - ``clean_irregular``
+     - The same kinds of irregular strobes (master periods up to 39 cycles,
+       a silent master, a missing input, early strobes) with the blanker and
+       notches running on tones and pulses. Every output and the blanker and
+       notch registers against the model.
    * - ``dc_requant``
      - Biased inputs over every ``REQ_SHIFT``, nine ``DC_SHIFT`` values and
        ``DC_EN`` off and on again, with ``DC_I`` and ``DC_Q`` read back.
@@ -716,24 +721,39 @@ with the model.
    * - ``reset_mid_traffic``
      - Reset while samples flow, register reads in the first cycle after the
        release, then a clean run from the first strobe.
+   * - ``reset_clean_traffic``
+     - Reset 3, 6 and 9 cycles after a master strobe while the blanker and
+       both notches run on a tone and pulses. ``CLEAN_CTRL`` written in the
+       first cycle after the release, the other settings at their reset
+       values, no output pulse and ``sample`` and ``snap_sample`` at 0 for
+       40 cycles, then every output and the state registers against a fresh
+       model.
    * - ``outputs_held``
      - ``sample`` and ``snap_sample`` hold their values between valid
        pulses, across twelve capture starts on all inputs.
    * - ``clean_registers``
-     - Reset values and field widths of the blanker and notch registers,
-       refused writes to ``BLANK_EST`` and the zero registers.
+     - Reset values and field widths of the blanker and notch registers
+       (``BLANK_CLIP`` included), refused writes to ``BLANK_EST`` and the
+       zero registers.
    * - ``blank_pulses``
      - DME pulse pairs on every input with different thresholds, windows
        (``BLANK_PRE`` 15, ``BLANK_POST`` 20) and a cap of 64 that a jammer
        reaches, one notch on input 1. Samples and blank flags bit-exact,
        ``BLANK_EST``, ``BLANK_CAPS``, ``STAT_BLANK``, ``evt_blank_cap``.
-       Because candidates now come from power alone, input 2 uses
-       ``BLANK_THRESH`` 96 and a jammer of 8 deviations (16 codes, clipped)
-       so that its run still reaches the cap.
+       Input 2 uses ``BLANK_THRESH`` 96 and a jammer of 8 deviations (16
+       codes, clipped), whose runs reach the cap.
    * - ``blank_cw_jammer``
      - A 10 dB step without saturation, a jammer that saturates part of its
        samples and one that saturates nearly all, 20,000 samples after the
        onset. Fewer than 100 of the last 10,000 samples may be blanked.
+   * - ``blank_clip``
+     - Rows of saturated codes in noise that saturates now and then, with
+       ``BLANK_THRESH`` 255 so that the rows are not over the threshold.
+       ``BLANK_CLIP`` 0 with rows of 1 to 300, 5 with rows of 1 to 30, and
+       255 with rows of 254, 255, 256, 300 and 600, so the count must stop
+       at 255. Samples and flags bit-exact (the reach of a clipped pulse
+       back over its row included), ``BLANK_EST``, ``BLANK_CAPS``,
+       ``STAT_BLANK``.
    * - ``notch_tones``
      - Tones at +1.2 MHz and -4 MHz through both notches, notch 1 alone, and
        a fast notch (``STEP`` 8, ``POLE`` 6) with the blanker on. Samples
@@ -771,13 +791,19 @@ with the model.
        flow, each write answered 3 to 7 cycles after a tick, so it applies
        from the next sample. ``CLEAN_EN`` is switched on and off with the
        blanker preset on two inputs, and ``BLANK_EN`` changes only in
-       writes that leave ``CLEAN_EN`` at 0, because the chapter times
-       ``CLEAN_EN`` alone. Every output bit-exact against the model.
+       writes that leave ``CLEAN_EN`` at 0. Each write is taken with the
+       next sample and governs the one after it. Every output bit-exact
+       against the model.
    * - ``clean_switching_notches``
      - The same writes with the notch bits as well (``STEP`` 10): notches
        preset or switched on together with ``CLEAN_EN``. The model starts
        each notch from a cleared state on the sample 17 before the first
        cleaned output, as the chapter's 17-sample rule gives.
+   * - ``clean_field_switching``
+     - 40 ``CLEAN_CTRL`` writes answered 0 to 9 cycles after a tick, most
+       with ``CLEAN_EN`` kept at 1 while ``BLANK_EN`` and the notch bits
+       change, on a tone with clipped pulses. Every output, ``STAT_BLANK``
+       and the state registers against the model.
    * - ``signal_synth``
      - The synthesizer alone: C/N0 measured from 1 ms prompts within 1 dB
        of the set 45 dB-Hz, data signs, code Doppler, pulse spacing and the
@@ -1584,9 +1610,8 @@ and ``evt_handover`` pulses. The reuse decision of drn_snap is predicted by
 the testbench from the snapshot chapter.
 
 Tests and model searches use these settings unless a test states otherwise.
-The reset values of ``VERIFY`` and the thresholds are placeholders in the
-chapter, so the statistics settings below are test settings, not tuned
-defaults.
+The model's default settings are the register reset values, and the reset
+values of ``REQ_THRESH`` and ``VERIFY`` are the statistics settings.
 
 .. list-table::
    :header-rows: 1
@@ -1602,8 +1627,8 @@ defaults.
      - 0x0300 or 0x0400, 0x0100 or 0x0180
      - 0x0300, 0x0100
    * - ``VERIFY`` alpha, edge alpha
-     - 0x0400, 0x0400 (reset values)
-     - 0x0280, 0x0366 (statistics), reset values (``acq_cycles``)
+     - 0x0400, 0x0400 (written by the suite)
+     - 0x0280, 0x0366 (reset values, written by ``acq_cycles`` as well)
    * - ``EDGE.NONCOH``, ``SCALE``, ``DRIFT``
      - reset values
      - reset values
@@ -1700,8 +1725,12 @@ acq_cycles
 ~~~~~~~~~~
 
 ``acq_cycles`` runs full searches of one PRN with verification on the large
-build, at 45 dB-Hz, and reads ``CYCLES``. Each search is also compared with
-the model (``full_search_model``, ``full_search_edge_model``).
+build, at 45 dB-Hz, and reads ``CYCLES``. ``settings`` first checks that
+``SCALE``, ``DRIFT``, ``VERIFY``, ``EDGE`` and ``MAX_AGE`` read the model's
+default settings after reset, and then writes ``VERIFY`` and ``EDGE`` from
+them, so the design and the model run the dwells with the same thresholds.
+Each search is also compared with the model (``full_search_model``,
+``full_search_edge_model``).
 
 .. list-table:: Measured by ``make test-acq_cycles``
    :header-rows: 1
