@@ -103,9 +103,11 @@ bool FeModel::blank_decision(int64_t e_i, int64_t e_q, bool saturated) {
   bool over = power * 4096 > blank_estimate * config.blank_thresh;
   saturated_run_ = saturated ? std::min(saturated_run_ + 1, 255u) : 0;
   bool clipped = config.blank_clip != 0 && saturated_run_ >= config.blank_clip;
+  bool rare = saturated && config.blank_clip != 0 && saturation_rate_ * 64 < (int64_t(1) << 24);
+  if (!clipped) saturation_rate_ += floor_shift((int64_t(saturated) << 24) - saturation_rate_, 14);
   bool armed = settle_count_ >= config.blank_settle;
   if (settle_count_ < 65535) settle_count_++;
-  bool candidate = armed && (over || clipped);
+  bool candidate = armed && (over || clipped || rare);
 
   bool pulse = false;
   if (!candidate) {
@@ -178,6 +180,7 @@ void FeModel::clean(const CleanCtrl &governing, int64_t e_i, int64_t e_q, bool s
     blank_estimate = 0;
     settle_count_ = 0;
     saturated_run_ = 0;
+    saturation_rate_ = 0;
     run_ = 0;
     gap_ = 0;
     suspended_ = false;

@@ -131,6 +131,8 @@ class FeModel {
   int64_t entered_ = 0;
   uint32_t settle_count_ = 0;
   uint32_t saturated_run_ = 0;
+  // rate of saturated samples, 24 fraction bits
+  int64_t saturation_rate_ = 0;
   uint32_t run_ = 0;
   int gap_ = 0;
   bool suspended_ = false;
