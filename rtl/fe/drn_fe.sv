@@ -32,6 +32,8 @@ module drn_fe
   localparam int unsigned LEN_W = 20;
   localparam int unsigned CODES = 16;
   localparam logic signed [3:0] OUT_MAX = 4'sd7;
+  localparam logic [3:0] CODE_MAX = 4'h7;
+  localparam logic [3:0] CODE_MIN = 4'h8;
   localparam logic [31:0] ID_VALUE = 32'hD7A0_0000 | 32'(int'(REGION_FE0) + INDEX);
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
@@ -69,6 +71,7 @@ module drn_fe
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH1_ZI = 12'h090;
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH1_ZQ = 12'h094;
   localparam logic [REG_ADDR_W-1:0] REG_BLANK_RESUME = 12'h098;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_CLIP = 12'h09C;
   localparam logic [REG_ADDR_W-1:0] REG_HIST_I = 12'h100;
   localparam logic [REG_ADDR_W-1:0] REG_HIST_Q = 12'h140;
 
@@ -97,6 +100,7 @@ module drn_fe
     logic [15:0] cap;
     logic [15:0] settle;
     logic [15:0] resume;
+    logic [7:0]  clip;
     logic [3:0]  pole_shift;
     logic [4:0]  step_shift;
   } clean_cfg_t;
@@ -110,6 +114,7 @@ module drn_fe
       cap: 16'd1024,
       settle: 16'd4096,
       resume: 16'd64,
+      clip: 8'd12,
       pole_shift: 4'd4,
       step_shift: 5'd14
   };
@@ -124,6 +129,10 @@ module drn_fe
   logic [LEN_W-1:0] sat_limit;
   logic stat_restart;
   clean_ctrl_t clean_ctrl;
+  clean_ctrl_t clean_next;
+  logic clean_now;
+  logic blank_now;
+  logic [NOTCHES-1:0] notch_enable;
   clean_cfg_t clean_cfg;
 
   logic aligned_valid;
@@ -141,6 +150,7 @@ module drn_fe
   logic signed [Y_W-1:0] y_q;
   logic signed [DC_W-1:0] dc_i;
   logic signed [DC_W-1:0] dc_q;
+  logic y_saturated;
 
   logic clean_valid;
   logic signed [Y_W-1:0] clean_i;
@@ -218,31 +228,65 @@ module drn_fe
       .dc_q   (dc_q)
   );
 
+  // full-scale codes, registered alongside the dc-removed sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_saturated <= 1'b0;
+    end else if (aligned_valid) begin
+      y_saturated <= aligned_i == CODE_MAX || aligned_i == CODE_MIN ||
+          aligned_q == CODE_MAX || aligned_q == CODE_MIN;
+    end
+  end
+
+  // The notches and the blanker output work one sample ahead of the output select, so
+  // CLEAN_CTRL taken with sample n governs sample n + 1 and is passed along with it. Every
+  // stage of one sample then sees the same settings, whenever the register is written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_next <= '0;
+      clean_now <= 1'b0;
+      blank_now <= 1'b0;
+      notch_enable <= '0;
+    end else begin
+      if (aligned_valid) begin
+        clean_next <= clean_ctrl;
+        clean_now  <= clean_next.clean_enable;
+        blank_now  <= clean_next.clean_enable && clean_next.blank_enable;
+      end
+      if (blank_valid) begin
+        notch_enable <= clean_next.clean_enable ? clean_next.notch_enable : '0;
+      end
+    end
+  end
+
   // pulse blanker
   drn_fe_blank #(
       .Y_W  (Y_W),
       .DEPTH(BLANK_DEPTH)
   ) u_blank (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (clean_ctrl.clean_enable && clean_ctrl.blank_enable),
-      .thresh    (clean_cfg.thresh),
-      .est_shift (clean_cfg.est_shift),
-      .slow_shift(clean_cfg.slow_shift),
-      .pre       (clean_cfg.pre),
-      .post      (clean_cfg.post),
-      .cap       (clean_cfg.cap),
-      .settle    (clean_cfg.settle),
-      .resume    (clean_cfg.resume),
-      .x_valid   (y_valid),
-      .x_i       (y_i),
-      .x_q       (y_q),
-      .out_valid (blank_valid),
-      .out_i     (blank_i),
-      .out_q     (blank_q),
-      .out_blank (blank_flag),
-      .estimate  (blank_est),
-      .evt_cap   (evt_cap)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (blank_now),
+      .out_enable (clean_next.clean_enable && clean_next.blank_enable),
+      .thresh     (clean_cfg.thresh),
+      .est_shift  (clean_cfg.est_shift),
+      .slow_shift (clean_cfg.slow_shift),
+      .pre        (clean_cfg.pre),
+      .post       (clean_cfg.post),
+      .cap        (clean_cfg.cap),
+      .settle     (clean_cfg.settle),
+      .resume     (clean_cfg.resume),
+      .clip       (clean_cfg.clip),
+      .x_valid    (y_valid),
+      .x_i        (y_i),
+      .x_q        (y_q),
+      .x_saturated(y_saturated),
+      .out_valid  (blank_valid),
+      .out_i      (blank_i),
+      .out_q      (blank_q),
+      .out_blank  (blank_flag),
+      .estimate   (blank_est),
+      .evt_cap    (evt_cap)
   );
 
   assign evt_blank_cap = evt_cap;
@@ -253,7 +297,7 @@ module drn_fe
   ) u_notch (
       .clk       (clk),
       .rst_n     (rst_n),
-      .enable    (clean_ctrl.clean_enable ? clean_ctrl.notch_enable : 2'b00),
+      .enable    (notch_enable),
       .pole_shift(clean_cfg.pole_shift),
       .step_shift(clean_cfg.step_shift),
       .x_valid   (blank_valid),
@@ -282,9 +326,9 @@ module drn_fe
   end
 
   assign clean_valid = y_valid;
-  assign clean_i = clean_ctrl.clean_enable ? held_i : y_i;
-  assign clean_q = clean_ctrl.clean_enable ? held_q : y_q;
-  assign clean_blank = clean_ctrl.clean_enable && held_blank;
+  assign clean_i = clean_now ? held_i : y_i;
+  assign clean_q = clean_now ? held_q : y_q;
+  assign clean_blank = clean_now && held_blank;
 
   // requantization for the correlators
   // rounding half up as floor((floor(e / 2^(k - 1)) + 1) / 2), which keeps the add short
@@ -479,6 +523,10 @@ module drn_fe
         read_data = 32'(clean_cfg.resume);
         write_hit = 1'b1;
       end
+      REG_BLANK_CLIP: begin
+        read_data = 32'(clean_cfg.clip);
+        write_hit = 1'b1;
+      end
       REG_BLANK_EST: read_data = 32'(blank_est);
       REG_BLANK_CAPS: begin
         read_data = cap_count;
@@ -543,6 +591,7 @@ module drn_fe
           REG_BLANK_CAP: clean_cfg.cap <= reg_req.wdata[15:0];
           REG_BLANK_SETTLE: clean_cfg.settle <= reg_req.wdata[15:0];
           REG_BLANK_RESUME: clean_cfg.resume <= reg_req.wdata[15:0];
+          REG_BLANK_CLIP: clean_cfg.clip <= reg_req.wdata[7:0];
           REG_NOTCH_CFG: begin
             clean_cfg.pole_shift <= reg_req.wdata[3:0];
             clean_cfg.step_shift <= reg_req.wdata[12:8];

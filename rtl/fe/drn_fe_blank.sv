@@ -6,6 +6,8 @@ module drn_fe_blank
     localparam int unsigned PRE_W   = $clog2(DEPTH),
     localparam int unsigned POST_W  = 8,
     localparam int unsigned LIMIT_W = 16,
+    localparam int unsigned CLIP_W  = 8,
+    localparam int unsigned RATE_W  = 24,
     localparam int unsigned MAG_W   = Y_W - 6,
     localparam int unsigned POW_W   = 2 * MAG_W,
     localparam int unsigned EST_W   = POW_W + 8,
@@ -14,6 +16,7 @@ module drn_fe_blank
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      enable,
+    input  logic                      out_enable,
     input  logic        [  THR_W-1:0] thresh,
     input  logic        [        4:0] est_shift,
     input  logic        [        4:0] slow_shift,
@@ -22,9 +25,11 @@ module drn_fe_blank
     input  logic        [LIMIT_W-1:0] cap,
     input  logic        [LIMIT_W-1:0] settle,
     input  logic        [LIMIT_W-1:0] resume,
+    input  logic        [ CLIP_W-1:0] clip,
     input  logic                      x_valid,
     input  logic signed [    Y_W-1:0] x_i,
     input  logic signed [    Y_W-1:0] x_q,
+    input  logic                      x_saturated,
     output logic                      out_valid,
     output logic signed [    Y_W-1:0] out_i,
     output logic signed [    Y_W-1:0] out_q,
@@ -38,10 +43,17 @@ module drn_fe_blank
     logic signed [Y_W-1:0] q;
   } iq_t;
 
+  // saturation rate time constant, and the rate below which a saturated sample is rare
+  localparam int unsigned RATE_SHIFT = 14;
+  localparam logic signed [RATE_W+1:0] RATE_ONE = (RATE_W + 2)'(1) <<< RATE_W;
+  localparam logic [RATE_W-1:0] RATE_RARE = RATE_W'(1) << (RATE_W - 6);
+
   logic [4:0] stage;
   iq_t [DEPTH-1:0] line;
   logic [DEPTH-1:0] pulses;
   logic [DEPTH-1:0] pre_mask;
+  logic [DEPTH-1:0] reach_back;
+  logic [DEPTH-1:0] reach_mask;
 
   logic signed [MAG_W-1:0] mag_i;
   logic signed [MAG_W-1:0] mag_q;
@@ -53,6 +65,12 @@ module drn_fe_blank
 
   logic over;
   logic over_q;
+  logic [CLIP_W-1:0] saturated_run;
+  logic clipped;
+  logic saturated;
+  logic [RATE_W-1:0] rate;
+  logic signed [RATE_W+1:0] rate_error;
+  logic rare;
   logic raw;
   logic armed;
   logic suspended;
@@ -130,10 +148,51 @@ module drn_fe_blank
     end
   end
 
+  // saturated samples in a row, including the newest
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated_run <= '0;
+    end else if (!enable) begin
+      saturated_run <= '0;
+    end else if (x_valid) begin
+      if (!x_saturated) begin
+        saturated_run <= '0;
+      end else if (saturated_run != '1) begin
+        saturated_run <= saturated_run + 1'b1;
+      end
+    end
+  end
+
+  // saturation rate outside clipped rows, 24 fraction bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated <= 1'b0;
+      rate <= '0;
+      rate_error <= '0;
+    end else if (!enable) begin
+      saturated <= 1'b0;
+      rate <= '0;
+      rate_error <= '0;
+    end else begin
+      if (x_valid) begin
+        saturated <= x_saturated;
+      end
+      if (stage[2]) begin
+        rate_error <= (saturated ? RATE_ONE : '0) - $signed({2'b00, rate});
+      end
+      if (stage[3] && !clipped) begin
+        rate <= RATE_W'($signed({2'b00, rate}) + (rate_error >>> RATE_SHIFT));
+      end
+    end
+  end
+
+  assign rare    = clip != '0 && rate < RATE_RARE;
+
   // pulse decision
-  assign over  = (EST_W + THR_W)'({power, 12'd0}) > limit;
-  assign armed = settled >= settle;
-  assign raw   = enable && armed && over_q;
+  assign over    = (EST_W + THR_W)'({power, 12'd0}) > limit;
+  assign clipped = clip != '0 && saturated_run >= clip;
+  assign armed   = settled >= settle;
+  assign raw     = enable && armed && (over_q || clipped || (saturated && rare));
 
   always_comb begin
     pulse = 1'b0;
@@ -150,6 +209,7 @@ module drn_fe_blank
       settled <= '0;
       evt_cap <= 1'b0;
       pulses <= '0;
+      reach_back <= '0;
       slow <= 1'b0;
       est_error <= '0;
     end else begin
@@ -160,6 +220,7 @@ module drn_fe_blank
         suspended <= 1'b0;
         settled <= '0;
         pulses <= '0;
+        reach_back <= '0;
         slow <= 1'b0;
         est_error <= '0;
       end else if (stage[3]) begin
@@ -186,7 +247,8 @@ module drn_fe_blank
           end
         end
         pulses <= {pulses[DEPTH-2:0], pulse};
-        slow   <= pulse;
+        reach_back <= {reach_back[DEPTH-2:0], 1'b0} | (pulse && clipped ? reach_mask : '0);
+        slow <= pulse;
       end else if (stage[2]) begin
         est_error <= $signed({1'b0, power, 8'd0}) - $signed({1'b0, estimate});
       end
@@ -212,7 +274,17 @@ module drn_fe_blank
     end
   end
 
-  assign blank = enable && (|(pulses & pre_mask) || post_left != '0);
+  // The output belongs to the next step, so it needs that step's enable as well as this
+  // one's, whose clear of the pulse history is not visible until the next cycle.
+  // a clipped pulse also blanks the saturated samples before it that are still in the line
+  always_comb begin
+    for (int unsigned k = 0; k < DEPTH; k++) begin
+      reach_mask[k] = k != 0 && k < int'(saturated_run);
+    end
+  end
+
+  assign blank = out_enable && enable &&
+      (|(pulses & pre_mask) || reach_back[DEPTH-1] || post_left != '0);
 
   // The output leaves as a new sample enters, so it only uses decisions of earlier
   // samples and is never waiting on the multiplier.
@@ -225,10 +297,10 @@ module drn_fe_blank
       out_blank <= 1'b0;
     end else begin
       out_valid <= x_valid;
-      if (!enable) begin
-        post_left <= '0;
-      end else if (x_valid) begin
-        if (pulses[DEPTH-1]) begin
+      if (x_valid) begin
+        if (!out_enable || !enable) begin
+          post_left <= '0;
+        end else if (pulses[DEPTH-1]) begin
           post_left <= post;
         end else if (post_left != '0) begin
           post_left <= post_left - 1'b1;
