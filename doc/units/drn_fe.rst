@@ -117,14 +117,14 @@ and the snapshot path. For a sample governed by ``CLEAN_CTRL.CLEAN_EN`` = 0
 blanker and the notches are cleared.
 
 For a sample n governed by ``CLEAN_EN`` = 1, the c presented with sample n
-is the result of the blanker and the two notches for sample n - 17. The delay of 17 samples is
-fixed whatever the other blanker and notch settings are, and it comes from
-the blanker's 16-entry delay line plus one sample of processing. Samples
-before the first sample after reset enter as zero. Setting or clearing
-``CLEAN_EN`` therefore moves the stream seen by the correlators and the
-snapshot path by 17 samples (about 2.8 chips), so it should be set before
-channels are started. The handover is not affected, because both paths see
-the same delay.
+is the result of the blanker and the two notches for sample n - 17. The
+delay of 17 samples is fixed whatever the other blanker and notch settings
+are, and it comes from the blanker's 16-entry delay line plus one sample of
+processing. Samples before the first sample after reset enter as zero.
+Setting or clearing ``CLEAN_EN`` therefore moves the stream seen by the
+correlators and the snapshot path by 17 samples (about 2.8 chips), so it
+should be set before channels are started. The handover is not affected,
+because both paths see the same delay.
 
 Settings per sample. ``CLEAN_CTRL`` is taken once for every sample, in the
 cycle three cycles before the sample's tick, so a write answered in that
@@ -151,7 +151,8 @@ a programmable multiple of a running power estimate. Samples around a pulse
 are replaced by zero and flagged. It runs while ``CLEAN_EN`` and
 ``BLANK_EN`` are both 1. While it is disabled its estimate, run state,
 settle count, saturated-sample count, saturation rate and pending blank
-windows are held at 0 and no sample is blanked, but the delay line keeps running.
+windows are held at 0 and no sample is blanked, but the delay line keeps
+running.
 
 Power and threshold. For sample j with DC-removed value e:
 
@@ -186,13 +187,14 @@ saturated samples before it in its row, as far as the delay line reaches
 (see Blank window), so a clipped pulse is blanked from its first saturated
 sample.
 
-Saturation rate. Around the clipped core of a pulse, where its amplitude
-is near full scale, only some samples saturate. These are taken as
-candidates while saturation is otherwise rare. The blanker keeps the rate R
-of saturated samples (24 bits unsigned, 24 fraction bits, 0 after reset and
+Saturation rate. Around the clipped core of a pulse, where its amplitude is
+near full scale, only some samples saturate. These are taken as candidates
+while saturation is otherwise rare. The blanker keeps the rate R of
+saturated samples (24 bits unsigned, 24 fraction bits, 0 after reset and
 enable). A saturated sample j is a rare saturation when ``BLANK_CLIP`` is
-not 0 and R * 64 < 2^24, with R as left by sample j - 1. After the decision on a sample that is not
-clipped, with sat = 1 for a saturated sample and 0 otherwise:
+not 0 and R * 64 < 2^24, with R as left by sample j - 1. After the decision
+on a sample that is not clipped, with sat = 1 for a saturated sample and 0
+otherwise:
 
 .. code-block:: text
 
@@ -238,16 +240,19 @@ where noise saturates fewer than one sample in 64 (a quantizer step of 0.4
 noise deviations or more), every saturated sample is a candidate, which
 blanks the edges of clipped pulses. At a higher gain R, which follows the
 rate with a time constant of 16,384 samples (0.27 ms), rises above 1/64 and
-only clipped samples are taken. Noise that reaches full scale saturates samples singly or a few in a
-row, and a jammer that clips only at its peaks does the same. With the
-reset value of ``BLANK_CLIP`` (12), noise that saturates one sample in three
-still makes a clipped sample with a probability of only about 2 x 10^-6, so
-saturated noise neither keeps a run alive nor joins two pulses into one run.
-The core of a clipped DME pulse saturates every sample for a few
-microseconds and is blanked whatever its power. A jammer that saturates
-nearly every sample is clipped throughout, reaches the cap and is then left
-unblanked like any lasting interferer. Writing 0 to ``BLANK_CLIP`` leaves
-saturation out of the decision, rare saturations included.
+only clipped samples are taken. R starts from 0 at enable, so at such a gain
+saturated noise samples are blanked for a while after the settle time (at
+one saturated sample in 24, until about 7,700 samples after enable). Noise
+that reaches full scale saturates samples singly or a few in a row, and a
+jammer that clips only at its peaks does the same. With the reset value of
+``BLANK_CLIP`` (12), noise that saturates one sample in three still makes a
+clipped sample with a probability of only about 2 x 10^-6, so saturated
+noise neither keeps a run alive nor joins two pulses into one run. The core
+of a clipped DME pulse saturates every sample for a few microseconds and is
+blanked whatever its power. A jammer that saturates nearly every sample is
+clipped throughout, reaches the cap and is then left unblanked like any
+lasting interferer. Writing 0 to ``BLANK_CLIP`` leaves saturation out of the
+decision, rare saturations included.
 
 Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
 is a pulse and s = ``BLANK_SHIFT.EST`` otherwise:
@@ -260,12 +265,12 @@ The slow update lets a pulse barely raise its own threshold, while a lasting
 step still moves the estimate. A candidate that is not a pulse (while
 suspended or at the cap) updates at the normal rate.
 
-Blank window. Output sample m is blanked when a pulse occurred at any
-sample j with m - ``BLANK_POST`` <= j <= m + r_j. For a pulse that is not
-clipped r_j = ``BLANK_PRE`` (0 to 15). For a clipped pulse
-r_j = max(``BLANK_PRE``, min(s_j - 1, 15)), where s_j is the number of
-saturated samples in a row up to and including j. A blanked sample leaves the blanker with I = Q = 0 and its blank
-flag set. The flag travels with the sample through the notches to
+Blank window. Output sample m is blanked when a pulse occurred at any sample
+j with m - ``BLANK_POST`` <= j <= m + r_j. For a pulse that is not clipped
+r_j = ``BLANK_PRE`` (0 to 15). For a clipped pulse r_j = max(``BLANK_PRE``,
+min(s_j - 1, 15)), where s_j is the number of saturated samples in a row up
+to and including j. A blanked sample leaves the blanker with I = Q = 0 and
+its blank flag set. The flag travels with the sample through the notches to
 ``sample.blank``.
 
 Adaptive notches
@@ -548,4 +553,5 @@ Errors and counters
 
 ``EARLY``, ``STALE``, ``UNDERRUN`` and ``BLANK_CAPS`` are 32-bit counters
 that wrap. A read of an unmapped offset or a write to a read-only register
-returns an error and has no effect. Every access is answered in the cycle after it is seen.
+returns an error and has no effect. Every access is answered in the cycle
+after it is seen.
