@@ -638,6 +638,18 @@ module drn_fe
   a_clean_before_next :
   assert property (@(posedge clk) disable iff (!rst_n) y_valid |-> ##7 notch_valid)
   else $error("drn_fe: notch result later than the next sample");
+  a_clean_per_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) !aligned_valid |=> $stable(
+      clean_next
+  ) && $stable(
+      clean_now
+  ) && $stable(
+      blank_now
+  ))
+  else $error("drn_fe: cleaning settings changed between samples");
+  a_notch_per_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) !blank_valid |=> $stable(notch_enable))
+  else $error("drn_fe: notch enable changed inside a sample");
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_req.valid && !reg_rsp.ready |=> reg_req.valid && $stable(

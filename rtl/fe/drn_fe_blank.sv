@@ -326,6 +326,17 @@ module drn_fe_blank
   a_suspended_at_cap :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(suspended) |-> $past(run == cap))
   else $error("drn_fe_blank: suspended before the cap");
+  a_saturation_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enable |=> saturated_run == '0 && rate == '0 && reach_back == '0)
+  else $error("drn_fe_blank: saturation state kept while disabled");
+  a_reach_clipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage[3] && enable && !(pulse && clipped) |=>
+      reach_back == $past(
+      {reach_back[DEPTH-2:0], 1'b0}
+  ))
+  else $error("drn_fe_blank: reach-back set without a clipped pulse");
   a_period :
   assert property (@(posedge clk) disable iff (!rst_n) x_valid |=> !x_valid [* 5])
   else $error("drn_fe_blank: samples closer than the pipeline");
