@@ -222,6 +222,7 @@
 #define DRN_FE_NOTCH1_ZI 0x090u
 #define DRN_FE_NOTCH1_ZQ 0x094u
 #define DRN_FE_BLANK_RESUME 0x098u
+#define DRN_FE_BLANK_CLIP 0x09Cu
 #define DRN_FE_HIST_I(code) (0x100u + 4u * (code))
 #define DRN_FE_HIST_Q(code) (0x140u + 4u * (code))
 
@@ -235,6 +236,7 @@
 #define DRN_FE_BLANK_WINDOW_WORD(pre, post) ((pre) | ((post) << 8))
 #define DRN_FE_NOTCH_CFG_WORD(pole, step) ((pole) | ((step) << 8))
 #define DRN_FE_BLANK_RESUME_RESET 64u
+#define DRN_FE_BLANK_CLIP_RESET 12u
 
 #define DRN_FE_NOTCH_ZI(k) (0x088u + 8u * (k))
 #define DRN_FE_NOTCH_ZQ(k) (0x08Cu + 8u * (k))
@@ -331,6 +333,8 @@
 #define DRN_ACQ_CMD_ABORT (1u << 1)
 #define DRN_ACQ_CMD_FLUSH (1u << 2)
 #define DRN_ACQ_STATUS_BUSY (1u << 0)
+#define DRN_ACQ_STATUS_FULL (1u << 1)
+#define DRN_ACQ_STATUS_QUEUED(v) (((v) >> 16) & 0xFu)
 #define DRN_ACQ_REQ_RANGE_WORD(start, passes) ((start) | ((passes) << 16))
 #define DRN_ACQ_REQ_THRESH_WORD(alpha, beta) ((alpha) | ((beta) << 16))
 #define DRN_ACQ_REQ_CTRL_WORD(input, prn, n) ((input) | ((prn) << 8) | ((n) << 16))
@@ -339,6 +343,11 @@
 #define DRN_ACQ_REQ_FRESH (1u << 22)
 #define DRN_ACQ_REQ_HANDOVER (1u << 23)
 #define DRN_ACQ_REQ_CHANNEL(c) ((c) << 24)
+#define DRN_ACQ_SCALE_WORD(partial, power) ((partial) | ((power) << 8))
+#define DRN_ACQ_VERIFY_WORD(alpha, edge_alpha) ((alpha) | ((edge_alpha) << 16))
+#define DRN_ACQ_RESEARCH_THRESH_WORD(alpha, beta) ((alpha) | ((beta) << 16))
+#define DRN_ACQ_DROPS_DUPLICATE(v) ((v) & 0xFFFFu)
+#define DRN_ACQ_DROPS_STALE(v) (((v) >> 16) & 0xFFFFu)
 #define DRN_ACQ_OUTCOME(v) ((v) & 0x7u)
 #define DRN_ACQ_OUTCOME_NOT_FOUND 1u
 #define DRN_ACQ_OUTCOME_FOUND 2u

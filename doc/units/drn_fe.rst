@@ -112,19 +112,36 @@ Cleaned sample
 --------------
 
 The cleaned sample c, with its blank flag, feeds both the correlator output
-and the snapshot path. While ``CLEAN_CTRL.CLEAN_EN`` is 0 (the reset state)
-c = e of the same sample and the flag is 0, and the pulse blanker and the
-notches hold their state cleared.
+and the snapshot path. For a sample governed by ``CLEAN_CTRL.CLEAN_EN`` = 0
+(the reset state) c = e of the same sample and the flag is 0, and the pulse
+blanker and the notches are cleared.
 
-While ``CLEAN_EN`` is 1, the c presented with sample n is the result of the
-blanker and the two notches for sample n - 17. The delay of 17 samples is
-fixed whatever the other blanker and notch settings are, and it comes from
-the blanker's 16-entry delay line plus one sample of processing. Samples
-before the first sample after reset enter as zero. Setting or clearing
-``CLEAN_EN`` therefore moves the stream seen by the correlators and the
-snapshot path by 17 samples (about 2.8 chips), so it should be set before
-channels are started. The handover is not affected, because both paths see
-the same delay.
+For a sample n governed by ``CLEAN_EN`` = 1, the c presented with sample n
+is the result of the blanker and the two notches for sample n - 17. The
+delay of 17 samples is fixed whatever the other blanker and notch settings
+are, and it comes from the blanker's 16-entry delay line plus one sample of
+processing. Samples before the first sample after reset enter as zero.
+Setting or clearing ``CLEAN_EN`` therefore moves the stream seen by the
+correlators and the snapshot path by 17 samples (about 2.8 chips), so it
+should be set before channels are started. The handover is not affected,
+because both paths see the same delay.
+
+Settings per sample. ``CLEAN_CTRL`` is taken once for every sample, in the
+cycle three cycles before the sample's tick, so a write answered in that
+cycle or earlier is seen. The value taken with sample n governs sample
+n + 1 as a whole: the choice of c or e on the correlator and snapshot paths
+alike, the blanker's decision on sample n + 1 and its blank window, and
+both notches. The first sample after reset is governed by the reset value.
+The lag of one sample is there because the notches filter the input of
+sample n + 1 while sample n is presented. A write made while no samples
+arrive is therefore first used by the second sample after the gap.
+
+A sample governed by ``BLANK_EN`` = 0 (or ``CLEAN_EN`` = 0) leaves the
+blanker cleared as described under Pulse blanker, and the pulses of earlier
+samples are forgotten. The first sample governed by both at 1 is decided
+from that cleared state and counts as the first sample of the settle time.
+Likewise a notch that is bypassed for a sample is left with f, w and d at 0,
+and the first sample for which it is enabled is filtered from f = w = d = 0.
 
 Pulse blanker
 -------------
@@ -133,8 +150,9 @@ The blanker compares the instantaneous power of each DC-removed sample with
 a programmable multiple of a running power estimate. Samples around a pulse
 are replaced by zero and flagged. It runs while ``CLEAN_EN`` and
 ``BLANK_EN`` are both 1. While it is disabled its estimate, run state,
-settle count and pending blank windows are held at 0 and no sample is
-blanked, but the delay line keeps running.
+settle count, saturated-sample count, saturation rate and pending blank
+windows are held at 0 and no sample is blanked, but the delay line keeps
+running.
 
 Power and threshold. For sample j with DC-removed value e:
 
@@ -154,7 +172,37 @@ Arming. The blanker counts the samples it has seen since it was enabled
 (saturating at 65,535). Sample j is armed when that count, taken before j,
 is at least ``BLANK_SETTLE``, so the first ``BLANK_SETTLE`` samples after
 reset or enable are never blanked while E settles. A sample is a candidate
-when it is armed and over. ADC saturation plays no part in the decision.
+when it is armed and over, clipped or a rare saturation.
+
+Clipping. A pulse that drives the ADC into saturation loses most of its
+power to the clipping and can stay below the threshold, so long stretches of
+saturated codes count as pulses as well. A sample is saturated when its
+aligned I or Q code is -8 or +7 (the zero sample of an underrun is not). The
+blanker keeps the number of saturated samples in a row up to and including
+sample j (8 bits, stopping at 255). A sample that is not saturated sets it
+to 0. Sample j is clipped when ``BLANK_CLIP`` is not 0 and that number is at
+least ``BLANK_CLIP``. The number is kept from the first sample after reset or
+enable, armed or not. A pulse sample that is clipped also blanks the
+saturated samples before it in its row, as far as the delay line reaches
+(see Blank window), so a clipped pulse is blanked from its first saturated
+sample.
+
+Saturation rate. Around the clipped core of a pulse, where its amplitude is
+near full scale, only some samples saturate. These are taken as candidates
+while saturation is otherwise rare. The blanker keeps the rate R of
+saturated samples (24 bits unsigned, 24 fraction bits, 0 after reset and
+enable). A saturated sample j is a rare saturation when ``BLANK_CLIP`` is
+not 0 and R * 64 < 2^24, with R as left by sample j - 1. After the decision
+on a sample that is not clipped, with sat = 1 for a saturated sample and 0
+otherwise:
+
+.. code-block:: text
+
+   R = R + floor((sat * 2^24 - R) / 2^14)
+
+A clipped sample leaves R unchanged, so the cores of pulses do not count
+toward the rate. R is kept from the first sample after reset or enable,
+armed or not.
 
 Runs and the cap. A run is a sequence of candidates in which at most
 ``BLANK_RESUME`` non-candidates separate two candidates. The run state (run
@@ -186,14 +234,25 @@ the dips of a pulse's power around the threshold near its edges. The two
 pulses of a DME pair are therefore separate runs, each with its own cap,
 and so are pulses of different pairs.
 
-Saturated codes are not candidates, because at a gain where noise reaches
-full scale often, saturation marks noise as much as pulses and would keep
-runs alive and blanking suspended. A pulse that drives the ADC into
-saturation is still blanked when its power crosses the threshold. At a
-gain so high that clipping keeps pulses within 10.8 dB of the mean noise
-power, ``BLANK_THRESH`` must be lowered to detect them. In Gaussian noise
-a sample crosses the threshold with probability exp(-``BLANK_THRESH`` / 16)
-(about 6 x 10^-6 at the reset value).
+In Gaussian noise a sample crosses the threshold with probability
+exp(-``BLANK_THRESH`` / 16) (about 6 x 10^-6 at the reset value). At a gain
+where noise saturates fewer than one sample in 64 (a quantizer step of 0.4
+noise deviations or more), every saturated sample is a candidate, which
+blanks the edges of clipped pulses. At a higher gain R, which follows the
+rate with a time constant of 16,384 samples (0.27 ms), rises above 1/64 and
+only clipped samples are taken. R starts from 0 at enable, so at such a gain
+saturated noise samples are blanked for a while after the settle time (at
+one saturated sample in 24, until about 7,700 samples after enable). Noise
+that reaches full scale saturates samples singly or a few in a row, and a
+jammer that clips only at its peaks does the same. With the reset value of
+``BLANK_CLIP`` (12), noise that saturates one sample in three still makes a
+clipped sample with a probability of only about 2 x 10^-6, so saturated
+noise neither keeps a run alive nor joins two pulses into one run. The core
+of a clipped DME pulse saturates every sample for a few microseconds and is
+blanked whatever its power. A jammer that saturates nearly every sample is
+clipped throughout, reaches the cap and is then left unblanked like any
+lasting interferer. Writing 0 to ``BLANK_CLIP`` leaves saturation out of the
+decision, rare saturations included.
 
 Estimate. After the decision, with s = ``BLANK_SHIFT.SLOW`` when the sample
 is a pulse and s = ``BLANK_SHIFT.EST`` otherwise:
@@ -206,10 +265,12 @@ The slow update lets a pulse barely raise its own threshold, while a lasting
 step still moves the estimate. A candidate that is not a pulse (while
 suspended or at the cap) updates at the normal rate.
 
-Blank window. Output sample m is blanked when a pulse occurred at any
-sample j with m - ``BLANK_POST`` <= j <= m + ``BLANK_PRE`` (``BLANK_PRE``
-0 to 15). A blanked sample leaves the blanker with I = Q = 0 and its blank
-flag set. The flag travels with the sample through the notches to
+Blank window. Output sample m is blanked when a pulse occurred at any sample
+j with m - ``BLANK_POST`` <= j <= m + r_j. For a pulse that is not clipped
+r_j = ``BLANK_PRE`` (0 to 15). For a clipped pulse r_j = max(``BLANK_PRE``,
+min(s_j - 1, 15)), where s_j is the number of saturated samples in a row up
+to and including j. A blanked sample leaves the blanker with I = Q = 0 and
+its blank flag set. The flag travels with the sample through the notches to
 ``sample.blank``.
 
 Adaptive notches
@@ -461,10 +522,11 @@ Soft controls
        This holds for any new length, including one below the count the
        running window has already reached.
    * - write of ``CLEAN_CTRL``
-     - ``CLEAN_EN`` selects the cleaned path as described above, from the
-       same sample as a write of ``CTRL`` would apply. A 0 in
-       ``BLANK_EN`` clears the blanker state, and a 1 starts the settle
-       count from 0. A 0 in a ``NOTCH_EN`` bit clears that notch's f, w and d.
+     - Taken with the next sample whose tick comes three or more cycles
+       after the cycle in which the write is answered, and applied to the
+       sample after it (see Settings per sample). A 0 in ``BLANK_EN``
+       clears the blanker state, and a 1 starts the settle count from 0.
+       A 0 in a ``NOTCH_EN`` bit clears that notch's f, w and d.
    * - write of a blanker or notch setting
      - Takes effect within one sample period. For a bit-exact comparison,
        change these settings only while the blanker or notch concerned is
@@ -480,7 +542,8 @@ Reset
 
 Reset clears the alignment state, the DC estimates, the NCO, the offset, the
 magnitude estimate, the statistics (accumulators, readable copies and
-``STAT_SEQ``), the blanker's delay line, estimate and run state, both
+``STAT_SEQ``), the blanker's delay line, estimate, run state,
+saturated-sample count and saturation rate, both
 notches' state, zero and pending step, the counters and the outputs, and
 loads the register reset values. The first accepted strobe of input 0
 after reset opens the first window.
@@ -490,4 +553,5 @@ Errors and counters
 
 ``EARLY``, ``STALE``, ``UNDERRUN`` and ``BLANK_CAPS`` are 32-bit counters
 that wrap. A read of an unmapped offset or a write to a read-only register
-returns an error and has no effect. Every access is answered in the cycle after it is seen.
+returns an error and has no effect. Every access is answered in the cycle
+after it is seen.

@@ -29,6 +29,7 @@ struct FeConfig {
   uint32_t blank_resume = 64;
   uint32_t blank_cap = 1024;
   uint32_t blank_settle = 4096;
+  uint32_t blank_clip = 12;
   int notch_pole = 4;
   int notch_step = 14;
 };
@@ -41,6 +42,13 @@ struct Notch {
   // step found on the last sample, applied after the next one
   int64_t d_i = 0;
   int64_t d_q = 0;
+};
+
+// the CLEAN_CTRL fields, taken with one sample and governing the next
+struct CleanCtrl {
+  bool clean_enable = false;
+  bool blank_enable = false;
+  std::array<bool, 2> notch_enable{};
 };
 
 struct FeStats {
@@ -100,8 +108,10 @@ class FeModel {
  private:
   void update_stats(int x_i, int x_q, bool blank);
   int32_t remove_dc(int x, int32_t &dc) const;
-  void clean(int64_t e_i, int64_t e_q, int64_t &c_i, int64_t &c_q, bool &blank);
-  bool blank_decision(int64_t e_i, int64_t e_q);
+  void clean(const CleanCtrl &governing, int64_t e_i, int64_t e_q, bool saturated, int64_t &c_i, int64_t &c_q,
+             bool &blank);
+  bool blank_decision(int64_t e_i, int64_t e_q, bool saturated);
+  bool blanked(int64_t m) const;
   void notch(Notch &state, int64_t &u_i, int64_t &u_q, bool blank) const;
   int requantize(int32_t e) const;
   int quantize(int64_t y) const;
@@ -115,9 +125,14 @@ class FeModel {
   std::deque<std::pair<int64_t, int64_t>> history_;
 
   std::deque<std::pair<int64_t, int64_t>> delay_;
-  std::deque<int64_t> pulses_;
+  // pulse sample and how far ahead of the output sample it reaches
+  std::deque<std::pair<int64_t, int>> pulses_;
+  CleanCtrl taken_;
   int64_t entered_ = 0;
   uint32_t settle_count_ = 0;
+  uint32_t saturated_run_ = 0;
+  // rate of saturated samples, 24 fraction bits
+  int64_t saturation_rate_ = 0;
   uint32_t run_ = 0;
   int gap_ = 0;
   bool suspended_ = false;
