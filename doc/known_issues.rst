@@ -9,36 +9,14 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``fe/blank_dme_poisson``: DME pairs at 5 % duty with random spacing,
-  strong enough to clip the ADC, are not all blanked. 10, 32 and 33 of 44
-  pulses on the three inputs have no blanked sample within 1 us of their
-  peak (``make test-fe``). Samples, flags and counters match the model, so
-  the rule of the front-end chapter is at fault, not its implementation.
-  With candidates taken from power alone, the estimate follows each pulse's
-  rising edge at the normal rate, and a clipped pulse often stays below 12
-  times the raised estimate.
-* ``top_ctl/pulses_in_lock``: with DME pulse pairs at 5 % duty on the input
-  of a tracked channel, 11 samples are blanked in the last window instead of
-  about 2,500, and the channel loses phase lock (``make test-top_ctl``). The
-  test passed against the blanker that counted saturated codes as
-  candidates. The pulses clip the ADC, and a clipped pulse stays below
-  ``BLANK_THRESH`` times the estimate, as in ``fe/blank_dme_poisson``. The
-  rule has to take clipping back in without letting noise that reaches full
-  scale keep runs alive, for example by counting a saturated sample as a
-  candidate only when the sample before it was saturated too. The no-slip
-  figure at 35 dB-Hz with 5 % pulses in ``make measure`` takes the blanked
-  fraction as given in the dump generator and does not run the blanker.
-* ``fe/clean_switching``: when ``CLEAN_EN`` is cleared while samples flow,
-  one snapshot sample differs from the model (input 1, sample 299) while the
-  correlator samples agree, so the snapshot path takes the switch one sample
-  apart from the correlator path.
-* ``fe/clean_switching_notches``: after ``CLEAN_EN`` is set with a notch
-  enabled while samples flow, the outputs drift from the model by one LSB
-  from about 90 to 130 samples on, and the zeros read back differ. The same
-  settings from reset match (``fe/notch_fast_step``).
-* ``snap/if_write_rules``: an ``IF_WORD`` write two cycles after a reusable
-  request is accepted turns it into a new capture, as specified, but
-  ``REUSES`` still counts it (5 where the chapter gives 4).
+* ``top_trk/slip_phase_correction``: after frame sync detects a half-cycle
+  slip caused by a 180 degree step in the carrier of the samples,
+  ``CHAN_STATUS`` shows ``SENSE``, but the channel's measurement entries do
+  not carry the half cycle that the interface chapter adds while the bit is
+  set. All 56 entries after the step are 0.469 cycle off the synthesizer's
+  phase where -0.031 cycle is expected, including about 40 epochs after the
+  slip (``make test-top_trk``). Slip count, polarity, interrupt and the next
+  message are right.
 
 Missed targets
 --------------
@@ -122,6 +100,16 @@ Checks not run or not complete
 Design weaknesses
 -----------------
 
+* The blanker's saturation rule (clipped rows, and rare saturations while
+  the saturation rate stays below 1/64) has been exercised only on
+  synthesized Gaussian noise, Gaussian-envelope DME pairs and CW tones. At a
+  gain where noise saturates more than one sample in 64, the partly
+  saturated edges of clipped pulses are blanked only as far as 15 samples
+  back and ``BLANK_POST`` forward, and ``top_ctl/pulses_in_lock`` covers
+  gain 2 only. Its constants were chosen on the testbench's signals.
+* After the blanker is enabled at a gain where noise saturates often,
+  saturated noise samples are blanked until the saturation rate has risen
+  (about 7,700 samples at one saturated sample in 24).
 * Loop settling at 35 dB-Hz: a channel started at the right frequency at
   35 dB-Hz, next to the reset value of ``WEAK_CN0``, slipped 1,006 half
   cycles on seed 1 and first declared phase lock at 5.50 s. Seed 3 slipped
@@ -186,5 +174,3 @@ Specification gaps found by the tests
 * The snapshot chapter states no minimum spacing of ``snap_valid``. The
   read-back of a capture's last word needs at least three cycles between
   samples, which the front end's 30-cycle spacing meets.
-* The front-end chapter times only ``CLEAN_EN``, so the tests change
-  ``BLANK_EN`` and ``NOTCH_EN`` only while ``CLEAN_EN`` is 0.
