@@ -125,8 +125,9 @@ the last column come from the make target of the suite named.
        a job whose codeword is overwritten, drop-and-count on a full queue, and
        a ring entry FIFO that drops instead of stalling the decoder.
      - ``ldpc``: ``latency_worst_case`` (44,189 cycles), ``queue_full``.
-       ``fsync/decoder_stalled``. The top-level run with 20 channels synced
-       and AXI held off for 50 ms is not written.
+       ``fsync/decoder_stalled``. ``top_queue`` (9 passed) runs 20 synced
+       channels with the decoder disabled and then AXI held off, on a scale
+       shortened from a second and 50 ms to 2.49 ms and 0.8 ms of samples.
    * - DR-10
      - The thirtieth PRN searched on one snapshot is handed over about 210 ms
        after capture with up to 0.7 chip of code error and never locks.

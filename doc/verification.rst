@@ -2182,6 +2182,154 @@ after 0 to 24 cycles.
        interrupt reaches ``irq``.
      - inverted sync after a slip
 
+Top level decoder queue and ring overload
+-----------------------------------------
+
+The suite ``top_queue`` runs the overload case DR-9 of the design review on
+``drn_top_small``. Every one of its 20 channels is synced, the decoder is
+disabled while frames complete, and the message ring's AXI writes are then
+held off while the decoder releases frames. Each channel tracks its own
+satellite on input 0 (PRNs 1 to 20 cut to 511 chips, 54 dB-Hz, code epochs
+25.5 chips apart), with the loop settings of the other short-code suites.
+Frames are preloaded through the frame sync backdoor as in ``top_msg``.
+
+The first preload of every channel is placed at one ring index i (i = 1 mod
+8, a few symbols after the starts), so every channel is preloaded within the
+same symbol. A frame preloaded at index j has its job queued at j + 6, and
+the ring word that holds its first codeword symbol is written again at
+j + 38. Frames carry a valid CRC, type 10 + channel and the SOW
+1,000 x channel + sequence number, and the message ring has 32 entries, so
+it never fills.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 24 38
+
+   * - Round
+     - Index
+     - Channels
+     - Decoder and AXI
+     - Expected
+   * - 1 (seq 40)
+     - i
+     - 0 to 19
+     - decoder disabled
+     - 20 jobs wait in the queue.
+   * - 2 (seq 41)
+     - i + 16
+     - 0 to 9
+     - decoder disabled
+     - Ten jobs find the queue full. The first job of each of these channels
+       is no longer the channel's most recent.
+   * -
+     - i + 38
+     - 10 to 19
+     - decoder disabled
+     - The first codewords of these channels are overwritten.
+   * -
+     -
+     -
+     - decoder enabled, AXI held
+     - The 20 waiting jobs are dropped as invalid.
+   * - 3 (seq 41 or 42)
+     - i + 48
+     - 0 to 19
+     - AXI held
+     - 20 frames decoded and released. One burst is granted and waits on the
+       address channel, four entries fill the FIFO and 15 are dropped there.
+   * -
+     -
+     -
+     - AXI released
+     - The five kept entries land in slots 0 to 4 in release order.
+   * - 4 (seq 42 or 43)
+     - i + 80
+     - 7 to 12
+     - AXI open
+     - Six entries land in slots 5 to 10.
+
+While AXI is held the slave accepts neither addresses nor data. Once it is
+released it accepts addresses 70 % and data 80 % of the cycles and answers
+after 0 to 24 cycles. Expected entries come from the EMS decoder model and
+``drn_msg_model``, and every burst is checked by ``drn_ring_model`` against
+the entries offered (slot address, order, and data of an offered entry). The
+decoder takes jobs first in, first out, so the release order is predicted
+from the order of the preloads, which are polled every 200 cycles against
+about 1,500 cycles between the symbols of two channels.
+
+The design review's figures are a decoder disabled for over a second and AXI
+held off for 50 ms. A second of samples is about 614 million cycles, far more
+than a CI run can simulate, so the suite reaches the same states on 0.05 ms
+symbols with preloaded frames, which shorten the 1,000 symbols between two
+frames of a channel to 16 to 48 symbols. The decoder is disabled for 2.49 ms
+of samples (about 50 symbols) and AXI is held for 0.8 ms. The states are
+those of the long case: a job waiting for every channel, jobs arriving on a
+full queue, waiting jobs whose codeword has been overwritten or superseded,
+and an entry FIFO that fills while the decoder keeps releasing frames. The
+load is heavier than in the long case, because 20 frames are released during
+the hold where a 50 ms hold at the real frame rate sees about one. Counters
+are not driven past a few dozen events, and each channel has at most two
+frames dropped or invalidated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``setup``
+     - Table load and 20 host starts, each answered OK.
+     - all channels started
+   * - ``one_job_per_channel_queued``
+     - Every first preload lands at its ring index, all 20 channels show
+       SYNCED in ``CHAN_STATE``, and with the decoder disabled ``JOBS`` and
+       ``STATUS.QUEUE_COUNT`` are 20.
+     - queue holding one job per channel
+   * - ``queue_full_drops``
+     - After the second frames of channels 0 to 9, ``JOBS`` is 30,
+       ``DROP_FULL`` 10 and ``QUEUE_COUNT`` still 20. The frame sync
+       ``JOB_DROP_COUNT`` is 0, and the decoder-drop interrupt reaches
+       ``irq``.
+     - job on a full queue
+   * - ``overwritten_jobs_invalid``
+     - Every channel is past i + 38 and no third frame has been preloaded
+       when the decoder is enabled. ``DROP_INVALID`` and the frame sync
+       ``INVALID_COUNT`` are 20, ``DECODED`` and ``DROP_STALE`` 0, and the
+       queue is empty.
+     - overwritten codeword, superseded job
+   * - ``ring_fifo_drops_while_held``
+     - With AXI held, ``JOBS`` 50, ``DECODED`` 20 and no further invalid
+       job, ``RELEASE_COUNT`` and ``OFFERED`` 20 as in the model,
+       ``DROP_FIFO`` 15, ``PUBLISHED`` 0, one burst outstanding and four
+       entries queued in ``STATUS``, and no burst accepted by the slave.
+     - full entry FIFO, decoder not stalled
+   * - ``ring_resumes_in_order``
+     - After the release, ``PUBLISHED`` and ``WRITE`` are 5,
+       ``OFFERED`` = ``PUBLISHED`` + ``DROPPED`` with every drop in
+       ``DROP_FIFO``, the FIFO and outstanding counts are 0, the ring model
+       accepts every burst, slots 0 to 4 hold releases 1 to 5, and the
+       message-ring interrupt reaches ``irq``.
+     - resume after a hold
+   * - ``frames_after_overload_land``
+     - The six fourth frames are decoded (``DECODED`` 26), released as in
+       the model and published in slots 5 to 10 as releases 21 to 26.
+       ``DROP_FIFO`` stays 15.
+     - recovery after the overload
+   * - ``landed_entries_match_model``
+     - Every address written lies in slots 0 to 10 and is written once.
+       Each entry equals the model's entry in every field and the payload,
+       has its marker and zero reserved bits, passes CRC-24Q and carries the
+       channel's current generation.
+     - nothing corrupted
+   * - ``counts_balance``
+     - The decoder is idle with an empty queue and ``JOBS`` (56) equals
+       ``DECODED`` + ``DROP_FULL`` + ``DROP_STALE`` + ``DROP_INVALID`` +
+       ``DROP_FLUSH``. ``CONVERGED`` equals ``DECODED``, ``DROP_INVALID``
+       equals the frame sync ``INVALID_COUNT``, and the seven message
+       counters equal the model's.
+     - counters after the overload
+
 Top level time, interrupts and soft controls
 --------------------------------------------
 
@@ -2690,6 +2838,11 @@ the load. Processor time is the user time of the run.
      - 3 passed, 0 failed. 32 s of wall time, 28 s of processor time.
        DC estimate 1.761 and -1.062 codes for the clamped offset of +2 and -1,
        notch zero at 0.0511 rad per sample against 0.0512 for the tone.
+   * - ``make test-top_queue``
+     - 9 passed, 0 failed. 4.89 ms of samples (3.00 million cycles), 177 s
+       of wall time, 172 s of processor time with the build up to date. The
+       last job decoded took 1,545 cycles (``LAST_CYCLES``), so the 20 jobs
+       of round 3 were read long before their codewords were overwritten.
    * - ``make test-top_large``
      - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 196 s
        of wall time, 187 s of processor time. Search phase 13,202 against
@@ -2745,6 +2898,8 @@ environment's interrupt path check.
        ring advanced, message ring halted, half-cycle slip.
    * - ``top_large``
      - Search done, handover issued.
+   * - ``top_queue``
+     - Decoder job dropped (full queue), message ring advanced.
    * - ``top_trk``
      - Loss of code lock, search done and handover issued for a re-search,
        half-cycle slip from a carrier step.
@@ -2775,8 +2930,11 @@ Not covered at the top level
   zero on the same tone at 2 noise deviations wandered between 0.017 and
   0.071 rad per sample over 400,000 samples, too far for a convergence
   check.
-* The top-level run with 20 channels synced and AXI held off for 50 ms
-  (DR-9) is not written.
+* ``top_queue`` runs DR-9 on a shortened scale (2.49 ms of samples with the
+  decoder disabled and 0.8 ms with AXI held, against a second and 50 ms).
+  A job that arrives in the cycle in which the decoder takes the head of a
+  full queue, and a job whose codeword is overwritten while it waits behind
+  an enabled but busy decoder, are not run at the top level.
 
 Features at the top level
 -------------------------
@@ -2877,9 +3035,10 @@ a feature or part of one, the last column says so.
    * - Decoder
      - ``top_msg``: ``preload_and_queue``, ``message_entry``,
        ``retask_stale_job``, ``decoder_flush_queued_job``.
-       ``top_ctl/decoder_flush_idle``.
-     - Noisy codewords (every soft symbol saturates), the iteration limit
-       and a full job queue.
+       ``top_ctl/decoder_flush_idle``. ``top_queue``: ``queue_full_drops``,
+       ``overwritten_jobs_invalid``, ``counts_balance``.
+     - Noisy codewords (every soft symbol saturates) and the iteration
+       limit.
    * - Messages
      - ``top_msg``: ``message_entry``, ``bad_crc_dropped``,
        ``type_63_masked``, ``message_ring_full`` (end of week),
@@ -2889,6 +3048,14 @@ a feature or part of one, the last column says so.
      - ``top_msg``: ``message_ring_full``, ``sow_week_end_and_jump`` (wrap),
        ``message_ring_bus_error``.
      -
+   * - Decoder queue and message ring under overload (DR-9)
+     - ``top_queue``: ``one_job_per_channel_queued`` (20 channels synced),
+       ``queue_full_drops``, ``overwritten_jobs_invalid``,
+       ``ring_fifo_drops_while_held``, ``ring_resumes_in_order``,
+       ``frames_after_overload_land``, ``landed_entries_match_model``,
+       ``counts_balance``.
+     - The review's durations of a second and 50 ms (the suite's section
+       gives the shortened scale).
    * - Measurement ring
      - ``top_e2e/full_ring``, ``top_e2e/reset_mid_traffic``,
        ``top_ctl/measurement_sources`` (bus error),
