@@ -2295,8 +2295,8 @@ frames dropped or invalidated.
    * - ``overwritten_jobs_invalid``
      - Every channel is past i + 38 and no third frame has been preloaded
        when the decoder is enabled. ``DROP_INVALID`` and the frame sync
-       ``INVALID_COUNT`` are 20, ``DECODED`` and ``DROP_STALE`` 0, and the
-       queue is empty.
+       ``INVALID_COUNT`` are 20, ``DECODED`` and ``DROP_STALE`` 0, the
+       queue is empty, and the decoder-drop interrupt reaches ``irq`` again.
      - overwritten codeword, superseded job
    * - ``ring_fifo_drops_while_held``
      - With AXI held, ``JOBS`` 50, ``DECODED`` 20 and no further invalid
@@ -2839,8 +2839,9 @@ the load. Processor time is the user time of the run.
        DC estimate 1.761 and -1.062 codes for the clamped offset of +2 and -1,
        notch zero at 0.0511 rad per sample against 0.0512 for the tone.
    * - ``make test-top_queue``
-     - 9 passed, 0 failed. 4.89 ms of samples (3.00 million cycles), 177 s
-       of wall time, 172 s of processor time with the build up to date. The
+     - 9 passed, 0 failed. 4.89 ms of samples (3.00 million cycles), 184 s
+       of wall time and 181 s of processor time, with the Verilator model
+       already built. The
        last job decoded took 1,545 cycles (``LAST_CYCLES``), so the 20 jobs
        of round 3 were read long before their codewords were overwritten.
    * - ``make test-top_large``
@@ -2899,7 +2900,8 @@ environment's interrupt path check.
    * - ``top_large``
      - Search done, handover issued.
    * - ``top_queue``
-     - Decoder job dropped (full queue), message ring advanced.
+     - Decoder job dropped (full queue and invalid codeword), message ring
+       advanced.
    * - ``top_trk``
      - Loss of code lock, search done and handover issued for a re-search,
        half-cycle slip from a carrier step.

@@ -310,6 +310,7 @@ int main(int argc, char **argv) {
       check.expect(decoded == 0 && stale == 0 && DRN_LDPC_STATUS_QUEUE_COUNT(status) == 0,
                    format("DECODED %u DROP_STALE %u queue count %u", decoded, stale,
                           DRN_LDPC_STATUS_QUEUE_COUNT(status)));
+      env.irq_path(check, DRN_IRQ_LDPC_DROP);
       env.finish(check, results, "overwritten_jobs_invalid");
     }
 
