@@ -2841,9 +2841,9 @@ the load. Processor time is the user time of the run.
    * - ``make test-top_queue``
      - 9 passed, 0 failed. 4.89 ms of samples (3.00 million cycles), 184 s
        of wall time and 181 s of processor time, with the Verilator model
-       already built. The
-       last job decoded took 1,545 cycles (``LAST_CYCLES``), so the 20 jobs
-       of round 3 were read long before their codewords were overwritten.
+       already built. The last job decoded took 1,545 cycles
+       (``LAST_CYCLES``), so the 20 jobs of round 3 were read long before
+       their codewords were overwritten.
    * - ``make test-top_large``
      - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 196 s
        of wall time, 187 s of processor time. Search phase 13,202 against
