@@ -45,6 +45,7 @@ module drn_acq_detect
   logic [DRAIN-1:0] drain;
   logic finish;
   cell_t reference;
+  logic [LIST-1:0] apart;
   logic [CELL_W-1:0] second;
   pass_kind_e kind_q;
   logic [PHASE_W-1:0] tau0_q;
@@ -59,6 +60,10 @@ module drn_acq_detect
     return distance <= ADDR_W'(2) && (bin_step == 5'd0 || bin_step == 5'd1 || bin_step == 5'd31);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [CELL_W-1:0] bigger(logic [CELL_W-1:0] a, logic [CELL_W-1:0] b);
+    return (b > a) ? b : a;
+  endfunction
 
   function automatic cell_t larger(cell_t a, cell_t b);
     if (!b.valid) begin
@@ -175,15 +180,20 @@ module drn_acq_detect
   assign finish = drain[DRAIN-1];
   assign reference = (kind_q == PASS_VERIFY) ? box_best : entry[0];
 
-  always_comb begin
-    second = '0;
+  // The list is final one cycle before finish, so the nearness tests are registered in that
+  // cycle and the second peak is only a maximum of four values in the finish cycle.
+  always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < LIST; i++) begin
-      if (entry[i].valid && reference.valid && !near(
-              entry[i], reference
-          ) && entry[i].value > second) begin
-        second = entry[i].value;
-      end
+      apart[i] <= entry[i].valid && reference.valid && !near(entry[i], reference);
     end
+  end
+
+  always_comb begin
+    logic [LIST-1:0][CELL_W-1:0] masked;
+    for (int unsigned i = 0; i < LIST; i++) begin
+      masked[i] = apart[i] ? entry[i].value : '0;
+    end
+    second = bigger(bigger(masked[0], masked[1]), bigger(masked[2], masked[3]));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,6 +228,9 @@ module drn_acq_detect
   assert property (@(posedge clk) disable iff (!rst_n)
       entry[3].valid |-> entry[2].valid && entry[2].value >= entry[3].value)
   else $error("drn_acq_detect: peak list out of order");
+  a_quiet_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain != '0 |-> !collect)
+  else $error("drn_acq_detect: cells collected while the list drains");
   a_pair_adjacent :
   assert property (@(posedge clk) disable iff (!rst_n)
       cells[0].valid && cells[1].valid |-> cells[1].addr == cells[0].addr + 1'b1)
