@@ -468,12 +468,43 @@ no transform block before its word group was written, at most one access per
 noncoherent bank per cycle, FFT lanes in different address parities, no
 replay sample outside a pass, and a sorted peak list.
 
+Synthesis
+---------
+
+``drn_acq`` was synthesized as its own top with ``syn/run_synth.sh <folder>
+drn_acq``, the script behind ``make synth``, from the RTL as it stood before
+the sequencer was split into ``drn_acq_pass``, ``drn_acq_prop`` and
+``drn_acq_refine``. It has 491,803 cells, 109,092 um^2 and 22 macros, and it
+met 613.8 MHz at the slow corner with a worst setup slack of +1.6 ps. Nets
+were buffered by ``repair_design`` and only data pins were timed, so
+placement can still take that margin.
+
+.. list-table:: Worst setup paths of that run
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Path
+     - Slack (ps)
+     - Status
+   * - Peak list to the second peak of the pass result (``drn_acq_detect``)
+     - +1.6
+     - The nearness tests are now registered in the cycle before the result,
+       when the list is already final, so the result cycle keeps only a
+       maximum of four values. Synthesized alone in the same way,
+       ``drn_acq_detect`` has +697.6 ps at this endpoint, against +54.5 ps
+       before the change. ``drn_acq`` has not been synthesized again.
+   * - Read pointer of the request queue through the generation check of the
+       head and back to the pointer (``drn_acq_regs``)
+     - +6.3
+     - Unchanged.
+   * - Every other endpoint, the pipelined peak list among them
+     - +35.5 or more
+     - Unchanged.
+
 Not built
 ---------
 
-Every part of the search described above is built. Timing at 613.8 MHz has
-not been checked by synthesis (the DR-11 row of the design review needs it).
-The reset values of ``REQ_THRESH`` and ``VERIFY`` are the thresholds with
+Every part of the search described above is built. The reset values of ``REQ_THRESH`` and ``VERIFY`` are the thresholds with
 which the detection figure is measured on the model (``make measure``), so a
 search that leaves them unchanged runs at that operating point. The reset
 values of ``RESEARCH_THRESH`` and ``SCALE`` have not been tuned.
