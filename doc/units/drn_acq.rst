@@ -501,6 +501,11 @@ placement can still take that margin.
      - +35.5 or more
      - Unchanged.
 
+The split sequencer (``drn_acq_ctrl`` with its submodules) has been
+synthesized alone in the same way. Its worst setup slack is +83.1 ps, in the
+34 x 34 product of its shared multiplier, and every endpoint outside that
+product has at least +206.3 ps.
+
 Not built
 ---------
 
