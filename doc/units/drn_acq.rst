@@ -496,7 +496,12 @@ placement can still take that margin.
    * - Read pointer of the request queue through the generation check of the
        head and back to the pointer (``drn_acq_regs``)
      - +6.3
-     - Unchanged.
+     - The pop is now formed from the sequencer's ``busy`` inside
+       ``drn_acq_regs``, which takes the loop of ``job_valid`` and ``job_pop``
+       through ``drn_acq_ctrl`` out of this path. The lookup of the head's
+       generation is unchanged. Synthesized alone after the change,
+       ``drn_acq_regs`` has +392.2 ps on the read pointer. It was not
+       synthesized alone before the change.
    * - Every other endpoint, the pipelined peak list among them
      - +35.5 or more
      - Unchanged.

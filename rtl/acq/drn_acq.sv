@@ -110,7 +110,6 @@ module drn_acq
       .research      (research),
       .chan_gen      (chan_gen),
       .job_valid     (job_valid),
-      .job_pop       (job_pop),
       .job           (job),
       .cfg           (cfg),
       .abort         (abort),
@@ -319,6 +318,9 @@ module drn_acq
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_out_valid == fft_out_valid_b && (!fft_out_valid || fft_out_pos == fft_out_pos_b))
   else $error("drn_acq: FFTs out of step");
+  a_job_pop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_pop == (job_valid && !busy))
+  else $error("drn_acq: request taken other than by an idle sequencer");
   a_desc_queue :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_push_ready)
   else $error("drn_acq: pass descriptor queue overflow");

@@ -15,7 +15,6 @@ module drn_acq_regs
     input  drn_research_t                           research,
     input  logic          [CHANNELS-1:0][GEN_W-1:0] chan_gen,
     output logic                                    job_valid,
-    input  logic                                    job_pop,
     output acq_job_t                                job,
     output acq_cfg_t                                cfg,
     output logic                                    abort,
@@ -181,7 +180,9 @@ module drn_acq_regs
       queue_head.req.gen != chan_gen[queue_head.req.channel];
   assign job_valid = queue_valid && !head_stale;
   assign job = queue_head;
-  assign queue_pop = queue_valid && (head_stale || job_pop);
+  // The sequencer takes the head whenever it is idle and the head is current, so the pop
+  // is formed here from busy rather than from job_pop, which would loop through drn_acq_ctrl.
+  assign queue_pop = queue_valid && (head_stale || !busy);
 
   drn_fifo #(
       .T    (acq_job_t),
