@@ -502,14 +502,18 @@ placement can still take that margin.
        generation is unchanged. Synthesized alone after the change,
        ``drn_acq_regs`` has +392.2 ps on the read pointer. It was not
        synthesized alone before the change.
-   * - Every other endpoint, the pipelined peak list among them
-     - +35.5 or more
+   * - Product of the shared 34 x 34 multiplier of the sequencer
+       (``drn_acq_ctrl``)
+     - +83.1
+     - Unchanged.
+   * - Every endpoint of the lanes, the partial buffer, the FFTs, the
+       noncoherent RAM, the code RAM and the peak-list insertion
+     - above +200
      - Unchanged.
 
 The split sequencer (``drn_acq_ctrl`` with its submodules) has been
-synthesized alone in the same way. Its worst setup slack is +83.1 ps, in the
-34 x 34 product of its shared multiplier, and every endpoint outside that
-product has at least +206.3 ps.
+synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
+that product, and every endpoint outside the product has at least +206.3 ps.
 
 Not built
 ---------
