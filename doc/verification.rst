@@ -1741,7 +1741,7 @@ Each search is also compared with the model (``full_search_model``,
      - Plan budget
      - Requirement
    * - PRN 9 at +3,100 Hz (bin 4, one dwell)
-     - 4,565,170
+     - 4,565,160
      - 4,566,704
      - 4,600,000
    * - PRN 10 at -9,900 Hz (bin -16, two edge dwells)
