@@ -38,10 +38,13 @@ lines[number] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
   (cd "$work" && make -s "test-$suite" BUILD=build >"$work.log" 2>&1)
+  # a wall-clock time-out is no kill, whatever the count line says
   if grep -q "^FAIL $suite/build" "$work.log"; then
     echo "NOBUILD $id"
-  elif grep -qE "^[0-9]+ passed, [1-9][0-9]* failed" "$work.log"; then
+  elif grep -E "^FAIL $suite/" "$work.log" | grep -qvE "^FAIL $suite/(exit: status 124|no-result)"; then
     echo "KILLED $id"
+  elif grep -q "^FAIL $suite/exit: status 124" "$work.log"; then
+    echo "TIMEOUT $id"
   else
     echo "SURVIVED $id"
   fi
@@ -64,9 +67,9 @@ while read -r verdict id; do
         survived=$((survived + 1))
       fi
       ;;
-    NOBUILD | GONE) broken=$((broken + 1)) ;;
+    NOBUILD | GONE | TIMEOUT) broken=$((broken + 1)) ;;
   esac
 done <<<"$results"
-[ "$broken" -gt 0 ] && echo "rows that do not build or whose line is gone: $broken (they must leave the table)"
+[ "$broken" -gt 0 ] && echo "rows that do not build, time out or whose line is gone: $broken"
 echo "$killed passed, $((survived + broken)) failed"
 [ $((survived + broken)) -eq 0 ]
