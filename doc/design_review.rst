@@ -161,7 +161,7 @@ the last column come from the make target of the suite named.
      - The search count includes the verification pass and excludes only the
        wait for captures. The FLL stays on in lock at programmable reduced
        gains.
-     - ``acq_cycles``: ``full_search_cycles`` (4,565,170 cycles) and
+     - ``acq_cycles``: ``full_search_cycles`` (4,565,160 cycles) and
        ``full_search_edge_cycles``. Loop runs use the shipped gains
        (``make measure``).
    * - R2-1

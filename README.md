@@ -92,7 +92,7 @@ RTL.
 
 | Target | Requirement | Measured | Target run |
 |---|---|---|---|
-| Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,170 cycles; 4,581,702 with an edge-bin candidate | `make test-acq_cycles` |
+| Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,160 cycles; 4,581,702 with an edge-bin candidate | `make test-acq_cycles` |
 | Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm | `make measure` |
 | RTL against the model on 20 of the 500 searches, large build | bit for bit | 20 of 20 bit for bit | `make measure` |
 | PLL jitter at 10 Hz, 30 to 45 dB-Hz (model) | within 20 % of theory | 1.00 to 1.11 times theory | `make measure` |
