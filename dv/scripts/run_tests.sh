@@ -16,10 +16,11 @@ run_suite() {
     echo "FAIL $suite/build (see $out_root/$suite.build.log)" >>"$verdicts"
     return
   fi
-  local top args status
+  local top args limit status
   top=$(sed -n 's/^SUITE_TOP *:\?= *//p' "dv/tests/$suite/suite.mk")
   args=$(sed -n 's/^SUITE_ARGS *:\?= *//p' "dv/tests/$suite/suite.mk")
-  DRN_COVERAGE_FILE="$out_root/$suite.dat" timeout 1800 "$out/V$top" \
+  limit=$(sed -n 's/^SUITE_TIMEOUT *:\?= *//p' "dv/tests/$suite/suite.mk")
+  DRN_COVERAGE_FILE="$out_root/$suite.dat" timeout "${limit:-1800}" "$out/V$top" \
     +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1
   status=$?
   grep -E "^(PASS|FAIL) " "$log" | sed -E "s#^(PASS|FAIL) #\1 $suite/#" >>"$verdicts"

@@ -10,9 +10,46 @@ COVERAGE_CPP := $(if $(COVERAGE),dv/tb/drn_coverage_main.cpp,)
 CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
   $(if $(COVERAGE),-Dmain=drn_test_main,)
 
-$(OUT)/V$(SUITE_TOP): $(RTL_FILES) $(SUITE_SV) $(SUITE_CPP) $(MODEL_CPP) $(wildcard dv/tb/*.h dv/model/*.h)
-	$(VERILATOR) --cc --exe --build -j 4 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+# suites with the same top, testbench files and defines share one verilated model
+MODELS ?= $(abspath $(OUT)/..)/models
+MODEL_KEY := $(SUITE_TOP)-$(shell echo '$(SUITE_SV) $(SUITE_VFLAGS) $(COVERAGE)' | md5sum | cut -c1-10)
+MODEL := $(MODELS)/$(MODEL_KEY)
+MODEL_LIBS := $(MODEL)/libV$(SUITE_TOP).a $(MODEL)/libverilated.a
+
+SOURCES := $(addprefix $(CURDIR)/,$(SUITE_CPP) $(MODEL_CPP) $(COVERAGE_CPP))
+OBJECTS := $(addprefix $(OUT)/,$(notdir $(SOURCES:.cpp=.o)))
+HEADERS := $(wildcard dv/tb/*.h dv/model/*.h include/*.h)
+
+ifeq ($(STEP),model)
+
+$(MODEL)/flags.mk: $(RTL_FILES) $(SUITE_SV)
+	$(VERILATOR) --cc --build -j 4 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
-	  --top-module $(SUITE_TOP) --Mdir $(OUT) -o V$(SUITE_TOP) \
+	  --top-module $(SUITE_TOP) --Mdir $(MODEL) \
 	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)",) \
-	  $(RTL_FILES) $(SUITE_SV) $(addprefix $(CURDIR)/,$(SUITE_CPP) $(MODEL_CPP) $(COVERAGE_CPP))
+	  $(RTL_FILES) $(SUITE_SV)
+	$(MAKE) -s -C $(MODEL) -f V$(SUITE_TOP).mk \
+	  --eval 'drn-flags: ; @echo "MODEL_CXXFLAGS := $$(CXXFLAGS) $$(CPPFLAGS) $$(OPT_FAST)"; echo "MODEL_LDLIBS := $$(LDFLAGS) $$(LDLIBS)"' \
+	  drn-flags >$@.tmp
+	mv $@.tmp $@
+
+else ifeq ($(STEP),link)
+
+include $(MODEL)/flags.mk
+vpath %.cpp $(sort $(dir $(SOURCES)))
+
+$(OUT)/V$(SUITE_TOP): $(OBJECTS) $(MODEL_LIBS)
+	$(CXX) $(OBJECTS) $(MODEL_LIBS) $(MODEL_LDLIBS) -o $@
+
+$(OUT)/%.o: %.cpp $(HEADERS) $(MODEL)/flags.mk
+	$(CCACHE) $(CXX) $(patsubst -I.,-I$(MODEL),$(MODEL_CXXFLAGS)) -c -o $@ $<
+
+else
+
+.PHONY: $(OUT)/V$(SUITE_TOP)
+$(OUT)/V$(SUITE_TOP):
+	@mkdir -p $(MODELS) $(OUT)
+	flock $(MODEL).lock $(MAKE) -f dv/scripts/suite.mk STEP=model
+	$(MAKE) -f dv/scripts/suite.mk STEP=link
+
+endif

@@ -1,15 +1,25 @@
 #pragma once
 
+#include <sys/prctl.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <cerrno>
+#include <csignal>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <functional>
 #include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace drn {
 
@@ -151,6 +161,108 @@ class Bench {
  private:
   std::vector<Agent *> agents;
   int errors_seen = 0;
+};
+
+// forked tails of a scenario, each going on from the cycle of its fork in parallel with the parent
+// (only a model built without threads can be forked)
+class Branches {
+ public:
+  void fork(const std::string &name, const std::function<void(Results &)> &body) {
+    Branch branch;
+    branch.name = name;
+    branch.log = std::tmpfile();
+    std::fflush(stdout);
+    std::fflush(stderr);
+    branch.pid = branch.log ? ::fork() : -1;
+    if (branch.pid == 0) {
+      // the child dies with the parent, so a killed run leaves no simulation behind
+      prctl(PR_SET_PDEATHSIG, SIGKILL);
+      dup2(fileno(branch.log), STDOUT_FILENO);
+      dup2(fileno(branch.log), STDERR_FILENO);
+      Results results;
+      try {
+        body(results);
+      } catch (const Watchdog &stop) {
+        results.check("watchdog", false, stop.what());
+      } catch (const std::exception &error) {
+        results.check("exception", false, error.what());
+      }
+      std::printf("%d passed, %d failed\n", results.passed, results.failed);
+      std::fflush(stdout);
+#if VM_COVERAGE
+      const char *file = std::getenv("DRN_COVERAGE_FILE");
+      std::string path = file ? file : "coverage.dat";
+      if (path.size() > 4 && path.compare(path.size() - 4, 4, ".dat") == 0) path.resize(path.size() - 4);
+      Verilated::threadContextp()->coveragep()->write((path + "." + name + ".dat").c_str());
+#endif
+      std::_Exit(0);
+    }
+    branches.push_back(branch);
+  }
+
+  // waits for every branch and adds its verdicts; a crash, a lost closing line or a miscount fails the branch
+  void collect(Results &results) {
+    for (auto &branch : branches) {
+      if (branch.pid < 0) {
+        if (branch.log) std::fclose(branch.log);
+        results.check(branch.name + "_branch", false, format("fork failed: %s", std::strerror(errno)));
+        continue;
+      }
+      int status = 0;
+      pid_t done;
+      do {
+        done = waitpid(branch.pid, &status, 0);
+      } while (done < 0 && errno == EINTR);
+      int wait_error = errno;
+      int passed = 0;
+      int failed = 0;
+      int closing_passed = -1;
+      int closing_failed = -1;
+      std::fflush(stdout);
+      std::rewind(branch.log);
+      char line[4096];
+      while (std::fgets(line, sizeof line, branch.log)) {
+        int a = 0;
+        int b = 0;
+        if (std::sscanf(line, "%d passed, %d failed", &a, &b) == 2) {
+          closing_passed = a;
+          closing_failed = b;
+          std::printf("  branch %s: %s", branch.name.c_str(), line);
+          continue;
+        }
+        if (std::strncmp(line, "PASS ", 5) == 0) passed++;
+        if (std::strncmp(line, "FAIL ", 5) == 0) failed++;
+        std::fputs(line, stdout);
+      }
+      std::fclose(branch.log);
+      results.passed += passed;
+      results.failed += failed;
+      std::fflush(stdout);
+
+      std::string why;
+      if (done != branch.pid)
+        why = format("wait failed: %s", std::strerror(wait_error));
+      else if (WIFSIGNALED(status))
+        why = format("killed by signal %d", WTERMSIG(status));
+      else if (!WIFEXITED(status) || WEXITSTATUS(status) != 0)
+        why = format("exit status %d", WEXITSTATUS(status));
+      else if (closing_passed < 0)
+        why = "no closing count";
+      else if (closing_passed != passed || closing_failed != failed)
+        why = format("closing count %d passed, %d failed against %d and %d verdicts", closing_passed, closing_failed,
+                     passed, failed);
+      if (!why.empty()) results.check(branch.name + "_branch", false, why);
+    }
+    branches.clear();
+  }
+
+ private:
+  struct Branch {
+    std::string name;
+    pid_t pid = -1;
+    FILE *log = nullptr;
+  };
+  std::vector<Branch> branches;
 };
 
 }  // namespace drn

@@ -64,6 +64,9 @@ constexpr double CODE_TOLERANCE_CHIPS = 0.25;
 constexpr double DOPPLER_TOLERANCE_HZ = 25.0;
 constexpr double CN0_TOLERANCE_DB = 4.0;
 
+// length of the run
+constexpr uint64_t RUN_SAMPLES = 50 * SAMPLES_PER_MS;
+
 // time adjustments
 constexpr int64_t STEP_FORWARD = 61380000;
 constexpr int64_t STEP_BACK = -30690000;
@@ -286,7 +289,7 @@ void setup(EndToEnd &e, drn::Results &results) {
   int reset_errors = e.bench.new_errors();
   results.check("reset_clean", reset_errors == 0, format("%d assertion failures in the first 20 cycles after reset", reset_errors));
 
-  // lock detectors and handover margin shortened so that the run fits in about 25 ms
+  // lock detectors and handover margin shortened so that both channels lock within 22 ms
   e.write(TRK + DRN_TRK_FILTER, DRN_TRK_FILTER_WORD(2u, 2u, 6u));
   e.write(TRK + DRN_TRK_PL_CONFIRM, 6);
   e.write(TRK + DRN_TRK_HO_MARGIN, HANDOVER_MARGIN);
@@ -803,9 +806,10 @@ void full_ring(EndToEnd &e, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
+  drn::Branches branches;
   EndToEnd e;
   Scenario s;
-  e.bench.arm_watchdog(20 * 1000 * 1000);
+  e.bench.arm_watchdog(36 * 1000 * 1000);
   try {
     setup(e, results);
     search_handover(e, s, results);
@@ -829,14 +833,22 @@ int main(int argc, char **argv) {
     e.run_ms(4.0);
     e.progress("saturation check");
     saturation_in_lock(e, s, results);
-    measurement_entries(e, s, results);
 
-    reset_mid_traffic(e, results);
-    full_ring(e, results);
-    e.progress("end");
+    // the reset and the full ring run in a forked copy while the parent tracks on to the end of the run
+    branches.fork("reset", [&](drn::Results &tail) {
+      e.bench.arm_watchdog(8 * 1000 * 1000);
+      reset_mid_traffic(e, tail);
+      full_ring(e, tail);
+      e.progress("reset branch end");
+      e.bench.top.final();
+    });
+    while (e.samples.index[0] < RUN_SAMPLES) e.bench.step(10 * (RUN_SAMPLES - e.samples.index[0]));
+    e.progress("end of run");
+    measurement_entries(e, s, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   }
+  branches.collect(results);
   e.bench.top.final();
   std::printf("%d passed, %d failed\n", results.passed, results.failed);
   return 0;
