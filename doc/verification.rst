@@ -1874,8 +1874,21 @@ the sample driver on input 0 and the AXI slave on the master port. The slave
 accepts addresses 70 % and data beats 80 % of the cycles and answers each
 burst 1 to 25 cycles after its last beat. Samples come from the signal
 synthesizer (seed 11) with two satellites and random data symbols, and the
-tests run as one scenario, each test starting from the state the previous
-one left.
+tests run as one scenario of 50 ms of samples (30.69 million cycles), each
+test starting from the state the previous one left.
+
+The scenario forks once. After ``saturation_in_lock`` the simulation process
+calls ``fork()``, and the child runs ``reset_mid_traffic`` and then
+``full_ring`` from that cycle, with a cycle watchdog of its own, while the
+parent tracks on until sample 3,069,000 and then checks every measurement
+entry of the run. Both go on in parallel, because the model state is copied
+with the process. The parent then waits for the child and adds the child's
+verdicts to its own. If the child is killed by a signal, exits with an error,
+or ends without its closing count or with a count that differs from its
+verdicts, the parent adds the failed test ``reset_branch``. The child is
+killed when the parent dies, so the time-out of ``run_tests.sh`` (5,400 s
+for this suite, set by ``SUITE_TIMEOUT`` in its ``suite.mk``) stops both.
+A model built with ``--threads`` cannot be forked this way.
 
 .. list-table:: Scenario
    :header-rows: 1
@@ -1901,7 +1914,9 @@ one left.
        values need 128 updates before phase lock can be declared, which does
        not fit the run.
    * - Epochs
-     - Every 2 ms from 0.5 ms after the host start.
+     - Every 2 ms from 0.5 ms after the host start, into a measurement ring
+       of 64 entries that software never reads. Two channels per epoch
+       fill 47 entries by 50 ms.
    * - Time steps
      - Receiver time offset +61,380,000 samples from 2 ms after the search
        submit (inside the capture, before the handover), then -30,690,000
@@ -1909,6 +1924,9 @@ one left.
    * - Saturation
      - 307 samples (5 us) with both components on a random rail, after both
        channels are in lock.
+   * - Length
+     - The parent runs to sample 3,069,000 (50 ms). The forked child runs
+       from about 24 ms until its two tests end.
 
 Code phases are compared at the prompt tap, which trails the reported early
 replica phase (``chip`` and ``code_fraction``) by the spacing d, that is by
@@ -1966,10 +1984,12 @@ so sample count n is synthesizer sample n.
        phase lock and ``LOSSES`` stays 0.
      - saturation in lock
    * - ``measurement_entries``
-     - Every entry in memory has the marker and zero unused bits. Counts lie
-       on the epoch grid in order, no channel appears twice in an epoch,
-       every running channel appears in every epoch, ``PUBLISHED`` equals
-       the write index and nothing is dropped. From 10 ms after each start,
+     - Checked at the end of the 50 ms run over every entry written since
+       the first epoch. Every entry in memory has the marker and zero unused
+       bits. Counts lie on the epoch grid in order, no channel appears twice
+       in an epoch, every running channel appears in every epoch, so an
+       entry latched on another sample count than the rest of its epoch
+       fails, ``PUBLISHED`` equals the write index and nothing is dropped. From 10 ms after each start,
        the prompt code phase is within 0.25 chip and the carrier word
        within 25 Hz of the truth at the entry's sample count, for both
        channels of an epoch.
@@ -1981,9 +2001,9 @@ so sample count n is synthesizer sample n.
        and ``EPOCH_SKIP`` stays 0.
      - forward step before the handover, backward step on an epoch
    * - ``reset_mid_traffic``
-     - ``rst_n`` asserted while a measurement burst is on the bus. In reset
-       and in the release cycle ``awvalid``, ``wvalid``, ``bready``,
-       ``pready`` and ``irq`` are low. An APB read in the first cycle after
+     - In the forked child. ``rst_n`` asserted while a measurement burst is
+       on the bus. In reset and in the release cycle ``awvalid``,
+       ``wvalid``, ``bready``, ``pready`` and ``irq`` are low. An APB read in the first cycle after
        the release completes, no burst is issued, the ring indices are 0
        and both channels are inactive.
      - reset with a burst open
@@ -1998,9 +2018,9 @@ so sample count n is synthesizer sample n.
 Results
 ~~~~~~~
 
-The figures below are from one run of the ``top_e2e`` binary with the
-arguments that ``make test-top_e2e`` uses, on a host shared with other jobs,
-before the handover start was moved ahead by the spacing.
+The figures below are from the ``top_e2e`` suite of one ``make test`` run
+with ``DRN_TEST_JOBS=2``, on a host of 8 cores shared with other jobs at a
+load average of 15 to 21.
 
 .. list-table::
    :header-rows: 1
@@ -2009,21 +2029,87 @@ before the handover start was moved ahead by the spacing.
    * - Item
      - Result
    * - Tests
-     - 12 passed, 1 failed (``measurement_entries``). After the handover
-       start was moved ahead by the spacing, a second run of the same binary
-       gave 13 passed, 0 failed.
+     - 13 passed, 0 failed, two of them (``reset_mid_traffic`` and
+       ``full_ring``) in the forked child
    * - Search
      - FOUND, phase 13,143 against 13,143.3 true, Doppler word 109,332,
        peak 12,945 over a floor of 331
    * - Phase lock of both channels
-     - by 19.2 ms of samples
+     - by 19.24 ms of samples, C/N0 47.00 and 49.00 dB-Hz
    * - Measurement entries
-     - 19, none dropped. Channel 12 prompt within 0.001 chip and 4 Hz.
-       Channel 3 prompt -0.375 to -0.352 chip, carrier within 2 Hz.
+     - 47 from the first epoch to 50 ms, none dropped. Every entry passed
+       the grid, channel and offset checks, and every entry from 10 ms after
+       its channel's start passed the code phase and carrier checks.
    * - Full ring
      - 20 offered, 2 published, 18 dropped on a full ring
    * - Length
-     - 24.8 ms of samples, 15.2 million cycles, 1,191 s of wall time
+     - Parent 50.00 ms of samples (30,690,024 cycles) in 3,528 s of wall
+       time, after a model build of 324 s. The child ended at 24.81 ms of
+       samples (15,228,909 cycles), 122 s of wall time after the fork.
+
+Run time
+~~~~~~~~
+
+A profile of the ``top_e2e`` binary (``perf record`` over 25 s of the
+search) puts 94 % of the processor time in the evaluation of the verilated
+model, 4 % in the Verilator runtime (mostly assertion control) and under
+1 % in the testbench, so the run time follows the number of cycles
+simulated. The parent's 50 ms cannot be split, because every test after the
+search depends on the loops that the run before it has pulled in.
+
+Trial builds of the same binary, each run until ``handover_start``
+(1,909,056 cycles) on the shared host, gave the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Model build
+     - Build wall time
+     - Processor time of the run
+   * - ``-O1`` (used)
+     - 1 min 45 s
+     - 117 s
+   * - ``-O2``
+     - 6 min 14 s
+     - 95 s
+   * - ``-O2`` with ``--output-split-cfuncs 1000``
+     - 3 min 52 s
+     - 117 s
+   * - ``-O1`` with ``--threads 2``
+     - 3 min 44 s
+     - 441 s (477 s of wall time against 275 s)
+
+``-O2`` compiles a few very large functions serially, so its build costs
+more wall time than it saves in a run. Two threads ran slower on the loaded
+host, probably because they synchronize at every evaluation and lose their
+cores to other jobs. Suites that
+share a top, testbench files and defines now build one model between them,
+which removes four of the five builds of ``drn_top_small`` from ``make test``,
+and ``.ci/run`` runs ``make -j4 lint elab`` beside ``make test``.
+
+CI time has been measured only on the shared host (8 cores, load average
+15 to 21 from other jobs), not on an idle machine, and with two jobs
+instead of the six and four that CI uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Result
+   * - ``make -j2 lint elab``
+     - 7 min 58 s of wall time, 3 min 40 s of processor time
+   * - ``make test`` with ``DRN_TEST_JOBS=2``
+     - 234 passed, 0 failed (5 known failures). 67 min 38 s of wall time,
+       76 min 41 s of processor time.
+
+``top_e2e`` set the length of ``make test``. Its model build took 5 min 24 s
+and its run 58 min 48 s, and every other suite had ended in the second job
+before it. CI runs the other suites and lint beside it, so CI takes about
+as long as ``top_e2e`` followed by ``make mutants``. That is far from the
+ten-minute aim and longer than the 24.6 minutes of ``.ci/run`` with the
+earlier 25 ms run, which needed 1,091 s of wall time on a lighter load.
 
 Not covered
 ~~~~~~~~~~~
@@ -2031,22 +2117,17 @@ Not covered
 The following is not written in ``top_e2e``:
 
 * The message part, which ``top_msg`` covers.
-* The run is 25 ms of samples, not 50 ms, and the verification dwell, the
-  re-search after a loss of lock and a retask are not exercised. A retask
-  with a queued job is in ``top_msg``.
+* The verification dwell, the re-search after a loss of lock and a retask
+  are not exercised. A retask with a queued job is in ``top_msg``.
 * The event input and PPS, which ``top_ctl`` covers.
 * The AXI slave never returns an error response in this suite. Bus errors
   on both rings are in ``top_msg`` and ``top_ctl``.
-* The suite does not meet the aim of about three minutes. It took 1,191 s
-  on a loaded host, and CI runs it under the 1,800 s time-out of
-  ``run_tests.sh``.
-  On a more heavily loaded host, ``make test-top_e2e`` reached that time-out
-  after seven tests (``FAIL top_e2e/exit``, 11.6 minutes of processor time).
-  The same binary, run directly with the arguments of ``run_tests.sh`` and
-  no time-out, gave 13 passed, 0 failed in 23.2 minutes of wall time and
-  17.6 minutes of processor time. A later ``make test-top_e2e`` on a lighter
-  load gave 13 passed, 0 failed in 1,091 s of wall time and 1,049 s of
-  processor time.
+* The suite does not meet the aim of about three minutes. In the
+  ``make test`` run above it took 3,528 s of wall time after the model
+  build, under its time-out of 5,400 s. Its processor time was not
+  recorded. The earlier 25 ms run used 1,049 s of
+  processor time for 15.2 million cycles, so the 50 ms parent can be
+  expected to need about 35 minutes on an idle machine.
 
 Top level with short codes
 --------------------------
