@@ -65,12 +65,23 @@ Checks not run or not complete
   its models decide each frame when its job is queued.
 * Mutants. ``make mutants`` runs the rows of ``drn_host``, ``drn_snap``,
   ``drn_time``, ``drn_trk`` and ``drn_ldpc`` in CI
-  (``dv/mutants/enabled_units.txt``). On the front end, M09 and M30 survive
-  ``fe`` (M30 is probably equivalent, an eqy proof was started and stopped
-  at 2,659 partitions), and on the acquisition engine M23 survived the
-  ``bit_exact`` and ``abort`` groups of ``acq``, whose whole suite was not
-  run on it. ``drn_fe`` and ``drn_acq`` stay out of CI until these are
-  settled.
+  (``dv/mutants/enabled_units.txt``). On the front end, ``make mutants``
+  with ``fe`` enabled killed M01, M08, M10, M11, M16, M21, M22, M26 and M27.
+  M30 is equivalent (the clamp yields the value it compares with), and
+  ``dv/mutants/equiv.tcl`` proves every matched signal of ``drn_fe`` equal,
+  so it is waived. M09 survives. It raises the blanker's internal output
+  valid only in reset and in the first cycle after it, when ``CLEAN_CTRL``
+  holds its reset value and both notches are bypassed and held at 0. A
+  bounded check of the ports from reset, 8 cycles deep, found no
+  difference, but no complete proof was run. M28 was run on a tree where
+  its line had moved and has not been run on the present front end. On the
+  acquisition engine M23 survives every test of ``acq``. Its run of the
+  whole suite ended at the 1,800 s limit in ``reset_mid_search``, which
+  passed on the mutant when run alone (a time-out is no kill). The
+  controller holds ``discard`` from the abort until the lanes are idle,
+  which hides the fault in every abort tested, and neither a test that
+  catches it nor a proof exists. ``drn_fe`` and ``drn_acq`` stay out of CI
+  until these are settled.
 * ``make pnr`` has not passed. Only ``drn_cgen`` has been laid out. Its
   third layout routed every net with no router DRC violation, but missed
   setup by 99.4 ps at the slow corner on the path from its ``slot`` input to
@@ -81,25 +92,57 @@ Checks not run or not complete
   ``msg``), not on the whole set.
 * ``make formal``: both proofs pass. The ring proof is bounded to depth 16
   on rings of four entries, not unbounded.
-* ``top_e2e`` runs 25 ms of samples, not 50 ms. The top-level run with 20
-  channels synced and AXI held off for 50 ms (DR-9) and the top-level DR-3
-  and DR-10 cases are not written. A re-search that finds the signal within
-  the attempt limit, a loss whose signal does not return, and the
-  verification dwell are not written at the top level.
+* ``top_queue`` runs DR-9 with 20 channels synced on a shortened scale: the
+  decoder is disabled for 2.49 ms of samples and AXI is held for 0.8 ms,
+  against a second and 50 ms, with frames preloaded through the frame sync
+  backdoor (``make test-top_queue``). A job arriving in the cycle in which
+  the decoder takes the head of a full queue, and a job overwritten while it
+  waits behind an enabled but busy decoder, are not run at the top level.
+* The re-search cases of ``top_trk`` and ``top_sideband`` use one-window
+  captures without a verification dwell, and a satellite that returns at its
+  old Doppler is not run. The verification dwell runs at the top level only
+  for a host search in ``top_dr``.
 * ``top_msg``, ``top_ctl`` and ``top_large`` track PRNs cut to 511 or 1,023
   chips with the FLL gains and ``CL_THRESH`` at 0, because a full code of
   1 ms is 613,800 cycles. Tracking at the shipped 1 ms operating point is
-  tested at the top level only by ``top_e2e``. In ``top_msg`` every soft
+  tested at the top level by ``top_e2e``, ``top_dr``, ``top_trk`` and
+  ``top_sideband``. In ``top_msg`` every soft
   symbol saturates, so the decoder sees only clean codewords at the top
   level.
-* ``acq_cycles`` does not write ``VERIFY`` and runs its dwells at the reset
-  value, while the model's default settings keep 0x0400.
-* The suites ``acq`` and ``top_e2e`` can exceed the 1,800 s wall-clock limit
-  of ``run_tests.sh`` on a heavily loaded machine.
+* The suites ``acq`` and ``acq_cycles`` can exceed the 1,800 s wall-clock
+  limit of ``run_tests.sh`` on a heavily loaded machine. ``top_e2e`` runs
+  under a limit of 5,400 s and took 3,528 s after its model build on a host
+  at a load average of 15 to 21 (``make test``).
+* ``top_dr``, ``top_trk`` and ``top_sideband`` took 436 s, 371 s and 365 s of
+  wall time in their last runs, and up to 653 s under a heavier load,
+  against an aim of about 8 minutes per suite.
 
 Design weaknesses
 -----------------
 
+* Search phases appear to sit about half a cell after the handover
+  record's convention (``capture_count + 3 code_phase + SNAP_GROUP_DELAY``).
+  In ``top_dr`` all four found searches were 0.07 to 0.67 half-chips late.
+  Lane j's chip 0 covers snapshot samples j and j + 1, centred on input
+  samples 3j + 2 and 3j + 5, so handovers would start 0 to 3 samples (up to
+  0.5 chip) late. The late channel of ``top_dr`` started 0.33 chip behind.
+  This has not been checked against the acquisition model.
+* A re-search capture is centred half a bin above the channel's frequency,
+  so a satellite that returns at its old Doppler lies on the edge between
+  bins -1 and 0 and is handed over 312.5 Hz off, without refinement.
+  ``top_trk`` places the returning satellite on the centre of bin 0.
+* The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
+  0.05 ms updates of the short-code suites, a linear model of the
+  third-order loop is unstable and diverges within about 0.1 s. This was
+  found by analysis, not by a test, and the short-code suites run a few ms.
+* On codes shorter than 5,116 chips the FLL discriminator is the prompt
+  angle minus 0.277 cycle, so a locked channel with constant data symbols
+  would get false-lock steps unless ``FL_CONFIRM`` is 0. This was found by
+  reasoning and has not been run.
+* In ``top_dr`` the host-started channel 14 never declares phase lock in
+  16 ms, its carrier word staying 5 to 7 Hz below the truth, so the test
+  asks only for code lock on it. A run without the time steps gave the same
+  code phases and carrier words.
 * The blanker's saturation rule (clipped rows, and rare saturations while
   the saturation rate stays below 1/64) has been exercised only on
   synthesized Gaussian noise, Gaussian-envelope DME pairs and CW tones. At a
@@ -149,6 +192,15 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
+* The acquisition chapter refuses host submits with a code length other
+  than 10,230 but states nothing for re-searches. A host-started channel on
+  a shorter code that loses lock with an attempt left fires the assertion
+  ``a_length`` of ``drn_acq_code``, and the search reports NOT_FOUND (seen
+  in a scratch run, not a committed test).
+* A re-search that finds nothing ends the channel's re-searches. The
+  channel stays inactive with ``ATTEMPTS`` 1 and is not released, so
+  ``MAX_ATTEMPTS`` bounds only losses after re-search handovers
+  (``top_trk/research_not_found``).
 * ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
   failing table check was still running. The ``ldpc`` tests wait for
   ``CHECKING`` to clear.
