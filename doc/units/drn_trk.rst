@@ -120,6 +120,13 @@ The square root of the normalized Costas error takes one cycle per result
 bit and runs on every update, whether or not its result is used, so the
 length does not depend on the lock state. A stale dump takes one cycle.
 
+The lowest pending channel of a loss or re-search job is registered in the
+job's first cycle, and the job acts on it from the next cycle. A loss job
+therefore writes its stop one cycle after it is picked. A re-search job reads
+the RAM word in its second cycle, registers it in its third, and forms
+``doppler`` and the low and high halves of ``phase_count`` in its fourth and
+fifth, so ``research_valid`` rises five cycles after the job is picked.
+
 Dump update
 -----------
 

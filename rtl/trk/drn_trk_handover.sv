@@ -47,7 +47,7 @@ module drn_trk_handover
   step_e step;
   logic [1:0] wait_count;
   logic [COUNT_W-1:0] capture_count;
-  logic [PHASE_W-1:0] code_phase;
+  logic [31:0] if_word_q;
   logic signed [31:0] doppler_in;
   logic signed [DOPPLER_W-1:0] doppler;
   logic signed [31:0] epoch_offset;
@@ -57,15 +57,20 @@ module drn_trk_handover
   logic [31:0] epoch_low;
   logic epoch_carry;
   logic [31:0] epoch_high;
+  logic [31:0] base_low;
+  logic base_borrow;
+  logic [31:0] base_high;
   logic signed [31:0] reach;
   logic signed [31:0] acc_int;
   logic [31:0] acc_frac;
   logic acc_carry;
+  logic frac_nonzero;
+  logic [OPERAND_W-1:0] frac_operand;
   logic [PERIOD_INT_W-1:0] period_int;
   logic [31:0] period_frac;
   // the prompt trails the generator by the spacing, so the start leads the epoch by it
   logic [1:0] lead;
-  logic signed [1:0] start_carry;
+  logic start_carry;
 
   assign lead = (spacing == '0) ? 2'd1 : spacing;
 
@@ -75,17 +80,14 @@ module drn_trk_handover
   logic signed [PRODUCT_W-1:0] period_adjust;
   logic signed [PRODUCT_W-1:0] aid;
 
-  always_comb begin
-    if (doppler_in > DOPPLER_MAX) begin
-      doppler = DOPPLER_W'(DOPPLER_MAX);
-    end else if (doppler_in < -DOPPLER_MAX - 1) begin
-      doppler = DOPPLER_W'(-DOPPLER_MAX - 1);
-    end else begin
-      doppler = DOPPLER_W'(doppler_in);
+  function automatic logic signed [DOPPLER_W-1:0] saturate_doppler(logic signed [31:0] value);
+    if (value > DOPPLER_MAX) begin
+      return DOPPLER_W'(DOPPLER_MAX);
+    end else if (value < -DOPPLER_MAX - 1) begin
+      return DOPPLER_W'(-DOPPLER_MAX - 1);
     end
-  end
-
-  assign epoch_offset = (32'(code_phase) << 1) + 32'(code_phase) + 32'(SNAP_GROUP_DELAY);
+    return DOPPLER_W'(value);
+  endfunction
 
   // three products per handover on a multiplier of its own
   drn_mult #(
@@ -104,8 +106,8 @@ module drn_trk_handover
     mult_b = PERIOD_DOPPLER;
     case (step)
       H_COUNTS_HIGH: mult_b = OPERAND_W'(AID_MANT);
-      H_START_LOW, H_START_HIGH, H_FRACTION_WAIT, H_FRACTION: begin
-        mult_a = OPERAND_W'((33'h1_0000_0000 - 33'(acc_frac)) >> 9);
+      H_START_HIGH, H_FRACTION_WAIT, H_FRACTION: begin
+        mult_a = frac_operand;
         mult_b = OPERAND_W'(code_word >> 9);
       end
       default: ;
@@ -168,9 +170,11 @@ module drn_trk_handover
       H_IDLE: begin
         if (start) begin
           capture_count <= handover.capture_count;
-          code_phase <= handover.code_phase;
+          epoch_offset <= (32'(handover.code_phase) << 1) + 32'(handover.code_phase) +
+              32'(SNAP_GROUP_DELAY);
           doppler_in <= handover.doppler;
-          carrier_word <= if_word + handover.doppler;
+          doppler <= saturate_doppler(handover.doppler);
+          if_word_q <= if_word;
         end
       end
 
@@ -179,31 +183,36 @@ module drn_trk_handover
         {age_borrow, age_low} <= {1'b0, now[31:0]} - {1'b0, capture_count[31:0]};
         {epoch_carry, epoch_low} <= {1'b0, capture_count[31:0]} + {1'b0, epoch_offset};
         start_freq <= FREQ_W'(doppler) <<< FREQ_FRAC;
+        carrier_word <= if_word_q + doppler_in;
       end
 
+      // the borrow enters as the low bit, so the high word is one subtraction
       H_COUNTS_HIGH: begin
-        age_high   <= now[COUNT_W-1:32] - capture_count[COUNT_W-1:32] - 32'(age_borrow);
+        age_high <= 32'(({now[COUNT_W-1:32], 1'b0} - {capture_count[COUNT_W-1:32], age_borrow}) >> 1);
         epoch_high <= capture_count[COUNT_W-1:32] + 32'(epoch_carry);
       end
 
+      // products appear two cycles after their operands, rounded here
       H_MARGIN: begin
         too_old <= age_high != '0 || age_low[31:AGE_LIMIT_W] != '0;
         reach <= age_low + 32'(margin);
-        period_adjust <= product;
+        period_adjust <= product + HALF_PERIOD_LSB;
+        {base_borrow, base_low} <= {1'b0, epoch_low} - 33'(lead);
       end
 
-      // products appear two cycles after their operands
       H_TARGET: begin
         reach <= reach - epoch_offset;
-        aid   <= product;
+        aid <= product + HALF_AID_LSB;
+        base_high <= epoch_high - 32'(base_borrow);
       end
 
       H_PERIOD: begin
         {period_int, period_frac} <= {PERIOD_SAMPLES, 32'd0} -
-            (PERIOD_INT_W + 32)'((period_adjust + HALF_PERIOD_LSB) >>> 8);
-        code_word <= code_nominal + 32'((aid + HALF_AID_LSB) >>> AID_SHIFT);
+            (PERIOD_INT_W + 32)'(period_adjust >>> 8);
+        code_word <= code_nominal + 32'(aid >>> AID_SHIFT);
         acc_int <= '0;
         acc_frac <= '0;
+        frac_nonzero <= 1'b0;
       end
 
       // one code period per two cycles until the target is reached
@@ -213,21 +222,24 @@ module drn_trk_handover
         end
       end
 
+      // the last step that runs the accumulator leaves acc_frac as it is here
       H_STEP_HIGH: begin
         acc_int <= acc_int + 32'(period_int) + 32'(acc_carry);
+        frac_nonzero <= acc_frac != '0;
       end
 
+      // s = E0 - spacing, so the start is one addition with the fraction as carry in
       H_START_LOW: begin
-        {start_carry, start_count[31:0]} <= {2'b00, epoch_low} + {2'b00, acc_int} +
-            34'(acc_frac != '0) - 34'(lead);
+        {start_carry, start_count[31:0]} <= {1'b0, base_low} + {1'b0, acc_int} + 33'(frac_nonzero);
+        frac_operand <= OPERAND_W'((33'h1_0000_0000 - 33'(acc_frac)) >> 9);
       end
 
       H_START_HIGH: begin
-        start_count[COUNT_W-1:32] <= epoch_high + 32'(start_carry);
+        start_count[COUNT_W-1:32] <= base_high + 32'(start_carry);
       end
 
       H_FRACTION: begin
-        code_fraction <= (acc_frac == '0) ? '0 : 32'(product >>> 14);
+        code_fraction <= frac_nonzero ? 32'(product >>> 14) : '0;
       end
 
       default: ;

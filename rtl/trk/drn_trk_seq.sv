@@ -96,7 +96,11 @@ module drn_trk_seq
     J_HANDOVER,
     J_START,
     J_MAILBOX,
-    J_RESEARCH_READ
+    J_LOSS,
+    J_RESEARCH_PICK,
+    J_RESEARCH_READ,
+    J_RESEARCH_LOW,
+    J_RESEARCH_HIGH
   } job_e;
 
   typedef struct packed {
@@ -124,6 +128,9 @@ module drn_trk_seq
   logic [PRN_W-1:0] ho_prn;
   drn_code_t ho_code;
   logic dump_slot;
+  logic signed [FREQ_W-1:0] research_freq;
+  logic [COUNT_W-1:0] research_epoch;
+  logic research_borrow;
 
   // sequencer decisions of this cycle
   job_e job_next;
@@ -234,8 +241,8 @@ module drn_trk_seq
     ram_addr = job_channel;
     ram_wdata = loop_state;
     count_up = '0;
-    loss_channel = lowest(loss_pending);
-    research_channel = lowest(research_pending);
+    loss_channel = job_channel;
+    research_channel = job_channel;
     channel = cmd_q.channel;
     dump_fresh = in_range(dump.channel) && active[dump.channel[ADDR_W-1:0]] &&
         dump.gen == gen[dump.channel[ADDR_W-1:0]];
@@ -260,14 +267,7 @@ module drn_trk_seq
             job_next = J_MAILBOX;
           end
         end else if (loss_pending != '0) begin
-          bump = 1'b1;
-          bump_stop = 1'b1;
-          bump_channel = loss_channel;
-          loss_take = 1'b1;
-          retire = upd_valid && upd_channel == loss_channel;
-          retire_channel = loss_channel;
-          count_up[CNT_LOSSES] = 1'b1;
-          job_next = J_MAILBOX;
+          job_next = J_LOSS;
         end else if (cmd_q_valid && cmd_q.op == CMD_START) begin
           take_cmd = 1'b1;
           if (!in_range(channel)) begin
@@ -320,11 +320,23 @@ module drn_trk_seq
             count_up[CNT_STALE_DUMPS] = 1'b1;
           end
         end else if (research_pending != '0 && !research_valid) begin
-          research_take = 1'b1;
-          ram_en = 1'b1;
-          ram_addr = research_channel;
-          job_next = J_RESEARCH_READ;
+          job_next = J_RESEARCH_PICK;
         end
+      end
+
+      J_LOSS: begin
+        bump = 1'b1;
+        bump_stop = 1'b1;
+        loss_take = 1'b1;
+        retire = upd_valid && upd_channel == loss_channel;
+        count_up[CNT_LOSSES] = 1'b1;
+        job_next = J_MAILBOX;
+      end
+
+      J_RESEARCH_PICK: begin
+        research_take = 1'b1;
+        ram_en = 1'b1;
+        job_next = J_RESEARCH_READ;
       end
 
       J_DUMP_READ: begin
@@ -405,7 +417,9 @@ module drn_trk_seq
         end
       end
 
-      J_RESEARCH_READ: job_next = J_IDLE;
+      J_RESEARCH_READ: job_next = J_RESEARCH_LOW;
+      J_RESEARCH_LOW:  job_next = J_RESEARCH_HIGH;
+      J_RESEARCH_HIGH: job_next = J_IDLE;
 
       default: job_next = J_IDLE;
     endcase
@@ -461,17 +475,20 @@ module drn_trk_seq
         seq_done <= '0;
       end
 
+      // the lowest pending channel is registered before its job uses it
       if (job == J_IDLE) begin
         if (bump) begin
           job_channel <= bump_channel;
+        end else if (job_next == J_LOSS) begin
+          job_channel <= lowest(loss_pending);
         end else if (take_cmd) begin
           job_channel <= cmd_q.channel;
         end else if (take_handover) begin
           job_channel <= ho_q.channel;
         end else if (take_dump) begin
           job_channel <= dump.channel;
-        end else if (research_take) begin
-          job_channel <= research_channel;
+        end else if (job_next == J_RESEARCH_PICK) begin
+          job_channel <= lowest(research_pending);
         end
       end
 
@@ -504,7 +521,7 @@ module drn_trk_seq
         evt_released  <= attempts[loss_channel[ADDR_W-1:0]] >= cfg.max_attempts;
       end
 
-      if (job == J_RESEARCH_READ) begin
+      if (job == J_RESEARCH_HIGH) begin
         research_valid <= 1'b1;
       end else if (research_ready) begin
         research_valid <= 1'b0;
@@ -620,18 +637,28 @@ module drn_trk_seq
       };
     end
 
-    if (job == J_RESEARCH_READ) begin
-      research <= '{
-          channel: job_channel,
-          gen: gen[job_channel[ADDR_W-1:0]],
-          input_sel: ram_rdata.input_sel,
-          prn: ram_rdata.prn,
-          code: ram_rdata.code,
-          centre_phase: '0,
-          doppler: doppler_word(ram_rdata.freq),
-          phase_count: ram_rdata.last_epoch - COUNT_W'(SNAP_GROUP_DELAY)
-      };
-    end
+    // re-search request, the ram word is registered first
+    case (job)
+      J_RESEARCH_READ: begin
+        research.channel <= job_channel;
+        research.gen <= gen[job_channel[ADDR_W-1:0]];
+        research.input_sel <= ram_rdata.input_sel;
+        research.prn <= ram_rdata.prn;
+        research.code <= ram_rdata.code;
+        research.centre_phase <= '0;
+        research_freq <= ram_rdata.freq;
+        research_epoch <= ram_rdata.last_epoch;
+      end
+      J_RESEARCH_LOW: begin
+        research.doppler <= doppler_word(research_freq);
+        {research_borrow, research.phase_count[31:0]} <= {1'b0, research_epoch[31:0]} -
+            33'(SNAP_GROUP_DELAY);
+      end
+      J_RESEARCH_HIGH: begin
+        research.phase_count[COUNT_W-1:32] <= research_epoch[COUNT_W-1:32] - 32'(research_borrow);
+      end
+      default: ;
+    endcase
   end
 
   assign mbox = mbox_q;
