@@ -13,7 +13,8 @@ A gain register holds a mantissa in bits 15:0 and a shift in bits 20:16 and
 is applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is
 used while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
 values give a 10 Hz third-order PLL in both sets, a second-order FLL of 1 Hz
-in set 0 and no FLL in set 1. The set-0 FLL acts only at or above
+in set 0 and no FLL in set 1. The set-0 FLL is switched on when a channel's
+C/N0 reaches ``WEAK_CN0`` plus 2 dB and off when it falls below
 ``WEAK_CN0``. The FLL discriminator works on half an integration (0.5 ms), so
 its noise is high, and any FLL gain in lock raises the PLL phase jitter above
 the thermal-noise figure. Registers are read by the loop processor when it
@@ -120,7 +121,8 @@ uses them, so a write during an update can take effect within that update.
      - RW
      - 140
      - Weak-signal threshold, units of 0.25 dB-Hz (35 dB-Hz). Below it the
-       set-0 FLL does not act and the normalized Costas error is used in
+       set-0 FLL is switched off, and it is switched on again at this
+       value plus 8. Below it the normalized Costas error is used in
        phase lock.
    * - 0x060
      - FILTER

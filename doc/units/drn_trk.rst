@@ -87,8 +87,8 @@ assignment is ever used.
 
 The RAM word holds the input, PRN, code parameters and spacing of the
 assignment, the loop filter state, the C/N0 and lock filters, the lock
-counters, the update count, a primed bit, the last code word and the sample count of the last
-dump's epoch.
+counters, the update count, a primed bit, the FLL gate bit, the last code
+word and the sample count of the last dump's epoch.
 
 Sequencer
 ---------
@@ -213,12 +213,28 @@ come from set 0 while the channel's phase lock bit is 0 and from set 1 while
 it is 1. The phase lock bit used is the one from before this update.
 
 The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
-engaged. It is engaged while the phase lock bit is 1, and while the bit is 0
-only when the update count u is at least ``2^(CN0_K + 1)`` (255 when
-``CN0_K`` is 7 or more, the bound of the code lock detector) and the
-channel's cn0 flop is at least ``WEAK_CN0``. A weak channel does not use
-the FLL because the 0.5 ms FLL discriminator is noisy enough to pull a
-phase-locked loop off, so the PLL pulls in alone. The set-1 FLL
+engaged. Each update first sets the channel's FLL gate bit g, which is kept
+in the RAM word and is 0 after a start. With c the channel's cn0 flop (the
+C/N0 of its previous update):
+
+.. code-block:: text
+
+   g' = 1                     if c >= WEAK_CN0 + 8   (9-bit compare)
+        0                     if c < WEAK_CN0
+        g                     otherwise
+   engaged = phase lock bit or (u >= B and g' = 1 and pl_count = 0)
+   B = 2^(CN0_K + 2), or 255 when CN0_K is 6 or more
+
+u is the update count and ``pl_count`` the phase lock counter, both from
+before this update, and g' is written back with the RAM word. The gate
+switches on 2 dB above ``WEAK_CN0`` and off below it, so the noise of the
+C/N0 estimate of a channel close to ``WEAK_CN0`` does not switch the FLL on
+and off. A weak channel does not use the FLL because the 0.5 ms FLL
+discriminator is noisy enough to pull a phase-locked loop off, so the PLL
+pulls in alone. B is four time constants of the C/N0 filter, so the estimate
+has settled before it can engage the FLL. The FLL also stays out while the
+phase lock counter is above 0, because a PLL that is already close to lock
+pulls in faster alone and the FLL noise only disturbs it. The set-1 FLL
 gains are 0 at reset, so no FLL acts while phase lock holds, and the
 hysteresis of the phase lock counter decides when the set-0 FLL comes back.
 
@@ -379,7 +395,7 @@ lock bits, the carrier sense bit, the cn0, the attempt count and the
 re-search and loss pending bits, and writes the RAM word with the
 assignment from the command and an initial loop state: ``F`` from the
 command's carrier word as in host update folding, ``A = 0``, every filter
-and counter 0, primed 0, ``code_word`` from the command and the last epoch
+and counter 0, primed 0, FLL gate bit 0, ``code_word`` from the command and the last epoch
 equal to ``start_count``. It then pulses ``init_valid`` (channel, new
 generation, PRN) and writes an ``MBOX_START`` word with the command's
 carrier word, code word, start count, code fraction, code and spacing. The
@@ -588,12 +604,9 @@ figures of this chapter have not yet been measured by ``make measure``.
   C/N0 holds only when the carrier error of its start is within the pull-in
   range of the 10 Hz PLL. Starts at 30 and 32 dB-Hz held with no carrier
   error and lost lock or slipped with 20 Hz and more.
-* The FLL gate has no hysteresis of its own. A channel near ``WEAK_CN0``
-  that is not in phase lock has its set-0 FLL switched on and off by the
-  noise of its C/N0 estimate, and a start at 35 dB-Hz slipped for several
-  seconds before it locked in one run of three. With ``WEAK_CN0`` at
-  40 dB-Hz the 35 dB-Hz starts held, but channels that dropped to 40 dB-Hz
-  after a pull-in slipped more often.
+* The FLL gate rule was chosen on scratch runs that started channels at the
+  right frequency at 30 to 42 dB-Hz and pulled in from 50 to 300 Hz at
+  45 dB-Hz. Only the 30 and 35 dB-Hz starts are part of ``make measure``.
 * In a pull-in from a few hundred hertz at 45 dB-Hz the set-0 FLL
   overshoots by tens of hertz, phase lock can take 2 to 3 s, and the phase
   error stays well above the thermal figure for about a second after it.
