@@ -35,27 +35,23 @@ module drn_mult #(
   localparam logic [P_W-1:0] BW_CONSTANT =
       (P_W'(1) << (P_W - 1)) + (P_W'(1) << (A_W - 1)) + (P_W'(1) << (B_W - 1));
 
-  logic [P_W-1:0] tree[LEVELS+1][ROWS]  /* verilator split_var */;
+  logic [ROWS-1:0][P_W-1:0] products;
+  logic [1:0][P_W-1:0] pair;
   logic [P_W-1:0] sum_q;
   logic [P_W-1:0] carry_q;
 
-  // partial products
+  // partial products, baugh-wooley inverts the sign column and the sign row
   for (genvar i = 0; i < B_W; i++) begin : g_row
+    localparam logic [A_W-1:0] SIGN_BIT = A_W'(1) << (A_W - 1);
+    localparam logic [A_W-1:0] INVERT = !SIGNED ? '0 : (i == B_W - 1) ? ~SIGN_BIT : SIGN_BIT;
     logic [A_W-1:0] row;
 
-    for (genvar j = 0; j < A_W; j++) begin : g_bit
-      if (SIGNED && ((j == A_W - 1) != (i == B_W - 1))) begin : g_inverted
-        assign row[j] = ~(a[j] & b[i]);
-      end else begin : g_plain
-        assign row[j] = a[j] & b[i];
-      end
-    end
-
-    assign tree[0][i] = P_W'(row) << i;
+    assign row = (a & {A_W{b[i]}}) ^ INVERT;
+    assign products[i] = P_W'(row) << i;
   end
 
   if (SIGNED) begin : g_constant
-    assign tree[0][B_W] = BW_CONSTANT;
+    assign products[B_W] = BW_CONSTANT;
   end
 
   // carry-save reduction to two rows
@@ -63,43 +59,45 @@ module drn_mult #(
     localparam int unsigned IN_ROWS = rows_after(l);
     localparam int unsigned GROUPS = IN_ROWS / 3;
     localparam int unsigned OUT_ROWS = rows_after(l + 1);
+    logic [ IN_ROWS-1:0][P_W-1:0] in_rows;
+    logic [OUT_ROWS-1:0][P_W-1:0] out_rows;
+
+    if (l == 0) begin : g_first
+      assign in_rows = products;
+    end else begin : g_next
+      assign in_rows = g_level[l-1].out_rows;
+    end
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_adder
       logic [P_W-1:0] x;
       logic [P_W-1:0] y;
       logic [P_W-1:0] z;
 
-      assign x = tree[l][3*g];
-      assign y = tree[l][3*g+1];
-      assign z = tree[l][3*g+2];
-      assign tree[l+1][2*g] = x ^ y ^ z;
-      assign tree[l+1][2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      assign x = in_rows[3*g];
+      assign y = in_rows[3*g+1];
+      assign z = in_rows[3*g+2];
+      assign out_rows[2*g] = x ^ y ^ z;
+      assign out_rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
     end
 
     for (genvar r = 3 * GROUPS; r < IN_ROWS; r++) begin : g_pass
-      assign tree[l+1][r-GROUPS] = tree[l][r];
+      assign out_rows[r-GROUPS] = in_rows[r];
     end
+  end
 
-    for (genvar r = OUT_ROWS; r < ROWS; r++) begin : g_unused
-      assign tree[l+1][r] = '0;
-    end
+  if (ROWS == 1) begin : g_single
+    assign pair = {P_W'(0), products[0]};
+  end else if (LEVELS == 0) begin : g_short
+    assign pair = products;
+  end else begin : g_tree
+    assign pair = g_level[LEVELS-1].out_rows;
   end
 
   // the first stage ends at the carry-save pair, the final add is the second
-  if (ROWS > 1) begin : g_pair
-    always_ff @(posedge clk) begin
-      sum_q   <= tree[LEVELS][0];
-      carry_q <= tree[LEVELS][1];
-    end
-  end else begin : g_single
-    always_ff @(posedge clk) begin
-      sum_q   <= tree[LEVELS][0];
-      carry_q <= '0;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    p <= sum_q + carry_q;
+    sum_q   <= pair[0];
+    carry_q <= pair[1];
+    p       <= sum_q + carry_q;
   end
 
 endmodule
