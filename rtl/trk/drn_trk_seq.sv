@@ -405,6 +405,7 @@ module drn_trk_seq
             fl_count: '0,
             updates: '0,
             primed: 1'b0,
+            fll_gate: 1'b0,
             code_word: start_q.code_word,
             last_epoch: start_q.start_count
         };
