@@ -5,8 +5,9 @@ drn_trk
 channel command. One loop processor serves all channels. It runs a fixed
 sequence of steps for each correlator dump on a datapath made of one
 pipelined CORDIC, one two-stage multiplier (``drn_mult``, 24 x 24 bits
-signed) and a few adders, and it keeps the loop state of each channel in a
-single-port RAM of one word per channel. The same sequencer executes channel
+signed, which reduces its partial products to a carry-save pair in the first
+stage and adds the pair in the second) and a few adders, and it keeps the
+loop state of each channel in a single-port RAM of one word per channel. The same sequencer executes channel
 commands between dump updates, so the loop-state RAM, the generations and the
 mailbox writes have a single owner. A small converter with a multiplier of
 its own turns acquisition handovers into armed starts.
@@ -612,11 +613,12 @@ figures of this chapter have not yet been measured by ``make measure``.
   error stays well above the thermal figure for about a second after it.
   The same was seen with the gains and discriminator that this design
   replaced.
-* The loop processor still has single-cycle additions of up to 50 bits and
-  a 48-bit leading-one search (six halving levels) in one cycle. The saturations, the rounding
-  of the carrier word, the filter shifts, the log mantissa shift and the
-  phase lock compare each take a cycle of their own. No synthesis timing
-  report of ``drn_trk`` at 613.8 MHz has been read.
+* ``drn_trk`` has been synthesized flat and timed at the slow corner before
+  placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
+  delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
+  +134 ps, on the path from the ``dump`` port to the state RAM enable, and
+  every path inside the unit had more than +180 ps. The loop processor keeps
+  single-cycle additions of up to 50 bits. It has not been placed or routed.
 
 Not built
 ---------
