@@ -51,6 +51,13 @@ void DumpGen::start(const MboxWord &word, uint64_t first_epoch) {
   spacing = word.spacing ? word.spacing : 1;
 }
 
+void DumpGen::step_frequency(double hz) {
+  double t = double(count - first_) / SAMPLE_RATE;
+  doppler_hz += hz;
+  carrier_phase_cycles -= hz * t;
+  code_offset_chips -= CHIP_RATE / CARRIER_HZ * hz * t;
+}
+
 void DumpGen::apply(const MboxWord &word) {
   if (word.op != MBOX_UPDATE) return;
   staged_ = true;
@@ -83,9 +90,9 @@ CorrDump DumpGen::next() {
   double chips_per_sample = double(code_word_) / TWO_32;
 
   double amplitude = std::sqrt(2.0 * std::pow(10.0, cn0_dbhz / 10.0) / SAMPLE_RATE) * gain * LO_GAIN;
-  double sigma = std::sqrt((gain * gain + 1.0 / 12.0) * LO_POWER);
+  double sigma = std::sqrt((gain * gain + 1.0 / 12.0) * LO_POWER * noise_power);
   double keep = 1.0 - blank_duty;
-  int symbol = data && uniform_(rng_) < 0.5 ? -1 : 1;
+  symbol = data && uniform_(rng_) < 0.5 ? -1 : 1;
   double d_chips = spacing / 6.0;
 
   // signal part, summed over short blocks

@@ -30,6 +30,8 @@ class DumpGen {
   // front end: quantizer gain in noise standard deviations, and the blanked fraction
   double gain = 2.0;
   double blank_duty = 0.0;
+  // power of the kept samples against thermal noise alone, above 1 when pulse energy is left after blanking
+  double noise_power = 1.0;
 
   // replica, set before the first dump from the start word
   int channel = 0;
@@ -42,10 +44,15 @@ class DumpGen {
 
   CorrDump next();
 
+  // steps of the signal at the end of the last dump, carrier phase and code kept continuous by a frequency step
+  void step_frequency(double hz);
+  void step_phase(double cycles) { carrier_phase_cycles += cycles; }
+
   // truth at the middle of the last integration
   double phase_error_cycles = 0.0;
   double frequency_error_hz = 0.0;
   double code_error_chips = 0.0;
+  int symbol = 1;
   uint64_t count = 0;
 
  private:

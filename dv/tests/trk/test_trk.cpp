@@ -77,6 +77,7 @@ class Harness {
     late_next.clear();
     slips_to_send.clear();
     symbols_expected.clear();
+    symbols_seen.clear();
     bench.new_errors();
   }
 
@@ -222,6 +223,9 @@ class Harness {
       symbols++;
       const Layout &l = symbol_layout();
       Bits bits = from_port(top.sym, l.width());
+      symbols_seen.push_back(SymbolOut{int(l.get(bits, "channel")), int(l.get(bits, "gen")),
+                                       int32_t(l.get_signed(bits, "prompt")), int(l.get(bits, "lock")),
+                                       l.get(bits, "epoch_count")});
       if (symbols_expected.empty()) {
         note("symbol without an update");
       } else {
@@ -349,6 +353,7 @@ class Harness {
   std::map<int, int> late_next;
   std::deque<std::pair<int, int>> slips_to_send;
   std::deque<SymbolOut> symbols_expected;
+  std::vector<SymbolOut> symbols_seen;
   int symbols = 0;
   int inits = 0;
   int lock_lost = 0;
@@ -386,6 +391,7 @@ ChanCommand host_start(int channel, int prn, double doppler_hz, uint64_t start) 
 // one tracked channel: a dump generator fed back from the mailbox words of the design
 struct Track {
   DumpGen gen;
+  std::map<uint64_t, int> data;
   bool started = false;
   bool locked = false;
   int lock_at = -1;
@@ -399,6 +405,7 @@ void run_epochs(Harness &h, std::map<int, Track> &tracks, int epochs) {
     for (auto &[channel, t] : tracks) {
       if (!t.started) continue;
       CorrDump d = t.gen.next();
+      t.data[d.epoch_count] = t.gen.symbol;
       epoch_count = std::max(epoch_count, d.epoch_count);
       h.dumps.push_back(d);
       t.dumps++;
@@ -1425,6 +1432,145 @@ void test_weak_costas(Results &results, Harness &h) {
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("weak_costas", check.ok(), check.why());
 }
+
+// carrier words of one channel's updates from a given mailbox word on, in hertz off the if
+std::vector<double> carrier_hz(const Harness &h, int channel, size_t from) {
+  std::vector<double> hz;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE)
+      hz.push_back(int32_t(h.seen[k].word.carrier_word) * NCO_HZ);
+  return hz;
+}
+
+// a locked loop whose signal moves 500 Hz holds the symbol-rate sideband until the false-lock detector steps it back
+void test_false_lock_sideband(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel[2] = {33, 34};
+  const double offset[2] = {500.0, -500.0};
+  for (int k = 0; k < 2; k++) {
+    Track &t = tracks[channel[k]];
+    t.gen = DumpGen(131 + k);
+    t.gen.cn0_dbhz = 45;
+    t.gen.doppler_hz = 321 - 1500 * k;
+    h.command(host_start(channel[k], 45 + k, t.gen.doppler_hz, h.now + 10000));
+  }
+  h.settle();
+  run_epochs(h, tracks, 600);
+  for (int k = 0; k < 2; k++) check.expect(tracks[channel[k]].locked, format("channel %d not in phase lock", channel[k]));
+
+  size_t before = h.seen.size();
+  for (int k = 0; k < 2; k++) tracks[channel[k]].gen.step_frequency(offset[k]);
+
+  // the sideband first: the costas error sees half a cycle per integration and the phase lock bit stays set
+  run_epochs(h, tracks, 20);
+  for (int k = 0; k < 2; k++) {
+    const Track &t = tracks[channel[k]];
+    check.expect(t.locked && std::fabs(std::fabs(t.gen.frequency_error_hz) - 500.0) < 30.0,
+                 format("channel %d: no sideband lock 20 ms after the step (lock %d, error %.1f Hz)", channel[k],
+                        int(t.locked), t.gen.frequency_error_hz));
+  }
+  run_epochs(h, tracks, 380);
+  h.settle();
+
+  for (int k = 0; k < 2; k++) {
+    const Track &t = tracks[channel[k]];
+    std::vector<double> hz = carrier_hz(h, channel[k], before);
+    int at = -1;
+    double jump = 0.0;
+    for (size_t n = 1; n < hz.size(); n++) {
+      if (std::fabs(hz[n] - hz[n - 1]) > std::fabs(jump)) {
+        jump = hz[n] - hz[n - 1];
+        at = int(n);
+      }
+    }
+    check.expect(std::fabs(jump - offset[k]) < 20.0 && at > 20 && at < 250,
+                 format("channel %d: largest carrier step %.1f Hz at update %d after the signal moved %.0f Hz",
+                        channel[k], jump, at, offset[k]));
+    check.expect(t.locked && std::fabs(t.gen.frequency_error_hz) < 5.0,
+                 format("channel %d: lock %d and %.1f Hz of error at the end", channel[k], int(t.locked),
+                        t.gen.frequency_error_hz));
+  }
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("false_lock_sideband", check.ok(), check.why());
+}
+
+// a half-cycle step of the carrier leaves the loops alone and inverts the prompts; the slip report sets the sense bit
+void test_half_cycle_slip(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 51;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(141);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = -2222;
+  h.command(host_start(channel, 52, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked, "no phase lock before the phase step");
+
+  // polarity of the prompts against the data over the last count updates
+  auto polarity = [&](int count, int &agree) {
+    agree = 0;
+    int seen = 0;
+    for (auto it = h.symbols_seen.rbegin(); it != h.symbols_seen.rend() && seen < count; ++it) {
+      if (it->channel != channel || !t.data.count(it->epoch_count)) continue;
+      agree += (it->prompt >= 0) == (t.data[it->epoch_count] > 0);
+      seen++;
+    }
+    return seen;
+  };
+  int agree = 0;
+  int seen = polarity(200, agree);
+  bool upright = agree > seen / 2;
+  check.expect(seen == 200 && (agree >= 195 || agree <= 5), format("%d of %d prompts agree with the data", agree, seen));
+
+  size_t before = h.seen.size();
+  int gen = h.generation(channel);
+  for (int step = 0; step < 2; step++) {
+    t.gen.step_phase(0.5);
+    run_epochs(h, tracks, 200);
+    seen = polarity(200, agree);
+    bool now_upright = agree > seen / 2;
+    check.expect(seen == 200 && (agree >= 195 || agree <= 5) && now_upright != upright,
+                 format("step %d: %d of %d prompts agree with the data, polarity %s", step + 1, agree, seen,
+                        now_upright == upright ? "kept" : "inverted"));
+    upright = now_upright;
+
+    // drn_fsync reports the inverted sync as a slip of the current generation
+    h.slips_to_send.push_back({channel, gen});
+    h.bench.step(4);
+    RegResult status = h.regs.read(0x400 + 4 * channel);
+    Bits exported = from_port(h.bench.top.carrier_sense, CHANNELS);
+    bool sense = step == 0;
+    check.expect(((status.data >> 11) & 1) == uint32_t(sense) && exported.get(channel, 1) == uint64_t(sense),
+                 format("step %d: SENSE %d and carrier_sense %d", step + 1, int((status.data >> 11) & 1),
+                        int(exported.get(channel, 1))));
+  }
+  h.settle();
+
+  // the costas loop is blind to the steps: phase lock held and no frequency excursion
+  bool held = true;
+  for (size_t k = before; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE) held &= (h.seen[k].word.lock & 2) != 0;
+  std::vector<double> hz = carrier_hz(h, channel, before);
+  double swing = 0.0;
+  for (double f : hz) swing = std::max(swing, std::fabs(f - t.gen.doppler_hz));
+  check.expect(held && swing < 10.0, format("phase lock %s, carrier within %.1f Hz of the signal after the steps",
+                                            held ? "held" : "dropped", swing));
+  RegResult slips = h.regs.read(0x0B4);
+  check.expect(slips.data == 2 && h.model.slips == 2, format("SLIPS %u, model %u", slips.data, h.model.slips));
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("half_cycle_slip", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1459,6 +1605,8 @@ int main(int argc, char **argv) {
     test_research_release(results, *h);
     test_fll_gate(results, *h);
     test_weak_costas(results, *h);
+    test_false_lock_sideband(results, *h);
+    test_half_cycle_slip(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
