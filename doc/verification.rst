@@ -1332,6 +1332,22 @@ channel, fed with the mailbox words of the design.
        epochs. Phase lock is reached, the normalized Costas error is used in
        more than 100 updates, the FLL never acts, and every word is
        bit-exact.
+   * - ``false_lock_sideband``
+     - Two channels locked at 45 dB-Hz whose signals then move by +500 Hz
+       and -500 Hz with continuous phase. 20 ms later both still show
+       phase lock about 500 Hz off (the sideband), and within 250 updates
+       the false-lock step moves each carrier word by 500 Hz in the
+       direction of the signal. At the end both are in phase lock within
+       5 Hz, no lock is lost and every word is bit-exact.
+   * - ``half_cycle_slip``
+     - A channel locked at 45 dB-Hz whose carrier phase steps by half a
+       cycle twice, 200 ms apart. The prompts sent to ``drn_fsync`` agree
+       with the data in at least 195 of 200 symbols or in at most 5, and
+       their polarity inverts at each step. Phase lock holds and the
+       carrier stays within 10 Hz of the signal. A slip of the current
+       generation sent after each step sets and then clears ``SENSE`` and
+       ``carrier_sense``, and ``SLIPS`` reads 2. Every word and symbol is
+       bit-exact.
    * - ``research_release``
      - A channel without signal and ``CL_LIMIT`` at 4. Each loss is answered
        with a handover of the request's generation. ``ATTEMPTS`` counts 1, 2
@@ -1446,7 +1462,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 25
+     - 27
      - 0
      -
 
@@ -1515,8 +1531,10 @@ The following is not verified by the suites ``corr`` and ``trk``:
   noise levels at 45 dB-Hz only. Its early and late noise correlation, the
   prompt halves and its behaviour at low C/N0 are not compared with
   correlated samples.
-* A real 500 Hz sideband lock is not produced. The false-lock step is
-  forced by register settings only. A stop meeting a start is not driven.
+* The sideband lock of ``false_lock_sideband`` is reached by moving the
+  signal of a locked channel. A channel started 500 Hz off is pulled in by
+  the set-0 FLL before phase lock in model runs, so a sideband lock at
+  pull-in is not tested. A stop meeting a start is not driven.
 * Register writes in the middle of an update and the clear of a counter in
   the cycle of its increment are not tested.
 * The loop statistics use no Doppler rate and no pulse energy left after
