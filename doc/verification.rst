@@ -1426,13 +1426,30 @@ T = 1 ms. Every run uses the register reset values and a signal at
        test level (30, 35, 40 and 45 dB-Hz) for 1 s and measure for 10 s.
        Seed 1.
    * - Slips
-     - As the jitter case at 35 dB-Hz with 5 % of the samples blanked, on
-       seeds 1, 2 and 3.
+     - As the jitter case at 35 dB-Hz, with DME pulse pairs at 5 % duty
+       from the moment the level drops, on seeds 1, 2 and 3. Slips are
+       counted over all 11 s at the test level.
    * - Settling
      - Start at the right frequency straight at 30 dB-Hz, and at 35 dB-Hz
        next to the reset value of ``WEAK_CN0``, and run for 10 s from the
        first update, on seeds 1, 2 and 3. Slips are counted from the first
        update.
+
+The pulses are generated as samples at 61.38 MS/s and run through the
+front-end model with blanking on at the reset values of its registers. They
+are the pairs of the signal synthesizer (3.5 us wide, 12 us apart) at
+150 kHz from the carrier, with Poisson arrivals at 7,143 pairs per second
+(a pair is about 7 us above half amplitude) and an amplitude of 12 noise
+standard deviations, so the 4-bit quantizer clips them at its gain of two.
+For every millisecond the dump generator removes the fraction of samples
+that the blanker zeroed, from signal and noise alike, and scales its noise
+by the power of the kept samples against noise alone. Pulse energy left
+after blanking therefore enters the dumps as white noise.
+
+The script also computes the noise bandwidth of the PLL with the reset
+gains of set 1 and the delay of one integration between a dump and its
+carrier word, from the impulse response of the loop. It is 10.53 Hz, so a
+jitter ratio of about 1.03 is expected against the 10 Hz figure.
 
 The jitter is the standard deviation of the true phase error of the replica
 at mid-integration, taken modulo half a cycle. A slip is a change of that
@@ -1537,8 +1554,9 @@ The following is not verified by the suites ``corr`` and ``trk``:
   pull-in is not tested. A stop meeting a start is not driven.
 * Register writes in the middle of an update and the clear of a counter in
   the cycle of its increment are not tested.
-* The loop statistics use no Doppler rate and no pulse energy left after
-  blanking.
+* The loop statistics use no Doppler rate. Pulse energy left after
+  blanking enters the dumps as white noise, not as the correlation of the
+  pulse samples with the replica.
 * The normalized Costas error is compared bit for bit at 31 and 32 dB-Hz
   only. Whether those runs reach a decision-directed error larger than the
   amplitude (the CORDIC ratio beyond one) is not counted, and

@@ -2,14 +2,110 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <memory>
+#include <random>
 #include <string>
 
 #include "drn_dump_gen.h"
+#include "drn_fe_model.h"
+#include "drn_signal.h"
 #include "drn_trk_model.h"
 
 using namespace drn;
 
 namespace {
+
+constexpr int SAMPLES_PER_MS = 61380;
+
+// dme pairs at 150 kHz from the carrier, clipped by the 4-bit converter as in the top-level pulse test
+constexpr double PULSE_AMPLITUDE = 12.0;
+constexpr double PULSE_OFFSET_HZ = 150e3;
+// a pair is about 7 us above half amplitude, so the duty sets a mean pair rate of duty / 7 us
+constexpr double PAIR_DUTY_S = 7e-6;
+
+// noise and pulses through the front-end model's blanker at its reset values; each millisecond gives the blanked
+// fraction and the power of the kept samples against noise alone, which the dump generator applies to its dump
+class PulsedFrontEnd {
+ public:
+  PulsedFrontEnd(double duty, uint32_t seed) : synth_(seed + 1000), rng_(seed + 2000) {
+    synth_.gain = 2.0;
+    fe_.config.clean_enable = true;
+    fe_.config.blank_enable = true;
+    rate_ = duty / PAIR_DUTY_S;
+    next_pair_ = arrival();
+
+    // settle dc removal and the estimate, then take the noise power of the output without pulses
+    for (int k = 0; k < 4 * SAMPLES_PER_MS; k++) {
+      IqCode x = synth_.next();
+      fe_.process(x.i, x.q);
+    }
+    double power = 0.0;
+    for (int k = 0; k < 4 * SAMPLES_PER_MS; k++) {
+      IqCode x = synth_.next();
+      FeSampleOut y = fe_.process(x.i, x.q);
+      power += y.i * y.i + y.q * y.q;
+    }
+    reference_ = power / (4.0 * SAMPLES_PER_MS);
+    synth_.index = 0;
+  }
+
+  // one millisecond of samples with pulses
+  void next_ms(double &blanked_fraction, double &noise_power) {
+    double t0 = double(synth_.index) / SignalSynth::SAMPLE_RATE;
+    double t1 = t0 + 1e-3;
+    auto &pulses = synth_.pulses;
+    while (!pulses.empty() && pulses.front().time_s + 50e-6 < t0) pulses.erase(pulses.begin());
+    while (next_pair_ < t1) {
+      PulsePair pair;
+      pair.time_s = next_pair_;
+      pair.amplitude = PULSE_AMPLITUDE;
+      pair.frequency_hz = PULSE_OFFSET_HZ;
+      synth_.pulses.push_back(pair);
+      next_pair_ += arrival();
+      pairs++;
+    }
+    int blanked = 0;
+    double power = 0.0;
+    for (int k = 0; k < SAMPLES_PER_MS; k++) {
+      IqCode x = synth_.next();
+      FeSampleOut y = fe_.process(x.i, x.q);
+      blanked += y.blank;
+      power += y.i * y.i + y.q * y.q;
+    }
+    int kept = SAMPLES_PER_MS - blanked;
+    blanked_fraction = double(blanked) / SAMPLES_PER_MS;
+    noise_power = kept > 0 ? power / kept / reference_ : 1.0;
+    blanked_total += blanked;
+    samples_total += SAMPLES_PER_MS;
+  }
+
+  long pairs = 0;
+  long blanked_total = 0;
+  long samples_total = 0;
+
+ private:
+  double arrival() { return -std::log(1.0 - uniform_(rng_)) / rate_; }
+
+  SignalSynth synth_;
+  FeModel fe_;
+  std::mt19937_64 rng_;
+  std::uniform_real_distribution<double> uniform_{0.0, 1.0};
+  double rate_ = 0.0;
+  double next_pair_ = 0.0;
+  double reference_ = 1.0;
+};
+
+struct Case {
+  double cn0 = 45.0;
+  // seconds at the test level; with settle above 0 the channel first pulls in at 45 dB-Hz or more for settle
+  // seconds, and the jitter is measured after a further second at the test level
+  double seconds = 10.0;
+  double settle = 0.0;
+  double pulse_duty = 0.0;
+  double freq_error = 0.0;
+  double code_error = 0.0;
+  uint32_t seed = 1;
+};
 
 struct Run {
   int updates = 0;
@@ -21,27 +117,29 @@ struct Run {
   double sum2 = 0.0;
   int samples = 0;
   int slips = 0;
+  double blanked = 0.0;
+  double noise_power = 0.0;
+  int pulsed_ms = 0;
+  long pairs = 0;
 };
 
-// one channel from a host start, the loop closed through the dump generator; with settle at 0 the channel
-// runs at the test level from its start and is measured from its first update
-Run run(double cn0, double seconds, double settle, double duty, double freq_error, double code_error,
-        double rate, uint32_t seed) {
+// one channel from a host start, the loop closed through the dump generator
+Run run(const Case &c) {
   TrkModel model(1);
-  DumpGen gen(seed);
-  gen.cn0_dbhz = settle > 0 ? std::max(cn0, 45.0) : cn0;
+  DumpGen gen(c.seed);
+  gen.cn0_dbhz = c.settle > 0 ? std::max(c.cn0, 45.0) : c.cn0;
   gen.doppler_hz = 1234.5;
-  gen.rate_hz_s = rate;
   gen.carrier_phase_cycles = 0.3;
-  gen.code_offset_chips = code_error;
-  gen.blank_duty = duty;
+  gen.code_offset_chips = c.code_error;
+  std::unique_ptr<PulsedFrontEnd> front;
+  if (c.pulse_duty > 0) front = std::make_unique<PulsedFrontEnd>(c.pulse_duty, c.seed);
 
   ChanCommand cmd;
   cmd.op = 1;
   cmd.channel = 0;
   cmd.prn = 1;
   cmd.spacing = 3;
-  double start_hz = gen.doppler_hz + freq_error;
+  double start_hz = gen.doppler_hz + c.freq_error;
   cmd.carrier_word = uint32_t(int32_t(std::lround(start_hz / DumpGen::SAMPLE_RATE * 4294967296.0)));
   cmd.code_word = uint32_t(model.regs.code_nominal + trk::rnd(int64_t(int32_t(cmd.carrier_word)) * 35545, 22));
   cmd.start_count = 1000;
@@ -49,11 +147,25 @@ Run run(double cn0, double seconds, double settle, double duty, double freq_erro
   gen.start(word, cmd.start_count + 61380);
 
   Run result;
-  int total = int(seconds * 1000);
-  int skip = int(settle * 1000);
+  int skip = int(c.settle * 1000);
+  int hold = skip > 0 ? 1000 : 0;
+  int total = skip + int(c.seconds * 1000);
   long reference = 0;
   bool have_reference = false;
   for (int k = 0; k < total; k++) {
+    bool at_level = k >= skip;
+    if (k == skip) gen.cn0_dbhz = c.cn0;
+    if (front && at_level) {
+      double blanked = 0.0;
+      double power = 1.0;
+      front->next_ms(blanked, power);
+      gen.blank_duty = blanked;
+      gen.noise_power = power;
+      result.blanked += blanked;
+      result.noise_power += power;
+      result.pulsed_ms++;
+    }
+
     CorrDump dump = gen.next();
     SymbolOut symbol;
     bool loss = false;
@@ -69,14 +181,9 @@ Run run(double cn0, double seconds, double settle, double duty, double freq_erro
       if (result.lock_at < 0) result.lock_at = k;
       result.locked_updates++;
     }
+    if (!at_level) continue;
 
-    // pull in at 45 dB-Hz or more, then hold the channel at the test level for a second before measuring
-    if (skip > 0) {
-      if (k == skip) gen.cn0_dbhz = cn0;
-      if (k < skip + 1000) continue;
-    }
-
-    // costas error, half-cycle ambiguity removed against the settled branch
+    // slips count from the first update at the test level, against the branch the loop held when it got there
     double error = gen.phase_error_cycles;
     long branch = std::lround(error * 2.0);
     if (!have_reference) {
@@ -87,11 +194,15 @@ Run run(double cn0, double seconds, double settle, double duty, double freq_erro
       result.slips += int(std::labs(branch - reference));
       reference = branch;
     }
+
+    // costas error, half-cycle ambiguity removed against the branch
+    if (k < skip + hold) continue;
     double residual = error - branch / 2.0;
     result.sum += residual;
     result.sum2 += residual * residual;
     result.samples++;
   }
+  if (front) result.pairs = front->pairs;
   return result;
 }
 
@@ -105,43 +216,51 @@ double rms(const Run &r) {
 
 int main(int argc, char **argv) {
   std::string mode = argc > 1 ? argv[1] : "";
+  Case c;
   if (mode == "jitter" && argc >= 4) {
-    double cn0 = std::atof(argv[2]);
-    double seconds = std::atof(argv[3]);
-    uint32_t seed = argc > 4 ? uint32_t(std::atoi(argv[4])) : 1;
-    Run r = run(cn0, seconds + 3.0, 2.0, 0.0, 0.0, 0.0, 0.0, seed);
-    std::printf("jitter cn0 %.1f seconds %.1f rms_cycles %.6f slips %d lost %d lock_ms %d\n", cn0, seconds, rms(r),
-                r.slips, r.lost, r.lock_at);
+    c.cn0 = std::atof(argv[2]);
+    c.seconds = std::atof(argv[3]) + 1.0;
+    c.settle = 2.0;
+    c.seed = argc > 4 ? uint32_t(std::atoi(argv[4])) : 1;
+    Run r = run(c);
+    std::printf("jitter cn0 %.1f seconds %.1f rms_cycles %.6f slips %d lost %d lock_ms %d\n", c.cn0, c.seconds - 1.0,
+                rms(r), r.slips, r.lost, r.lock_at);
     return 0;
   }
   if (mode == "slips" && argc >= 5) {
-    double cn0 = std::atof(argv[2]);
-    double seconds = std::atof(argv[3]);
-    double duty = std::atof(argv[4]);
-    uint32_t seed = argc > 5 ? uint32_t(std::atoi(argv[5])) : 1;
-    Run r = run(cn0, seconds + 3.0, 2.0, duty, 0.0, 0.0, 0.0, seed);
-    std::printf("slips cn0 %.1f seconds %.1f duty %.3f slips %d lost %d rms_cycles %.6f lock_ms %d\n", cn0, seconds,
-                duty, r.slips, r.lost, rms(r), r.lock_at);
+    c.cn0 = std::atof(argv[2]);
+    c.seconds = std::atof(argv[3]) + 1.0;
+    c.pulse_duty = std::atof(argv[4]);
+    c.settle = 2.0;
+    c.seed = argc > 5 ? uint32_t(std::atoi(argv[5])) : 1;
+    Run r = run(c);
+    int ms = std::max(r.pulsed_ms, 1);
+    std::printf("slips cn0 %.1f seconds %.1f duty %.3f slips %d lost %d rms_cycles %.6f lock_ms %d pairs %ld "
+                "blanked %.5f noise_power %.4f\n",
+                c.cn0, c.seconds - 1.0, c.pulse_duty, r.slips, r.lost, rms(r), r.lock_at, r.pairs, r.blanked / ms,
+                r.noise_power / ms);
     return 0;
   }
   if (mode == "settle" && argc >= 4) {
-    double cn0 = std::atof(argv[2]);
-    double seconds = std::atof(argv[3]);
-    uint32_t seed = argc > 4 ? uint32_t(std::atoi(argv[4])) : 1;
-    Run r = run(cn0, seconds, 0.0, 0.0, 0.0, 0.0, 0.0, seed);
+    c.cn0 = std::atof(argv[2]);
+    c.seconds = std::atof(argv[3]);
+    c.seed = argc > 4 ? uint32_t(std::atoi(argv[4])) : 1;
+    Run r = run(c);
     std::printf("settle cn0 %.1f seconds %.1f seed %u slips %d lost %d lost_ms %d lock_ms %d locked_ms %d "
                 "rms_cycles %.6f\n",
-                cn0, seconds, seed, r.slips, r.lost, r.lost_at, r.lock_at, r.locked_updates, rms(r));
+                c.cn0, c.seconds, c.seed, r.slips, r.lost, r.lost_at, r.lock_at, r.locked_updates, rms(r));
     return 0;
   }
   if (mode == "pullin" && argc >= 5) {
-    double cn0 = std::atof(argv[2]);
-    double freq = std::atof(argv[3]);
-    double chips = std::atof(argv[4]);
-    uint32_t seed = argc > 5 ? uint32_t(std::atoi(argv[5])) : 1;
-    Run r = run(cn0, 4.0, 2.0, 0.0, freq, chips, 0.0, seed);
-    std::printf("pullin cn0 %.1f freq %.1f chips %.3f lock_ms %d lost %d rms_cycles %.6f\n", cn0, freq, chips,
-                r.lock_at, r.lost, rms(r));
+    c.cn0 = std::atof(argv[2]);
+    c.freq_error = std::atof(argv[3]);
+    c.code_error = std::atof(argv[4]);
+    c.seconds = 2.0;
+    c.settle = 2.0;
+    c.seed = argc > 5 ? uint32_t(std::atoi(argv[5])) : 1;
+    Run r = run(c);
+    std::printf("pullin cn0 %.1f freq %.1f chips %.3f lock_ms %d lost %d rms_cycles %.6f\n", c.cn0, c.freq_error,
+                c.code_error, r.lock_at, r.lost, rms(r));
     return 0;
   }
   std::fprintf(stderr,

@@ -15,6 +15,29 @@ SETTLE_LEVELS = [30.0, 35.0]
 SETTLE_SEEDS = [1, 2, 3]
 
 
+# reset values of PLL_P1, PLL_W1 and PLL_A1 (mantissa, shift), which act in phase lock
+PLL_GAINS = [(34251, 0), (51227, 8), (37992, 14)]
+NCO_HZ = 61.38e6 / 2**32
+
+
+def noise_bandwidth():
+    # replica phase at mid-integration after an impulse on the discriminator; an update's carrier word takes
+    # effect one integration after the dump, as in the correlator
+    kp, kw, ka = [m / 2**s / 16 * NCO_HZ for m, s in PLL_GAINS]
+    length = 20000
+    replica = np.zeros(length)
+    word = np.zeros(length)
+    rate = frequency = 0.0
+    for k in range(length):
+        if k >= 2:
+            replica[k] = replica[k - 1] + INTEGRATION_S * ((word[k - 3] if k >= 3 else 0.0) + word[k - 2]) / 2
+        error = (1.0 if k == 0 else 0.0) - replica[k]
+        rate += ka * error
+        frequency += rate + kw * error
+        word[k] = frequency + kp * error
+    return np.sum(replica**2) / (2 * INTEGRATION_S)
+
+
 def theory_cycles(cn0_dbhz):
     # costas thermal noise with squaring loss
     cn0 = 10.0 ** (cn0_dbhz / 10.0)
@@ -35,6 +58,9 @@ def main():
     passed = 0
     failed = 0
 
+    bandwidth = noise_bandwidth()
+    print(f"noise bandwidth of the reset PLL gains with the update delay: {bandwidth:.2f} Hz "
+          f"(theory below at {BANDWIDTH_HZ:.0f} Hz, so a ratio of {np.sqrt(bandwidth / BANDWIDTH_HZ):.3f} is expected)")
     print("C/N0 dB-Hz  theory cycles  measured cycles  ratio  95% interval  slips  verdict")
     for level in LEVELS:
         f = run(program, "jitter", level, SECONDS)
@@ -56,9 +82,10 @@ def main():
         ok = int(f["slips"]) == 0 and f["lost"] == "0"
         passed += ok
         failed += not ok
-        print(f"35 dB-Hz, 5 % blanked, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, "
-              f"{'lost lock' if f['lost'] == '1' else 'no loss of lock'}, jitter {float(f['rms_cycles']):.5f} cycle "
-              f"({'met' if ok else 'missed'})")
+        print(f"35 dB-Hz, 5 % pulses, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, "
+              f"{'lost lock' if f['lost'] == '1' else 'no loss of lock'}, jitter {float(f['rms_cycles']):.5f} cycle, "
+              f"{f['pairs']} pairs, {100 * float(f['blanked']):.3f} % of samples blanked, "
+              f"kept power {float(f['noise_power']):.3f} times noise ({'met' if ok else 'missed'})")
 
     # start at the right frequency straight at the test level, with no pull-in at a higher level
     for level, seed in [(level, seed) for level in SETTLE_LEVELS for seed in SETTLE_SEEDS]:
