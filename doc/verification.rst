@@ -1507,9 +1507,13 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - within 20 %
      - 0.01944 cycle, 1.00 (0.93 to 1.07)
      - ``make measure``
-   * - Cycle slips in 10 s at 35 dB-Hz, 5 % of samples blanked
+   * - Cycle slips in 10 s at 35 dB-Hz with DME pulses at 5 % duty,
+       blanked by the front-end rule
      - none
-     - none on seeds 1, 2 and 3
+     - none on seeds 1, 2 and 3 in 11 s. The blanker zeroed 0.005 to
+       0.006 % of the samples, so the pulses were not blanked, and the
+       kept samples carried 1.61 times the noise power (2.1 dB). The
+       target's condition of blanked pulses was not reached
      - ``make measure``
    * - Settling for 10 s at 30 dB-Hz from the right frequency
      - no slip, lock held
