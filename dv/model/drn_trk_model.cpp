@@ -276,10 +276,16 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     phi = int32_t(sat(rnd(r * 41722, 14), 20));
   }
 
-  // the fll stays out of a weak channel until phase lock, and out of every channel before the c/n0 bound
+  // fll gate with hysteresis on the previous c/n0; out of every channel before its bound and while the phase lock
+  // counter is above 0
   int u = ch.updates;
   int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
-  ch.fll_engaged = was_locked || (u >= cl_bound && !weak);
+  int fll_bound = regs.cn0_k >= 6 ? 255 : (1 << (regs.cn0_k + 2));
+  if (ch.cn0 >= regs.weak_cn0 + 8)
+    ch.fll_gate = true;
+  else if (ch.cn0 < regs.weak_cn0)
+    ch.fll_gate = false;
+  ch.fll_engaged = was_locked || (u >= fll_bound && ch.fll_gate && ch.pl_count == 0);
   int64_t fll_a = ch.fll_engaged ? gain(regs.fll_a[set], dt) : 0;
   int64_t fll_w = ch.fll_engaged ? gain(regs.fll_w[set], dt) : 0;
 

@@ -148,6 +148,7 @@ class TrkModel {
     int64_t lp_d = 0;
     uint64_t lp_p = 0;
     bool primed = false;
+    bool fll_gate = false;
     int32_t fl_avg = 0;
     int fl_count = 0;
     int pl_count = 0;
