@@ -1122,7 +1122,8 @@ simulation.
    * - ``drn_trk_model``
      - The loop processor: host update folding, the CORDIC in circular and
        linear vectoring, discriminators, the normalized Costas error with its
-       integer square root, gain sets, the FLL gate, FLL, PLL and DLL
+       integer square root, gain sets, the FLL gate and its hysteresis
+       bit, FLL, PLL and DLL
        filters, C/N0 with ``log2q``, phase and code lock, the false-lock
        step, starts, stops, the handover conversion, loss of lock and the
        re-search request.
@@ -1324,9 +1325,21 @@ channel, fed with the mailbox words of the design.
      - A channel at 45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off,
        for 600 epochs, then ``PL_THRESH`` at 0xFFFF for 150 epochs and back
        for 300. Every word bit-exact. Cover points in the model are updates
-       without the FLL before the C/N0 bound, with the set-0 FLL on the
-       strong channel, without it on the weak one, and with the set-0 FLL
-       again after the lock dropped.
+       without the FLL before 2^(CN0_K + 2) updates, with the set-0 FLL on the
+       strong channel, without it on the weak one, without it on the
+       strong one while only its phase lock counter is above 0, and with
+       the set-0 FLL again after the lock dropped.
+   * - ``fll_hysteresis``
+     - A channel at 40 dB-Hz kept out of phase lock (``PL_THRESH`` at
+       0xFFFF) with ``CN0_K`` at 8 and ``WEAK_CN0`` at 100, so the gate bit
+       decides the set-0 FLL in every update. ``WEAK_CN0`` is then placed 4
+       below the mean C/N0 of 400 updates, and the signal alternates
+       between 39.6 and 40.4 dB-Hz every 300 ms for 1.8 s. The estimate
+       stays inside the band, crosses its middle both ways, and the gate
+       stays on. The signal drops to 37 dB-Hz (gate off once), wobbles
+       again with the estimate back inside the band (gate stays off, the
+       FLL held off in every update), and rises to 43 dB-Hz (gate on
+       once). Every word is bit-exact.
    * - ``weak_costas``
      - A channel at 31 dB-Hz started at the right frequency for 1,500
        epochs. Phase lock is reached, the normalized Costas error is used in
@@ -1494,19 +1507,19 @@ these suites is listed in ``dv/tests/known_failures.txt``.
    * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
      - within 20 %
      - 0.00310 cycle, 1.09 (1.02 to 1.17)
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
      - within 20 %
-     - 0.00571 cycle, 1.11 (1.04 to 1.19)
-     - ``make measure``
+     - 0.00572 cycle, 1.11 (1.04 to 1.19)
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 35 dB-Hz against theory (0.00963 cycle)
      - within 20 %
      - 0.01001 cycle, 1.04 (0.97 to 1.12)
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
      - within 20 %
      - 0.01944 cycle, 1.00 (0.93 to 1.07)
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycle slips in 10 s at 35 dB-Hz with DME pulses at 5 % duty,
        blanked by the front-end rule
      - none
@@ -1514,17 +1527,16 @@ these suites is listed in ``dv/tests/known_failures.txt``.
        0.006 % of the samples, so the pulses were not blanked, and the
        kept samples carried 1.61 times the noise power (2.1 dB). The
        target's condition of blanked pulses was not reached
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 30 dB-Hz from the right frequency
      - no slip, lock held
      - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.18 to
        0.38 s
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 35 dB-Hz from the right frequency
      - no slip, lock held
-     - 1,006, 0 and 9 half-cycle slips, no loss of lock. Seed 1 first
-       declared phase lock at 5.50 s and held it for 0.07 s in all. Not met
-     - ``make measure``
+     - no slip and lock held on seeds 1, 2 and 3, phase lock at 0.18 s
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
      - 86

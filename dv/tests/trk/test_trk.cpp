@@ -67,6 +67,8 @@ class Harness {
     research.clear();
     research_expected.clear();
     modes = Modes{};
+    gate_rises.clear();
+    gate_falls.clear();
     symbols = 0;
     inits = 0;
     lock_lost = 0;
@@ -148,15 +150,21 @@ class Harness {
       SymbolOut symbol;
       bool loss = false;
       bool locked_before = d.channel < CHANNELS && model.channel(d.channel).phase_lock;
-      int bound = model.regs.cn0_k >= 7 ? 255 : 1 << (model.regs.cn0_k + 1);
+      bool gate_before = d.channel < CHANNELS && model.channel(d.channel).fll_gate;
+      int bound = model.regs.cn0_k >= 6 ? 255 : 1 << (model.regs.cn0_k + 2);
       int updates_before = d.channel < CHANNELS ? model.channel(d.channel).updates : 0;
+      int counter_before = d.channel < CHANNELS ? model.channel(d.channel).pl_count : 0;
       if (model.update(d, word, symbol, loss)) {
         const auto &c = model.channel(d.channel);
+        gate_rises[d.channel] += !gate_before && c.fll_gate;
+        gate_falls[d.channel] += gate_before && !c.fll_gate;
         modes.normalized += c.normalized;
         modes.fll_unlocked += c.fll_engaged && !locked_before;
         modes.fll_locked += c.fll_engaged && locked_before;
         modes.fll_early += !c.fll_engaged && updates_before < bound;
         modes.fll_weak += !c.fll_engaged && !locked_before && updates_before >= bound;
+        modes.fll_counter += !c.fll_engaged && !locked_before && updates_before >= bound && c.fll_gate &&
+                             counter_before > 0;
         if (loss) {
           bool again = false;
           expect(model.lose(d.channel, again), cycle);
@@ -364,6 +372,10 @@ class Harness {
   uint64_t worst_latency = 0;
   std::function<void(const MboxWord &)> on_word;
 
+  // fll gate bit changes per channel in the model
+  std::map<int, int> gate_rises;
+  std::map<int, int> gate_falls;
+
   // loop modes the model went through, as cover points
   struct Modes {
     int normalized = 0;
@@ -371,6 +383,7 @@ class Harness {
     int fll_locked = 0;
     int fll_early = 0;
     int fll_weak = 0;
+    int fll_counter = 0;
   } modes;
 };
 
@@ -1405,6 +1418,7 @@ void test_fll_gate(Results &results, Harness &h) {
                format("FLL engaged in %d unlocked updates, held off by a weak C/N0 in %d", first.fll_unlocked,
                       first.fll_weak));
   check.expect(h.modes.fll_unlocked > first.fll_unlocked, "set-0 FLL not engaged again after the lock dropped");
+  check.expect(h.modes.fll_counter > 0, "set-0 FLL never held off by the phase lock counter alone");
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("fll_gate", check.ok(), check.why());
@@ -1571,6 +1585,114 @@ void test_half_cycle_slip(Results &results, Harness &h) {
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("half_cycle_slip", check.ok(), check.why());
 }
+
+// the set-0 fll gate switches on at WEAK_CN0 + 8 and off below WEAK_CN0; an estimate moving inside that band keeps it
+void test_fll_hysteresis(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+
+  // no phase lock, so the gate decides every update; a slow c/n0 filter keeps the estimate's noise inside the band
+  h.regs.write(0x060, 8 | (6 << 4) | (6 << 8));
+  h.model.regs.cn0_k = 8;
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  h.regs.write(0x058, 100);
+  h.model.regs.weak_cn0 = 100;
+
+  const int channel = 71;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(151);
+  t.gen.cn0_dbhz = 40;
+  t.gen.doppler_hz = 777;
+  h.command(host_start(channel, 33, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+
+  // c/n0 of the channel's words from a given word on
+  auto cn0_range = [&](size_t from, int &low, int &high) {
+    low = 255;
+    high = 0;
+    for (size_t k = from; k < h.seen.size(); k++) {
+      if (h.seen[k].word.channel != channel || h.seen[k].word.op != MBOX_UPDATE) continue;
+      low = std::min(low, h.seen[k].word.cn0);
+      high = std::max(high, h.seen[k].word.cn0);
+    }
+  };
+  // signal alternating 0.4 dB either side of 40 dB-Hz every 300 ms
+  auto wobble = [&](int epochs) {
+    for (int k = 0; k < epochs; k += 300) {
+      t.gen.cn0_dbhz = (k / 300) % 2 ? 40.4 : 39.6;
+      run_epochs(h, tracks, 300);
+    }
+  };
+  struct Phase {
+    const char *name;
+    int rises;
+    int falls;
+  };
+  int rises = 0;
+  int falls = 0;
+  auto expect_gate = [&](const Phase &p) {
+    int r = h.gate_rises[channel] - rises;
+    int f = h.gate_falls[channel] - falls;
+    check.expect(r == p.rises && f == p.falls,
+                 format("%s: gate rose %d and fell %d times, %d and %d expected", p.name, r, f, p.rises, p.falls));
+    rises = h.gate_rises[channel];
+    falls = h.gate_falls[channel];
+  };
+
+  // the band is placed around the mean estimate of the last 400 updates
+  run_epochs(h, tracks, 800);
+  size_t from = h.seen.size();
+  run_epochs(h, tracks, 400);
+  expect_gate({"start above the band", 1, 0});
+  int sum = 0;
+  int count = 0;
+  for (size_t k = from; k < h.seen.size(); k++) {
+    if (h.seen[k].word.channel != channel || h.seen[k].word.op != MBOX_UPDATE) continue;
+    sum += h.seen[k].word.cn0;
+    count++;
+  }
+  int centre = count ? int(std::lround(double(sum) / count)) : 0;
+  int weak = centre - 4;
+  h.regs.write(0x058, uint32_t(weak));
+  h.model.regs.weak_cn0 = weak;
+  int fll_before = h.modes.fll_unlocked;
+
+  // inside the band with the gate on
+  from = h.seen.size();
+  wobble(1800);
+  int low = 0;
+  int high = 0;
+  cn0_range(from, low, high);
+  check.expect(low >= weak && high < weak + 8 && low < centre && high > centre,
+               format("gate on: C/N0 %d to %d, band %d to %d", low, high, weak, weak + 7));
+  expect_gate({"inside the band, gate on", 0, 0});
+  check.expect(h.modes.fll_unlocked - fll_before >= 1800, "set-0 FLL not engaged throughout with the gate on");
+
+  // out below, then back inside with the gate off
+  t.gen.cn0_dbhz = 37;
+  run_epochs(h, tracks, 1500);
+  expect_gate({"out below the band", 0, 1});
+  int held_before = h.modes.fll_weak;
+  from = h.seen.size();
+  wobble(1800);
+  cn0_range(from, low, high);
+  check.expect(high >= weak + 2 && high < weak + 8, format("gate off: C/N0 up to %d, band %d to %d", high, weak, weak + 7));
+  expect_gate({"inside the band, gate off", 0, 0});
+  check.expect(h.modes.fll_weak - held_before >= 1800, "set-0 FLL engaged with the gate off");
+
+  // out above
+  t.gen.cn0_dbhz = 43;
+  run_epochs(h, tracks, 1500);
+  h.settle();
+  expect_gate({"out above the band", 1, 0});
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_hysteresis", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1607,6 +1729,7 @@ int main(int argc, char **argv) {
     test_weak_costas(results, *h);
     test_false_lock_sideband(results, *h);
     test_half_cycle_slip(results, *h);
+    test_fll_hysteresis(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
