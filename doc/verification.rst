@@ -1492,7 +1492,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 27
+     - 28
      - 0
      -
 
