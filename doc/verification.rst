@@ -1575,8 +1575,13 @@ The following is not verified by the suites ``corr`` and ``trk``:
   pulse samples with the replica.
 * The normalized Costas error is compared bit for bit at 31 and 32 dB-Hz
   only. Whether those runs reach a decision-directed error larger than the
-  amplitude (the CORDIC ratio beyond one) is not counted, and
-  ``WEAK_CN0`` is exercised at its reset value only.
+  amplitude (the CORDIC ratio beyond one) is not counted. The normalized
+  error is used with ``WEAK_CN0`` at its reset value only, and the FLL
+  gate's 9-bit compare is not driven with ``WEAK_CN0`` at 248 or above.
+* The FLL gate is tested on channels kept out of phase lock. A gate bit
+  that changes while a channel is in phase lock only shows once the lock
+  drops, which ``fll_gate`` and ``gain_sets`` drive with the estimate
+  well away from the band.
 
 Acquisition
 -----------
