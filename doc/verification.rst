@@ -1340,6 +1340,13 @@ channel, fed with the mailbox words of the design.
        again with the estimate back inside the band (gate stays off, the
        FLL held off in every update), and rises to 43 dB-Hz (gate on
        once). Every word is bit-exact.
+   * - ``fll_gate_in_lock``
+     - A channel locked at 45 dB-Hz drops to 31 dB-Hz for 800 epochs and
+       keeps phase lock while its gate bit falls. With ``PL_THRESH`` at
+       0xFFFF for 200 epochs the lock drops and the set-0 FLL stays off.
+       Locked again at 31 dB-Hz, the signal rises to 45 dB-Hz and the gate
+       bit rises in lock, and when the lock is dropped again the set-0 FLL
+       acts at once. Every word is bit-exact.
    * - ``weak_costas``
      - A channel at 31 dB-Hz started at the right frequency for 1,500
        epochs. Phase lock is reached, the normalized Costas error is used in
@@ -1492,7 +1499,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 28
+     - 29
      - 0
      -
 
@@ -1578,10 +1585,6 @@ The following is not verified by the suites ``corr`` and ``trk``:
   amplitude (the CORDIC ratio beyond one) is not counted. The normalized
   error is used with ``WEAK_CN0`` at its reset value only, and the FLL
   gate's 9-bit compare is not driven with ``WEAK_CN0`` at 248 or above.
-* The FLL gate is tested on channels kept out of phase lock. A gate bit
-  that changes while a channel is in phase lock only shows once the lock
-  drops, which ``fll_gate`` and ``gain_sets`` drive with the estimate
-  well away from the band.
 
 Acquisition
 -----------

@@ -1693,6 +1693,69 @@ void test_fll_hysteresis(Results &results, Harness &h) {
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("fll_hysteresis", check.ok(), check.why());
 }
+
+// the gate bit follows the c/n0 while phase lock holds, so the set-0 fll that resumes when the lock drops is the one
+// the estimate of the locked period chose
+void test_fll_gate_in_lock(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 8;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(161);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 1111;
+  h.command(host_start(channel, 34, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked && h.model.channel(channel).fll_gate, "no phase lock or gate off at 45 dB-Hz");
+
+  // locked channel weakens: the gate falls in lock, and the fll stays off once the lock is dropped
+  size_t from = h.seen.size();
+  t.gen.cn0_dbhz = 31;
+  run_epochs(h, tracks, 800);
+  bool held = true;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE) held &= (h.seen[k].word.lock & 2) != 0;
+  check.expect(held && h.gate_falls[channel] == 1 && !h.model.channel(channel).fll_gate,
+               format("at 31 dB-Hz: phase lock %s, gate fell %d times", held ? "held" : "dropped",
+                      h.gate_falls[channel]));
+  int engaged = h.modes.fll_unlocked;
+  int held_off = h.modes.fll_weak;
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 200);
+  check.expect(!t.locked && h.modes.fll_unlocked == engaged && h.modes.fll_weak - held_off > 100,
+               format("lock dropped at 31 dB-Hz: FLL engaged in %d updates, held off in %d",
+                      h.modes.fll_unlocked - engaged, h.modes.fll_weak - held_off));
+
+  // a weak locked channel strengthens: the gate rises in lock, and the fll acts as soon as the lock is dropped
+  h.regs.write(0x064, 8192);
+  h.model.regs.pl_thresh = 8192;
+  run_epochs(h, tracks, 1500);
+  check.expect(t.locked && !h.model.channel(channel).fll_gate, "no phase lock again at 31 dB-Hz");
+  from = h.seen.size();
+  t.gen.cn0_dbhz = 45;
+  run_epochs(h, tracks, 600);
+  held = true;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE) held &= (h.seen[k].word.lock & 2) != 0;
+  check.expect(held && h.gate_rises[channel] == 2 && h.model.channel(channel).fll_gate,
+               format("at 45 dB-Hz: phase lock %s, gate rose %d times", held ? "held" : "dropped",
+                      h.gate_rises[channel]));
+  engaged = h.modes.fll_unlocked;
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 200);
+  h.settle();
+  check.expect(!t.locked && h.modes.fll_unlocked - engaged > 100,
+               format("lock dropped at 45 dB-Hz: FLL engaged in %d updates", h.modes.fll_unlocked - engaged));
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_gate_in_lock", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1730,6 +1793,7 @@ int main(int argc, char **argv) {
     test_false_lock_sideband(results, *h);
     test_half_cycle_slip(results, *h);
     test_fll_hysteresis(results, *h);
+    test_fll_gate_in_lock(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
