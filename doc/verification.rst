@@ -1343,10 +1343,12 @@ channel, fed with the mailbox words of the design.
    * - ``fll_gate_in_lock``
      - A channel locked at 45 dB-Hz drops to 31 dB-Hz for 800 epochs and
        keeps phase lock while its gate bit falls. With ``PL_THRESH`` at
-       0xFFFF for 200 epochs the lock drops and the set-0 FLL stays off.
+       0xFFFF for 200 epochs the lock drops and the set-0 FLL stays off in
+       every update.
        Locked again at 31 dB-Hz, the signal rises to 45 dB-Hz and the gate
-       bit rises in lock, and when the lock is dropped again the set-0 FLL
-       acts at once. Every word is bit-exact.
+       bit rises in lock. When the lock is dropped again the set-0 FLL
+       acts in more than 100 of the next 200 updates. Every word is
+       bit-exact.
    * - ``weak_costas``
      - A channel at 31 dB-Hz started at the right frequency for 1,500
        epochs. Phase lock is reached, the normalized Costas error is used in
