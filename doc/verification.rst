@@ -1137,9 +1137,12 @@ integration, with a triangular correlation for the early, prompt and late
 taps. Noise is Gaussian with the variance of a 4-bit quantizer at a gain of
 two noise standard deviations, weighted by the oscillator table (mean power
 51 per component). The early and late noise is correlated with the prompt by
-1 - d/6 for a spacing of d samples. Blanking removes a fraction of the
-samples from signal and noise alike, with no pulse energy left in the
-samples that are kept. The 16-step oscillator is modelled as a gain of 7.095.
+1 - d/6 for a spacing of d samples. Blanking removes a given fraction of
+the samples from signal and noise alike, and a noise power factor adds the
+energy of pulses left in the kept samples as white noise. A step of the
+signal's frequency keeps its carrier phase and code continuous, and a
+phase step turns the carrier alone. The 16-step oscillator is modelled as
+a gain of 7.095.
 Through the correlator model, a 45 dB-Hz satellite from the signal
 synthesizer gave a mean prompt magnitude of 27,934 over 40 dumps against
 27,958 from the generator, and a noise tap rms of 3,474 against 3,575
