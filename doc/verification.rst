@@ -1148,7 +1148,8 @@ simulation.
    * - ``drn_trk_model``
      - The loop processor: host update folding, the CORDIC in circular and
        linear vectoring, discriminators, the normalized Costas error with its
-       integer square root, gain sets, the FLL gate, FLL, PLL and DLL
+       integer square root, gain sets, the FLL gate and its hysteresis
+       bit, FLL, PLL and DLL
        filters, C/N0 with ``log2q``, phase and code lock, the false-lock
        step, starts, stops, the handover conversion, loss of lock and the
        re-search request.
@@ -1162,9 +1163,12 @@ integration, with a triangular correlation for the early, prompt and late
 taps. Noise is Gaussian with the variance of a 4-bit quantizer at a gain of
 two noise standard deviations, weighted by the oscillator table (mean power
 51 per component). The early and late noise is correlated with the prompt by
-1 - d/6 for a spacing of d samples. Blanking removes a fraction of the
-samples from signal and noise alike, with no pulse energy left in the
-samples that are kept. The 16-step oscillator is modelled as a gain of 7.095.
+1 - d/6 for a spacing of d samples. Blanking removes a given fraction of
+the samples from signal and noise alike, and a noise power factor adds the
+energy of pulses left in the kept samples as white noise. A step of the
+signal's frequency keeps its carrier phase and code continuous, and a
+phase step turns the carrier alone. The 16-step oscillator is modelled as
+a gain of 7.095.
 Through the correlator model, a 45 dB-Hz satellite from the signal
 synthesizer gave a mean prompt magnitude of 27,934 over 40 dumps against
 27,958 from the generator, and a noise tap rms of 3,474 against 3,575
@@ -1350,13 +1354,50 @@ channel, fed with the mailbox words of the design.
      - A channel at 45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off,
        for 600 epochs, then ``PL_THRESH`` at 0xFFFF for 150 epochs and back
        for 300. Every word bit-exact. Cover points in the model are updates
-       without the FLL before the C/N0 bound, with the set-0 FLL on the
-       strong channel, without it on the weak one, and with the set-0 FLL
-       again after the lock dropped.
+       without the FLL before 2^(CN0_K + 2) updates, with the set-0 FLL on the
+       strong channel, without it on the weak one, without it on the
+       strong one while only its phase lock counter is above 0, and with
+       the set-0 FLL again after the lock dropped.
+   * - ``fll_hysteresis``
+     - A channel at 40 dB-Hz kept out of phase lock (``PL_THRESH`` at
+       0xFFFF) with ``CN0_K`` at 8 and ``WEAK_CN0`` at 100, so the gate bit
+       decides the set-0 FLL in every update. ``WEAK_CN0`` is then placed 4
+       below the mean C/N0 of 400 updates, and the signal alternates
+       between 39.6 and 40.4 dB-Hz every 300 ms for 1.8 s. The estimate
+       stays inside the band, crosses its middle both ways, and the gate
+       stays on. The signal drops to 37 dB-Hz (gate off once), wobbles
+       again with the estimate back inside the band (gate stays off, the
+       FLL held off in every update), and rises to 43 dB-Hz (gate on
+       once). Every word is bit-exact.
+   * - ``fll_gate_in_lock``
+     - A channel locked at 45 dB-Hz drops to 31 dB-Hz for 800 epochs and
+       keeps phase lock while its gate bit falls. With ``PL_THRESH`` at
+       0xFFFF for 200 epochs the lock drops and the set-0 FLL stays off in
+       every update.
+       Locked again at 31 dB-Hz, the signal rises to 45 dB-Hz and the gate
+       bit rises in lock. When the lock is dropped again the set-0 FLL
+       acts in more than 100 of the next 200 updates. Every word is
+       bit-exact.
    * - ``weak_costas``
      - A channel at 31 dB-Hz started at the right frequency for 1,500
        epochs. Phase lock is reached, the normalized Costas error is used in
        more than 100 updates, the FLL never acts, and every word is
+       bit-exact.
+   * - ``false_lock_sideband``
+     - Two channels locked at 45 dB-Hz whose signals then move by +500 Hz
+       and -500 Hz with continuous phase. 20 ms later both still show
+       phase lock about 500 Hz off (the sideband), and within 250 updates
+       the false-lock step moves each carrier word by 500 Hz in the
+       direction of the signal. At the end both are in phase lock within
+       5 Hz, no lock is lost and every word is bit-exact.
+   * - ``half_cycle_slip``
+     - A channel locked at 45 dB-Hz whose carrier phase steps by half a
+       cycle twice, 200 ms apart. The prompts sent to ``drn_fsync`` agree
+       with the data in at least 195 of 200 symbols or in at most 5, and
+       their polarity inverts at each step. Phase lock holds and the
+       carrier stays within 10 Hz of the signal. A slip of the current
+       generation sent after each step sets and then clears ``SENSE`` and
+       ``carrier_sense``, and ``SLIPS`` reads 2. Every word and symbol is
        bit-exact.
    * - ``research_release``
      - A channel without signal and ``CL_LIMIT`` at 4. Each loss is answered
@@ -1436,13 +1477,30 @@ T = 1 ms. Every run uses the register reset values and a signal at
        test level (30, 35, 40 and 45 dB-Hz) for 1 s and measure for 10 s.
        Seed 1.
    * - Slips
-     - As the jitter case at 35 dB-Hz with 5 % of the samples blanked, on
-       seeds 1, 2 and 3.
+     - As the jitter case at 35 dB-Hz, with DME pulse pairs at 5 % duty
+       from the moment the level drops, on seeds 1, 2 and 3. Slips are
+       counted over all 11 s at the test level.
    * - Settling
      - Start at the right frequency straight at 30 dB-Hz, and at 35 dB-Hz
        next to the reset value of ``WEAK_CN0``, and run for 10 s from the
        first update, on seeds 1, 2 and 3. Slips are counted from the first
        update.
+
+The pulses are generated as samples at 61.38 MS/s and run through the
+front-end model with blanking on at the reset values of its registers. They
+are the pairs of the signal synthesizer (3.5 us wide, 12 us apart) at
+150 kHz from the carrier, with Poisson arrivals at 7,143 pairs per second
+(a pair is about 7 us above half amplitude) and an amplitude of 12 noise
+standard deviations, so the 4-bit quantizer clips them at its gain of two.
+For every millisecond the dump generator removes the fraction of samples
+that the blanker zeroed, from signal and noise alike, and scales its noise
+by the power of the kept samples against noise alone. Pulse energy left
+after blanking therefore enters the dumps as white noise.
+
+The script also computes the noise bandwidth of the PLL with the reset
+gains of set 1 and the delay of one integration between a dump and its
+carrier word, from the impulse response of the loop. It is 10.53 Hz, so a
+jitter ratio of about 1.03 is expected against the 10 Hz figure.
 
 The jitter is the standard deviation of the true phase error of the replica
 at mid-integration, taken modulo half a cycle. A slip is a change of that
@@ -1472,7 +1530,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 25
+     - 29
      - 0
      -
 
@@ -1487,33 +1545,36 @@ these suites is listed in ``dv/tests/known_failures.txt``.
    * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
      - within 20 %
      - 0.00310 cycle, 1.09 (1.02 to 1.17)
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
      - within 20 %
-     - 0.00571 cycle, 1.11 (1.04 to 1.19)
-     - ``make measure``
+     - 0.00572 cycle, 1.11 (1.04 to 1.19)
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 35 dB-Hz against theory (0.00963 cycle)
      - within 20 %
      - 0.01001 cycle, 1.04 (0.97 to 1.12)
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
      - within 20 %
      - 0.01944 cycle, 1.00 (0.93 to 1.07)
-     - ``make measure``
-   * - Cycle slips in 10 s at 35 dB-Hz, 5 % of samples blanked
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
+   * - Cycle slips in 10 s at 35 dB-Hz with DME pulses at 5 % duty,
+       blanked by the front-end rule
      - none
-     - none on seeds 1, 2 and 3
-     - ``make measure``
+     - none on seeds 1, 2 and 3 in 11 s. The blanker zeroed 0.005 to
+       0.006 % of the samples, so the pulses were not blanked, and the
+       kept samples carried 1.61 times the noise power (2.1 dB). The
+       target's condition of blanked pulses was not reached
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 30 dB-Hz from the right frequency
      - no slip, lock held
      - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.18 to
        0.38 s
-     - ``make measure``
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 35 dB-Hz from the right frequency
      - no slip, lock held
-     - 1,006, 0 and 9 half-cycle slips, no loss of lock. Seed 1 first
-       declared phase lock at 5.50 s and held it for 0.07 s in all. Not met
-     - ``make measure``
+     - no slip and lock held on seeds 1, 2 and 3, phase lock at 0.18 s
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
      - 86
@@ -1541,16 +1602,20 @@ The following is not verified by the suites ``corr`` and ``trk``:
   noise levels at 45 dB-Hz only. Its early and late noise correlation, the
   prompt halves and its behaviour at low C/N0 are not compared with
   correlated samples.
-* A real 500 Hz sideband lock is not produced. The false-lock step is
-  forced by register settings only. A stop meeting a start is not driven.
+* The sideband lock of ``false_lock_sideband`` is reached by moving the
+  signal of a locked channel. A channel started 500 Hz off is pulled in by
+  the set-0 FLL before phase lock in model runs, so a sideband lock at
+  pull-in is not tested. A stop meeting a start is not driven.
 * Register writes in the middle of an update and the clear of a counter in
   the cycle of its increment are not tested.
-* The loop statistics use no Doppler rate and no pulse energy left after
-  blanking.
+* The loop statistics use no Doppler rate. Pulse energy left after
+  blanking enters the dumps as white noise, not as the correlation of the
+  pulse samples with the replica.
 * The normalized Costas error is compared bit for bit at 31 and 32 dB-Hz
   only. Whether those runs reach a decision-directed error larger than the
-  amplitude (the CORDIC ratio beyond one) is not counted, and
-  ``WEAK_CN0`` is exercised at its reset value only.
+  amplitude (the CORDIC ratio beyond one) is not counted. The normalized
+  error is used with ``WEAK_CN0`` at its reset value only, and the FLL
+  gate's 9-bit compare is not driven with ``WEAK_CN0`` at 248 or above.
 
 Acquisition
 -----------

@@ -67,6 +67,8 @@ class Harness {
     research.clear();
     research_expected.clear();
     modes = Modes{};
+    gate_rises.clear();
+    gate_falls.clear();
     symbols = 0;
     inits = 0;
     lock_lost = 0;
@@ -77,6 +79,7 @@ class Harness {
     late_next.clear();
     slips_to_send.clear();
     symbols_expected.clear();
+    symbols_seen.clear();
     bench.new_errors();
   }
 
@@ -147,15 +150,21 @@ class Harness {
       SymbolOut symbol;
       bool loss = false;
       bool locked_before = d.channel < CHANNELS && model.channel(d.channel).phase_lock;
-      int bound = model.regs.cn0_k >= 7 ? 255 : 1 << (model.regs.cn0_k + 1);
+      bool gate_before = d.channel < CHANNELS && model.channel(d.channel).fll_gate;
+      int bound = model.regs.cn0_k >= 6 ? 255 : 1 << (model.regs.cn0_k + 2);
       int updates_before = d.channel < CHANNELS ? model.channel(d.channel).updates : 0;
+      int counter_before = d.channel < CHANNELS ? model.channel(d.channel).pl_count : 0;
       if (model.update(d, word, symbol, loss)) {
         const auto &c = model.channel(d.channel);
+        gate_rises[d.channel] += !gate_before && c.fll_gate;
+        gate_falls[d.channel] += gate_before && !c.fll_gate;
         modes.normalized += c.normalized;
         modes.fll_unlocked += c.fll_engaged && !locked_before;
         modes.fll_locked += c.fll_engaged && locked_before;
         modes.fll_early += !c.fll_engaged && updates_before < bound;
         modes.fll_weak += !c.fll_engaged && !locked_before && updates_before >= bound;
+        modes.fll_counter += !c.fll_engaged && !locked_before && updates_before >= bound && c.fll_gate &&
+                             counter_before > 0;
         if (loss) {
           bool again = false;
           expect(model.lose(d.channel, again), cycle);
@@ -222,6 +231,9 @@ class Harness {
       symbols++;
       const Layout &l = symbol_layout();
       Bits bits = from_port(top.sym, l.width());
+      symbols_seen.push_back(SymbolOut{int(l.get(bits, "channel")), int(l.get(bits, "gen")),
+                                       int32_t(l.get_signed(bits, "prompt")), int(l.get(bits, "lock")),
+                                       l.get(bits, "epoch_count")});
       if (symbols_expected.empty()) {
         note("symbol without an update");
       } else {
@@ -349,6 +361,7 @@ class Harness {
   std::map<int, int> late_next;
   std::deque<std::pair<int, int>> slips_to_send;
   std::deque<SymbolOut> symbols_expected;
+  std::vector<SymbolOut> symbols_seen;
   int symbols = 0;
   int inits = 0;
   int lock_lost = 0;
@@ -359,6 +372,10 @@ class Harness {
   uint64_t worst_latency = 0;
   std::function<void(const MboxWord &)> on_word;
 
+  // fll gate bit changes per channel in the model
+  std::map<int, int> gate_rises;
+  std::map<int, int> gate_falls;
+
   // loop modes the model went through, as cover points
   struct Modes {
     int normalized = 0;
@@ -366,6 +383,7 @@ class Harness {
     int fll_locked = 0;
     int fll_early = 0;
     int fll_weak = 0;
+    int fll_counter = 0;
   } modes;
 };
 
@@ -386,6 +404,7 @@ ChanCommand host_start(int channel, int prn, double doppler_hz, uint64_t start) 
 // one tracked channel: a dump generator fed back from the mailbox words of the design
 struct Track {
   DumpGen gen;
+  std::map<uint64_t, int> data;
   bool started = false;
   bool locked = false;
   int lock_at = -1;
@@ -399,6 +418,7 @@ void run_epochs(Harness &h, std::map<int, Track> &tracks, int epochs) {
     for (auto &[channel, t] : tracks) {
       if (!t.started) continue;
       CorrDump d = t.gen.next();
+      t.data[d.epoch_count] = t.gen.symbol;
       epoch_count = std::max(epoch_count, d.epoch_count);
       h.dumps.push_back(d);
       t.dumps++;
@@ -1398,6 +1418,7 @@ void test_fll_gate(Results &results, Harness &h) {
                format("FLL engaged in %d unlocked updates, held off by a weak C/N0 in %d", first.fll_unlocked,
                       first.fll_weak));
   check.expect(h.modes.fll_unlocked > first.fll_unlocked, "set-0 FLL not engaged again after the lock dropped");
+  check.expect(h.modes.fll_counter > 0, "set-0 FLL never held off by the phase lock counter alone");
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("fll_gate", check.ok(), check.why());
@@ -1424,6 +1445,316 @@ void test_weak_costas(Results &results, Harness &h) {
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("weak_costas", check.ok(), check.why());
+}
+
+// carrier words of one channel's updates from a given mailbox word on, in hertz off the if
+std::vector<double> carrier_hz(const Harness &h, int channel, size_t from) {
+  std::vector<double> hz;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE)
+      hz.push_back(int32_t(h.seen[k].word.carrier_word) * NCO_HZ);
+  return hz;
+}
+
+// a locked loop whose signal moves 500 Hz holds the symbol-rate sideband until the false-lock detector steps it back
+void test_false_lock_sideband(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel[2] = {33, 34};
+  const double offset[2] = {500.0, -500.0};
+  for (int k = 0; k < 2; k++) {
+    Track &t = tracks[channel[k]];
+    t.gen = DumpGen(131 + k);
+    t.gen.cn0_dbhz = 45;
+    t.gen.doppler_hz = 321 - 1500 * k;
+    h.command(host_start(channel[k], 45 + k, t.gen.doppler_hz, h.now + 10000));
+  }
+  h.settle();
+  run_epochs(h, tracks, 600);
+  for (int k = 0; k < 2; k++) check.expect(tracks[channel[k]].locked, format("channel %d not in phase lock", channel[k]));
+
+  size_t before = h.seen.size();
+  for (int k = 0; k < 2; k++) tracks[channel[k]].gen.step_frequency(offset[k]);
+
+  // the sideband first: the costas error sees half a cycle per integration and the phase lock bit stays set
+  run_epochs(h, tracks, 20);
+  for (int k = 0; k < 2; k++) {
+    const Track &t = tracks[channel[k]];
+    check.expect(t.locked && std::fabs(std::fabs(t.gen.frequency_error_hz) - 500.0) < 30.0,
+                 format("channel %d: no sideband lock 20 ms after the step (lock %d, error %.1f Hz)", channel[k],
+                        int(t.locked), t.gen.frequency_error_hz));
+  }
+  run_epochs(h, tracks, 380);
+  h.settle();
+
+  for (int k = 0; k < 2; k++) {
+    const Track &t = tracks[channel[k]];
+    std::vector<double> hz = carrier_hz(h, channel[k], before);
+    int at = -1;
+    double jump = 0.0;
+    for (size_t n = 1; n < hz.size(); n++) {
+      if (std::fabs(hz[n] - hz[n - 1]) > std::fabs(jump)) {
+        jump = hz[n] - hz[n - 1];
+        at = int(n);
+      }
+    }
+    check.expect(std::fabs(jump - offset[k]) < 20.0 && at > 20 && at < 250,
+                 format("channel %d: largest carrier step %.1f Hz at update %d after the signal moved %.0f Hz",
+                        channel[k], jump, at, offset[k]));
+    check.expect(t.locked && std::fabs(t.gen.frequency_error_hz) < 5.0,
+                 format("channel %d: lock %d and %.1f Hz of error at the end", channel[k], int(t.locked),
+                        t.gen.frequency_error_hz));
+  }
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("false_lock_sideband", check.ok(), check.why());
+}
+
+// a half-cycle step of the carrier leaves the loops alone and inverts the prompts; the slip report sets the sense bit
+void test_half_cycle_slip(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 51;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(141);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = -2222;
+  h.command(host_start(channel, 52, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked, "no phase lock before the phase step");
+
+  // polarity of the prompts against the data over the last count updates
+  auto polarity = [&](int count, int &agree) {
+    agree = 0;
+    int seen = 0;
+    for (auto it = h.symbols_seen.rbegin(); it != h.symbols_seen.rend() && seen < count; ++it) {
+      if (it->channel != channel || !t.data.count(it->epoch_count)) continue;
+      agree += (it->prompt >= 0) == (t.data[it->epoch_count] > 0);
+      seen++;
+    }
+    return seen;
+  };
+  int agree = 0;
+  int seen = polarity(200, agree);
+  bool upright = agree > seen / 2;
+  check.expect(seen == 200 && (agree >= 195 || agree <= 5), format("%d of %d prompts agree with the data", agree, seen));
+
+  size_t before = h.seen.size();
+  int gen = h.generation(channel);
+  for (int step = 0; step < 2; step++) {
+    t.gen.step_phase(0.5);
+    run_epochs(h, tracks, 200);
+    seen = polarity(200, agree);
+    bool now_upright = agree > seen / 2;
+    check.expect(seen == 200 && (agree >= 195 || agree <= 5) && now_upright != upright,
+                 format("step %d: %d of %d prompts agree with the data, polarity %s", step + 1, agree, seen,
+                        now_upright == upright ? "kept" : "inverted"));
+    upright = now_upright;
+
+    // drn_fsync reports the inverted sync as a slip of the current generation
+    h.slips_to_send.push_back({channel, gen});
+    h.bench.step(4);
+    RegResult status = h.regs.read(0x400 + 4 * channel);
+    Bits exported = from_port(h.bench.top.carrier_sense, CHANNELS);
+    bool sense = step == 0;
+    check.expect(((status.data >> 11) & 1) == uint32_t(sense) && exported.get(channel, 1) == uint64_t(sense),
+                 format("step %d: SENSE %d and carrier_sense %d", step + 1, int((status.data >> 11) & 1),
+                        int(exported.get(channel, 1))));
+  }
+  h.settle();
+
+  // the costas loop is blind to the steps: phase lock held and no frequency excursion
+  bool held = true;
+  for (size_t k = before; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE) held &= (h.seen[k].word.lock & 2) != 0;
+  std::vector<double> hz = carrier_hz(h, channel, before);
+  double swing = 0.0;
+  for (double f : hz) swing = std::max(swing, std::fabs(f - t.gen.doppler_hz));
+  check.expect(held && swing < 10.0, format("phase lock %s, carrier within %.1f Hz of the signal after the steps",
+                                            held ? "held" : "dropped", swing));
+  RegResult slips = h.regs.read(0x0B4);
+  check.expect(slips.data == 2 && h.model.slips == 2, format("SLIPS %u, model %u", slips.data, h.model.slips));
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("half_cycle_slip", check.ok(), check.why());
+}
+
+// the set-0 fll gate switches on at WEAK_CN0 + 8 and off below WEAK_CN0; an estimate moving inside that band keeps it
+void test_fll_hysteresis(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+
+  // no phase lock, so the gate decides every update; a slow c/n0 filter keeps the estimate's noise inside the band
+  h.regs.write(0x060, 8 | (6 << 4) | (6 << 8));
+  h.model.regs.cn0_k = 8;
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  h.regs.write(0x058, 100);
+  h.model.regs.weak_cn0 = 100;
+
+  const int channel = 71;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(151);
+  t.gen.cn0_dbhz = 40;
+  t.gen.doppler_hz = 777;
+  h.command(host_start(channel, 33, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+
+  // c/n0 of the channel's words from a given word on
+  auto cn0_range = [&](size_t from, int &low, int &high) {
+    low = 255;
+    high = 0;
+    for (size_t k = from; k < h.seen.size(); k++) {
+      if (h.seen[k].word.channel != channel || h.seen[k].word.op != MBOX_UPDATE) continue;
+      low = std::min(low, h.seen[k].word.cn0);
+      high = std::max(high, h.seen[k].word.cn0);
+    }
+  };
+  // signal alternating 0.4 dB either side of 40 dB-Hz every 300 ms
+  auto wobble = [&](int epochs) {
+    for (int k = 0; k < epochs; k += 300) {
+      t.gen.cn0_dbhz = (k / 300) % 2 ? 40.4 : 39.6;
+      run_epochs(h, tracks, 300);
+    }
+  };
+  struct Phase {
+    const char *name;
+    int rises;
+    int falls;
+  };
+  int rises = 0;
+  int falls = 0;
+  auto expect_gate = [&](const Phase &p) {
+    int r = h.gate_rises[channel] - rises;
+    int f = h.gate_falls[channel] - falls;
+    check.expect(r == p.rises && f == p.falls,
+                 format("%s: gate rose %d and fell %d times, %d and %d expected", p.name, r, f, p.rises, p.falls));
+    rises = h.gate_rises[channel];
+    falls = h.gate_falls[channel];
+  };
+
+  // the band is placed around the mean estimate of the last 400 updates
+  run_epochs(h, tracks, 800);
+  size_t from = h.seen.size();
+  run_epochs(h, tracks, 400);
+  expect_gate({"start above the band", 1, 0});
+  int sum = 0;
+  int count = 0;
+  for (size_t k = from; k < h.seen.size(); k++) {
+    if (h.seen[k].word.channel != channel || h.seen[k].word.op != MBOX_UPDATE) continue;
+    sum += h.seen[k].word.cn0;
+    count++;
+  }
+  int centre = count ? int(std::lround(double(sum) / count)) : 0;
+  int weak = centre - 4;
+  h.regs.write(0x058, uint32_t(weak));
+  h.model.regs.weak_cn0 = weak;
+  int fll_before = h.modes.fll_unlocked;
+
+  // inside the band with the gate on
+  from = h.seen.size();
+  wobble(1800);
+  int low = 0;
+  int high = 0;
+  cn0_range(from, low, high);
+  check.expect(low >= weak && high < weak + 8 && low < centre && high > centre,
+               format("gate on: C/N0 %d to %d, band %d to %d", low, high, weak, weak + 7));
+  expect_gate({"inside the band, gate on", 0, 0});
+  check.expect(h.modes.fll_unlocked - fll_before >= 1800, "set-0 FLL not engaged throughout with the gate on");
+
+  // out below, then back inside with the gate off
+  t.gen.cn0_dbhz = 37;
+  run_epochs(h, tracks, 1500);
+  expect_gate({"out below the band", 0, 1});
+  int held_before = h.modes.fll_weak;
+  from = h.seen.size();
+  wobble(1800);
+  cn0_range(from, low, high);
+  check.expect(high >= weak + 2 && high < weak + 8, format("gate off: C/N0 up to %d, band %d to %d", high, weak, weak + 7));
+  expect_gate({"inside the band, gate off", 0, 0});
+  check.expect(h.modes.fll_weak - held_before >= 1800, "set-0 FLL engaged with the gate off");
+
+  // out above
+  t.gen.cn0_dbhz = 43;
+  run_epochs(h, tracks, 1500);
+  h.settle();
+  expect_gate({"out above the band", 1, 0});
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_hysteresis", check.ok(), check.why());
+}
+
+// the gate bit follows the c/n0 while phase lock holds, so the set-0 fll that resumes when the lock drops is the one
+// the estimate of the locked period chose
+void test_fll_gate_in_lock(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 8;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(161);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 1111;
+  h.command(host_start(channel, 34, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked && h.model.channel(channel).fll_gate, "no phase lock or gate off at 45 dB-Hz");
+
+  // locked channel weakens: the gate falls in lock, and the fll stays off once the lock is dropped
+  size_t from = h.seen.size();
+  t.gen.cn0_dbhz = 31;
+  run_epochs(h, tracks, 800);
+  bool held = true;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE) held &= (h.seen[k].word.lock & 2) != 0;
+  check.expect(held && h.gate_falls[channel] == 1 && !h.model.channel(channel).fll_gate,
+               format("at 31 dB-Hz: phase lock %s, gate fell %d times", held ? "held" : "dropped",
+                      h.gate_falls[channel]));
+  int engaged = h.modes.fll_unlocked;
+  int held_off = h.modes.fll_weak;
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 200);
+  check.expect(!t.locked && h.modes.fll_unlocked == engaged && h.modes.fll_weak - held_off > 100,
+               format("lock dropped at 31 dB-Hz: FLL engaged in %d updates, held off in %d",
+                      h.modes.fll_unlocked - engaged, h.modes.fll_weak - held_off));
+
+  // a weak locked channel strengthens: the gate rises in lock, and the fll acts as soon as the lock is dropped
+  h.regs.write(0x064, 8192);
+  h.model.regs.pl_thresh = 8192;
+  run_epochs(h, tracks, 1500);
+  check.expect(t.locked && !h.model.channel(channel).fll_gate, "no phase lock again at 31 dB-Hz");
+  from = h.seen.size();
+  t.gen.cn0_dbhz = 45;
+  run_epochs(h, tracks, 600);
+  held = true;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE) held &= (h.seen[k].word.lock & 2) != 0;
+  check.expect(held && h.gate_rises[channel] == 2 && h.model.channel(channel).fll_gate,
+               format("at 45 dB-Hz: phase lock %s, gate rose %d times", held ? "held" : "dropped",
+                      h.gate_rises[channel]));
+  engaged = h.modes.fll_unlocked;
+  h.regs.write(0x064, 0xFFFF);
+  h.model.regs.pl_thresh = 0xFFFF;
+  run_epochs(h, tracks, 200);
+  h.settle();
+  check.expect(!t.locked && h.modes.fll_unlocked - engaged > 100,
+               format("lock dropped at 45 dB-Hz: FLL engaged in %d updates", h.modes.fll_unlocked - engaged));
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_gate_in_lock", check.ok(), check.why());
 }
 }  // namespace
 
@@ -1459,6 +1790,10 @@ int main(int argc, char **argv) {
     test_research_release(results, *h);
     test_fll_gate(results, *h);
     test_weak_costas(results, *h);
+    test_false_lock_sideband(results, *h);
+    test_half_cycle_slip(results, *h);
+    test_fll_hysteresis(results, *h);
+    test_fll_gate_in_lock(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
