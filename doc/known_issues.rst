@@ -26,32 +26,31 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* Timing at 613.8 MHz is not closed, see the synthesis entry below.
 
 Checks not run or not complete
 ------------------------------
 
-* Synthesis and timing (``make synth``). The flat synthesis of
-  ``drn_top_large`` stopped twice: once at the flow's memory size check
-  after 48 minutes (the acquisition lane accumulators and the decoder's
-  selection buffers were inferred as memories), and once when it was stopped
-  after 30 minutes, because on the loaded machine it progressed at a few
-  percent of one core and could not finish within about two hours. The units
-  were then synthesized one at a time, each as its own top with the ports
-  budgeted by ``syn/constraints.sdc``, from the RTL before this landing's
-  changes. Results are in the README. ``drn_fsync`` failed by 872 ps on its
-  ring address (fixed in the RTL by registering the address, not yet
-  re-synthesized), ``drn_fe`` by 44 ps on the notch state (fixed by clamping
-  one cycle later, not yet re-synthesized with ``make synth``) and
-  ``drn_cgen`` by 58 ps on a path from its slot input to its chip output,
-  which only the unit-level port budget makes a port-to-port path. The
-  hierarchical synthesis of ``drn_trk`` crashes Yosys (signal 11), so
-  ``drn_trk`` was synthesized flat, before its split and redesign. It failed
-  by 558 ps from the state RAM to the re-search request, by 370 ps in the
-  handover's start count, by 338 ps in the product of its multiplier and by
-  262 ps from the gain registers to the loop filter. ``drn_corr`` met timing
-  (worst slack +36.0 ps). ``drn_acq`` and ``drn_ldpc`` had not finished when
-  this landing was made. The small build has not been synthesized.
+* Synthesis and timing (``make synth``). A synthesis of the whole large
+  build does not finish within about two hours on this machine, so
+  ``make synth`` has not run to its end. Its units were synthesized one at a
+  time with ``syn/run_synth.sh``, each as its own top with the ports
+  budgeted by ``syn/constraints.sdc``, and every unit met 613.8 MHz except
+  ``drn_cgen``, which missed by 57.9 ps on a path from its ``slot`` input to
+  its ``chip`` output that only the unit-level port budget makes a
+  port-to-port path. The code generators met timing inside ``drn_corr`` and
+  inside the small build (``make synth-small``, +36.4 ps). The figures are
+  from runs on different states of the RTL: ``drn_acq`` before its
+  sequencer split and before its two closest paths were shortened,
+  ``drn_corr`` and ``drn_acq`` before ``drn_mult`` took its partial
+  products into the first stage, and the small build before this release's
+  path fixes. None of them has been placed, and placement can take the thin
+  margins (the acquisition sequencer's 34 x 34 product at +36.4 ps in the
+  small build and +83.1 ps alone, the 87 request-queue endpoints of
+  ``drn_acq`` under 200 ps, the ``dump`` input of ``drn_trk`` at +134 ps).
+  Before placement ``repair_design`` inserts no buffers, so a net with a
+  fanout of a hundred or more shows a delay that placement would not
+  leave, which is why every RAM is tiled with at most 24 macros where a
+  macro kind allows it.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on
@@ -153,12 +152,11 @@ Design weaknesses
 * After the blanker is enabled at a gain where noise saturates often,
   saturated noise samples are blanked until the saturation rate has risen
   (about 7,700 samples at one saturated sample in 24).
-* Loop settling at 35 dB-Hz: a channel started at the right frequency at
-  35 dB-Hz, next to the reset value of ``WEAK_CN0``, slipped 1,006 half
-  cycles on seed 1 and first declared phase lock at 5.50 s. Seed 3 slipped
-  9 half cycles and seed 2 none (``make measure``, model, which therefore
-  fails on this case). The FLL gate has no hysteresis, so the estimate noise
-  of C/N0 switches the set-0 FLL on and off.
+* The FLL gate rule (switched on at ``WEAK_CN0`` plus 2 dB, off below
+  ``WEAK_CN0``, engaging from 2^(CN0_K+2) updates and only while the phase
+  lock counter is 0) was chosen on model runs of a scratch program at 30 to
+  42 dB-Hz. Only the 30 and 35 dB-Hz starts are part of ``make measure``.
+  No loop case has a Doppler rate.
 * Below ``WEAK_CN0`` only the PLL pulls in, so starts at 30 to 32 dB-Hz with
   a carrier error of 20 Hz or more lost lock or slipped in model runs of a
   scratch program, not a committed test.
@@ -179,15 +177,12 @@ Design weaknesses
   still counted, but in ``drn_corr`` rather than in the ring.
 * One ``SOFT_SHIFT`` serves every channel, so channels whose prompt
   amplitude after the shift is far from 10 decode with some loss.
-* The loop processor keeps additions of up to 50 bits in one cycle.
-* ``drn_mult`` registers its operands and then forms the whole product in
-  its second stage, relying on retiming that the flow does not do. In the
-  flat synthesis of ``drn_trk`` that product missed by 338 ps. The multiply
-  has to be split across the two stages (partial products in the first, the
-  final sum in the second).
+* ``drn_mult`` forms its partial products as vector operations, so a
+  multiply simulates about 2.5 times slower than the ``*`` operator, and
+  suites with many multipliers (``acq_cycles``, ``top_e2e``) run longer.
 * ``drn_acq_ctrl.sv`` is 715 lines after its split (561 lines of logic
-  without port connections), and ``drn_trk_seq.sv`` 666 lines with its ports
-  and assertions.
+  without port connections), ``drn_trk_seq.sv`` 694 lines and ``drn_fe.sv``
+  650 lines with their ports and assertions.
 
 Specification gaps found by the tests
 -------------------------------------

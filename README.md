@@ -104,29 +104,38 @@ RTL.
 
 ### Synthesis at 613.8 MHz
 
-The flat synthesis of `drn_top_large` did not finish on this machine, so the
-units were synthesized one at a time with `syn/run_synth.sh <folder> <unit>`
-(the script behind `make synth`), each unit as its own top with its ports
-budgeted by `syn/constraints.sdc`. These runs used the RTL as it stood
-before the timing fixes of `drn_fe` and `drn_fsync` in this release. Nets
-are buffered by `repair_design` before timing, and only data pins are
-timed. Slack is at the slow corner against the 1,629 ps period.
+`make synth-small` synthesized the small build with hierarchy kept and met
+613.8 MHz: 979,350 cells, 225,525 um^2 and 118 macros, worst setup slack
++36.4 ps (a 34 x 34 product in the acquisition sequencer), no failing
+endpoint. The run used the RTL as it stood before the path fixes and the
+two-stage multiplier of this release.
+
+A synthesis of the whole large build does not finish within about two hours
+on this machine (the acquisition engine alone took 2 h 20 min), so its units
+were synthesized one at a time with `syn/run_synth.sh <folder> <unit>`, the
+script behind `make synth`, each unit as its own top with its ports budgeted
+by `syn/constraints.sdc`. Nets are buffered by `repair_design` before timing,
+and only data pins are timed. Slack is at the slow corner against the
+1,629 ps period.
 
 | Unit | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|
+| `drn_fe` | 43,920 | 5,969 | 0 | +233.3 |
+| `drn_snap` | 13,793 | 40,216 | 14 | +465.6 |
+| `drn_acq` | 491,803 | 109,092 | 22 | +1.6 (second peak of the pass result, since shortened) |
+| `drn_cgen` | 9,310 | 1,344 | 0 | -57.9 (slot input to chip output, port to port) |
+| `drn_corr` | 855,405 | 133,757 | 0 | +36.0 |
+| `drn_trk`, flat | 96,515 | 15,493 | 9 | +134.3 |
+| `drn_fsync` | 37,010 | 36,782 | 56 | +274.5 |
+| `drn_ldpc` | 263,588 | 46,953 | 33 | +258.9 |
+| `drn_msg` | 35,347 | 4,820 | 0 | +268.8 |
 | `drn_host` | 50,728 | 7,105 | 0 | +129.1 |
 | `drn_time` | 8,030 | 1,213 | 0 | +418.8 |
-| `drn_snap` | 13,793 | 40,216 | 14 | +465.6 |
-| `drn_msg` | 35,347 | 4,820 | 0 | +268.8 |
-| `drn_corr` | 855,405 | 133,757 | 0 | +36.0 |
-| `drn_fe` | 43,051 | 5,816 | 0 | -43.6 (notch state, since fixed) |
-| `drn_cgen` | 9,310 | 1,344 | 0 | -57.9 (slot input to chip output) |
-| `drn_fsync` | 33,666 | 29,500 | 136 | -872.0 (ring address, since fixed) |
-| `drn_trk`, flat | 82,550 | 14,015 | 9 | -558.2 (state RAM to re-search request) |
 
-`drn_trk` was synthesized flat, because the hierarchical run crashes Yosys,
-and from the loop processor as it stood before its split and redesign.
-`drn_acq` and `drn_ldpc` have not been timed with `make synth`,
-and the small build has not been synthesized. The misses,
+The `drn_cgen` path runs from an input port to an output port through the
+unit's logic, so it exists only under the unit-level budget of 30 % of the
+period on each side, and the code generators met timing inside the small
+build. `drn_acq` and `drn_corr` were synthesized before the two-stage
+multiplier, `drn_acq` also before its sequencer split. The misses,
 checks not yet run and features not yet built are listed in
 `doc/known_issues.rst`.
