@@ -146,8 +146,11 @@ the last column come from the make target of the suite named.
      - medium
      - The two same-bin adjacent-phase cells are reduced to the larger first,
        and the insertion is pipelined.
-     - Not covered yet. ``make synth`` stopped before timing on the whole
-       block, and the synthesis of ``drn_acq`` alone had not finished.
+     - Unit synthesis of ``drn_acq`` with ``syn/run_synth.sh``, the script
+       behind ``make synth``: every endpoint of the pipelined insertion has
+       more than +200 ps, and the unit met 613.8 MHz with +1.6 ps on the
+       second-peak selection, shortened since. The small build met timing
+       with ``make synth-small``. Not repeated after placement.
    * - DR-12
      - Noncoherent RAM words that hold several bins of one address are read
        again before their write-back, and the update is lost.

@@ -54,6 +54,10 @@ Testbench
 A suite is a folder ``dv/tests/<suite>`` with a ``suite.mk`` that names the
 top module and the C++ test. The top is the unit itself, so the unit's ports
 are driven directly. Harness headers in ``dv/tb`` are shared by all suites.
+Suites whose ``suite.mk`` names the same top, testbench files and defines
+share one verilated model, built once under ``<build>/test/models`` behind a
+lock, and each suite links its own test against it. ``SUITE_TIMEOUT`` sets
+the wall-clock limit of a suite's run in seconds (1,800 if unset).
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +70,10 @@ are driven directly. Harness headers in ``dv/tb`` are shared by all suites.
        them sample the handshakes of that edge, then clocks the model. It
        keeps a cycle watchdog, counts assertion failures of the design per
        test, and asserts ``rst_n`` with a falling edge at time zero so that
-       asynchronous resets act from the first cycle.
+       asynchronous resets act from the first cycle. It also forks the tail
+       of a scenario into a copy of the simulation (``Branches``) and adds
+       the copy's verdicts. A copy that crashes or loses its closing count
+       fails.
    * - ``drn_pack.h``
      - Bit vectors and the field layouts of the ``drn_pkg`` records, with
        copies to and from the port types Verilator generates.
