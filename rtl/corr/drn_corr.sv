@@ -9,8 +9,7 @@ module drn_corr
     input  drn_tick_t                            tick,
     input  drn_sample_t   [  Cfg.num_inputs-1:0] samples,
     input  drn_epoch_t                           epoch,
-    // left open, no half-cycle correction is applied
-    input  logic          [Cfg.num_channels-1:0] carrier_sense = '0,
+    input  logic          [Cfg.num_channels-1:0] carrier_sense,
     input  logic                                 mbox_valid,
     output logic                                 mbox_ready,
     input  drn_mbox_t                            mbox,

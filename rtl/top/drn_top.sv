@@ -113,10 +113,7 @@ module drn_top
   logic meas_ready;
   drn_meas_t meas;
   logic [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen;
-  // the correlator has no sense input yet, so the bits end here
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CHANNELS-1:0] carrier_sense;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // data path
   logic sym_valid;
