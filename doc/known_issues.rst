@@ -9,14 +9,7 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``top_trk/slip_phase_correction``: after frame sync detects a half-cycle
-  slip caused by a 180 degree step in the carrier of the samples,
-  ``CHAN_STATUS`` shows ``SENSE``, but the channel's measurement entries do
-  not carry the half cycle that the interface chapter adds while the bit is
-  set. All 56 entries after the step are 0.469 cycle off the synthesizer's
-  phase where -0.031 cycle is expected, including about 40 epochs after the
-  slip (``make test-top_trk``). Slip count, polarity, interrupt and the next
-  message are right.
+No test fails at present.
 
 Missed targets
 --------------

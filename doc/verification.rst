@@ -2670,7 +2670,7 @@ after 0 to 24 cycles.
        samples) minus the synthesizer's phase is constant before the step,
        half a cycle off from the step to the slip, and back at its value
        before the step from the first epoch after the end of the inverted
-       sync. Fails, see the known issues.
+       sync.
      - half-cycle correction of the entries
    * - ``message_after_slip``
      - The frame before the step (sequence 40) and the next frame (sequence

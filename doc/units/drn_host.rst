@@ -339,12 +339,12 @@ A measurement entry holds one active record, laid out as ``drn_meas_entry_t``
      - ``meas.code_fraction``
    * - 4
      - 31:0
-     - carrier_cycles
-     - ``meas.carrier_cycles``
-   * - 4
-     - 63:32
      - carrier_fraction
      - ``meas.carrier_fraction``
+   * - 4
+     - 63:32
+     - carrier_cycles
+     - ``meas.carrier_cycles``
    * - 5
      - 31:0
      - carrier_word

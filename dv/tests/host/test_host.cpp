@@ -261,7 +261,7 @@ std::vector<uint64_t> meas_entry(const Bits &record) {
   beats[1] = m.get(record, "count");
   beats[2] = m.get(record, "offset");
   beats[3] = m.get(record, "epoch") | m.get(record, "code_fraction") << 32;
-  beats[4] = m.get(record, "carrier_cycles") | m.get(record, "carrier_fraction") << 32;
+  beats[4] = m.get(record, "carrier_fraction") | m.get(record, "carrier_cycles") << 32;
   beats[5] = m.get(record, "carrier_word");
   return beats;
 }

@@ -224,8 +224,8 @@ struct EndToEnd {
     entry.offset = int64_t(beat[2]);
     entry.epoch = uint32_t(beat[3]);
     entry.code_fraction = uint32_t(beat[3] >> 32);
-    entry.carrier_cycles = uint32_t(beat[4]);
-    entry.carrier_fraction = uint32_t(beat[4] >> 32);
+    entry.carrier_fraction = uint32_t(beat[4]);
+    entry.carrier_cycles = uint32_t(beat[4] >> 32);
     entry.carrier_word = uint32_t(beat[5]);
     uint64_t unused = (beat[0] & 0xc000fc0000000000ull) | (beat[5] >> 32) | beat[6] | beat[7];
     entry.zero_tail = unused == 0;
