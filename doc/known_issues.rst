@@ -35,11 +35,12 @@ Checks not run or not complete
   from runs on different states of the RTL: ``drn_acq`` before its
   sequencer split and before its two closest paths were shortened,
   ``drn_corr`` and ``drn_acq`` before ``drn_mult`` took its partial
-  products into the first stage, and the small build before this release's
-  path fixes. None of them has been placed, and placement can take the thin
-  margins (the acquisition sequencer's 34 x 34 product at +36.4 ps in the
-  small build and +83.1 ps alone, the 87 request-queue endpoints of
-  ``drn_acq`` under 200 ps, the ``dump`` input of ``drn_trk`` at +134 ps).
+  products into the first stage (with it, one correlator engine met timing
+  alone with +656.4 ps and the acquisition sequencer with +283.4 ps), and
+  the small build before this release's path fixes. None of them has been
+  placed, and placement can take the thin margins (the 87 request-queue
+  endpoints of ``drn_acq`` under 200 ps before their loop was shortened,
+  the ``dump`` input of ``drn_trk`` at +134 ps).
   Before placement ``repair_design`` inserts no buffers, so a net with a
   fanout of a hundred or more shows a delay that placement would not
   leave, which is why every RAM is tiled with at most 24 macros where a

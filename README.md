@@ -136,6 +136,9 @@ The `drn_cgen` path runs from an input port to an output port through the
 unit's logic, so it exists only under the unit-level budget of 30 % of the
 period on each side, and the code generators met timing inside the small
 build. `drn_acq` and `drn_corr` were synthesized before the two-stage
-multiplier, `drn_acq` also before its sequencer split. The misses,
+multiplier, `drn_acq` also before its sequencer split. With the multiplier,
+one correlator engine (`drn_corr_engine`, 119,959 cells) met timing alone
+with +656.4 ps and the split acquisition sequencer (`drn_acq_ctrl`) with
++283.4 ps. The misses,
 checks not yet run and features not yet built are listed in
 `doc/known_issues.rst`.
