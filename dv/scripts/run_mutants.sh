@@ -41,7 +41,7 @@ PY
   # a wall-clock time-out is no kill, whatever the count line says
   if grep -q "^FAIL $suite/build" "$work.log"; then
     echo "NOBUILD $id"
-  elif grep -E "^FAIL $suite/" "$work.log" | grep -qvE "^FAIL $suite/(exit: status 124|no-result)"; then
+  elif grep -E "^FAIL $suite/" "$work.log" | grep -qvE "^FAIL $suite/(exit: status 124|no-result|incomplete)"; then
     echo "KILLED $id"
   elif grep -q "^FAIL $suite/exit: status 124" "$work.log"; then
     echo "TIMEOUT $id"

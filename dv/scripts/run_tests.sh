@@ -30,6 +30,7 @@ run_suite() {
   if ! grep -qE "^(PASS|FAIL) " "$log"; then
     echo "FAIL $suite/no-result (see $log)" >>"$verdicts"
   fi
+  echo "END" >>"$verdicts"
 }
 export -f run_suite
 
@@ -39,7 +40,13 @@ passed=0
 failed=0
 known_failed=0
 for suite in "$@"; do
+  # a suite whose runner was stopped before its end counts as failed
+  if ! grep -qx "END" "$out_root/$suite.verdicts" 2>/dev/null; then
+    echo "FAIL $suite/incomplete"
+    failed=$((failed + 1))
+  fi
   while read -r verdict name; do
+    [ "$verdict" = END ] && continue
     name=${name%%:*}
     echo "$verdict $name"
     if [ "$verdict" = PASS ]; then
