@@ -3040,14 +3040,14 @@ the load. Processor time is the user time of the run.
        gives. 93 entries on 58 epochs, none dropped or skipped, and the three
        PPS rises in the model's cycles.
    * - ``make test-top_trk``
-     - 10 passed, 1 failed (``slip_phase_correction``). 10.59 ms of samples
-       (6.50 million cycles), 371 s of wall time, 351 s of processor time,
-       with the build from the compiler cache.
+     - 11 passed, 0 failed. 10.59 ms of samples (6.50 million cycles),
+       419 s in the binary on a shared host.
        Loss one update after the removal, re-search phase 20,115 against
        20,114.4 true, Doppler word 21,865, code and phase lock again at
        10.10 ms, three updates after the handover's start sample (7.10 ms).
-       Entries after the slip are 0.469 cycle off the synthesizer's phase
-       where -0.031 cycle is expected.
+       Of the carrier phase entries, 4 came before the step, 16 after it
+       were uncorrected and 40 corrected, from the first epoch after the
+       inverted sync, none off.
    * - ``make test-top_sideband``
      - 3 passed, 0 failed. 10.62 ms of samples (6.52 million cycles), 365 s
        of wall time, 347 s of processor time. Carrier -500.0 Hz in
