@@ -50,6 +50,13 @@ Checks not run or not complete
   ran on the RTL before the acquisition controller was split, 362 to 487 on
   the RTL of this landing. The 20 were run by hand with the binary and
   arguments of ``make measure``, in parts, not by one run of the target.
+* The loop figures of ``make measure`` run on the model's dump generator.
+  In the pulsed case the DME pairs pass through the front-end model's
+  blanker (7.6 % of the samples blanked at 5 % duty, kept power 1.10 times
+  the noise), and the energy left after blanking enters the dumps as white
+  noise, not as the pulses' correlation with the replica. The loop
+  statistics were last run by ``dv/scripts/run_loop_stats.sh`` alone, not
+  by the whole ``make measure``.
 * The decoder frame error rate is measured on the models only (``make
   measure``). The RTL is matched with the model on the 174 jobs of ``ldpc``
   and the 16 of ``backend``, not on the frames of the measurement. The

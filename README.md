@@ -96,8 +96,9 @@ RTL.
 | Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm | `make measure` |
 | RTL against the model on 20 of the 500 searches, large build | bit for bit | 20 of 20 bit for bit | `make measure` |
 | PLL jitter at 10 Hz, 30 to 45 dB-Hz (model) | within 20 % of theory | 1.00 to 1.11 times theory | `make measure` |
-| Cycle slips in 10 s at 35 dB-Hz, 5 % pulses blanked (model, 3 seeds) | none | none | `make measure` |
+| Cycle slips in 10 s at 35 dB-Hz, 5 % DME pulses through the blanker model (model, 3 seeds) | none | none, 7.6 % of samples blanked | `make measure` |
 | Settling for 10 s at 30 dB-Hz from the right frequency (model, 3 seeds) | no slip (not a stated target) | no slip, lock held | `make measure` |
+| Settling for 10 s at 35 dB-Hz from the right frequency (model, 3 seeds) | no slip (not a stated target) | no slip, lock held | `make measure` |
 | LDPC FER distance to floating point at 10^-2 (model) | 0.3 dB or less | 0.21 dB (95 % interval 0.17 to 0.24 dB) | `make measure` |
 | LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,170 cycles | `make test-ldpc` |
 | Loop update per dump | 1,000 cycles or fewer | 86 cycles; 80 dumps in 6,960 cycles | `make test-trk` |
