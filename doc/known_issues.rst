@@ -23,6 +23,14 @@ Missed targets
 Checks not run or not complete
 ------------------------------
 
+* CI misses its ten-minute aim. One run of ``.ci/run`` on this 8-core
+  machine took 41 minutes 18 seconds, of which the 50 ms run of ``top_e2e``
+  took about 30 minutes after its model build. That run is one simulation of
+  30.7 million cycles. Its independent tail runs in a forked copy, suites
+  that share a top share one verilated model, and lint and elaboration run
+  beside the tests, but ``-O2`` and Verilator threads did not shorten the
+  simulation on the shared host (trial builds run to the handover, not a
+  make target).
 * Synthesis and timing (``make synth``). A synthesis of the whole large
   build does not finish within about two hours on this machine, so
   ``make synth`` has not run to its end. Its units were synthesized one at a

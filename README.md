@@ -76,8 +76,11 @@ make mutants
 
 These are the commands CI runs. `make mutants` runs the rows of the units
 listed in `dv/mutants/enabled_units.txt`, whose rows have all been killed.
-One run of `.ci/run` on 8 cores took 24.6 minutes (234 tests and 12
-mutants), against an aim of ten; `top_e2e` alone takes about 18 minutes.
+One run of `.ci/run` on this 8-core machine took 41 minutes 18 seconds, with
+`make test` at 280 passed, 0 failed, against an aim of ten minutes for
+`make lint elab test`. Its longest step is the 50 ms run of `top_e2e`
+(30.7 million cycles in one simulation, about 30 minutes), which no other
+suite can shorten.
 `make coverage` and `make formal` run the longer checks, `make measure` runs
 the acquisition, loop and decoder statistics on the model (and the RTL match
 of the acquisition statistics), `make synth` synthesizes and times a build
