@@ -53,7 +53,6 @@ module drn_acq_lanes
 
   state_e state;
   logic [3:0] noncoh;
-  logic discard_q;
   logic pass_half;
 
   // replay position
@@ -131,21 +130,16 @@ module drn_acq_lanes
     if (!rst_n) begin
       state <= ST_IDLE;
       noncoh <= '0;
-      discard_q <= 1'b0;
       pass_half <= 1'b0;
     end else begin
       if (search_start) begin
         pass_half <= 1'b0;
-      end
-      if (discard) begin
-        discard_q <= 1'b1;
       end
       case (state)
         ST_IDLE: begin
           if (arm) begin
             state <= ST_PRIME;
             noncoh <= arm_noncoh;
-            discard_q <= 1'b0;
             pass_half <= pass_half ^ arm_noncoh[0];
           end
         end
@@ -265,7 +259,7 @@ module drn_acq_lanes
       acc_en  <= sample_in;
       dump_a  <= '0;
       extra_a <= '0;
-      if (sample_in && !discard_q && !discard) begin
+      if (sample_in && !discard) begin
         dump_a <= '{
             valid: dump_on && lane_exists(dump_lane) && dump_window < noncoh,
             lane: dump_lane,
@@ -418,6 +412,9 @@ module drn_acq_lanes
   a_extra_with_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n) extra_a.valid |-> dump_a.lane == '0)
   else $error("drn_acq_lanes: lane L-1 dump outside the lane 0 cycle");
+  a_discard_held :
+  assert property (@(posedge clk) disable iff (!rst_n) discard && busy |=> discard)
+  else $error("drn_acq_lanes: discard dropped while a discarded pass still runs");
   a_prefetch_ready :
   assert property (@(posedge clk) disable iff (!rst_n) word_switch |-> !next_pending)
   else $error("drn_acq_lanes: code word needed before its prefetch arrived");
