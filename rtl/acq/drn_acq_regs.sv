@@ -184,9 +184,11 @@ module drn_acq_regs
   // is formed here from busy rather than from job_pop, which would loop through drn_acq_ctrl.
   assign queue_pop = queue_valid && (head_stale || !busy);
 
+  // the head feeds the generation check and the sequencer's job start, so it is registered
   drn_fifo #(
-      .T    (acq_job_t),
-      .DEPTH(QUEUE_DEPTH)
+      .T       (acq_job_t),
+      .DEPTH   (QUEUE_DEPTH),
+      .REG_HEAD(1'b1)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,6 +1,7 @@
 module drn_fifo #(
     parameter type T = logic [31:0],
     parameter int unsigned DEPTH = 4,
+    parameter bit REG_HEAD = 1'b0,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -26,7 +27,6 @@ module drn_fifo #(
   assign pop_valid = count != '0;
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
-  assign pop_data = mem[rd_ptr];
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -50,6 +50,28 @@ module drn_fifo #(
       end
       count <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
+  end
+
+  // head
+  if (REG_HEAD) begin : g_reg_head
+    T head;
+    logic [PTR_W-1:0] head_ptr;
+
+    // The head is kept in its own register, so a read leaves no multiplexer on the
+    // output. It takes the word that rd_ptr will point at, or the word being written there.
+    assign head_ptr = pop ? next_ptr(rd_ptr) : rd_ptr;
+
+    always_ff @(posedge clk) begin
+      if (push && !flush && wr_ptr == head_ptr) begin
+        head <= push_data;
+      end else begin
+        head <= mem[head_ptr];
+      end
+    end
+
+    assign pop_data = head;
+  end else begin : g_mux_head
+    assign pop_data = mem[rd_ptr];
   end
 
   // storage needs no reset: only words written since reset are read
