@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <initializer_list>
 #include <map>
 #include <random>
@@ -728,6 +729,123 @@ void if_write_rules(Snap &s, drn::Results &results) {
   s.finish(results, "if_write_rules");
 }
 
+// cycle of the last snapshot sample of the capture in progress, found once the one before it is stored
+uint64_t last_sample_cycle(Snap &s) {
+  uint32_t length = SnapModel::capture_length(s.wanted.noncoh);
+  auto pending_last = [&s, length]() -> uint64_t {
+    if (s.capture_input < 0 || s.captured + 1 != length) return 0;
+    for (const auto &out : s.pending_outputs)
+      if (out.input == s.capture_input && out.cycle >= s.bench.cycle) return out.cycle;
+    return 0;
+  };
+  bool ok = s.bench.wait_for([&pending_last] { return pending_last() != 0; }, 2'000'000);
+  s.check.expect(ok, "last snapshot sample not scheduled");
+  return ok ? pending_last() : s.bench.cycle;
+}
+
+// IF_WORD writes at the edges of a capture in progress: while it waits for its first tick, in the tick of its first
+// sample, with its last sample and in the two cycles before cap_done, then in the cap_done cycle
+void if_write_capture_edges(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(40);
+  constexpr int INPUT = 2;
+  enum Edge { WAITING, FIRST_TICK, LAST_SAMPLE, AFTER_LAST, BEFORE_DONE, DONE };
+  for (Edge edge : {WAITING, FIRST_TICK, LAST_SAMPLE, AFTER_LAST, BEFORE_DONE, DONE}) {
+    // acceptance two cycles before a tick, so the decision falls on that tick and the wait lasts a whole period
+    while (s.next_tick - s.bench.cycle != 2) s.bench.step();
+    s.cap_request = request(INPUT, 40 + edge, 0, 0x55);
+    s.cap_pending = true;
+    s.completion = Completion();
+    uint64_t accept = s.bench.cycle;
+    if (edge == WAITING) s.if_writes[accept + 6] = 1u << INPUT;
+    if (edge == FIRST_TICK) s.if_writes[accept + 12] = 1u << INPUT;
+    s.bench.step(1);
+    s.check.expect(!s.cap_pending && s.completion.accept_cycle == accept,
+                   format("edge %d: request not accepted in its first cycle", edge));
+    if (edge >= LAST_SAMPLE) {
+      uint64_t last = last_sample_cycle(s);
+      s.if_writes[last + uint64_t(edge - LAST_SAMPLE)] = 1u << INPUT;
+    }
+    s.check.expect(s.bench.wait_for([&s] { return s.completion.done; }, 2'000'000),
+                   format("edge %d: no cap_done", edge));
+    s.check.expect(!s.completion.reused, format("edge %d: capture reported as reused", edge));
+    s.bench.step(4);
+    s.check_description();
+    s.check.expect(!s.model.description.valid && s.model.prn_map == 0,
+                   format("edge %d: the model kept the capture", edge));
+  }
+
+  // nothing is left behind, so the next capture is valid and served again
+  s.capture(request(INPUT, 50, 0, 0x55));
+  Completion c = s.capture(request(INPUT, 51, 0, 0x55));
+  s.check.expect(c.reused, "capture after the edge cases not reused");
+  uint32_t captures = s.read(CAPTURES);
+  uint32_t reuses = s.read(REUSES);
+  s.check.expect(captures == s.model.captures && reuses == s.model.reuses,
+                 format("CAPTURES %u REUSES %u, expected %u %u", captures, reuses, s.model.captures, s.model.reuses));
+  s.finish(results, "if_write_capture_edges");
+}
+
+// a write of CAPTURES or REUSES in the cycle of the event it counts leaves 1. The chapter gives no cycle for the
+// events, so for every cycle of a window a read shows whether the event has counted yet, and a write seen in the same
+// cycle of a like event must leave 1 exactly when that read did not show it
+void counter_write_same_cycle(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(40);
+  s.capture(request(0, 1, 1, 0x99));
+  int prn = 2;
+
+  // event starts: a reuse referred to its acceptance, a capture referred to its cap_done
+  auto start_reuse = [&s, &prn]() {
+    s.cap_request = request(0, prn++, 0, 0x99);
+    s.cap_pending = true;
+    s.completion = Completion();
+    return s.bench.cycle;
+  };
+  auto start_capture = [&s, &prn]() {
+    s.cap_request = request(1, prn++, 0, 0x99, true);
+    s.cap_pending = true;
+    s.completion = Completion();
+    return last_sample_cycle(s) + 3;
+  };
+
+  auto probe = [&s](const char *name, uint16_t reg, const std::function<uint64_t()> &start,
+                    std::initializer_list<int> offsets) {
+    bool before = false;
+    bool after = false;
+    for (int offset : offsets) {
+      std::array<bool, 2> counted{};
+      for (int writing = 0; writing < 2; writing++) {
+        uint32_t base = s.read(reg);
+        uint64_t reference = start();
+        uint64_t target = uint64_t(int64_t(reference) + offset);
+        s.check.expect(s.bench.cycle <= target, format("%s: cycle %+d passed before the access", name, offset));
+        while (s.bench.cycle < target) s.bench.step();
+        uint32_t seen = 0;
+        if (writing) s.write(reg, 0x5555);
+        else seen = s.read(reg);
+        s.check.expect(s.bench.wait_for([&s] { return s.completion.done; }, 100), format("%s: no cap_done", name));
+        s.bench.step(4);
+        uint32_t now = s.read(reg);
+        if (!writing) {
+          counted[0] = seen != base;
+          s.check.expect(now == base + 1, format("%s: %u after one event, expected %u", name, now, base + 1));
+          continue;
+        }
+        uint32_t expect = counted[0] ? 0 : 1;
+        s.check.expect(now == expect, format("%s written at cycle %+d reads %u, expected %u", name, offset, now, expect));
+      }
+      before = before || !counted[0];
+      after = after || counted[0];
+    }
+    s.check.expect(before && after, format("%s: the counting edge lies outside the window", name));
+  };
+
+  probe("REUSES", REUSES, start_reuse, {1, 2, 3});
+  probe("CAPTURES", CAPTURES, start_capture, {-2, -1, 0});
+  s.finish(results, "counter_write_same_cycle");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -745,6 +863,8 @@ int main(int argc, char **argv) {
     full_capture(snap, results);
     partial_word_kept(snap, results);
     if_write_rules(snap, results);
+    if_write_capture_edges(snap, results);
+    counter_write_same_cycle(snap, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
