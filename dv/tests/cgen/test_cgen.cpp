@@ -354,7 +354,8 @@ void reset_mid_code(Cgen &c, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  Cgen cgen;
+  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
+  Cgen &cgen = *new Cgen;
   cgen.bench.arm_watchdog(20'000'000);
   try {
     model_table(cgen, results);
