@@ -105,6 +105,7 @@ class Fe {
     clear_observed();
     sat_pulses = {};
     blank_pulses = {};
+    for (auto &cycles : blank_pulse_cycles) cycles.clear();
     for (auto &model : models) model = drn::FeModel();
     totals = {};
     any_accepted = {};
@@ -164,7 +165,10 @@ class Fe {
       }
       if ((top.strobe >> port) & 1) strobes_seen[port].push_back(bench.cycle);
       if ((top.evt_sat >> port) & 1) sat_pulses[port]++;
-      if ((top.evt_blank_cap >> port) & 1) blank_pulses[port]++;
+      if ((top.evt_blank_cap >> port) & 1) {
+        blank_pulses[port]++;
+        blank_pulse_cycles[port].push_back(bench.cycle);
+      }
     }
   }
 
@@ -340,6 +344,7 @@ class Fe {
   std::array<double, PORTS> input_power{};
   std::array<uint32_t, PORTS> sat_pulses{};
   std::array<uint32_t, PORTS> blank_pulses{};
+  std::array<std::vector<uint64_t>, PORTS> blank_pulse_cycles;
   std::array<bool, PORTS> any_accepted{};
   std::array<uint64_t, PORTS> last_accepted{};
   Totals totals;
@@ -1410,12 +1415,68 @@ void signal_synth(Fe &f, drn::Results &results) {
   f.finish(results, "signal_synth");
 }
 
+// a write of BLANK_CAPS in the cycle of a cap event leaves 1. The chapter does not tie the count to a cycle of
+// evt_blank_cap, so the same run is repeated with a read or a write of the counter in each cycle around the first
+// pulse: a write seen in a cycle must leave the model's total less what a read seen in that cycle returned
+void blank_caps_write_same_cycle(Fe &f, drn::Results &results) {
+  constexpr int PORT = 2;
+  // cycles are counted from the first strobe, so every repetition sees the pulse at the same distance
+  uint64_t start = 0;
+  auto run = [&f, &start](int access, uint64_t at) {
+    f.reset();
+    drn::SignalSynth synth(36);
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.blank_enable = true;
+    c.blank_settle = 300;
+    c.blank_cap = 64;
+    c.blank_thresh = 96;
+    for (int port = 0; port < PORTS; port++) clean_setup(f, port, c);
+    synth.gain = 2.0;
+    synth.tones.push_back({700e3, 8.0, 0.0});
+    start = f.bench.cycle + 5;
+    f.periodic(0, start, 3000, 10, [](int) { return IqCode{0, 0}; });
+    f.periodic(1, start, 3000, 10, [](int) { return IqCode{0, 0}; });
+    f.periodic(PORT, start, 3000, 10, [&synth](int) { return synth.next(); });
+    uint32_t seen = 0;
+    if (access) {
+      f.bench.step(start + at - f.bench.cycle);
+      if (access == 1) seen = f.read(PORT, BLANK_CAPS);
+      else f.write(PORT, BLANK_CAPS, 0x7777);
+    }
+    f.run_segment("blank caps");
+    return seen;
+  };
+
+  run(0, 0);
+  uint32_t total = f.models[PORT].blank_caps;
+  f.check.expect(f.blank_pulse_cycles[PORT].size() == total && total > 0,
+                 format("%zu evt_blank_cap pulses, %u caps in the model", f.blank_pulse_cycles[PORT].size(), total));
+  uint64_t pulse = total ? f.blank_pulse_cycles[PORT][0] - start : 0;
+  bool before = false;
+  bool after = false;
+  for (int offset = -3; offset <= 1 && pulse; offset++) {
+    uint64_t at = uint64_t(int64_t(pulse) + offset);
+    uint32_t counted = run(1, at);
+    f.check.expect(f.read(PORT, BLANK_CAPS) == total, "BLANK_CAPS after a read differs from the model");
+    run(2, at);
+    uint32_t left = f.read(PORT, BLANK_CAPS);
+    f.check.expect(left + counted == total, format("BLANK_CAPS written at cycle %+d of the first pulse reads %u, "
+                                                   "expected %u", offset, left, total - counted));
+    before = before || counted == 0;
+    after = after || counted == 1;
+  }
+  f.check.expect(before && after, "the counting edge lies outside the window");
+  f.finish(results, "blank_caps_write_same_cycle");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  Fe fe;
+  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
+  Fe &fe = *new Fe;
   fe.bench.arm_watchdog(50'000'000);
   try {
     registers(fe, results);
@@ -1442,6 +1503,7 @@ int main(int argc, char **argv) {
     notch_bounded(fe, results, ToneCase::gone, "notch_tone_gone");
     notch_bounded(fe, results, ToneCase::fast, "notch_fast_step");
     blank_dme_poisson(fe, results);
+    blank_caps_write_same_cycle(fe, results);
     clean_switching(fe, results, false, "clean_switching");
     clean_switching(fe, results, true, "clean_switching_notches");
     clean_field_switching(fe, results);
