@@ -140,7 +140,8 @@ void cw_notch(FrontEndBench &f, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  FrontEndBench f;
+  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
+  FrontEndBench &f = *new FrontEndBench;
   f.env.bench.arm_watchdog(2000000);
   try {
     drn::Checker check;
