@@ -199,6 +199,107 @@ line reproduces its first chips and number of ones, that no initial state
 repeats, that the imbalance stays within 24, and that both feedback
 polynomials give the full period of 8,191.
 
+Coverage
+--------
+
+``make coverage`` builds every suite with Verilator's line coverage, which
+counts statement blocks and both sides of every branch, runs it and merges
+the counts of all suites with ``verilator_coverage``.
+``dv/scripts/coverage_summary.py`` then totals the points in ``rtl/``, line
+points and branch points apart, per file and over the design. A point of a
+module counts as hit when any instance of the module hit it. The target is
+90 % of the line points and 90 % of the branch points. The run fails when
+either total is below it, when a suite fails or writes no counts, or when an
+exclusion has no reason. Annotated sources with the count of every point are
+written to ``<build>/coverage/annotate``, and ``coverage_summary.py
+--uncovered`` lists every point that was never hit.
+
+``make coverage SUITES="fe snap"`` measures a subset. Its totals hold only
+the modules that the subset builds.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one to a line: a
+regular expression matched against ``path:line``, a tab and the reason.
+
+The counts are held in the verilated model and are written after the test's
+``main`` returns, so every test must keep its model alive until then. A model
+destroyed earlier leaves counts read from freed memory, which can show
+points as hit that never ran.
+
+Results
+~~~~~~~
+
+Per file, from ``make coverage SUITES="fe snap cgen top_fe"``, without
+exclusions. Points are line and branch points as Verilator counts them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Line points hit
+     - Branch points hit
+   * - ``rtl/cgen/drn_cgen.sv``
+     - 13 of 13 (100.0 %)
+     - 18 of 18 (100.0 %)
+   * - ``rtl/fe/drn_fe.sv``
+     - 64 of 65 (98.5 %)
+     - 41 of 42 (97.6 %)
+   * - ``rtl/fe/drn_fe_align.sv``
+     - 13 of 13 (100.0 %)
+     - 18 of 18 (100.0 %)
+   * - ``rtl/fe/drn_fe_blank.sv``
+     - 26 of 26 (100.0 %)
+     - 48 of 48 (100.0 %)
+   * - ``rtl/fe/drn_fe_dc.sv``
+     - 4 of 4 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``rtl/fe/drn_fe_notch.sv``
+     - 22 of 26 (84.6 %)
+     - 50 of 54 (92.6 %)
+   * - ``rtl/fe/drn_fe_snap.sv``
+     - 14 of 22 (63.6 %)
+     - 58 of 58 (100.0 %)
+   * - ``rtl/fe/drn_fe_stats.sv``
+     - 8 of 8 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - ``rtl/snap/drn_snap.sv``
+     - 41 of 44 (93.2 %)
+     - 60 of 60 (100.0 %)
+   * - ``rtl/snap/drn_snap_mem.sv``
+     - 1 of 1 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``rtl/snap/drn_snap_replay.sv``
+     - 9 of 9 (100.0 %)
+     - 12 of 12 (100.0 %)
+
+Points that are not hit fall into the following groups.
+
+* Verilator 5.052 never counts a branch of a function whose body is a
+  ``return`` statement, even when the branch is taken. This covers the clamps
+  of the requantizer (``drn_fe``) and of the notch (``drn_fe_notch``) and the
+  quadrant cases of the snapshot NCO table (``drn_fe_snap``). Whether the
+  tests reach these clamps is therefore not measured. A function that
+  assigns a result variable in each branch and returns it once is counted.
+* Constant functions that are evaluated only at elaboration
+  (``drn_mult``, the length table of ``drn_snap``).
+* The ``default`` item of a state case, which no legal state reaches
+  (``drn_snap``).
+
+Run time
+~~~~~~~~
+
+Every suite runs under the wall-clock limit it has in ``make test``, and
+coverage makes both the build and the run slower. On a host shared with
+other jobs, the coverage build of ``drn_top_small`` for ``top_fe`` took
+20 minutes, and the one coverage run of ``acq`` was stopped at the suite's
+limit of 1,800 s, so it wrote no counts. The long top-level suites
+(``top_e2e`` and the other suites that build ``drn_top_small`` or
+``drn_top_large`` and run for minutes) have not been run with coverage. A
+complete ``make coverage`` has therefore not been run, and the design-wide
+totals are not known. Because ``top_e2e`` alone runs for about 30 minutes
+without coverage (see the known issues chapter), a complete run cannot fit
+the half hour that CI aims at.
+
 Test plan
 ---------
 
@@ -869,6 +970,20 @@ acceptance and run without gaps.
        acceptance or one or two cycles after it turns a reusable request
        into a new capture. ``CAPTURES`` and ``REUSES`` against the model,
        ``REUSES`` after each of the last three cases.
+   * - ``if_write_capture_edges``
+     - Writes of the capture's own ``IF_WORD`` at the edges of a capture in
+       progress: while it waits for its first tick, in the tick of its
+       first sample, with its last sample, one and two cycles after it and
+       in the ``cap_done`` cycle. Each capture completes with ``reused`` = 0
+       and leaves the description invalid and the map cleared, and the next
+       two requests capture and reuse again.
+   * - ``counter_write_same_cycle``
+     - Writes of ``REUSES`` 1 to 3 cycles after acceptance of a reused
+       request and of ``CAPTURES`` 0 to 2 cycles before ``cap_done``. The
+       chapter does not give the cycle in which these events count, so a
+       read in the same cycle of a like event shows whether it has counted
+       yet, and the write must leave 1 exactly when the read did not. Both
+       counters must count inside the window.
 
 time
 ~~~~
