@@ -894,6 +894,13 @@ with the model.
        ``BLANK_EST``, ``BLANK_CAPS``, ``STAT_BLANK``, every pulse of every
        pair with a blanked sample within 1 us of its peak, and fewer than
        15 % of the samples blanked.
+   * - ``blank_caps_write_same_cycle``
+     - A jammer that reaches a cap of 64 on input 2, run once to find the
+       first ``evt_blank_cap`` pulse and then again with a read or a write
+       of ``BLANK_CAPS`` in each cycle from 3 before to 1 after it. The
+       chapter does not tie the count to a cycle of the pulse, so a write
+       must leave the model's total less what a read in the same cycle
+       returned, and the count must change inside the window.
    * - ``clean_switching``
      - ``CLEAN_CTRL`` written 14 times while samples with a tone and pulses
        flow, each write answered 3 to 7 cycles after a tick, so it applies
