@@ -274,8 +274,9 @@ exclusions. Points are line and branch points as Verilator counts them.
 
 Points that are not hit fall into the following groups.
 
-* Verilator 5.052 never counts a branch of a function whose body is a
-  ``return`` statement, even when the branch is taken. This covers the clamps
+* Verilator 5.052 never counts a branch or case item of a function whose
+  body is a ``return`` statement, even when it is taken (reproduced on a
+  small module outside the project). This covers the clamps
   of the requantizer (``drn_fe``) and of the notch (``drn_fe_notch``) and the
   quadrant cases of the snapshot NCO table (``drn_fe_snap``). Whether the
   tests reach these clamps is therefore not measured. A function that
