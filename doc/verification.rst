@@ -1163,14 +1163,13 @@ these runs closes with ``0 failed``.
      - 1
      - ``id_registers``
    * - ``fe``
-     - 21
-     - 3
-     - ``blank_dme_poisson``, ``clean_switching``,
-       ``clean_switching_notches``
+     - 29
+     - 0
+     -
    * - ``snap``
-     - 8
-     - 1
-     - ``if_write_rules``
+     - 11
+     - 0
+     -
 
 .. list-table:: Targets
    :header-rows: 1
