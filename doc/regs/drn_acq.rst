@@ -361,13 +361,13 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 31:0
      - RO
      - 0
-     - Capture count of the result, low word.
+     - Reference count of the result (its capture's start count minus one, as in the handover record), low word.
    * - 0x09C
      - RESULT_COUNT_HI
      - 31:0
      - RO
      - 0
-     - Capture count of the result, high word.
+     - Reference count of the result, high word.
    * - 0x0A0
      - RESULT_AGE
      - 31:0

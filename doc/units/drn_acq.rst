@@ -52,6 +52,11 @@ the re-search waits, with ``research_ready`` low in that cycle.
    * - Re-search whose generation differs from ``chan_gen`` when it reaches
        the head of the queue
      - Dropped without a search. ``DROPS.STALE`` counts it.
+   * - Re-search with a code length other than 10,230, when it leaves the
+       queue
+     - Ends as REJECTED without a code fill, a capture or a handover. The
+       result registers are written and ``evt_done`` pulses, with
+       ``RESULT.RESEARCH`` set and the channel in ``RESULT.CHANNEL``.
 
 A host request with handover is stamped with ``chan_gen[channel]`` in the
 cycle it is queued. A re-search keeps the generation that drn_trk gave it.
@@ -60,23 +65,31 @@ handover whose generation is no longer current. A channel's pending flag is
 set when its re-search is queued and cleared when that entry leaves the queue
 or is flushed.
 
-A re-search becomes a one-pass search on a fresh capture. The capture is
-centred on ``research.doppler``, and the pass is centred on ``centre_phase``
-propagated from ``phase_count`` to the new capture as described under
-Verification. It uses ``RESEARCH.NONCOH`` and the thresholds in
-``RESEARCH_THRESH`` (both taken when the re-search is queued), has no
-verification dwell and always hands over to its channel when its candidate
-passes.
+A re-search becomes a one-pass search on a fresh capture. The capture's
+``nco_offset`` is ``research.doppler`` without the half bin, so bin 0 is
+centred on the channel's own frequency, and the pass is centred on
+``centre_phase`` propagated from ``phase_count`` to the new capture as
+described under Verification. It uses ``RESEARCH.NONCOH`` and the thresholds
+in ``RESEARCH_THRESH`` (both taken when the re-search is queued), has no
+verification dwell, refines its peak by a quarter bin as a dwell does, and
+always hands over to its channel when its candidate passes.
+
+The code RAM holds exactly 10,230 chips. A host submit with another code
+length is refused, and a re-search with another length is rejected when it
+leaves the queue, because drn_trk can track shorter codes.
 
 Search sequence
 ---------------
 
-#. The request leaves the queue and the cycle counter starts.
+#. The request leaves the queue and the cycle counter starts. A re-search
+   whose code length is not 10,230 ends here as REJECTED, and its result is
+   written in the next cycle (``CYCLES`` = 1).
 #. drn_cgen is loaded with the request's code parameters and advanced one chip
    per cycle for 10,230 cycles while the chips are written to the code RAM,
    16 chips per word.
 #. A capture is requested (``cap_req``). The search waits for ``cap_done``
-   and keeps ``cap_rsp.start_count`` as the capture count S0.
+   and keeps ``cap_rsp.start_count`` minus one as the reference count C0
+   (see Passes).
 #. The passes run. Each pass asks drn_snap to replay from snapshot sample
    tau0 for N x 20,460 + L - 1 samples. The transform of a pass's last window
    overlaps the next pass's replay.
@@ -100,7 +113,7 @@ Search sequence
    * - Re-search
      - ``RESEARCH.NONCOH``
      - 1
-     - ``research.doppler`` + 21,866
+     - ``research.doppler``, without the half bin
    * - Verification
      - N, or ``EDGE.NONCOH`` for an edge candidate
      - 1
@@ -124,6 +137,18 @@ small build. A ranged search runs ``num_passes`` passes.
 Lane j of a pass tests the hypothesis that the code epoch (chip 0) falls on
 snapshot sample tau0 + j, modulo 20,460, so the phase it reports is
 (tau0 + j) mod 20,460.
+
+Phase p of a capture with start count S names input sample S + 3p + 1 as
+the first sample of the code's chip 0. drn_fe centres snapshot sample k on
+input sample S + 3k + ``SNAP_GROUP_DELAY`` (S + 3k + 2), so it stands for
+input samples S + 3k + 1 to S + 3k + 3, and chip 0 of lane p spans snapshot
+samples p and p + 1, which stand for input samples S + 3p + 1 to S + 3p + 6.
+Without noise, lane p gives the largest correlation when chip 0 starts on
+input sample S + 3p, S + 3p + 1 or S + 3p + 2, so the phase names the start to
+within one input sample either way, without bias. Every count that the unit
+reports or propagates is therefore the reference count C = S - 1 of its
+capture, and phase p of C names input sample C + 3p + ``SNAP_GROUP_DELAY``,
+the convention of the handover record.
 
 Lane correlators
 ----------------
@@ -201,7 +226,8 @@ of n. Bin b is the frequency index k = b for b < 16 and k = b - 32 for
 b >= 16.
 
 Bin k of a search capture is centred on F0 + (k + 1/2) x 625 Hz, because the
-capture NCO carries half a bin. Bin distances are taken modulo 32.
+capture NCO carries half a bin. Bin k of a re-search or a dwell is centred k x
+625 Hz from its capture's ``nco_offset``. Bin distances are taken modulo 32.
 
 Noncoherent accumulation
 ------------------------
@@ -271,17 +297,20 @@ A search pass passes when ``256 x peak > alpha x floor`` and
 unsigned Q8.8 values, and a pass with an empty list fails. The search keeps
 the passing pass with the largest peak, the earlier pass on a tie. Its
 candidate phase is (tau0 + a) mod 20,460 and its candidate frequency is
-F_k = F0 + 21,866 + k x 43,733, with k the signed bin of the peak.
+F_k = F_c + k x 43,733, with F_c the capture's ``nco_offset`` and k the
+signed bin of the peak. F_c is F0 + 21,866 on a search and
+``research.doppler`` on a re-search.
 
 Verification
 ------------
 
 A verification dwell tests one frequency F_v on a fresh capture whose
 ``nco_offset`` is F_v, so bin 0 of the dwell is centred on F_v. The candidate
-phase tau_c at the search capture count S0 is propagated to the dwell's
-capture count S1:
+phase tau_c at the reference count C0 of the search capture is propagated to
+the reference count C1 of the dwell's capture:
 
-#. dt = S1 - S0. A dwell with dt of 2^32 or more fails without a pass.
+#. dt = C1 - C0, which equals the difference of the two start counts. A dwell
+   with dt of 2^32 or more fails without a pass.
 #. R = (F x 853,079) >> 20, with F the frequency under test clamped to the
    24-bit signed range and an arithmetic shift.
 #. drift = (dt x R + 2^35) >> 36.
@@ -313,8 +342,11 @@ The refined frequency is F_v + k_v x 43,733 + q x 10,933, with k_v the signed
 bin of the box peak and q the refinement step (-1, 0 or +1).
 
 A re-search uses the same propagation with tau_c = ``centre_phase``,
-S0 = ``phase_count`` and F = ``research.doppler``, and S1 its own capture
-count. A re-search whose dt is 2^32 or more ends as REJECTED without a pass.
+C0 = ``phase_count`` and F = ``research.doppler``, and C1 the reference count
+of its own capture (its start count minus one). A re-search whose dt is 2^32
+or more ends as REJECTED without a pass. A passing re-search is refined by
+the same rule from the cells left and right of its peak, with F_v =
+``research.doppler`` and k_v the signed bin of the peak.
 
 Results and handover
 --------------------
@@ -340,8 +372,8 @@ Results and handover
      - A verification dwell passed.
    * - 4
      - REJECTED
-     - Every verification dwell failed, or a re-search was too old to
-       propagate.
+     - Every verification dwell failed, a re-search was too old to
+       propagate, or a re-search had a code length other than 10,230.
    * - 5
      - STALE
      - FOUND with handover, but the capture was older than ``MAX_AGE``.
@@ -364,13 +396,15 @@ The record holds:
    * - ``input_sel``, ``prn``, ``code``
      - from the request
    * - ``code_phase``
-     - phase of the reported cell. The code epoch falls on snapshot sample
-       ``code_phase`` of the capture, which is input sample
+     - phase of the reported cell. The code's chip 0 starts on input sample
        ``capture_count + 3 code_phase + SNAP_GROUP_DELAY`` modulo 61,380.
    * - ``doppler``
-     - refined frequency of the winning dwell, or F_k without a dwell
+     - refined frequency of the winning dwell or of a re-search, or F_k of a
+       search without a dwell
    * - ``capture_count``
-     - S1 of the winning dwell, or S0 without a dwell
+     - reference count C1 of the winning dwell's capture, or C0 of the
+       search capture without a dwell, one less than that capture's start
+       count
    * - ``age``
      - ``tick.count - capture_count``, with ``tick.count`` sampled three
        cycles before ``handover_valid`` rises, saturated to 32 bits
