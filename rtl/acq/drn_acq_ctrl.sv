@@ -107,18 +107,21 @@ module drn_acq_ctrl
 
   state_e state;
   // verilator lint_off UNUSEDSIGNAL
-  // a search uses only some fields of its request and of the chosen dwell
+  // a search uses only some fields of its request, the chosen dwell and the refined peak
   acq_job_t job_q;
   logic dwell_mode;
   logic dwell_index;
   logic dwell_count;
   dwell_t dwell[2];
   dwell_t chosen;
+  candidate_t refine_hit;
   // verilator lint_on UNUSEDSIGNAL
   candidate_t best;
   logic [31:0] best_freq;
   logic [COUNT_W-1:0] search_count;
   logic [COUNT_W-1:0] capture_count;
+  logic count_borrow;
+  logic count_fix;
   logic [3:0] noncoh;
   logic fresh;
   logic [31:0] nco;
@@ -246,10 +249,10 @@ module drn_acq_ctrl
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (refine_start),
-      .addr     (LANE_W'(dwell[dwell_index].hit.addr)),
-      .bin      (dwell[dwell_index].hit.bin),
-      .peak     (dwell[dwell_index].hit.peak),
-      .freq     (dwell[dwell_index].freq),
+      .addr     (LANE_W'(refine_hit.addr)),
+      .bin      (refine_hit.bin),
+      .peak     (refine_hit.peak),
+      .freq     (nco),
       .rd_valid (rd_valid),
       .rd_addr  (rd_addr),
       .rd_bin   (rd_bin),
@@ -310,6 +313,8 @@ module drn_acq_ctrl
       best_freq <= '0;
       search_count <= '0;
       capture_count <= '0;
+      count_borrow <= 1'b0;
+      count_fix <= 1'b0;
       noncoh <= '0;
       fresh <= 1'b0;
       nco <= '0;
@@ -378,6 +383,7 @@ module drn_acq_ctrl
           if (job_valid) begin
             job_q <= job;
             state <= S_FILL_START;
+            reused <= 1'b0;
             dwell_mode <= 1'b0;
             dwell_index <= 1'b0;
             dwell_count <= 1'b0;
@@ -389,7 +395,13 @@ module drn_acq_ctrl
             age <= '0;
             noncoh <= job.req.noncoh;
             fresh <= job.req.fresh || job.req.research;
-            nco <= job.req.nco_offset + HALF_BIN_WORD;
+            nco <= job.req.nco_offset + (job.req.research ? '0 : HALF_BIN_WORD);
+
+            // the code RAM holds 10230 chips, and drn_trk may track shorter codes
+            if (job.req.research && job.req.code.length != CHIP_W'(CODE_LENGTH)) begin
+              outcome <= OUTCOME_REJECTED;
+              state   <= S_DONE;
+            end
           end
         end
 
@@ -412,9 +424,11 @@ module drn_acq_ctrl
             if (abort_pending) begin
               state <= S_DRAIN;
             end else begin
-              capture_count <= cap_rsp.start_count;
+              // reference count S - 1, high word fixed in the next cycle
+              {count_borrow, capture_count[31:0]} <= {1'b0, cap_rsp.start_count[31:0]} - 33'd1;
+              capture_count[COUNT_W-1:32] <= cap_rsp.start_count[COUNT_W-1:32];
+              count_fix <= 1'b1;
               if (!dwell_mode) begin
-                search_count <= cap_rsp.start_count;
                 reused <= cap_rsp.reused;
               end
               if (dwell_mode || job_q.req.research) begin
@@ -451,11 +465,14 @@ module drn_acq_ctrl
           end
         end
 
-        // candidate frequency F_k = F0 + half bin + k x bin
+        // candidate frequency F_k = F_c + k x bin, refined at once on a re-search
         S_DECIDE: begin
+          search_count <= capture_count;
           if (!best.valid) begin
             outcome <= OUTCOME_NOT_FOUND;
             state   <= S_DONE;
+          end else if (job_q.req.research) begin
+            state <= S_REFINE;
           end else begin
             mul_a <= MUL_W'(signed'(best.bin));
             mul_b <= MUL_W'(BIN_WORD);
@@ -467,7 +484,7 @@ module drn_acq_ctrl
         S_FREQ: begin
           if (mul_wait == '0) begin
             best_freq <= nco + 32'(product);
-            if (job_q.req.verify && !job_q.req.research) begin
+            if (job_q.req.verify) begin
               dwell_mode <= 1'b1;
               dwell_index <= 1'b0;
               dwell_count <= best.bin == 5'd16 || best.bin == 5'd15;
@@ -499,7 +516,17 @@ module drn_acq_ctrl
         end
 
         S_REFINE: begin
-          if (refine_done) begin
+          if (refine_done && job_q.req.research) begin
+            chosen <= '{
+                pass: 1'b1,
+                freq: nco,
+                doppler: refine_doppler,
+                capture_count: capture_count,
+                hit: best
+            };
+            outcome <= OUTCOME_FOUND;
+            state <= S_AGE_LOW;
+          end else if (refine_done) begin
             dwell[dwell_index].doppler <= refine_doppler;
             dwell[dwell_index].capture_count <= capture_count;
             state <= S_CHOOSE;
@@ -583,6 +610,11 @@ module drn_acq_ctrl
         default: state <= S_IDLE;
       endcase
 
+      if (count_fix) begin
+        capture_count[COUNT_W-1:32] <= capture_count[COUNT_W-1:32] - 32'(count_borrow);
+        count_fix <= 1'b0;
+      end
+
       // a re-search is propagated from its own phase and frequency
       if (state == S_IDLE && job_valid) begin
         prop_freq  <= job.req.nco_offset;
@@ -604,8 +636,10 @@ module drn_acq_ctrl
   end
 
   assign job_pop = state == S_IDLE && job_valid;
-  assign refine_start = state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
-      !prop_too_old;
+  assign refine_start = (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
+                         !prop_too_old) ||
+      (state == S_DECIDE && best.valid && job_q.req.research);
+  assign refine_hit = job_q.req.research ? best : dwell[dwell_index].hit;
   assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&
       (dwell_mode || job_q.req.research);
   assign pass_start = (state == S_CAP_WAIT && cap_done && !abort_pending &&
@@ -709,6 +743,9 @@ module drn_acq_ctrl
   a_cap_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> state == S_CAP_WAIT)
   else $error("drn_acq_ctrl: capture done without a capture");
+  a_count_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_first |=> !count_fix)
+  else $error("drn_acq_ctrl: propagation read the reference count before its high word");
   // verilator lint_on SYNCASYNCNET
 `endif
 
