@@ -2644,6 +2644,13 @@ after 0 to 24 cycles.
        conversion rules of the tracking chapter, and the carrier is placed
        on the replica at that sample, because the 10 Hz PLL needs tens of
        milliseconds to pull in an arbitrary phase.
+   * - In ``top_sideband``, PRN 13 at +1,843.7 Hz with code Doppler, on
+       channel 17
+     - The satellite is removed after the release case and comes back as
+       soon as the channel has lost lock, at the same Doppler. Its channel's
+       re-search grid then has the satellite on the edge between bins -1
+       and 0 if the capture keeps the half-bin offset. ``FL_CONFIRM`` is set
+       to 0 before the removal.
 
 .. list-table:: ``top_trk``
    :header-rows: 1
@@ -2720,6 +2727,12 @@ after 0 to 24 cycles.
        follows the reported half-chip phase and the 1 Hz DLL does not pull
        it in within the run.
      - tracking after the re-search
+   * - ``research_start_on_truth``
+     - The re-search's phase is within half a half-chip (a quarter chip) of
+       the truth in the record's convention, and the prompt code phase of
+       channel 3's first entry after the handover start is within a quarter
+       chip of the truth.
+     - start placed by a re-search
 
 .. list-table:: ``top_sideband``
    :header-rows: 1
@@ -2754,6 +2767,35 @@ after 0 to 24 cycles.
        the 0.5 ms after it, and the loss and release interrupts reach
        ``irq``.
      - release with the attempts spent
+   * - ``old_doppler_loss``
+     - Channel 17 (PRN 13), in code and phase lock since its host start,
+       loses its satellite: inactive with the next generation, ``ATTEMPTS``
+       1, one more loss and no release.
+     - loss before a return at the old Doppler
+   * - ``old_doppler_handover``
+     - The re-search finds the returned satellite: FOUND with
+       ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
+       half-chips of the truth, capture after the loss, and a Doppler word
+       within a quarter bin (10,933, 156 Hz) of the satellite's. The
+       satellite sits where the channel's own frequency puts it, so the
+       error left is the loop's frequency error plus the grid's offset.
+     - re-search at the old Doppler
+   * - ``old_doppler_relock``
+     - The handover start makes channel 17 active with the generation two
+       above the one before the loss. Code lock within 5 ms and phase lock
+       within 3 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
+       armed start failed.
+     - lock again after a return at the old Doppler
+   * - ``old_doppler_start_on_truth``
+     - The re-search's phase within half a half-chip of the truth, and the
+       prompt code phase of the first entry after the start (entries every
+       15,345 samples from just after it) within a quarter chip of the
+       truth.
+     - start placed by a re-search at the old Doppler
+   * - ``old_doppler_carrier``
+     - At least four entries from phase lock on, each with its carrier word
+       within 25 Hz of +1,843.7 Hz.
+     - tracking at the old Doppler
 
 Top level front end
 -------------------
@@ -2936,6 +2978,13 @@ synthesizer and is the expected code error of the late channel.
        inside the verification capture. Channel 9 becomes active without an
        armed-start failure.
      - handover from the verification capture, backward step before it
+   * - ``search_phases_centred``
+     - The phases of the four found searches (PRNs 5, 11, 17 and 23, the
+       last from its verification capture) are each within half a half-chip
+       (a quarter chip) of the truth in the record's convention, and their
+       mean is within a quarter of a half-chip of it, so a cell placed half
+       a cell late fails.
+     - phase of host searches against the truth
    * - ``late_channel_locks``
      - Channel 9 reaches code and phase lock and keeps them 1 ms later,
        channel 14 keeps code lock, ``LOSSES`` stays 0.
@@ -2962,6 +3011,10 @@ synthesizer and is the expected code error of the late channel.
        each pulse lasts ``PPS_WIDTH`` cycles, and ``OFFSET`` equals the
        model's offset after all five adjustments.
      - PPS moved back by a step, second skipped by a step
+   * - ``late_start_on_truth``
+     - The prompt code phase of channel 9's first entry after its handover
+       start is within a quarter chip of the truth.
+     - start placed by a verified host search
 
 Limits of ``top_dr``
 ~~~~~~~~~~~~~~~~~~~~

@@ -59,6 +59,10 @@ constexpr double DOPPLER_TOLERANCE_HZ = 25.0;
 // placement that its record gives
 constexpr double PLACEMENT_TOLERANCE_CHIPS = 0.1;
 constexpr double HANDOVER_TOLERANCE_CHIPS = 0.5;
+// a whole cell holds the truth within a quarter chip when its phase follows the record's convention
+constexpr double CELL_TOLERANCE_HALF_CHIPS = 0.5;
+constexpr double BIAS_TOLERANCE_HALF_CHIPS = 0.25;
+constexpr double START_TOLERANCE_CHIPS = 0.25;
 constexpr uint32_t LOCK = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;
 
 // satellites of input 0: the host-started one, which is also searched first, and those of the later searches
@@ -116,6 +120,8 @@ struct DrBench {
   uint64_t host_lock = 0;
   uint64_t late_lock = 0;
   std::vector<Adjustment> adjustments;
+  // phase error of every found search in half-chips, by PRN
+  std::vector<std::pair<int, double>> phase_errors;
 
   DrBench() {
     env.bench.at_edge = [this] { edge(); };
@@ -207,6 +213,7 @@ struct DrBench {
   void expect_found(drn::Checker &check, const Search &s, const drn::Satellite &sat, const char *what) {
     double error = drn::wrap(double(s.phase) - truth_phase(sat, s.capture), HALF_CHIPS);
     std::printf("  phase error %.2f half-chips\n", error);
+    phase_errors.push_back({sat.code.prn, error});
     int bin = int(std::floor(sat.doppler_hz / 625.0));
     uint32_t word = HALF_BIN + uint32_t(bin) * BIN;
     check.expect(s.done, format("%s: no search-done interrupt", what));
@@ -410,6 +417,7 @@ void late_handover(DrBench &b, drn::Results &results) {
   env.progress("late search done");
 
   double error = drn::wrap(double(s.phase) - b.truth_phase(sat, s.capture), HALF_CHIPS);
+  b.phase_errors.push_back({sat.code.prn, error});
   int64_t doppler_error = int64_t(int32_t(s.doppler - drn::carrier_word(sat.doppler_hz)));
   std::printf("  phase error %.2f half-chips, doppler word error %lld\n", error, (long long)doppler_error);
   check.expect(s.done && DRN_ACQ_OUTCOME(s.result) == DRN_ACQ_OUTCOME_VERIFIED && (s.result & DRN_ACQ_RESULT_HANDED_OVER),
@@ -444,6 +452,22 @@ void late_handover(DrBench &b, drn::Results &results) {
   check.expect(env.read(DRN_TRK_BASE + DRN_TRK_HO_DISCARDED) == 0 && env.read(DRN_TRK_BASE + DRN_TRK_HO_TOO_OLD) == 0,
                "handover discarded");
   env.finish(check, results, "late_prn_verified_handover");
+}
+
+// the found searches against the synthesizer in the record's convention, each and on average
+void search_phases_centred(DrBench &b, drn::Results &results) {
+  drn::Checker check;
+  double sum = 0.0;
+  for (const auto &[prn, error] : b.phase_errors) {
+    sum += error;
+    check.expect(std::fabs(error) <= CELL_TOLERANCE_HALF_CHIPS,
+                 format("prn %d: phase %.2f half-chips from the truth", prn, error));
+  }
+  double mean = b.phase_errors.empty() ? 0.0 : sum / double(b.phase_errors.size());
+  std::printf("  mean phase error of %zu searches %.2f half-chips\n", b.phase_errors.size(), mean);
+  check.expect(b.phase_errors.size() == 4, format("%zu found searches, 4 expected", b.phase_errors.size()));
+  check.expect(std::fabs(mean) <= BIAS_TOLERANCE_HALF_CHIPS, format("mean phase error %.2f half-chips", mean));
+  b.env.finish(check, results, "search_phases_centred");
 }
 
 // steps while both channels track: on an epoch, one sample after one, one sample before one
@@ -608,6 +632,27 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
   env.finish(phase_check, results, "tracking_across_steps");
 }
 
+// the late channel's first entry after its handover start, against the synthesizer
+void late_start_phase(DrBench &b, drn::Results &results) {
+  drn::Checker check;
+  const auto &sat = b.sat(SAT_LATE);
+  bool found = false;
+  for (const auto &entry : b.entries()) {
+    if (entry.channel != LATE_CHANNEL) continue;
+    double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
+    double truth = std::fmod(drn::SignalSynth::code_phase(sat, double(entry.count) / FS), CODE_LENGTH);
+    double error = drn::wrap(prompt - truth, CODE_LENGTH);
+    std::printf("  first entry of channel %d at %llu: code %.3f chips from the truth\n", LATE_CHANNEL,
+                (unsigned long long)entry.count, error);
+    check.expect(std::fabs(error) <= START_TOLERANCE_CHIPS,
+                 format("first entry at %llu: code %.3f chips from the truth", (unsigned long long)entry.count, error));
+    found = true;
+    break;
+  }
+  check.expect(found, format("no entry of channel %d", LATE_CHANNEL));
+  b.env.finish(check, results, "late_start_on_truth");
+}
+
 void pps_moves(DrBench &b, drn::Results &results) {
   drn::Checker check;
   auto &env = b.env;
@@ -646,10 +691,12 @@ int main(int argc, char **argv) {
     reused_searches(b, results);
     stale_handover(b, results);
     late_handover(b, results);
+    search_phases_centred(b, results);
     steps_in_tracking(b);
     lock_after_steps(b, results);
     epochs_and_offsets(b, results);
     pps_moves(b, results);
+    late_start_phase(b, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   }

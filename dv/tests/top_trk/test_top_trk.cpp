@@ -43,6 +43,7 @@ constexpr int SLIP_CHANNEL = 8;
 constexpr int LOST_CHANNEL = 15;
 constexpr int SIDEBAND_CHANNEL = 6;
 constexpr int RELEASE_CHANNEL = 12;
+constexpr int OLD_DOPPLER_CHANNEL = 17;
 
 // a loss on the first update below 40 dB-Hz, from C/N0 estimated on single dumps
 constexpr uint32_t CL_THRESH = 160;
@@ -50,6 +51,13 @@ constexpr uint32_t CL_LIMIT = 1;
 constexpr uint32_t HO_MARGIN = 3069;
 constexpr uint32_t RESEARCH_ALPHA = 0x1400;
 constexpr uint32_t RESEARCH_BETA = 0x0180;
+
+// a satellite that returns at the frequency its channel held, between two bins of a half-bin grid
+constexpr int OLD_DOPPLER_SATELLITE = 2;
+constexpr double OLD_DOPPLER_HZ = 1843.7;
+constexpr uint32_t QUARTER_BIN = 10933;
+constexpr uint64_t OLD_DOPPLER_EPOCH_PERIOD = 15345;
+constexpr double START_TOLERANCE_CHIPS = 0.25;
 
 constexpr uint64_t MSG_BASE = 0x200000;
 constexpr int MSG_SIZE_LOG2 = 2;
@@ -594,6 +602,33 @@ void research_cases(TrackBench &b, drn::Results &results) {
     check.expect(before >= 4 && compared >= 4, format("%d and %d entries compared", before, compared));
     env.finish(check, results, "research_entries");
   }
+
+  // the record's phase and the first entry after the handover start against the synthesizer, in the record's
+  // convention, where a whole cell holds the truth within a quarter chip
+  {
+    drn::Checker check;
+    const auto &s = b.sat(returning);
+    const int gen = (returning_gen + 2) & 0xff;
+    double cell_error = -2.0 * placement;
+    std::printf("  re-search phase %.2f half-chips from the truth\n", cell_error);
+    check.expect(std::fabs(cell_error) <= 0.5, format("phase %u, %.2f half-chips from the truth", phase, cell_error));
+    bool found = false;
+    for (const auto &entry : b.meas_entries()) {
+      if (entry.channel != RETURN_CHANNEL || entry.gen != gen) continue;
+      double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
+      double truth = std::fmod(drn::SignalSynth::code_phase(s, double(entry.count) / SAMPLE_RATE), CODE_LENGTH);
+      double error = drn::wrap(prompt - truth, CODE_LENGTH);
+      std::printf("  first entry after the handover start at %llu: code %.3f chips from the truth\n",
+                  (unsigned long long)entry.count, error);
+      check.expect(entry.count >= start && std::fabs(error) <= 0.25,
+                   format("first entry at %llu (start %llu): code %.3f chips from the truth",
+                          (unsigned long long)entry.count, (unsigned long long)start, error));
+      found = true;
+      break;
+    }
+    check.expect(found, format("no entry of channel %d after the handover", RETURN_CHANNEL));
+    env.finish(check, results, "research_start_on_truth");
+  }
 }
 
 // channel 12 loses its satellite, which comes back for the re-search only, so the handover start loses lock
@@ -642,6 +677,156 @@ struct ReleaseCase {
   }
 };
 
+// channel 17 tracks from the start and loses its satellite after the release case. The satellite comes back at
+// once at its old Doppler, on the edge between two bins of a re-search grid that carries the half-bin offset.
+void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
+  auto &env = b.env;
+  auto &s = b.sat(OLD_DOPPLER_SATELLITE);
+  const int channel = OLD_DOPPLER_CHANNEL;
+  const uint32_t searches = env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES);
+  const uint32_t losses = env.read(DRN_TRK_BASE + DRN_TRK_LOSSES);
+  const uint32_t releases = env.read(DRN_TRK_BASE + DRN_TRK_RELEASES);
+  uint64_t loss = 0;
+
+  {
+    drn::Checker check;
+    uint32_t status = env.chan_status(channel);
+    check.expect((status & DRN_TRK_CHAN_ACTIVE) && (status & LOCKED) == LOCKED && int(DRN_TRK_CHAN_GEN(status)) == gen,
+                 format("status %08x before the removal", status));
+    env.write(DRN_TRK_BASE + DRN_TRK_FL_CONFIRM, 0);
+    uint64_t removed = env.count();
+    s.cn0_dbhz = ABSENT_DBHZ;
+    bool lost = b.run_until([&] { return !(env.chan_status(channel) & DRN_TRK_CHAN_ACTIVE); }, 3 * drn::CYCLES_PER_MS);
+    loss = env.count();
+    env.bench.step(200);
+    s.cn0_dbhz = CN0_DBHZ;
+    status = env.chan_status(channel);
+    std::printf("  channel %d lost %.1f updates after the removal, status %08x\n", channel,
+                double(loss - removed) / double(CODE_PERIOD), status);
+    check.expect(lost, "no loss of lock within 3 ms");
+    check.expect(int(DRN_TRK_CHAN_GEN(status)) == ((gen + 1) & 0xff) && !(status & LOCKED) &&
+                     DRN_TRK_STATUS_ATTEMPTS(status) == 1,
+                 format("status %08x after the loss, generation %d before", status, gen));
+    check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == losses + 1 &&
+                     env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == releases,
+                 "one more loss and no release expected");
+    env.finish(check, results, "old_doppler_loss");
+  }
+
+  uint32_t phase = 0;
+  uint64_t capture = 0, start = 0;
+  {
+    drn::Checker check;
+    bool done = b.run_until([&] { return env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES) > searches; },
+                            5 * drn::CYCLES_PER_MS);
+    env.progress("re-search at the old Doppler done");
+    uint32_t result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
+    phase = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_PHASE) & 0x7fff;
+    uint32_t doppler = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_DOPPLER);
+    capture = uint64_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_HI)) << 32 |
+              env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_LO);
+    uint64_t age = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_AGE);
+
+    // carrier placed on the replica at the start sample, and epochs from just after it
+    start = handover_start(capture, phase, doppler, capture + age);
+    bool ambiguous = handover_start(capture, phase, doppler, capture + age + 16) != start;
+    s.carrier_phase_cycles = 1.0 / 32.0 - s.doppler_hz * double(start) / SAMPLE_RATE;
+    b.epochs(std::max(start + 600, env.count() + 1000), OLD_DOPPLER_EPOCH_PERIOD);
+
+    double truth = capture_phase(s, capture);
+    double error = drn::wrap(double(phase) - truth, 2 * CODE_LENGTH);
+    int64_t doppler_error = int64_t(int32_t(doppler - drn::carrier_word(OLD_DOPPLER_HZ)));
+    std::printf("  re-search: result %08x phase %u (truth %.1f) doppler %u, %.1f Hz from the satellite, capture %llu "
+                "age %llu, start expected at %llu\n",
+                result, phase, truth, doppler, double(doppler_error) * NCO_HZ, (unsigned long long)capture,
+                (unsigned long long)age, (unsigned long long)start);
+    check.expect(done, "no search finished within 5 ms of the loss");
+    check.expect(DRN_ACQ_OUTCOME(result) == DRN_ACQ_OUTCOME_FOUND && (result & DRN_ACQ_RESULT_HANDED_OVER) &&
+                     (result & DRN_ACQ_RESULT_RESEARCH),
+                 format("result %08x, FOUND, HANDED_OVER and RESEARCH expected", result));
+    check.expect(DRN_ACQ_RESULT_PRN(result) == uint32_t(s.code.prn) && DRN_ACQ_RESULT_CHANNEL(result) == uint32_t(channel),
+                 format("result prn %u channel %u", DRN_ACQ_RESULT_PRN(result), DRN_ACQ_RESULT_CHANNEL(result)));
+    check.expect(std::fabs(error) <= 2, format("phase %u, %.1f half-chips from the truth", phase, error));
+    check.expect(std::llabs(doppler_error) <= QUARTER_BIN,
+                 format("doppler word %u, %.1f Hz from the satellite's %.1f Hz", doppler, double(doppler_error) * NCO_HZ,
+                        OLD_DOPPLER_HZ));
+    check.expect(capture > loss && capture < loss + 2 * drn::SAMPLES_PER_MS,
+                 format("capture %llu, loss at %llu", (unsigned long long)capture, (unsigned long long)loss));
+    check.expect(!ambiguous, "the start sample depends on the conversion's latch");
+    env.finish(check, results, "old_doppler_handover");
+  }
+
+  uint64_t locked_at = 0;
+  {
+    drn::Checker check;
+    const uint32_t restarted = uint32_t(gen + 2) & 0xff;
+    bool active = b.run_until(
+        [&] {
+          uint32_t status = env.chan_status(channel);
+          return (status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_CHAN_GEN(status) == restarted;
+        },
+        2 * drn::CYCLES_PER_MS);
+    bool code_lock =
+        active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, 5 * drn::CYCLES_PER_MS);
+    bool locked = code_lock && b.run_until([&] { return (env.chan_status(channel) & LOCKED) == LOCKED; },
+                                           3 * drn::CYCLES_PER_MS);
+    locked_at = locked ? env.count() : 0;
+    env.progress("lock after the handover at the old Doppler");
+    uint32_t status = env.chan_status(channel);
+    check.expect(active && code_lock, format("status %08x after the handover", status));
+    check.expect(locked && DRN_TRK_STATUS_ATTEMPTS(status) == 0,
+                 format("status %08x, phase lock and the attempt count cleared expected", status));
+    check.expect(env.read(DRN_TRK_BASE + DRN_TRK_HO_DISCARDED) == 0 && env.read(DRN_TRK_BASE + DRN_TRK_HO_TOO_OLD) == 0,
+                 "handover discarded");
+    check.expect(!(b.raw() & (1u << DRN_IRQ_START_FAIL)), "armed start failed");
+    env.finish(check, results, "old_doppler_relock");
+  }
+
+  env.run_ms(1.25);
+  env.write(DRN_TIME_BASE + DRN_TIME_EPOCH_CTRL, 0);
+  std::vector<MeasEntry> entries;
+  for (const auto &entry : b.meas_entries())
+    if (entry.channel == channel && entry.gen == ((gen + 2) & 0xff)) entries.push_back(entry);
+  auto code_error = [&](const MeasEntry &entry) {
+    double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
+    double truth = std::fmod(drn::SignalSynth::code_phase(s, double(entry.count) / SAMPLE_RATE), CODE_LENGTH);
+    return drn::wrap(prompt - truth, CODE_LENGTH);
+  };
+
+  // the record's phase and the first entry after the start, in the record's convention
+  {
+    drn::Checker check;
+    double cell_error = drn::wrap(double(phase) - capture_phase(s, capture), 2 * CODE_LENGTH);
+    check.expect(std::fabs(cell_error) <= 0.5, format("phase %u, %.2f half-chips from the truth", phase, cell_error));
+    if (check.expect(!entries.empty(), format("no entry of channel %d after the handover", channel))) {
+      double error = code_error(entries.front());
+      std::printf("  first entry after the start at %llu: code %.3f chips from the truth\n",
+                  (unsigned long long)entries.front().count, error);
+      check.expect(entries.front().count >= start && std::fabs(error) <= START_TOLERANCE_CHIPS,
+                   format("first entry at %llu (start %llu): code %.3f chips from the truth",
+                          (unsigned long long)entries.front().count, (unsigned long long)start, error));
+    }
+    env.finish(check, results, "old_doppler_start_on_truth");
+  }
+
+  // carrier words from phase lock on
+  {
+    drn::Checker check;
+    int compared = 0;
+    for (const auto &entry : entries) {
+      if (!locked_at || entry.count < locked_at) continue;
+      double error = entry.word_hz() - OLD_DOPPLER_HZ;
+      check.expect(std::fabs(error) <= 25, format("epoch %llu: carrier off by %.1f Hz", (unsigned long long)entry.count,
+                                                  error));
+      compared++;
+    }
+    std::printf("  channel %d: %zu entries after the handover, %d after phase lock\n", channel, entries.size(),
+                compared);
+    check.expect(compared >= 4, format("%d entries after phase lock", compared));
+    env.finish(check, results, "old_doppler_carrier");
+  }
+}
+
 // a channel started 500 Hz below its satellite on a whole 1 ms code, where the Costas loop holds the sideband
 void sideband_cases(TrackBench &b, drn::Results &results) {
   auto &env = b.env;
@@ -657,6 +842,10 @@ void sideband_cases(TrackBench &b, drn::Results &results) {
   ReleaseCase release;
   b.start(RELEASE_CHANNEL, b.sat(release.satellite), check);
   release.gen = int(DRN_TRK_CHAN_GEN(env.chan_status(RELEASE_CHANNEL)));
+  auto &returning = b.sat(OLD_DOPPLER_SATELLITE);
+  auto returning_start = b.start(OLD_DOPPLER_CHANNEL, returning, check);
+  returning.carrier_phase_cycles = 1.0 / 32.0 - returning.doppler_hz * double(returning_start.start) / SAMPLE_RATE;
+  int returning_gen = int(DRN_TRK_CHAN_GEN(env.chan_status(OLD_DOPPLER_CHANNEL)));
   const uint64_t period = CODE_PERIOD;
   const uint64_t first = started.start + SPACING + period / 2;
   b.epochs(first, period);
@@ -737,6 +926,8 @@ void sideband_cases(TrackBench &b, drn::Results &results) {
   env.irq_path(bound, DRN_IRQ_LOCK_LOST);
   env.irq_path(bound, DRN_IRQ_CHAN_RELEASED);
   env.finish(bound, results, "research_release");
+
+  old_doppler_cases(b, results, returning_gen);
 }
 
 }  // namespace
@@ -747,7 +938,7 @@ int main(int argc, char **argv) {
   drn::Results results;
   TrackBench b;
   auto &env = b.env;
-  env.bench.arm_watchdog(8500000);
+  env.bench.arm_watchdog(sideband ? 15000000 : 8500000);
 
   if (sideband) {
     // a whole 10,230-chip code, 1 ms updates, the carrier placed so that the sideband's prompt sits on the I axis
@@ -755,6 +946,10 @@ int main(int argc, char **argv) {
     s.carrier_phase_cycles = 1.0 / 32.0 - 0.25;
     env.synths[0].satellites.push_back(s);
     env.synths[0].satellites.push_back(satellite(b, 9, CODE_LENGTH, 9002.4, b.rng));
+    drn::Satellite returning = satellite(b, 13, CODE_LENGTH, 8801.9, b.rng);
+    returning.doppler_hz = OLD_DOPPLER_HZ;
+    returning.code_doppler = true;
+    env.synths[0].satellites.push_back(returning);
   } else {
     // code epochs 0.10 ms and 0.12 ms after sample 0, so that the first starts come early
     env.synths[0].satellites.push_back(satellite(b, 3, CODE_LENGTH, 9207.3, b.rng));
