@@ -552,7 +552,7 @@ uint64_t AcqTrial::next_capture(int noncoh) {
 double acq_true_phase(const AcqSignal &signal, uint64_t start_count) {
   double chip_rate = CHIP_RATE * (1 + signal.doppler_hz / CARRIER_HZ);
   double length = double(signal.code.length);
-  double first = double(start_count + ACQ_SNAP_GROUP_DELAY);
+  double first = double(int64_t(start_count) + ACQ_EPOCH_OFFSET);
   double chip = signal.chip_at_zero + chip_rate * first / INPUT_RATE;
   double to_epoch = std::fmod(length - std::fmod(chip, length), length);
   double samples = to_epoch * INPUT_RATE / chip_rate;

@@ -21,6 +21,8 @@ constexpr uint32_t ACQ_BIN_WORD = 43733;
 constexpr uint32_t ACQ_HALF_BIN_WORD = 21866;
 constexpr uint32_t ACQ_QUARTER_BIN_WORD = 10933;
 constexpr uint64_t ACQ_SNAP_GROUP_DELAY = 2;
+// a record's code epoch is input sample capture_count + 3 code_phase + ACQ_EPOCH_OFFSET
+constexpr int64_t ACQ_EPOCH_OFFSET = int64_t(ACQ_SNAP_GROUP_DELAY);
 
 enum AcqOutcome { ACQ_NONE = 0, ACQ_NOT_FOUND, ACQ_FOUND, ACQ_VERIFIED, ACQ_REJECTED, ACQ_STALE, ACQ_ABORTED };
 
@@ -230,5 +232,10 @@ class AcqTrial {
 
 // true half-chip phase of the code epoch on the snapshot of a capture at start_count, 0 to 20,459.99
 double acq_true_phase(const AcqSignal &signal, uint64_t start_count);
+
+// input sample at which a record's code epoch falls
+inline int64_t acq_epoch_sample(uint64_t capture_count, int code_phase) {
+  return int64_t(capture_count) + 3 * int64_t(code_phase) + ACQ_EPOCH_OFFSET;
+}
 
 }  // namespace drn

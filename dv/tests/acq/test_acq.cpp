@@ -696,6 +696,120 @@ void stale_capture(Acq &a, drn::Results &results) {
   a.env.signals[0].others.clear();
 }
 
+
+// chip 0 of every satellite placed at a chosen input sample, with its fractional offset within the cell
+struct PhaseCase {
+  int prn = 0;
+  int phase = 0;
+  double offset = 0.0;
+  double doppler = 0.0;
+  drn::Satellite satellite;
+};
+
+drn::Satellite place_epoch(const drn::CodeParams &code, double cn0, double doppler, double epoch_sample) {
+  drn::Satellite sat;
+  sat.code = code;
+  sat.cn0_dbhz = cn0;
+  sat.doppler_hz = doppler;
+  double rate = drn::SignalSynth::CHIP_RATE * (1.0 + doppler / drn::SignalSynth::CARRIER_HZ);
+  double chips = std::fmod(rate * epoch_sample / drn::SignalSynth::SAMPLE_RATE, double(code.length));
+  sat.code_phase_chips = double(code.length) - chips;
+  sat.carrier_phase_cycles = std::fmod(epoch_sample * 1e-3, 1.0);
+  return sat;
+}
+
+// error of a record against the satellite in half-chips, positive when the record is late
+double epoch_error(const drn::Satellite &sat, uint64_t capture_count, int code_phase) {
+  double sample = double(drn::acq_epoch_sample(capture_count, code_phase));
+  double chips = drn::SignalSynth::code_phase(sat, sample / drn::SignalSynth::SAMPLE_RATE);
+  return 2.0 * std::remainder(chips, double(sat.code.length));
+}
+
+// handover phases against the truth: eight offsets over one half-chip on each of two snapshots, so the searches
+// of one snapshot reuse its capture
+void phase_accuracy(Acq &a, drn::Results &results) {
+  const int offsets = 8;
+  std::vector<double> errors;
+  for (int set = 0; set < 2; set++) {
+    const int noncoh = set == 0 ? 1 : 2;
+    const uint64_t start = a.env.count + 20000;
+    std::vector<PhaseCase> cases(offsets);
+    for (int i = 0; i < offsets; i++) {
+      auto &c = cases[i];
+      c.prn = 41 + 8 * set + i;
+      c.phase = 700 + 2540 * i + 1210 * set;
+      c.offset = 0.1 + 3.0 * double((i * 3 + set) % offsets) / offsets;
+      c.doppler = -5600.0 + 1600.0 * i + 97.0 + 290.0 * set;
+      double epoch = double(start) + 3.0 * c.phase + c.offset;
+      c.satellite = place_epoch(a.code(c.prn), 50.0, c.doppler, epoch);
+      c.satellite.symbols.resize(20);
+      for (size_t k = 0; k < c.satellite.symbols.size(); k++) c.satellite.symbols[k] = uint8_t((k * 7 + i) % 3 == 0);
+    }
+    auto &source = a.env.signals[0];
+    source.present = false;
+    source.noise_seed = 700 + set;
+    source.others.clear();
+    for (const auto &c : cases) source.others.push_back(c.satellite);
+    a.env.plan_start = [start](int) { return start; };
+
+    for (int i = 0; i < offsets; i++) {
+      const auto &c = cases[i];
+      drn::Checker check;
+      Search s = a.search(c.prn, noncoh, (c.phase - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES, 1);
+      s.request.fresh = i == 0;
+      s.request.verify = set == 1 && i == offsets - 1;
+      s.request.handover = true;
+      s.request.channel = 9;
+      s.request.gen = a.gens[9];
+      drn::AcqResult model;
+      Seen seen;
+      if (run_search(a, s, check, model, seen)) {
+        if (i == 0) a.env.plan_start = nullptr;
+        check.expect(a.env.plan_missed == 0, "planned capture count already passed");
+        check.expect(i == 0 || model.reused || s.request.verify, "search did not reuse the capture");
+        bool found = seen.outcome() == (s.request.verify ? drn::ACQ_VERIFIED : drn::ACQ_FOUND);
+        check.expect(found && a.env.handovers.size() == 1,
+                     format("outcome %d, %zu handovers", seen.outcome(), a.env.handovers.size()));
+        if (found && a.env.handovers.size() == 1) {
+          const auto &h = acq::handover_layout();
+          int phase = int(h.get(a.env.handovers[0], "code_phase"));
+          uint64_t count = h.get(a.env.handovers[0], "capture_count");
+          double error = epoch_error(c.satellite, count, phase);
+          double hz = word_hz(uint32_t(h.get(a.env.handovers[0], "doppler"))) - c.doppler;
+          errors.push_back(error);
+          std::printf("  phase %d set %d offset %.3f samples: record %d at %llu, error %+.3f half-chips, "
+                      "frequency error %+.1f Hz\n",
+                      c.phase, set, c.offset, phase, (unsigned long long)count, error, hz);
+          check.expect(std::fabs(error) <= 1.0, format("record %.3f half-chips from the truth", error));
+        }
+      }
+      a.env.plan_start = nullptr;
+      results.check(format("phase_search_%d", offsets * set + i), check.ok(), check.why());
+    }
+  }
+  a.env.signals[0].others.clear();
+
+  // the record names the nearest cell, so no error exceeds half a cell plus half an input sample
+  drn::Checker check;
+  double sum = 0.0;
+  double squares = 0.0;
+  double worst = 0.0;
+  for (double e : errors) {
+    sum += e;
+    squares += e * e;
+    worst = std::max(worst, std::fabs(e));
+  }
+  size_t n = errors.size();
+  double mean = n ? sum / double(n) : 0.0;
+  double spread = n > 1 ? std::sqrt(std::max(0.0, (squares - double(n) * mean * mean) / double(n - 1))) : 0.0;
+  std::printf("  phase error over %zu records: mean %+.3f, standard deviation %.3f, largest %.3f half-chips\n", n,
+              mean, spread, worst);
+  check.expect(n == size_t(2 * offsets), format("%zu of %d records", n, 2 * offsets));
+  check.expect(std::fabs(mean) <= 0.25, format("mean error %+.3f half-chips", mean));
+  check.expect(worst <= 2.0 / 3.0, format("largest error %.3f half-chips", worst));
+  results.check("phase_bias", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -735,6 +849,7 @@ int main(int argc, char **argv) {
     if (want("research")) research(a, results);
     if (want("stale")) stale_capture(a, results);
     if (want("reset")) reset_mid_search(a, results);
+    if (want("phase")) phase_accuracy(a, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
