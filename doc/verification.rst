@@ -1782,6 +1782,30 @@ The suite runs for about 10 minutes of processor time after a build of about
        (``DROPS.STALE``). A second re-search for a channel with one pending
        is dropped (``DROPS.DUPLICATE``), and the pending one runs after the
        host search.
+   * - ``research_centre_on_bin``, ``research_centre_quarter``
+     - Re-searches with ``RESEARCH.NONCOH`` at 2 for a 47 dB-Hz satellite
+       at the channel's own frequency (2,210 Hz) and a quarter bin above it
+       (2,366.25 Hz). FOUND, result against the model, handover frequency
+       within 125 Hz of the satellite and phase within 2 half-chips.
+   * - ``research_length_2046``, ``research_length_10231``
+     - Re-searches of a 2,046-chip and a 10,231-chip code for one channel,
+       the second sent after the first has ended. Each ends REJECTED with
+       ``RESULT.RESEARCH`` and the channel, ``CYCLES`` of 1, ``SEARCHES``
+       counted, no capture, replay or handover, nothing in ``DROPS``, no
+       assertion, and the model's result.
+   * - ``phase_search_0`` to ``phase_search_15``
+     - Searches for 50 dB-Hz satellites whose chip 0 starts 0.1 to 2.91
+       input samples into a cell, 16 offsets 0.1875 samples apart, at
+       phases from 700 to 19,690 and Doppler from -5,503 to +5,877 Hz.
+       Eight satellites share each of two captures (N = 1 and N = 2) whose
+       start count the testbench sets, and the searches after the first on
+       each capture reuse it. The last search is verified, so its record
+       comes from the dwell's capture. Each search is FOUND or VERIFIED
+       with a handover, matches the model, and its record names an input
+       sample within 2 samples of the first sample of chip 0.
+   * - ``phase_bias``
+     - The mean error of the 16 records of ``phase_search_*`` against the
+       first sample of chip 0 is at most 0.1 half-chip either way.
    * - ``old_capture_stale``, ``old_capture_verified``
      - With ``MAX_AGE`` at 100,000 samples, a PRN found on a reused capture
        older than that ends STALE without a handover, and with verification

@@ -108,6 +108,15 @@ uint64_t mix64(uint64_t x) {
   return x ^ (x >> 31);
 }
 
+// quarter-bin step from the cells left and right of a peak, at its address
+int refine_step(const AcqPass &pass, const AcqCell &peak) {
+  uint32_t left = pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin - 1) & 31)];
+  uint32_t right = pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin + 1) & 31)];
+  if (right > left && 32ull * right > 11ull * peak.value) return 1;
+  if (left > right && 32ull * left > 11ull * peak.value) return -1;
+  return 0;
+}
+
 }  // namespace
 
 int acq_bin_index(int bin) { return bin < 16 ? bin : bin - 32; }
@@ -328,12 +337,19 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   const int lanes = settings.lanes;
   AcqResult result;
 
+  if (request.research && request.code_length != ACQ_CODE_LENGTH) {
+    result.outcome = ACQ_REJECTED;
+    return result;
+  }
+
+  // a re-search centres bin 0 on the channel's frequency and counts from the reference count start - 1
   if (request.research) {
-    AcqCapture fresh = capture(request.nco_offset + ACQ_HALF_BIN_WORD, request.noncoh, true);
+    AcqCapture fresh = capture(request.nco_offset, request.noncoh, true);
     result.reused = fresh.reused;
     result.search_count = fresh.start_count;
     bool ok = false;
-    int centre = acq_propagate(request.centre_phase, request.phase_count, fresh.start_count, request.nco_offset, &ok);
+    int centre =
+        acq_propagate(request.centre_phase, request.phase_count, fresh.start_count - 1, request.nco_offset, &ok);
     if (!ok) {
       result.outcome = ACQ_REJECTED;
       return result;
@@ -349,13 +365,12 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.candidate_pass = 0;
       result.candidate_phase = (tau0 + pass.peak.address) % ACQ_PHASES;
       result.candidate_bin = pass.peak.bin;
-      result.candidate_frequency =
-          request.nco_offset + ACQ_HALF_BIN_WORD + uint32_t(acq_bin_index(pass.peak.bin)) * ACQ_BIN_WORD;
+      result.candidate_frequency = request.nco_offset + uint32_t(acq_bin_index(pass.peak.bin)) * ACQ_BIN_WORD;
       result.outcome = ACQ_FOUND;
       result.handover = true;
       result.code_phase = result.candidate_phase;
-      result.doppler = result.candidate_frequency;
-      result.capture_count = fresh.start_count;
+      result.doppler = result.candidate_frequency + uint32_t(refine_step(pass, pass.peak)) * ACQ_QUARTER_BIN_WORD;
+      result.capture_count = fresh.start_count - 1;
       result.peak = pass.peak.value;
       result.second = pass.second;
       result.floor = pass.floor;
@@ -399,11 +414,11 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   if (!request.verify) {
     result.code_phase = result.candidate_phase;
     result.doppler = result.candidate_frequency;
-    result.capture_count = search.start_count;
+    result.capture_count = search.start_count - 1;
     result.peak = best.peak.value;
     result.second = best.second;
     result.floor = best.floor;
-    uint64_t age = options.age ? options.age(search.start_count) : 0;
+    uint64_t age = options.age ? options.age(result.capture_count) : 0;
     if (request.handover && age > settings.max_age) {
       result.outcome = ACQ_STALE;
     } else {
@@ -425,8 +440,8 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
     AcqDwell dwell;
     dwell.frequency = frequencies[index];
     AcqCapture fresh = capture(dwell.frequency, noncoh, true);
-    dwell.capture_count = fresh.start_count;
-    dwell.centre = acq_propagate(result.candidate_phase, search.start_count, fresh.start_count, dwell.frequency,
+    dwell.capture_count = fresh.start_count - 1;
+    dwell.centre = acq_propagate(result.candidate_phase, search.start_count - 1, dwell.capture_count, dwell.frequency,
                                  &dwell.propagated);
     if (dwell.propagated) {
       int tau0 = (dwell.centre - lanes / 2 + ACQ_PHASES) % ACQ_PHASES;
@@ -435,11 +450,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       const AcqCell &box = dwell.pass.box;
       dwell.passed = box.valid && 256ull * box.value > uint64_t(alpha) * dwell.pass.floor;
       if (box.valid) {
-        uint32_t peak = box.value;
-        uint32_t left = dwell.pass.cells[size_t(box.address) * ACQ_BINS + ((box.bin - 1) & 31)];
-        uint32_t right = dwell.pass.cells[size_t(box.address) * ACQ_BINS + ((box.bin + 1) & 31)];
-        if (right > left && 32ull * right > 11ull * peak) dwell.step = 1;
-        if (left > right && 32ull * left > 11ull * peak) dwell.step = -1;
+        dwell.step = refine_step(dwell.pass, box);
         dwell.refined = dwell.frequency + uint32_t(acq_bin_index(box.bin)) * ACQ_BIN_WORD +
                         uint32_t(dwell.step) * ACQ_QUARTER_BIN_WORD;
       }
@@ -549,10 +560,10 @@ uint64_t AcqTrial::next_capture(int noncoh) {
   return start;
 }
 
-double acq_true_phase(const AcqSignal &signal, uint64_t start_count) {
+double acq_true_phase(const AcqSignal &signal, uint64_t reference_count) {
   double chip_rate = CHIP_RATE * (1 + signal.doppler_hz / CARRIER_HZ);
   double length = double(signal.code.length);
-  double first = double(int64_t(start_count) + ACQ_EPOCH_OFFSET);
+  double first = double(int64_t(reference_count) + ACQ_EPOCH_OFFSET);
   double chip = signal.chip_at_zero + chip_rate * first / INPUT_RATE;
   double to_epoch = std::fmod(length - std::fmod(chip, length), length);
   double samples = to_epoch * INPUT_RATE / chip_rate;

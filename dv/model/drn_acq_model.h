@@ -21,7 +21,9 @@ constexpr uint32_t ACQ_BIN_WORD = 43733;
 constexpr uint32_t ACQ_HALF_BIN_WORD = 21866;
 constexpr uint32_t ACQ_QUARTER_BIN_WORD = 10933;
 constexpr uint64_t ACQ_SNAP_GROUP_DELAY = 2;
-// a record's code epoch is input sample capture_count + 3 code_phase + ACQ_EPOCH_OFFSET
+constexpr int ACQ_CODE_LENGTH = 10230;
+// a record's chip 0 starts on input sample capture_count + 3 code_phase + ACQ_EPOCH_OFFSET, where capture_count is
+// the reference count, one less than the capture's start count
 constexpr int64_t ACQ_EPOCH_OFFSET = int64_t(ACQ_SNAP_GROUP_DELAY);
 
 enum AcqOutcome { ACQ_NONE = 0, ACQ_NOT_FOUND, ACQ_FOUND, ACQ_VERIFIED, ACQ_REJECTED, ACQ_STALE, ACQ_ABORTED };
@@ -107,6 +109,7 @@ struct AcqRequest {
   int input = 0;
   int prn = 1;
   std::vector<uint8_t> chips;
+  int code_length = ACQ_CODE_LENGTH;
   bool full = false;
   int start_phase = 0;
   int num_passes = 1;
@@ -230,8 +233,8 @@ class AcqTrial {
   uint64_t next_start_ = 0;
 };
 
-// true half-chip phase of the code epoch on the snapshot of a capture at start_count, 0 to 20,459.99
-double acq_true_phase(const AcqSignal &signal, uint64_t start_count);
+// true phase in half-chips, 0 to 20,459.99, that a record with this reference count would give the code epoch
+double acq_true_phase(const AcqSignal &signal, uint64_t reference_count);
 
 // input sample at which a record's code epoch falls
 inline int64_t acq_epoch_sample(uint64_t capture_count, int code_phase) {

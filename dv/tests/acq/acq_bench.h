@@ -397,6 +397,7 @@ class Harness {
     s.code = code(prn);
     s.request.prn = prn;
     s.request.chips = drn::code_chips(s.code);
+    s.request.code_length = s.code.length;
     s.request.noncoh = noncoh;
     s.request.start_phase = start;
     s.request.num_passes = passes;

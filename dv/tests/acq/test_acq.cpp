@@ -602,6 +602,85 @@ void research(Acq &a, drn::Results &results) {
   }
 }
 
+// a re-search at the channel's own frequency and a quarter bin above it, with RESEARCH.NONCOH at 2
+void research_centre(Acq &a, drn::Results &results) {
+  a.regs.write(DRN_ACQ_RESEARCH, 2);
+  const double channel_hz = 2210.0;
+  const double steps[] = {0.0, 156.25};
+  const char *names[] = {"research_centre_on_bin", "research_centre_quarter"};
+  for (int n = 0; n < 2; n++) {
+    drn::Checker check;
+    double hz = channel_hz + steps[n];
+    a.signal(0, 23, 47, hz, 1234.5 + 2000.0 * n, 421 + n);
+    a.set_gen(11, 3 + n);
+    Search s = research_search(a, 23, 11, channel_hz);
+    s.request.noncoh = 2;
+    a.env.clear_log();
+    drive_research(a, s, s.request.nco_offset);
+    if (check.expect(a.wait_done(1, 10'000'000), "no evt_done")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, s, check, false);
+        compare_result(a, s, model, seen, check);
+        check.expect(seen.outcome() == drn::ACQ_FOUND && a.env.handovers.size() == 1,
+                     format("outcome %d, %zu handovers", seen.outcome(), a.env.handovers.size()));
+        double error = word_hz(seen.doppler) - hz;
+        std::printf("  re-search %.2f Hz from the channel's %.1f Hz: handover %.2f Hz, error %+.2f Hz\n", steps[n],
+                    channel_hz, word_hz(seen.doppler), error);
+        check.expect(std::fabs(error) <= 125.0,
+                     format("handover %.1f Hz for a satellite at %.1f Hz", word_hz(seen.doppler), hz));
+        double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
+        check.expect(std::fabs(std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES))) <= 2.0,
+                     format("phase %u, true %.2f", seen.phase, truth));
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+    }
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check(names[n], check.ok(), check.why());
+  }
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
+}
+
+// re-searches of codes other than 10,230 chips end REJECTED when they leave the queue, without a capture
+void research_length(Acq &a, drn::Results &results) {
+  const int lengths[] = {2046, 10231};
+  a.signal(0, 24, 47, 800.0, 100.0, 431);
+  a.set_gen(12, 6);
+  for (int length : lengths) {
+    drn::Checker check;
+    uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+    uint32_t searches = a.regs.read(DRN_ACQ_SEARCHES).data;
+    Search s = research_search(a, 24, 12, 800.0);
+    s.code.length = length;
+    s.code.trunc1 = std::min(s.code.trunc1, length);
+    s.request.chips = drn::code_chips(s.code);
+    s.request.code_length = length;
+    a.env.clear_log();
+    drive_research(a, s, s.request.nco_offset);
+    if (check.expect(a.wait_done(1, 200'000), "no evt_done")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, s, check, false);
+        compare_result(a, s, model, seen, check);
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+      check.expect(seen.outcome() == drn::ACQ_REJECTED, format("outcome %d", seen.outcome()));
+      check.expect((seen.result & DRN_ACQ_RESULT_RESEARCH) != 0 && ((seen.result >> 16) & 127) == 12,
+                   format("RESULT %08x", seen.result));
+      check.expect(seen.cycles == 1, format("CYCLES %u", seen.cycles));
+      check.expect(a.env.captures.empty() && a.env.starts == 0 && a.env.replays.empty(), "capture or replay made");
+      check.expect(a.regs.read(DRN_ACQ_DROPS).data == drops, "re-search counted as dropped");
+      check.expect(a.regs.read(DRN_ACQ_SEARCHES).data - searches == 1, "SEARCHES did not count the re-search");
+    }
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check(format("research_length_%d", length), check.ok(), check.why());
+  }
+}
+
 // reset in mid-search, then a register access and a submit in the first cycles after it
 void reset_mid_search(Acq &a, drn::Results &results) {
   drn::Checker check;
@@ -718,18 +797,40 @@ drn::Satellite place_epoch(const drn::CodeParams &code, double cn0, double doppl
   return sat;
 }
 
-// error of a record against the satellite in half-chips, positive when the record is late
+// input samples from the true start of chip 0 to the sample that a record names, positive when the record is late
 double epoch_error(const drn::Satellite &sat, uint64_t capture_count, int code_phase) {
   double sample = double(drn::acq_epoch_sample(capture_count, code_phase));
   double chips = drn::SignalSynth::code_phase(sat, sample / drn::SignalSynth::SAMPLE_RATE);
-  return 2.0 * std::remainder(chips, double(sat.code.length));
+  double rate = drn::SignalSynth::CHIP_RATE * (1.0 + sat.doppler_hz / drn::SignalSynth::CARRIER_HZ);
+  return std::remainder(chips, double(sat.code.length)) * drn::SignalSynth::SAMPLE_RATE / rate;
 }
 
-// handover phases against the truth: eight offsets over one half-chip on each of two snapshots, so the searches
-// of one snapshot reuse its capture
+struct ErrorStats {
+  std::vector<double> values;
+  double mean() const {
+    double sum = 0.0;
+    for (double v : values) sum += v;
+    return values.empty() ? 0.0 : sum / double(values.size());
+  }
+  double spread() const {
+    if (values.size() < 2) return 0.0;
+    double m = mean();
+    double squares = 0.0;
+    for (double v : values) squares += (v - m) * (v - m);
+    return std::sqrt(squares / double(values.size() - 1));
+  }
+  double worst() const {
+    double w = 0.0;
+    for (double v : values) w = std::max(w, std::fabs(v));
+    return w;
+  }
+};
+
+// handover phases against the truth at 16 offsets over one half-chip, eight searches on each of two captures
 void phase_accuracy(Acq &a, drn::Results &results) {
   const int offsets = 8;
-  std::vector<double> errors;
+  ErrorStats first_sample;
+  ErrorStats crossing;
   for (int set = 0; set < 2; set++) {
     const int noncoh = set == 0 ? 1 : 2;
     const uint64_t start = a.env.count + 20000;
@@ -738,7 +839,7 @@ void phase_accuracy(Acq &a, drn::Results &results) {
       auto &c = cases[i];
       c.prn = 41 + 8 * set + i;
       c.phase = 700 + 2540 * i + 1210 * set;
-      c.offset = 0.1 + 3.0 * double((i * 3 + set) % offsets) / offsets;
+      c.offset = 0.1 + 3.0 * (double(i * 3 % offsets) + 0.5 * set) / offsets;
       c.doppler = -5600.0 + 1600.0 * i + 97.0 + 290.0 * set;
       double epoch = double(start) + 3.0 * c.phase + c.offset;
       c.satellite = place_epoch(a.code(c.prn), 50.0, c.doppler, epoch);
@@ -764,9 +865,8 @@ void phase_accuracy(Acq &a, drn::Results &results) {
       drn::AcqResult model;
       Seen seen;
       if (run_search(a, s, check, model, seen)) {
-        if (i == 0) a.env.plan_start = nullptr;
         check.expect(a.env.plan_missed == 0, "planned capture count already passed");
-        check.expect(i == 0 || model.reused || s.request.verify, "search did not reuse the capture");
+        check.expect(i == 0 || model.reused, "search did not reuse the capture");
         bool found = seen.outcome() == (s.request.verify ? drn::ACQ_VERIFIED : drn::ACQ_FOUND);
         check.expect(found && a.env.handovers.size() == 1,
                      format("outcome %d, %zu handovers", seen.outcome(), a.env.handovers.size()));
@@ -776,11 +876,13 @@ void phase_accuracy(Acq &a, drn::Results &results) {
           uint64_t count = h.get(a.env.handovers[0], "capture_count");
           double error = epoch_error(c.satellite, count, phase);
           double hz = word_hz(uint32_t(h.get(a.env.handovers[0], "doppler"))) - c.doppler;
-          errors.push_back(error);
-          std::printf("  phase %d set %d offset %.3f samples: record %d at %llu, error %+.3f half-chips, "
-                      "frequency error %+.1f Hz\n",
-                      c.phase, set, c.offset, phase, (unsigned long long)count, error, hz);
-          check.expect(std::fabs(error) <= 1.0, format("record %.3f half-chips from the truth", error));
+          crossing.values.push_back(error / 3.0);
+          first_sample.values.push_back(std::floor(error) / 3.0);
+          std::printf("  phase %d offset %.4f: record %d at %llu, %+.0f samples from the first sample of chip 0 "
+                      "(%+.3f from its start), frequency error %+.1f Hz\n",
+                      c.phase, c.offset, phase, (unsigned long long)count, std::floor(error), error, hz);
+          check.expect(std::fabs(std::floor(error)) <= 2.0,
+                       format("record %+.0f input samples from the first sample of chip 0", std::floor(error)));
         }
       }
       a.env.plan_start = nullptr;
@@ -789,24 +891,15 @@ void phase_accuracy(Acq &a, drn::Results &results) {
   }
   a.env.signals[0].others.clear();
 
-  // the record names the nearest cell, so no error exceeds half a cell plus half an input sample
   drn::Checker check;
-  double sum = 0.0;
-  double squares = 0.0;
-  double worst = 0.0;
-  for (double e : errors) {
-    sum += e;
-    squares += e * e;
-    worst = std::max(worst, std::fabs(e));
-  }
-  size_t n = errors.size();
-  double mean = n ? sum / double(n) : 0.0;
-  double spread = n > 1 ? std::sqrt(std::max(0.0, (squares - double(n) * mean * mean) / double(n - 1))) : 0.0;
-  std::printf("  phase error over %zu records: mean %+.3f, standard deviation %.3f, largest %.3f half-chips\n", n,
-              mean, spread, worst);
-  check.expect(n == size_t(2 * offsets), format("%zu of %d records", n, 2 * offsets));
-  check.expect(std::fabs(mean) <= 0.25, format("mean error %+.3f half-chips", mean));
-  check.expect(worst <= 2.0 / 3.0, format("largest error %.3f half-chips", worst));
+  std::printf("  error in half-chips over %zu records, against the first sample of chip 0: mean %+.3f, standard "
+              "deviation %.3f, largest %.3f; against the start of chip 0: mean %+.3f, standard deviation %.3f, "
+              "largest %.3f\n",
+              first_sample.values.size(), first_sample.mean(), first_sample.spread(), first_sample.worst(),
+              crossing.mean(), crossing.spread(), crossing.worst());
+  check.expect(first_sample.values.size() == size_t(2 * offsets),
+               format("%zu of %d records", first_sample.values.size(), 2 * offsets));
+  check.expect(std::fabs(first_sample.mean()) <= 0.1, format("mean error %+.3f half-chips", first_sample.mean()));
   results.check("phase_bias", check.ok(), check.why());
 }
 
@@ -847,6 +940,8 @@ int main(int argc, char **argv) {
     if (want("noise")) noise_only(a, results);
     if (want("queue")) queue_full(a, results);
     if (want("research")) research(a, results);
+    if (want("research_centre")) research_centre(a, results);
+    if (want("research_length")) research_length(a, results);
     if (want("stale")) stale_capture(a, results);
     if (want("reset")) reset_mid_search(a, results);
     if (want("phase")) phase_accuracy(a, results);
