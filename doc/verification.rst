@@ -1646,8 +1646,10 @@ channels and three inputs, so that reuse across inputs can be tested.
        cell values, accumulation with the per-bin drift shift, the floor,
        the peak list and second peak, the alpha and beta tests, the
        verification dwells with phase propagation and edge aliases, the
-       quarter-bin refinement, re-searches and the result and handover
-       record. Lane sums are taken either from the definition or, for full
+       quarter-bin refinement, re-searches (centred on the channel's
+       frequency, refined, and rejected for code lengths other than 10,230)
+       and the result and handover record with its reference count. Lane
+       sums are taken either from the definition or, for full
        searches, from one FFT correlation per partial over every phase of
        the capture.
    * - ``acq_synthesize`` (in ``drn_acq_model``)
@@ -1708,8 +1710,10 @@ values of ``REQ_THRESH`` and ``VERIFY`` are the statistics settings.
 acq
 ~~~
 
-The suite runs for about 10 minutes of processor time after a build of about
-2 minutes, most of it in captures at the front end's rate.
+The suite runs for about 13 minutes of processor time after a build of about
+2 minutes, most of it in captures at the front end's rate. Its time-out is
+5,400 s (``SUITE_TIMEOUT``), as is that of ``acq_cycles``, because on a
+loaded host both take more than the default 1,800 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1816,6 +1820,43 @@ The suite runs for about 10 minutes of processor time after a build of about
        register read in that cycle, ``STATUS``, ``RESULT`` and ``SEARCHES``
        cleared, and a search after the reset that captures again and matches
        the model.
+
+Handover phase accuracy
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``phase_search_*`` and ``phase_bias`` compare each record with the
+synthesized signal. The record names input sample ``capture_count + 3
+code_phase + SNAP_GROUP_DELAY``, and the truth is the first input sample that
+the synthesizer draws from chip 0. The error against the instant at which
+chip 0 starts is given as well. Because the synthesizer samples the code at
+whole input samples, that instant lies on average half an input sample
+(0.17 half-chip) before the first sample of chip 0.
+
+.. list-table:: Measured by ``make test-acq`` (16 records, half-chips)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Truth
+     - Mean error
+     - Standard deviation
+     - Largest error
+   * - First input sample of chip 0
+     - -0.042
+     - 0.269
+     - 0.333
+   * - Start of chip 0
+     - +0.121
+     - 0.272
+     - 0.550
+
+Each of the 15 records taken from the planned captures named the first
+sample of chip 0 when chip 0 started in the first third of a cell, the
+sample before it in the second third and the sample after it in the last
+third, as the chapter predicts for a signal without noise. The verified
+record comes from a dwell capture whose start the testbench does not set,
+and it named the first sample. The mean against the first sample is not
+zero because the offsets do not fall evenly in the thirds (5, 6 and 4 of the
+15).
 
 acq_cycles
 ~~~~~~~~~~
