@@ -1957,7 +1957,11 @@ negative edge because the capture NCO's half bin puts -10 kHz at a residual
 of -10,312.5 Hz, where the 50 us partials lose 4.2 dB. The first stage
 passed on 498 of the 500 noise searches, as intended for a threshold set at
 the largest noise cell. The run takes about 45 minutes of processor time,
-spread over ``nproc`` threads.
+spread over ``nproc`` threads. The figures were measured before results
+and records carried the reference count, one sample before the capture's
+start count. That change leaves every cell and every pass and dwell
+decision of the model as it was and moves each record's phase error against
+the truth by a third of a half-chip. The run has not been repeated since.
 
 Limits
 ~~~~~~
@@ -1971,8 +1975,9 @@ checked. ``acq_cycles`` ignores assertion reports of its first reset, which
 ``acq/reset_quiet`` covers, and fails on any report during its searches.
 
 Not tested: ``handover_ready`` held low (and the cycles it must leave out of
-``CYCLES``), a re-search too old to propagate, a host submit and a re-search
-in the same cycle, ``RESEARCH`` and ``RESEARCH_THRESH`` changed after a
+``CYCLES``), a re-search too old to propagate, a re-search of another code
+length whose generation is also stale, a re-search whose refinement steps
+down, a host submit and a re-search in the same cycle, ``RESEARCH`` and ``RESEARCH_THRESH`` changed after a
 re-search is queued, a ``cap_done`` in the cycle after an abort write, and
 ``DRIFT`` and ``SCALE`` values other than their reset values. The model reads
 "the pass is centred on" for a re-search as for a dwell, tau0 = (tau' - L/2)
