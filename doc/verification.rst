@@ -1974,6 +1974,13 @@ their addresses. ``CYCLES`` is read, not modelled, so only the target is
 checked. ``acq_cycles`` ignores assertion reports of its first reset, which
 ``acq/reset_quiet`` covers, and fails on any report during its searches.
 
+``research_centre_quarter`` fails in the full ``acq`` run and passes when
+its group runs alone, because the capture's noise depends on the start count
+that the earlier groups leave. In the failing run the neighbour bin reached
+less than 11/32 of the peak, so the re-search was handed over at the
+channel's frequency, 156.25 Hz from the satellite. The test is listed in
+``dv/tests/known_failures.txt``.
+
 Not tested: ``handover_ready`` held low (and the cycles it must leave out of
 ``CYCLES``), a re-search too old to propagate, a re-search of another code
 length whose generation is also stale, a re-search whose refinement steps
