@@ -1978,8 +1978,8 @@ checked. ``acq_cycles`` ignores assertion reports of its first reset, which
 its group runs alone, because the capture's noise depends on the start count
 that the earlier groups leave. In the failing run the neighbour bin reached
 less than 11/32 of the peak, so the re-search was handed over at the
-channel's frequency, 156.25 Hz from the satellite. The test is listed in
-``dv/tests/known_failures.txt``.
+channel's frequency, 156.25 Hz from the satellite. It stays in the suite as a
+known failure.
 
 Not tested: ``handover_ready`` held low (and the cycles it must leave out of
 ``CYCLES``), a re-search too old to propagate, a re-search of another code
