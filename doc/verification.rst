@@ -1976,9 +1976,9 @@ checked. ``acq_cycles`` ignores assertion reports of its first reset, which
 
 ``research_centre_quarter`` fails in the full ``acq`` run and passes when
 its group runs alone, because the capture's noise depends on the start count
-that the earlier groups leave. In the failing run the neighbour bin reached
-less than 11/32 of the peak, so the re-search was handed over at the
-channel's frequency, 156.25 Hz from the satellite. It stays in the suite as a
+that the earlier groups leave. In the failing run the refinement took no
+step, in the design and in the model alike, so the re-search was handed over
+at the channel's frequency, 156.25 Hz from the satellite. It stays in the suite as a
 known failure.
 
 Not tested: ``handover_ready`` held low (and the cycles it must leave out of
