@@ -2621,7 +2621,8 @@ test program, ``dv/tests/top_trk/test_top_trk.cpp``, which runs the cases of
 one scenario with every satellite on input 0. The acquisition searches whole
 10,230-chip codes only, so the re-search, release and sideband cases track
 full codes with 1 ms updates. Only the slip case uses a PRN cut to 511 chips,
-on the preload scaffolding of ``top_msg`` (``dv/tb/drn_top_cases.h``). The
+on the preload scaffolding of ``top_msg`` (``dv/tb/drn_top_cases.h``), and
+the short-code re-search case of ``top_sideband`` a PRN cut to 1,023 chips. The
 AXI slave accepts addresses 70 % and data 80 % of the cycles and answers
 after 0 to 24 cycles.
 
@@ -2752,10 +2753,12 @@ after 0 to 24 cycles.
        it in within the run.
      - tracking after the re-search
    * - ``research_start_on_truth``
-     - The re-search's phase is within half a half-chip (a quarter chip) of
-       the truth in the record's convention, and the prompt code phase of
+     - The input sample that the re-search's record names (``capture_count
+       + 3 code_phase + SNAP_GROUP_DELAY``) is within one sample of the
+       first sample of chip 0 in the synthesizer. The prompt code phase of
        channel 3's first entry after the handover start is within a quarter
-       chip of the truth.
+       chip of the truth less the epoch's place between two samples, which
+       a start on a whole sample cannot follow.
      - start placed by a re-search
 
 .. list-table:: ``top_sideband``
@@ -2806,20 +2809,29 @@ after 0 to 24 cycles.
      - re-search at the old Doppler
    * - ``old_doppler_relock``
      - The handover start makes channel 17 active with the generation two
-       above the one before the loss. Code lock within 5 ms and phase lock
-       within 3 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
+       above the one before the loss. Code lock within 3 ms and phase lock
+       within 2 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
        armed start failed.
      - lock again after a return at the old Doppler
    * - ``old_doppler_start_on_truth``
-     - The re-search's phase within half a half-chip of the truth, and the
-       prompt code phase of the first entry after the start (entries every
-       15,345 samples from just after it) within a quarter chip of the
-       truth.
+     - The record and the first entry after the start against the
+       synthesizer, with the rules of ``top_trk/research_start_on_truth``.
+       Entries are latched every 12,276 samples from just after the start.
      - start placed by a re-search at the old Doppler
    * - ``old_doppler_carrier``
      - At least four entries from phase lock on, each with its carrier word
        within 25 Hz of +1,843.7 Hz.
      - tracking at the old Doppler
+   * - ``short_code_research_rejected``
+     - Channel 18 on PRN 19 cut to 1,023 chips is started by the host,
+       reaches code lock and loses its satellite. The loss leaves an attempt,
+       and the re-search that follows ends REJECTED with ``RESEARCH``, the
+       channel and ``CYCLES`` 1, without ``HANDED_OVER``. ``SEARCHES`` is
+       one higher, ``CAPTURES`` and ``DROPS`` are unchanged, the unit is
+       idle, no handover interrupt is raised, and in the 0.2 ms after it the
+       channel stays stopped with ``ATTEMPTS`` 1, one more loss and no
+       release. No assertion fires.
+     - re-search of a code shorter than 10,230 chips
 
 Top level front end
 -------------------
@@ -3003,11 +3015,10 @@ synthesizer and is the expected code error of the late channel.
        armed-start failure.
      - handover from the verification capture, backward step before it
    * - ``search_phases_centred``
-     - The phases of the four found searches (PRNs 5, 11, 17 and 23, the
-       last from its verification capture) are each within half a half-chip
-       (a quarter chip) of the truth in the record's convention, and their
-       mean is within a quarter of a half-chip of it, so a cell placed half
-       a cell late fails.
+     - The input sample that each of the four found searches names in its
+       record (PRNs 5, 11, 17 and 23, the last from its verification
+       capture) is within one sample of the first sample of chip 0 in the
+       synthesizer, and the four offsets average within half a sample of 0.
      - phase of host searches against the truth
    * - ``late_channel_locks``
      - Channel 9 reaches code and phase lock and keeps them 1 ms later,
@@ -3037,7 +3048,8 @@ synthesizer and is the expected code error of the late channel.
      - PPS moved back by a step, second skipped by a step
    * - ``late_start_on_truth``
      - The prompt code phase of channel 9's first entry after its handover
-       start is within a quarter chip of the truth.
+       start is within a quarter chip of the truth less the epoch's place
+       between two samples, as in ``top_trk/research_start_on_truth``.
      - start placed by a verified host search
 
 Limits of ``top_dr``
@@ -3060,8 +3072,10 @@ Limits of ``top_dr``
   3j + 5 after the capture count, so the peak is expected about half a cell
   after the convention's epoch. A handover would then start 0 to 3 samples
   late (0.5 chip at most) rather than within 1.5 samples either way. The
-  tolerance of 2 half-chips hides this, and the late channel is compared
-  with its record's placement, so no test here fails on it.
+  tolerance of 2 half-chips of the search tests hides this, and
+  ``tracking_across_steps`` compares the late channel with its record's
+  placement. ``search_phases_centred`` and ``late_start_on_truth`` compare
+  the records and the late channel's start with the synthesizer.
 * The late channel's start sample is bounded by the handover rules, not
   computed exactly, and its code error is compared with the placement that
   its record gives rather than with zero.
@@ -3184,10 +3198,9 @@ Not covered at the top level
 * ``search_abort`` checks that the aborted search reports neither FOUND nor a
   handover, not the exact outcome code.
 * The re-search cases of ``top_trk`` and ``top_sideband`` use one-window
-  re-search captures without a verification dwell. The dwell is run at the
-  top level only for a host search in ``top_dr``. A satellite that returns
-  at its old Doppler, which the re-search hands over half a bin off, is not
-  run.
+  re-search captures. The acquisition chapter gives a re-search no
+  verification dwell, so the dwell is run at the top level only for a host
+  search in ``top_dr``.
 * ``cw_notch`` uses ``NOTCH_CFG.STEP`` 18. With the reset value 14 the model's
   zero on the same tone at 2 noise deviations wandered between 0.017 and
   0.071 rad per sample over 400,000 samples, too far for a convergence

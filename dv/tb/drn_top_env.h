@@ -36,6 +36,22 @@ inline double wrap(double value, double period) {
   return value;
 }
 
+// the code epoch of a satellite nearest to an input sample, and the first sample at or after it, which is the first
+// sample of chip 0 that a handover record names
+struct EpochSample {
+  double epoch = 0.0;
+  int64_t first = 0;
+};
+
+inline EpochSample epoch_near(const Satellite &sat, int64_t sample) {
+  double chips = SignalSynth::code_phase(sat, double(sample) / SignalSynth::SAMPLE_RATE);
+  double rate = SignalSynth::CHIP_RATE * (sat.code_doppler ? 1.0 + sat.doppler_hz / SignalSynth::CARRIER_HZ : 1.0);
+  EpochSample result;
+  result.epoch = double(sample) - std::remainder(chips, double(sat.code.length)) * SignalSynth::SAMPLE_RATE / rate;
+  result.first = int64_t(std::ceil(result.epoch - 1e-6));
+  return result;
+}
+
 // a host start placed on a satellite's code phase
 struct HostStart {
   uint64_t start = 0;

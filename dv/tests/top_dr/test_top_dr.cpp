@@ -59,9 +59,9 @@ constexpr double DOPPLER_TOLERANCE_HZ = 25.0;
 // placement that its record gives
 constexpr double PLACEMENT_TOLERANCE_CHIPS = 0.1;
 constexpr double HANDOVER_TOLERANCE_CHIPS = 0.5;
-// a whole cell holds the truth within a quarter chip when its phase follows the record's convention
-constexpr double CELL_TOLERANCE_HALF_CHIPS = 0.5;
-constexpr double BIAS_TOLERANCE_HALF_CHIPS = 0.25;
+// a record names the first input sample of chip 0 within one sample either way, without bias
+constexpr int64_t RECORD_TOLERANCE_SAMPLES = 1;
+constexpr double BIAS_TOLERANCE_SAMPLES = 0.5;
 constexpr double START_TOLERANCE_CHIPS = 0.25;
 constexpr uint32_t LOCK = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;
 
@@ -120,8 +120,8 @@ struct DrBench {
   uint64_t host_lock = 0;
   uint64_t late_lock = 0;
   std::vector<Adjustment> adjustments;
-  // phase error of every found search in half-chips, by PRN
-  std::vector<std::pair<int, double>> phase_errors;
+  // samples from the first sample of chip 0 to the one that each found search's record names, by PRN
+  std::vector<std::pair<int, int64_t>> record_offsets;
 
   DrBench() {
     env.bench.at_edge = [this] { edge(); };
@@ -209,11 +209,20 @@ struct DrBench {
                 (unsigned long long)s.capture, s.age);
   }
 
+  static int64_t record_sample(const Search &s) { return int64_t(s.capture) + 3 * int64_t(s.phase) + SNAP_GROUP_DELAY; }
+
+  int64_t record_offset(const drn::Satellite &sat, const Search &s) const {
+    int64_t sample = record_sample(s);
+    return sample - drn::epoch_near(sat, sample).first;
+  }
+
   // phase within 2 half-chips of the truth at the reported capture, Doppler word of the satellite's bin
   void expect_found(drn::Checker &check, const Search &s, const drn::Satellite &sat, const char *what) {
     double error = drn::wrap(double(s.phase) - truth_phase(sat, s.capture), HALF_CHIPS);
-    std::printf("  phase error %.2f half-chips\n", error);
-    phase_errors.push_back({sat.code.prn, error});
+    int64_t offset = record_offset(sat, s);
+    std::printf("  phase error %.2f half-chips, record %lld samples from the first sample of chip 0\n", error,
+                (long long)offset);
+    record_offsets.push_back({sat.code.prn, offset});
     int bin = int(std::floor(sat.doppler_hz / 625.0));
     uint32_t word = HALF_BIN + uint32_t(bin) * BIN;
     check.expect(s.done, format("%s: no search-done interrupt", what));
@@ -417,7 +426,7 @@ void late_handover(DrBench &b, drn::Results &results) {
   env.progress("late search done");
 
   double error = drn::wrap(double(s.phase) - b.truth_phase(sat, s.capture), HALF_CHIPS);
-  b.phase_errors.push_back({sat.code.prn, error});
+  b.record_offsets.push_back({sat.code.prn, b.record_offset(sat, s)});
   int64_t doppler_error = int64_t(int32_t(s.doppler - drn::carrier_word(sat.doppler_hz)));
   std::printf("  phase error %.2f half-chips, doppler word error %lld\n", error, (long long)doppler_error);
   check.expect(s.done && DRN_ACQ_OUTCOME(s.result) == DRN_ACQ_OUTCOME_VERIFIED && (s.result & DRN_ACQ_RESULT_HANDED_OVER),
@@ -458,15 +467,15 @@ void late_handover(DrBench &b, drn::Results &results) {
 void search_phases_centred(DrBench &b, drn::Results &results) {
   drn::Checker check;
   double sum = 0.0;
-  for (const auto &[prn, error] : b.phase_errors) {
-    sum += error;
-    check.expect(std::fabs(error) <= CELL_TOLERANCE_HALF_CHIPS,
-                 format("prn %d: phase %.2f half-chips from the truth", prn, error));
+  for (const auto &[prn, offset] : b.record_offsets) {
+    sum += double(offset);
+    check.expect(std::llabs(offset) <= RECORD_TOLERANCE_SAMPLES,
+                 format("prn %d: record %lld samples from the first sample of chip 0", prn, (long long)offset));
   }
-  double mean = b.phase_errors.empty() ? 0.0 : sum / double(b.phase_errors.size());
-  std::printf("  mean phase error of %zu searches %.2f half-chips\n", b.phase_errors.size(), mean);
-  check.expect(b.phase_errors.size() == 4, format("%zu found searches, 4 expected", b.phase_errors.size()));
-  check.expect(std::fabs(mean) <= BIAS_TOLERANCE_HALF_CHIPS, format("mean phase error %.2f half-chips", mean));
+  double mean = b.record_offsets.empty() ? 0.0 : sum / double(b.record_offsets.size());
+  std::printf("  mean record offset of %zu searches %.2f samples\n", b.record_offsets.size(), mean);
+  check.expect(b.record_offsets.size() == 4, format("%zu found searches, 4 expected", b.record_offsets.size()));
+  check.expect(std::fabs(mean) <= BIAS_TOLERANCE_SAMPLES, format("mean record offset %.2f samples", mean));
   b.env.finish(check, results, "search_phases_centred");
 }
 
@@ -636,16 +645,20 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
 void late_start_phase(DrBench &b, drn::Results &results) {
   drn::Checker check;
   const auto &sat = b.sat(SAT_LATE);
+  // a start on the first sample of chip 0 trails the signal by the epoch's place between two samples
+  auto epoch = drn::epoch_near(sat, DrBench::record_sample(b.late));
+  double expected = (epoch.epoch - double(epoch.first)) / 6.0;
   bool found = false;
   for (const auto &entry : b.entries()) {
     if (entry.channel != LATE_CHANNEL) continue;
     double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
     double truth = std::fmod(drn::SignalSynth::code_phase(sat, double(entry.count) / FS), CODE_LENGTH);
     double error = drn::wrap(prompt - truth, CODE_LENGTH);
-    std::printf("  first entry of channel %d at %llu: code %.3f chips from the truth\n", LATE_CHANNEL,
-                (unsigned long long)entry.count, error);
-    check.expect(std::fabs(error) <= START_TOLERANCE_CHIPS,
-                 format("first entry at %llu: code %.3f chips from the truth", (unsigned long long)entry.count, error));
+    std::printf("  first entry of channel %d at %llu: code %.3f chips from the truth, %.3f expected\n",
+                LATE_CHANNEL, (unsigned long long)entry.count, error, expected);
+    check.expect(std::fabs(error - expected) <= START_TOLERANCE_CHIPS,
+                 format("first entry at %llu: code %.3f chips from the truth, %.3f expected",
+                        (unsigned long long)entry.count, error, expected));
     found = true;
     break;
   }

@@ -44,6 +44,7 @@ constexpr int LOST_CHANNEL = 15;
 constexpr int SIDEBAND_CHANNEL = 6;
 constexpr int RELEASE_CHANNEL = 12;
 constexpr int OLD_DOPPLER_CHANNEL = 17;
+constexpr int SHORT_CHANNEL = 18;
 
 // a loss on the first update below 40 dB-Hz, from C/N0 estimated on single dumps
 constexpr uint32_t CL_THRESH = 160;
@@ -56,8 +57,13 @@ constexpr uint32_t RESEARCH_BETA = 0x0180;
 constexpr int OLD_DOPPLER_SATELLITE = 2;
 constexpr double OLD_DOPPLER_HZ = 1843.7;
 constexpr uint32_t QUARTER_BIN = 10933;
-constexpr uint64_t OLD_DOPPLER_EPOCH_PERIOD = 15345;
+constexpr uint64_t OLD_DOPPLER_EPOCH_PERIOD = 12276;
 constexpr double START_TOLERANCE_CHIPS = 0.25;
+
+// a host-started channel on a code that acquisition cannot search
+constexpr int SHORT_SATELLITE = 3;
+constexpr int SHORT_LENGTH = 1023;
+constexpr uint32_t OUTCOME_REJECTED = 4;
 
 constexpr uint64_t MSG_BASE = 0x200000;
 constexpr int MSG_SIZE_LOG2 = 2;
@@ -201,6 +207,30 @@ uint64_t handover_start(uint64_t capture, uint32_t code_phase, uint32_t doppler,
   while (__int128(n) * period < __int128(r) << 32) n++;
   uint64_t acc = n * period;
   return e0 + (acc >> 32) + ((acc & 0xffffffffu) != 0) - SPACING;
+}
+
+// a record names the first input sample of chip 0 within one sample either way, and a handover start on that
+// sample trails the signal by the epoch's place between two samples, so the first entry after the start is compared
+// with that
+void start_on_truth(drn::Checker &check, const drn::Satellite &s, uint64_t capture, uint32_t phase, uint64_t start,
+                    const std::vector<MeasEntry> &entries) {
+  int64_t sample = int64_t(capture) + 3 * int64_t(phase) + SNAP_GROUP_DELAY;
+  auto epoch = drn::epoch_near(s, sample);
+  int64_t offset = sample - epoch.first;
+  double expected = (epoch.epoch - double(epoch.first)) / 6.0;
+  std::printf("  record %lld samples from the first sample of chip 0\n", (long long)offset);
+  check.expect(std::llabs(offset) <= 1,
+               format("phase %u names a sample %lld from the first sample of chip 0", phase, (long long)offset));
+  if (!check.expect(!entries.empty(), "no entry after the handover")) return;
+  const auto &entry = entries.front();
+  double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
+  double truth = std::fmod(drn::SignalSynth::code_phase(s, double(entry.count) / SAMPLE_RATE), s.code.length);
+  double error = drn::wrap(prompt - truth, s.code.length);
+  std::printf("  first entry after the start at %llu: code %.3f chips from the truth, %.3f expected\n",
+              (unsigned long long)entry.count, error, expected);
+  check.expect(entry.count >= start && std::fabs(error - expected) <= START_TOLERANCE_CHIPS,
+               format("first entry at %llu (start %llu): code %.3f chips from the truth, %.3f expected",
+                      (unsigned long long)entry.count, (unsigned long long)start, error, expected));
 }
 
 // the slip case: a channel on a 511-chip PRN, two preloaded frames and a 180 degree step of its carrier
@@ -603,30 +633,13 @@ void research_cases(TrackBench &b, drn::Results &results) {
     env.finish(check, results, "research_entries");
   }
 
-  // the record's phase and the first entry after the handover start against the synthesizer, in the record's
-  // convention, where a whole cell holds the truth within a quarter chip
   {
     drn::Checker check;
-    const auto &s = b.sat(returning);
     const int gen = (returning_gen + 2) & 0xff;
-    double cell_error = -2.0 * placement;
-    std::printf("  re-search phase %.2f half-chips from the truth\n", cell_error);
-    check.expect(std::fabs(cell_error) <= 0.5, format("phase %u, %.2f half-chips from the truth", phase, cell_error));
-    bool found = false;
-    for (const auto &entry : b.meas_entries()) {
-      if (entry.channel != RETURN_CHANNEL || entry.gen != gen) continue;
-      double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
-      double truth = std::fmod(drn::SignalSynth::code_phase(s, double(entry.count) / SAMPLE_RATE), CODE_LENGTH);
-      double error = drn::wrap(prompt - truth, CODE_LENGTH);
-      std::printf("  first entry after the handover start at %llu: code %.3f chips from the truth\n",
-                  (unsigned long long)entry.count, error);
-      check.expect(entry.count >= start && std::fabs(error) <= 0.25,
-                   format("first entry at %llu (start %llu): code %.3f chips from the truth",
-                          (unsigned long long)entry.count, (unsigned long long)start, error));
-      found = true;
-      break;
-    }
-    check.expect(found, format("no entry of channel %d after the handover", RETURN_CHANNEL));
+    std::vector<MeasEntry> entries;
+    for (const auto &entry : b.meas_entries())
+      if (entry.channel == RETURN_CHANNEL && entry.gen == gen) entries.push_back(entry);
+    start_on_truth(check, b.sat(returning), capture, phase, start, entries);
     env.finish(check, results, "research_start_on_truth");
   }
 }
@@ -767,9 +780,9 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
         },
         2 * drn::CYCLES_PER_MS);
     bool code_lock =
-        active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, 5 * drn::CYCLES_PER_MS);
+        active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, 3 * drn::CYCLES_PER_MS);
     bool locked = code_lock && b.run_until([&] { return (env.chan_status(channel) & LOCKED) == LOCKED; },
-                                           3 * drn::CYCLES_PER_MS);
+                                           2 * drn::CYCLES_PER_MS);
     locked_at = locked ? env.count() : 0;
     env.progress("lock after the handover at the old Doppler");
     uint32_t status = env.chan_status(channel);
@@ -782,30 +795,15 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
     env.finish(check, results, "old_doppler_relock");
   }
 
-  env.run_ms(1.25);
+  env.run_ms(1.0);
   env.write(DRN_TIME_BASE + DRN_TIME_EPOCH_CTRL, 0);
   std::vector<MeasEntry> entries;
   for (const auto &entry : b.meas_entries())
     if (entry.channel == channel && entry.gen == ((gen + 2) & 0xff)) entries.push_back(entry);
-  auto code_error = [&](const MeasEntry &entry) {
-    double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
-    double truth = std::fmod(drn::SignalSynth::code_phase(s, double(entry.count) / SAMPLE_RATE), CODE_LENGTH);
-    return drn::wrap(prompt - truth, CODE_LENGTH);
-  };
 
-  // the record's phase and the first entry after the start, in the record's convention
   {
     drn::Checker check;
-    double cell_error = drn::wrap(double(phase) - capture_phase(s, capture), 2 * CODE_LENGTH);
-    check.expect(std::fabs(cell_error) <= 0.5, format("phase %u, %.2f half-chips from the truth", phase, cell_error));
-    if (check.expect(!entries.empty(), format("no entry of channel %d after the handover", channel))) {
-      double error = code_error(entries.front());
-      std::printf("  first entry after the start at %llu: code %.3f chips from the truth\n",
-                  (unsigned long long)entries.front().count, error);
-      check.expect(entries.front().count >= start && std::fabs(error) <= START_TOLERANCE_CHIPS,
-                   format("first entry at %llu (start %llu): code %.3f chips from the truth",
-                          (unsigned long long)entries.front().count, (unsigned long long)start, error));
-    }
+    start_on_truth(check, s, capture, phase, start, entries);
     env.finish(check, results, "old_doppler_start_on_truth");
   }
 
@@ -825,6 +823,64 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
     check.expect(compared >= 4, format("%d entries after phase lock", compared));
     env.finish(check, results, "old_doppler_carrier");
   }
+}
+
+// channel 18 on PRN 19 cut to 1,023 chips loses lock with an attempt left. Its re-search is rejected when it leaves
+// the acquisition queue, without a code fill, capture or handover, and the channel stays stopped.
+void short_code_research(TrackBench &b, drn::Results &results) {
+  auto &env = b.env;
+  auto &s = b.sat(SHORT_SATELLITE);
+  const int channel = SHORT_CHANNEL;
+  drn::Checker check;
+  const uint32_t searches = env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES);
+  const uint32_t losses = env.read(DRN_TRK_BASE + DRN_TRK_LOSSES);
+  const uint32_t releases = env.read(DRN_TRK_BASE + DRN_TRK_RELEASES);
+  const uint32_t captures = env.read(DRN_SNAP_BASE + DRN_SNAP_CAPTURES);
+  const uint32_t drops = env.read(DRN_ACQ_BASE + DRN_ACQ_DROPS);
+  env.write(DRN_HOST_IRQ_RAW, 1u << DRN_IRQ_ACQ_HANDOVER);
+
+  s.cn0_dbhz = CN0_DBHZ;
+  b.start(channel, s, check);
+  const int gen = int(DRN_TRK_CHAN_GEN(env.chan_status(channel)));
+  bool locked = b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, drn::CYCLES_PER_MS);
+  s.cn0_dbhz = ABSENT_DBHZ;
+  bool lost = locked && b.run_until([&] { return !(env.chan_status(channel) & DRN_TRK_CHAN_ACTIVE); },
+                                    drn::CYCLES_PER_MS);
+  uint32_t lost_status = env.chan_status(channel);
+  bool done = lost && b.run_until([&] { return env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES) > searches; },
+                                  drn::CYCLES_PER_MS / 2, 200);
+  env.progress("short-code re-search done");
+  uint32_t result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
+  uint32_t cycles = env.read(DRN_ACQ_BASE + DRN_ACQ_CYCLES);
+
+  // nothing follows: no capture, handover, further search or release
+  env.bench.step(drn::CYCLES_PER_MS / 5);
+  uint32_t status = env.chan_status(channel);
+  std::printf("  short-code channel: status %08x after the loss, result %08x, CYCLES %u, status %08x later\n",
+              lost_status, result, cycles, status);
+  check.expect(locked && lost, format("code lock %d, loss %d, status %08x", locked, lost, lost_status));
+  check.expect(int(DRN_TRK_CHAN_GEN(lost_status)) == ((gen + 1) & 0xff) && DRN_TRK_STATUS_ATTEMPTS(lost_status) == 1,
+               format("status %08x after the loss, generation %d before", lost_status, gen));
+  check.expect(done, "no search result within 0.5 ms of the loss");
+  check.expect(DRN_ACQ_OUTCOME(result) == OUTCOME_REJECTED && (result & DRN_ACQ_RESULT_RESEARCH) &&
+                   !(result & DRN_ACQ_RESULT_HANDED_OVER) && DRN_ACQ_RESULT_CHANNEL(result) == uint32_t(channel),
+               format("result %08x, REJECTED re-search for channel %d expected", result, channel));
+  check.expect(cycles == 1, format("CYCLES %u, 1 expected", cycles));
+  check.expect(env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES) == searches + 1 &&
+                   env.read(DRN_SNAP_BASE + DRN_SNAP_CAPTURES) == captures &&
+                   env.read(DRN_ACQ_BASE + DRN_ACQ_DROPS) == drops &&
+                   !(env.read(DRN_ACQ_BASE + DRN_ACQ_STATUS) & DRN_ACQ_STATUS_BUSY),
+               format("SEARCHES %u, CAPTURES %u, DROPS %08x after the rejection",
+                      env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES), env.read(DRN_SNAP_BASE + DRN_SNAP_CAPTURES),
+                      env.read(DRN_ACQ_BASE + DRN_ACQ_DROPS)));
+  check.expect(!(b.raw() & (1u << DRN_IRQ_ACQ_HANDOVER)), "handover interrupt raised");
+  check.expect(!(status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_STATUS_ATTEMPTS(status) == 1 &&
+                   int(DRN_TRK_CHAN_GEN(status)) == ((gen + 1) & 0xff),
+               format("status %08x, stopped with one attempt expected", status));
+  check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == losses + 1 &&
+                   env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == releases,
+               "one more loss and no release expected");
+  env.finish(check, results, "short_code_research_rejected");
 }
 
 // a channel started 500 Hz below its satellite on a whole 1 ms code, where the Costas loop holds the sideband
@@ -928,6 +984,7 @@ void sideband_cases(TrackBench &b, drn::Results &results) {
   env.finish(bound, results, "research_release");
 
   old_doppler_cases(b, results, returning_gen);
+  short_code_research(b, results);
 }
 
 }  // namespace
@@ -938,7 +995,7 @@ int main(int argc, char **argv) {
   drn::Results results;
   TrackBench b;
   auto &env = b.env;
-  env.bench.arm_watchdog(sideband ? 15000000 : 8500000);
+  env.bench.arm_watchdog(sideband ? 16000000 : 8500000);
 
   if (sideband) {
     // a whole 10,230-chip code, 1 ms updates, the carrier placed so that the sideband's prompt sits on the I axis
@@ -950,6 +1007,9 @@ int main(int argc, char **argv) {
     returning.doppler_hz = OLD_DOPPLER_HZ;
     returning.code_doppler = true;
     env.synths[0].satellites.push_back(returning);
+    drn::Satellite short_code = satellite(b, 19, SHORT_LENGTH, 600.3, b.rng);
+    short_code.cn0_dbhz = ABSENT_DBHZ;
+    env.synths[0].satellites.push_back(short_code);
   } else {
     // code epochs 0.10 ms and 0.12 ms after sample 0, so that the first starts come early
     env.synths[0].satellites.push_back(satellite(b, 3, CODE_LENGTH, 9207.3, b.rng));
