@@ -2656,13 +2656,12 @@ after 0 to 24 cycles.
    * - Doppler 0, carrier phase 1/32 cycle
      - The host starts are placed on the code phase and the carrier, as in
        the short-code suites.
-   * - A returning satellite comes back 21,866 carrier NCO units (312.49 Hz)
-       higher
-     - A re-search capture is centred half a bin above the channel's
-       frequency, so a signal that returns at its old Doppler lies on the
-       edge between bins -1 and 0 and is handed over half a bin off. The
-       10 Hz PLL without FLL is not expected to pull that in within the run,
-       so the signal is placed on the centre of bin 0.
+   * - Channel 3's satellite comes back 10,933 carrier NCO units
+       (156.2 Hz, a quarter bin) higher
+     - Bin 0 of a re-search is centred on the channel's own frequency, so
+       the satellite lies halfway between the centres of bins 0 and 1 and
+       the quarter-bin refinement puts the handover on it. The 10 Hz PLL
+       without FLL could not pull in a larger error within the run.
    * - Its carrier phase is set when the re-search reports
      - The start sample of the handover start is computed from the result
        registers (phase, Doppler word, capture count and age) with the
@@ -2672,10 +2671,10 @@ after 0 to 24 cycles.
    * - In ``top_sideband``, PRN 13 at +1,843.7 Hz with code Doppler, on
        channel 17
      - The satellite is removed after the release case and comes back as
-       soon as the channel has lost lock, at the same Doppler. Its channel's
-       re-search grid then has the satellite on the edge between bins -1
-       and 0 if the capture keeps the half-bin offset. ``FL_CONFIRM`` is set
-       to 0 before the removal.
+       soon as the channel has lost lock, at the same Doppler, which is on
+       the centre of bin 0 of the re-search. A capture that kept the
+       half-bin offset of a host search would put it on the edge between
+       bins -1 and 0. ``FL_CONFIRM`` is set to 0 before the removal.
 
 .. list-table:: ``top_trk``
    :header-rows: 1
@@ -2721,7 +2720,7 @@ after 0 to 24 cycles.
    * - ``research_handover``
      - The re-search finds the returned satellite: FOUND with
        ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
-       half-chips of the truth at its capture count, Doppler word 21,866
+       half-chips of the truth at its capture count, Doppler word 10,933
        above the channel's within 10 Hz, capture after the loss. The
        search-done and handover interrupts reach ``irq``.
      - re-search handover
@@ -2745,7 +2744,7 @@ after 0 to 24 cycles.
    * - ``research_entries``
      - Measurement entries of channel 3 before the loss and from one code
        period after the handover start: carrier word within 25 Hz of the
-       truth (0 Hz, then 312.49 Hz), and prompt code phase within 0.25 chip
+       truth (0 Hz, then 156.2 Hz), and prompt code phase within 0.25 chip
        of the truth before the loss. After the handover the prompt is
        expected to trail the truth by half the search's phase error in chips
        (0.3 chip in the recorded run), within 0.1 chip, because the start
@@ -2803,9 +2802,9 @@ after 0 to 24 cycles.
      - The re-search finds the returned satellite: FOUND with
        ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
        half-chips of the truth, capture after the loss, and a Doppler word
-       within a quarter bin (10,933, 156 Hz) of the satellite's. The
-       satellite sits where the channel's own frequency puts it, so the
-       error left is the loop's frequency error plus the grid's offset.
+       within a quarter bin (10,933, 156 Hz) of the satellite's, the
+       chapter's refinement step. A grid with the half-bin offset would
+       hand it over half a bin off.
      - re-search at the old Doppler
    * - ``old_doppler_relock``
      - The handover start makes channel 17 active with the generation two

@@ -463,9 +463,9 @@ void research_cases(TrackBench &b, drn::Results &results) {
     loss_count = env.count();
     env.bench.step(200);
 
-    // the satellite returns half a bin above the channel's frequency, on the centre of bin 0 of the re-search
+    // the satellite returns a quarter bin above the channel's frequency, where the refinement lands exactly
     b.sat(returning).cn0_dbhz = CN0_DBHZ;
-    b.sat(returning).doppler_hz = HALF_BIN * NCO_HZ;
+    b.sat(returning).doppler_hz = QUARTER_BIN * NCO_HZ;
     uint32_t status = env.chan_status(RETURN_CHANNEL);
     double updates = double(loss_count - removed) / double(CODE_PERIOD);
     std::printf("  loss of channel %d %.1f updates after the removal, status %08x\n", RETURN_CHANNEL, updates, status);
@@ -507,7 +507,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
     double error = drn::wrap(double(phase) - truth, period);
     // the start follows the reported phase, so its prompt trails the signal by half the phase error in chips
     placement = -error / 2.0;
-    double offset_hz = double(int32_t(doppler - HALF_BIN)) * NCO_HZ;
+    double offset_hz = double(int32_t(doppler - QUARTER_BIN)) * NCO_HZ;
     std::printf("  re-search: result %08x phase %u (truth %.1f mod %d) doppler %u (%.2f Hz from the old one) capture "
                 "%llu age %llu, start expected at %llu\n",
                 result, phase, truth, period, doppler, offset_hz, (unsigned long long)capture,
@@ -519,7 +519,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
     check.expect(DRN_ACQ_RESULT_PRN(result) == uint32_t(s.code.prn) && DRN_ACQ_RESULT_CHANNEL(result) == RETURN_CHANNEL,
                  format("result prn %u channel %u", DRN_ACQ_RESULT_PRN(result), DRN_ACQ_RESULT_CHANNEL(result)));
     check.expect(std::fabs(error) <= 2, format("phase %u, truth %.1f half-chips modulo %d", phase, truth, period));
-    check.expect(std::fabs(offset_hz) <= 10, format("doppler word %u, %.2f Hz from the centre of bin 0", doppler,
+    check.expect(std::fabs(offset_hz) <= 10, format("doppler word %u, %.2f Hz from a quarter bin up", doppler,
                                                     offset_hz));
     check.expect(capture > loss_count && capture < loss_count + 2 * drn::SAMPLES_PER_MS,
                  format("capture %llu, loss at %llu", (unsigned long long)capture, (unsigned long long)loss_count));
