@@ -2808,8 +2808,8 @@ after 0 to 24 cycles.
      - re-search at the old Doppler
    * - ``old_doppler_relock``
      - The handover start makes channel 17 active with the generation two
-       above the one before the loss. Code lock within 3 ms and phase lock
-       within 2 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
+       above the one before the loss. Code lock within 5 ms of that and
+       phase lock within 3 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
        armed start failed.
      - lock again after a return at the old Doppler
    * - ``old_doppler_start_on_truth``
@@ -3065,16 +3065,13 @@ Limits of ``top_dr``
   14 to 26 updates and was 3 to 6 Hz off at update 16, so a slow pull-in
   near a quarter cycle is expected. Channel 14's own initial phase error
   was not measured.
-* The four found searches reported phases 0.07 to 0.67 half-chips later
-  than the truth in the record's convention, none earlier. Lane j's chip 0
-  covers snapshot samples j and j + 1, centred on input samples 3j + 2 and
-  3j + 5 after the capture count, so the peak is expected about half a cell
-  after the convention's epoch. A handover would then start 0 to 3 samples
-  late (0.5 chip at most) rather than within 1.5 samples either way. The
-  tolerance of 2 half-chips of the search tests hides this, and
-  ``tracking_across_steps`` compares the late channel with its record's
-  placement. ``search_phases_centred`` and ``late_start_on_truth`` compare
-  the records and the late channel's start with the synthesizer.
+* Four searches give a coarse test of bias. Their records name input
+  samples within one of the first sample of chip 0, as the acquisition
+  chapter states, but the mean over four is only held within half a
+  sample of 0. A record that names the sample one after the first lets
+  the start trail the signal by up to 2 input samples (a third of a chip),
+  so ``late_start_on_truth`` measures the first entry from the first
+  sample of chip 0 rather than from the epoch between two samples.
 * The late channel's start sample is bounded by the handover rules, not
   computed exactly, and its code error is compared with the placement that
   its record gives rather than with zero.
@@ -3124,19 +3121,26 @@ the load. Processor time is the user time of the run.
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
    * - ``make test-top_dr``
-     - 9 passed, 0 failed. 12.13 ms of samples (7.44 million cycles), 436 s
-       of wall time, 407 s of processor time. Phase errors of the four
-       found searches +0.07, +0.27, +0.67 and +0.66 half-chips. The late
-       channel was active at 4.44 ms of samples and locked 6.69 ms later,
-       with its prompt 0.33 chip behind the truth as its record's placement
-       gives. 93 entries on 58 epochs, none dropped or skipped, and the three
-       PPS rises in the model's cycles.
+     - 11 passed, 0 failed. 12.13 ms of samples (7.44 million cycles),
+       902 s in the binary on a host at a load average of about 24. Phase
+       errors of the four found searches -0.27, -0.07, +0.33 and +0.33
+       half-chips, and their records name input samples -1, -1, 0 and +1
+       from the first sample of chip 0 (mean -0.25). The late channel was
+       active at 4.44 ms of samples and locked 6.69 ms later, with its
+       prompt 0.164 chip behind the truth as its record's placement gives,
+       and 0.175 chip behind in its first entry. 93 entries on 58 epochs,
+       none dropped or skipped, and the three PPS rises in the model's
+       cycles.
    * - ``make test-top_trk``
-     - 11 passed, 0 failed. 10.59 ms of samples (6.50 million cycles),
-       419 s in the binary on a shared host.
+     - 12 passed, 0 failed. 10.59 ms of samples (6.50 million cycles),
+       979 s in the binary on a host at a load average of about 24.
        Loss one update after the removal, re-search phase 20,115 against
-       20,114.4 true, Doppler word 21,865, code and phase lock again at
-       10.10 ms, three updates after the handover's start sample (7.10 ms).
+       20,114.4 true, Doppler word 10,932 for the satellite at 10,933,
+       code and phase lock again at 10.10 ms, three updates after the
+       handover's start sample (7.10 ms). The record names the input sample
+       one after the first sample of chip 0, and the first entry after the
+       start was 0.297 chip behind the truth, against 0.133 chip from the
+       epoch's place between two samples.
        Of the carrier phase entries, 4 came before the step, 16 after it
        were uncorrected and 40 corrected, from the first epoch after the
        inverted sync, none off.

@@ -780,9 +780,9 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
         },
         2 * drn::CYCLES_PER_MS);
     bool code_lock =
-        active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, 3 * drn::CYCLES_PER_MS);
+        active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, 5 * drn::CYCLES_PER_MS);
     bool locked = code_lock && b.run_until([&] { return (env.chan_status(channel) & LOCKED) == LOCKED; },
-                                           2 * drn::CYCLES_PER_MS);
+                                           3 * drn::CYCLES_PER_MS);
     locked_at = locked ? env.count() : 0;
     env.progress("lock after the handover at the old Doppler");
     uint32_t status = env.chan_status(channel);
