@@ -2809,8 +2809,8 @@ after 0 to 24 cycles.
    * - ``old_doppler_relock``
      - The handover start makes channel 17 active with the generation two
        above the one before the loss. Code lock within 5 ms of that and
-       phase lock within 3 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
-       armed start failed.
+       phase lock within 3 ms more, ``ATTEMPTS`` cleared, no handover
+       discarded and no armed start failed.
      - lock again after a return at the old Doppler
    * - ``old_doppler_start_on_truth``
      - The record and the first entry after the start against the
@@ -3267,13 +3267,17 @@ a feature or part of one, the last column says so.
        ``top_large/search_handover_input2`` (1,024 lanes),
        ``top_dr/searches_on_one_capture`` (a found and an absent PRN).
        Verification dwell: ``top_dr/late_prn_verified_handover``. Age
-       limit: ``top_dr/stale_capture_no_handover``.
+       limit: ``top_dr/stale_capture_no_handover``. Record phases against
+       the synthesizer: ``top_dr/search_phases_centred``.
      - A full search, edge-bin candidates, a full request queue and
        ``CMD.FLUSH``.
    * - Handover
      - ``top_e2e/handover_start``, ``top_large/search_handover_input2``,
        ``top_dr/late_prn_verified_handover``, ``top_dr/late_channel_locks``,
-       ``top_trk/research_handover`` (from a re-search).
+       ``top_trk/research_handover`` (from a re-search). First code phase
+       after the start against the synthesizer:
+       ``top_dr/late_start_on_truth``, ``top_trk/research_start_on_truth``,
+       ``top_sideband/old_doppler_start_on_truth``.
      - A handover discarded as stale or too old.
    * - Correlators and measurement latches
      - ``top_e2e/measurement_entries``,
@@ -3294,6 +3298,10 @@ a feature or part of one, the last column says so.
        ``research_handover``, ``research_tracks``, ``research_phase_lock``,
        ``research_not_found``, ``research_entries``.
        ``top_sideband/research_release`` (release after the last attempt).
+       Return at the old Doppler: ``top_sideband``: ``old_doppler_loss``,
+       ``old_doppler_handover``, ``old_doppler_relock``,
+       ``old_doppler_carrier``. Re-search of a 1,023-chip code:
+       ``top_sideband/short_code_research_rejected``.
        Half-cycle slip: ``top_trk``: ``carrier_step_slip``,
        ``slip_phase_correction``, ``message_after_slip``, and
        ``top_msg/inverted_sync_slip``.

@@ -53,7 +53,7 @@ constexpr uint32_t HO_MARGIN = 3069;
 constexpr uint32_t RESEARCH_ALPHA = 0x1400;
 constexpr uint32_t RESEARCH_BETA = 0x0180;
 
-// a satellite that returns at the frequency its channel held, between two bins of a half-bin grid
+// a satellite that returns at the frequency its channel held
 constexpr int OLD_DOPPLER_SATELLITE = 2;
 constexpr double OLD_DOPPLER_HZ = 1843.7;
 constexpr uint32_t QUARTER_BIN = 10933;
@@ -691,7 +691,7 @@ struct ReleaseCase {
 };
 
 // channel 17 tracks from the start and loses its satellite after the release case. The satellite comes back at
-// once at its old Doppler, on the edge between two bins of a re-search grid that carries the half-bin offset.
+// once at its old Doppler, which a grid with the half-bin offset of a host search would put between two bins.
 void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
   auto &env = b.env;
   auto &s = b.sat(OLD_DOPPLER_SATELLITE);
@@ -757,12 +757,13 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
     check.expect(DRN_ACQ_OUTCOME(result) == DRN_ACQ_OUTCOME_FOUND && (result & DRN_ACQ_RESULT_HANDED_OVER) &&
                      (result & DRN_ACQ_RESULT_RESEARCH),
                  format("result %08x, FOUND, HANDED_OVER and RESEARCH expected", result));
-    check.expect(DRN_ACQ_RESULT_PRN(result) == uint32_t(s.code.prn) && DRN_ACQ_RESULT_CHANNEL(result) == uint32_t(channel),
+    check.expect(DRN_ACQ_RESULT_PRN(result) == uint32_t(s.code.prn) &&
+                     DRN_ACQ_RESULT_CHANNEL(result) == uint32_t(channel),
                  format("result prn %u channel %u", DRN_ACQ_RESULT_PRN(result), DRN_ACQ_RESULT_CHANNEL(result)));
     check.expect(std::fabs(error) <= 2, format("phase %u, %.1f half-chips from the truth", phase, error));
     check.expect(std::llabs(doppler_error) <= QUARTER_BIN,
-                 format("doppler word %u, %.1f Hz from the satellite's %.1f Hz", doppler, double(doppler_error) * NCO_HZ,
-                        OLD_DOPPLER_HZ));
+                 format("doppler word %u, %.1f Hz from the satellite's %.1f Hz", doppler,
+                        double(doppler_error) * NCO_HZ, OLD_DOPPLER_HZ));
     check.expect(capture > loss && capture < loss + 2 * drn::SAMPLES_PER_MS,
                  format("capture %llu, loss at %llu", (unsigned long long)capture, (unsigned long long)loss));
     check.expect(!ambiguous, "the start sample depends on the conversion's latch");
@@ -779,8 +780,8 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
           return (status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_CHAN_GEN(status) == restarted;
         },
         2 * drn::CYCLES_PER_MS);
-    bool code_lock =
-        active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; }, 5 * drn::CYCLES_PER_MS);
+    bool code_lock = active && b.run_until([&] { return env.chan_status(channel) & DRN_TRK_CHAN_CODE_LOCK; },
+                                           5 * drn::CYCLES_PER_MS);
     bool locked = code_lock && b.run_until([&] { return (env.chan_status(channel) & LOCKED) == LOCKED; },
                                            3 * drn::CYCLES_PER_MS);
     locked_at = locked ? env.count() : 0;
