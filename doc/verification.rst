@@ -2674,7 +2674,8 @@ test program, ``dv/tests/top_trk/test_top_trk.cpp``, which runs the cases of
 one scenario with every satellite on input 0. The acquisition searches whole
 10,230-chip codes only, so the re-search, release and sideband cases track
 full codes with 1 ms updates. Only the slip case uses a PRN cut to 511 chips,
-on the preload scaffolding of ``top_msg`` (``dv/tb/drn_top_cases.h``). The
+on the preload scaffolding of ``top_msg`` (``dv/tb/drn_top_cases.h``), and
+the short-code re-search case of ``top_sideband`` a PRN cut to 1,023 chips. The
 AXI slave accepts addresses 70 % and data 80 % of the cycles and answers
 after 0 to 24 cycles.
 
@@ -2708,13 +2709,12 @@ after 0 to 24 cycles.
    * - Doppler 0, carrier phase 1/32 cycle
      - The host starts are placed on the code phase and the carrier, as in
        the short-code suites.
-   * - A returning satellite comes back 21,866 carrier NCO units (312.49 Hz)
-       higher
-     - A re-search capture is centred half a bin above the channel's
-       frequency, so a signal that returns at its old Doppler lies on the
-       edge between bins -1 and 0 and is handed over half a bin off. The
-       10 Hz PLL without FLL is not expected to pull that in within the run,
-       so the signal is placed on the centre of bin 0.
+   * - Channel 3's satellite comes back 10,933 carrier NCO units
+       (156.2 Hz, a quarter bin) higher
+     - Bin 0 of a re-search is centred on the channel's own frequency, so
+       the satellite lies halfway between the centres of bins 0 and 1 and
+       the quarter-bin refinement puts the handover on it. The 10 Hz PLL
+       without FLL could not pull in a larger error within the run.
    * - Its carrier phase is set when the re-search reports
      - The start sample of the handover start is computed from the result
        registers (phase, Doppler word, capture count and age) with the
@@ -2724,10 +2724,10 @@ after 0 to 24 cycles.
    * - In ``top_sideband``, PRN 13 at +1,843.7 Hz with code Doppler, on
        channel 17
      - The satellite is removed after the release case and comes back as
-       soon as the channel has lost lock, at the same Doppler. Its channel's
-       re-search grid then has the satellite on the edge between bins -1
-       and 0 if the capture keeps the half-bin offset. ``FL_CONFIRM`` is set
-       to 0 before the removal.
+       soon as the channel has lost lock, at the same Doppler, which is on
+       the centre of bin 0 of the re-search. A capture that kept the
+       half-bin offset of a host search would put it on the edge between
+       bins -1 and 0. ``FL_CONFIRM`` is set to 0 before the removal.
 
 .. list-table:: ``top_trk``
    :header-rows: 1
@@ -2773,7 +2773,7 @@ after 0 to 24 cycles.
    * - ``research_handover``
      - The re-search finds the returned satellite: FOUND with
        ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
-       half-chips of the truth at its capture count, Doppler word 21,866
+       half-chips of the truth at its capture count, Doppler word 10,933
        above the channel's within 10 Hz, capture after the loss. The
        search-done and handover interrupts reach ``irq``.
      - re-search handover
@@ -2797,7 +2797,7 @@ after 0 to 24 cycles.
    * - ``research_entries``
      - Measurement entries of channel 3 before the loss and from one code
        period after the handover start: carrier word within 25 Hz of the
-       truth (0 Hz, then 312.49 Hz), and prompt code phase within 0.25 chip
+       truth (0 Hz, then 156.2 Hz), and prompt code phase within 0.25 chip
        of the truth before the loss. After the handover the prompt is
        expected to trail the truth by half the search's phase error in chips
        (0.3 chip in the recorded run), within 0.1 chip, because the start
@@ -2805,10 +2805,12 @@ after 0 to 24 cycles.
        it in within the run.
      - tracking after the re-search
    * - ``research_start_on_truth``
-     - The re-search's phase is within half a half-chip (a quarter chip) of
-       the truth in the record's convention, and the prompt code phase of
+     - The input sample that the re-search's record names (``capture_count
+       + 3 code_phase + SNAP_GROUP_DELAY``) is within one sample of the
+       first sample of chip 0 in the synthesizer. The prompt code phase of
        channel 3's first entry after the handover start is within a quarter
-       chip of the truth.
+       chip of the truth less the epoch's place between two samples, which
+       a start on a whole sample cannot follow.
      - start placed by a re-search
 
 .. list-table:: ``top_sideband``
@@ -2853,26 +2855,35 @@ after 0 to 24 cycles.
      - The re-search finds the returned satellite: FOUND with
        ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
        half-chips of the truth, capture after the loss, and a Doppler word
-       within a quarter bin (10,933, 156 Hz) of the satellite's. The
-       satellite sits where the channel's own frequency puts it, so the
-       error left is the loop's frequency error plus the grid's offset.
+       within a quarter bin (10,933, 156 Hz) of the satellite's, the
+       chapter's refinement step. A grid with the half-bin offset would
+       hand it over half a bin off.
      - re-search at the old Doppler
    * - ``old_doppler_relock``
      - The handover start makes channel 17 active with the generation two
-       above the one before the loss. Code lock within 5 ms and phase lock
-       within 3 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
-       armed start failed.
+       above the one before the loss. Code lock within 5 ms of that and
+       phase lock within 3 ms more, ``ATTEMPTS`` cleared, no handover
+       discarded and no armed start failed.
      - lock again after a return at the old Doppler
    * - ``old_doppler_start_on_truth``
-     - The re-search's phase within half a half-chip of the truth, and the
-       prompt code phase of the first entry after the start (entries every
-       15,345 samples from just after it) within a quarter chip of the
-       truth.
+     - The record and the first entry after the start against the
+       synthesizer, with the rules of ``top_trk/research_start_on_truth``.
+       Entries are latched every 12,276 samples from just after the start.
      - start placed by a re-search at the old Doppler
    * - ``old_doppler_carrier``
      - At least four entries from phase lock on, each with its carrier word
        within 25 Hz of +1,843.7 Hz.
      - tracking at the old Doppler
+   * - ``short_code_research_rejected``
+     - Channel 18 on PRN 19 cut to 1,023 chips is started by the host,
+       reaches code lock and loses its satellite. The loss leaves an attempt,
+       and the re-search that follows ends REJECTED with ``RESEARCH``, the
+       channel and ``CYCLES`` 1, without ``HANDED_OVER``. ``SEARCHES`` is
+       one higher, ``CAPTURES`` and ``DROPS`` are unchanged, the unit is
+       idle, no handover interrupt is raised, and in the 0.2 ms after it the
+       channel stays stopped with ``ATTEMPTS`` 1, one more loss and no
+       release. No assertion fires.
+     - re-search of a code shorter than 10,230 chips
 
 Top level front end
 -------------------
@@ -3056,11 +3067,10 @@ synthesizer and is the expected code error of the late channel.
        armed-start failure.
      - handover from the verification capture, backward step before it
    * - ``search_phases_centred``
-     - The phases of the four found searches (PRNs 5, 11, 17 and 23, the
-       last from its verification capture) are each within half a half-chip
-       (a quarter chip) of the truth in the record's convention, and their
-       mean is within a quarter of a half-chip of it, so a cell placed half
-       a cell late fails.
+     - The input sample that each of the four found searches names in its
+       record (PRNs 5, 11, 17 and 23, the last from its verification
+       capture) is within one sample of the first sample of chip 0 in the
+       synthesizer, and the four offsets average within half a sample of 0.
      - phase of host searches against the truth
    * - ``late_channel_locks``
      - Channel 9 reaches code and phase lock and keeps them 1 ms later,
@@ -3090,7 +3100,8 @@ synthesizer and is the expected code error of the late channel.
      - PPS moved back by a step, second skipped by a step
    * - ``late_start_on_truth``
      - The prompt code phase of channel 9's first entry after its handover
-       start is within a quarter chip of the truth.
+       start is within a quarter chip of the truth less the epoch's place
+       between two samples, as in ``top_trk/research_start_on_truth``.
      - start placed by a verified host search
 
 Limits of ``top_dr``
@@ -3107,14 +3118,13 @@ Limits of ``top_dr``
   14 to 26 updates and was 3 to 6 Hz off at update 16, so a slow pull-in
   near a quarter cycle is expected. Channel 14's own initial phase error
   was not measured.
-* The four found searches reported phases 0.07 to 0.67 half-chips later
-  than the truth in the record's convention, none earlier. Lane j's chip 0
-  covers snapshot samples j and j + 1, centred on input samples 3j + 2 and
-  3j + 5 after the capture count, so the peak is expected about half a cell
-  after the convention's epoch. A handover would then start 0 to 3 samples
-  late (0.5 chip at most) rather than within 1.5 samples either way. The
-  tolerance of 2 half-chips hides this, and the late channel is compared
-  with its record's placement, so no test here fails on it.
+* Four searches give a coarse test of bias. Their records name input
+  samples within one of the first sample of chip 0, as the acquisition
+  chapter states, but the mean over four is only held within half a
+  sample of 0. A record that names the sample one after the first lets
+  the start trail the signal by up to 2 input samples (a third of a chip),
+  so ``late_start_on_truth`` measures the first entry from the first
+  sample of chip 0 rather than from the epoch between two samples.
 * The late channel's start sample is bounded by the handover rules, not
   computed exactly, and its code error is compared with the placement that
   its record gives rather than with zero.
@@ -3164,19 +3174,26 @@ the load. Processor time is the user time of the run.
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
    * - ``make test-top_dr``
-     - 9 passed, 0 failed. 12.13 ms of samples (7.44 million cycles), 436 s
-       of wall time, 407 s of processor time. Phase errors of the four
-       found searches +0.07, +0.27, +0.67 and +0.66 half-chips. The late
-       channel was active at 4.44 ms of samples and locked 6.69 ms later,
-       with its prompt 0.33 chip behind the truth as its record's placement
-       gives. 93 entries on 58 epochs, none dropped or skipped, and the three
-       PPS rises in the model's cycles.
+     - 11 passed, 0 failed. 12.13 ms of samples (7.44 million cycles),
+       902 s in the binary on a host at a load average of about 24. Phase
+       errors of the four found searches -0.27, -0.07, +0.33 and +0.33
+       half-chips, and their records name input samples -1, -1, 0 and +1
+       from the first sample of chip 0 (mean -0.25). The late channel was
+       active at 4.44 ms of samples and locked 6.69 ms later, with its
+       prompt 0.164 chip behind the truth as its record's placement gives,
+       and 0.175 chip behind in its first entry. 93 entries on 58 epochs,
+       none dropped or skipped, and the three PPS rises in the model's
+       cycles.
    * - ``make test-top_trk``
-     - 11 passed, 0 failed. 10.59 ms of samples (6.50 million cycles),
-       419 s in the binary on a shared host.
+     - 12 passed, 0 failed. 10.59 ms of samples (6.50 million cycles),
+       979 s in the binary on a host at a load average of about 24.
        Loss one update after the removal, re-search phase 20,115 against
-       20,114.4 true, Doppler word 21,865, code and phase lock again at
-       10.10 ms, three updates after the handover's start sample (7.10 ms).
+       20,114.4 true, Doppler word 10,932 for the satellite at 10,933,
+       code and phase lock again at 10.10 ms, three updates after the
+       handover's start sample (7.10 ms). The record names the input sample
+       one after the first sample of chip 0, and the first entry after the
+       start was 0.297 chip behind the truth, against 0.133 chip from the
+       epoch's place between two samples.
        Of the carrier phase entries, 4 came before the step, 16 after it
        were uncorrected and 40 corrected, from the first epoch after the
        inverted sync, none off.
@@ -3237,10 +3254,9 @@ Not covered at the top level
 * ``search_abort`` checks that the aborted search reports neither FOUND nor a
   handover, not the exact outcome code.
 * The re-search cases of ``top_trk`` and ``top_sideband`` use one-window
-  re-search captures without a verification dwell. The dwell is run at the
-  top level only for a host search in ``top_dr``. A satellite that returns
-  at its old Doppler, which the re-search hands over half a bin off, is not
-  run.
+  re-search captures. The acquisition chapter gives a re-search no
+  verification dwell, so the dwell is run at the top level only for a host
+  search in ``top_dr``.
 * ``cw_notch`` uses ``NOTCH_CFG.STEP`` 18. With the reset value 14 the model's
   zero on the same tone at 2 noise deviations wandered between 0.017 and
   0.071 rad per sample over 400,000 samples, too far for a convergence
@@ -3304,13 +3320,17 @@ a feature or part of one, the last column says so.
        ``top_large/search_handover_input2`` (1,024 lanes),
        ``top_dr/searches_on_one_capture`` (a found and an absent PRN).
        Verification dwell: ``top_dr/late_prn_verified_handover``. Age
-       limit: ``top_dr/stale_capture_no_handover``.
+       limit: ``top_dr/stale_capture_no_handover``. Record phases against
+       the synthesizer: ``top_dr/search_phases_centred``.
      - A full search, edge-bin candidates, a full request queue and
        ``CMD.FLUSH``.
    * - Handover
      - ``top_e2e/handover_start``, ``top_large/search_handover_input2``,
        ``top_dr/late_prn_verified_handover``, ``top_dr/late_channel_locks``,
-       ``top_trk/research_handover`` (from a re-search).
+       ``top_trk/research_handover`` (from a re-search). First code phase
+       after the start against the synthesizer:
+       ``top_dr/late_start_on_truth``, ``top_trk/research_start_on_truth``,
+       ``top_sideband/old_doppler_start_on_truth``.
      - A handover discarded as stale or too old.
    * - Correlators and measurement latches
      - ``top_e2e/measurement_entries``,
@@ -3331,6 +3351,10 @@ a feature or part of one, the last column says so.
        ``research_handover``, ``research_tracks``, ``research_phase_lock``,
        ``research_not_found``, ``research_entries``.
        ``top_sideband/research_release`` (release after the last attempt).
+       Return at the old Doppler: ``top_sideband``: ``old_doppler_loss``,
+       ``old_doppler_handover``, ``old_doppler_relock``,
+       ``old_doppler_carrier``. Re-search of a 1,023-chip code:
+       ``top_sideband/short_code_research_rejected``.
        Half-cycle slip: ``top_trk``: ``carrier_step_slip``,
        ``slip_phase_correction``, ``message_after_slip``, and
        ``top_msg/inverted_sync_slip``.
