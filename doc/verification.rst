@@ -1710,8 +1710,10 @@ values of ``REQ_THRESH`` and ``VERIFY`` are the statistics settings.
 acq
 ~~~
 
-The suite runs for about 13 minutes of processor time after a build of about
-2 minutes, most of it in captures at the front end's rate. Its time-out is
+The suite's last run (``make test-acq``) took 21 minutes of processor time
+and 25 minutes of wall time after a build of about 2 minutes, on a host at a
+load average of about 23. Most of it goes to captures at the front end's
+rate. Its time-out is
 5,400 s (``SUITE_TIMEOUT``), as is that of ``acq_cycles``, because on a
 loaded host both take more than the default 1,800 s of wall time.
 
