@@ -84,9 +84,24 @@ class Checker {
   size_t count = 0;
 };
 
+// The counts live in the model, so they are written while it exists, each set to its own
+// file beside DRN_COVERAGE_FILE, and then dropped before the model goes.
+inline void write_coverage() {
+#if VM_COVERAGE
+  static int sets = 0;
+  const char *file = std::getenv("DRN_COVERAGE_FILE");
+  std::string path = file ? file : "coverage.dat";
+  if (path.size() > 4 && path.compare(path.size() - 4, 4, ".dat") == 0) path.resize(path.size() - 4);
+  Verilated::threadContextp()->coveragep()->write(path + format(".bench%d.%d.dat", int(getpid()), ++sets));
+  Verilated::threadContextp()->coveragep()->clear();
+#endif
+}
+
 template <class Top>
 class Bench {
  public:
+  ~Bench() { write_coverage(); }
+
   Bench() {
     // assertion failures are counted per test instead of stopping the suite
     Verilated::fatalOnError(false);

@@ -354,8 +354,7 @@ void reset_mid_code(Cgen &c, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
-  Cgen &cgen = *new Cgen;
+  Cgen cgen;
   cgen.bench.arm_watchdog(20'000'000);
   try {
     model_table(cgen, results);

@@ -4,11 +4,13 @@
 #include <map>
 #include <random>
 #include "Vdrn_tb_common.h"
+#include "drn_bench.h"
 #include "verilated.h"
 
 namespace {
 
 struct Bench {
+  ~Bench() { drn::write_coverage(); }
   Vdrn_tb_common top;
   uint64_t cycle = 0;
   void step() {

@@ -1475,8 +1475,7 @@ void blank_caps_write_same_cycle(Fe &f, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
-  Fe &fe = *new Fe;
+  Fe fe;
   fe.bench.arm_watchdog(50'000'000);
   try {
     registers(fe, results);

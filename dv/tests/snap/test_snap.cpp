@@ -851,8 +851,7 @@ void counter_write_same_cycle(Snap &s, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
-  Snap &snap = *new Snap;
+  Snap snap;
   snap.bench.arm_watchdog(80'000'000);
   try {
     registers(snap, results);

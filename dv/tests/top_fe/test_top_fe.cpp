@@ -140,8 +140,7 @@ void cw_notch(FrontEndBench &f, drn::Results &results) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
-  // never destroyed: a coverage build writes the counts after main returns, and the model holds them
-  FrontEndBench &f = *new FrontEndBench;
+  FrontEndBench f;
   f.env.bench.arm_watchdog(2000000);
   try {
     drn::Checker check;
