@@ -2878,6 +2878,12 @@ after 0 to 24 cycles.
        release. No assertion fires.
      - re-search of a code shorter than 10,230 chips
 
+The old-Doppler and short-code cases run one after the other once
+``research_release`` has ended, because their losses and searches would
+change the counts that it checks. That doubles the suite's run to 20.8 ms of
+samples. The acquisition chapter gives a re-search no verification dwell, so
+no dwell is run on a re-search handover.
+
 Top level front end
 -------------------
 
@@ -3124,9 +3130,9 @@ Limits of ``top_dr``
 * Every adjustment is armed at least 2,000 samples ahead, so an arming
   write inside the 80 cycles before ``ADJ_AT`` and ``ADJ_CTRL.CANCEL`` are
   left to the ``time`` suite.
-* The run took 436 s of wall time, and an earlier run of the same
-  scenario under a heavier load 532 s for the binary alone, against an aim
-  of about 8 minutes for one suite. Two captures of 2 ms each and about
+* A run took 436 s of wall time, and the last run 902 s in the binary on
+  a host at a load average of about 24, against an aim of about 8 minutes
+  for one suite. Two captures of 2 ms each and about
   6 ms of 1 ms loop updates before lock cannot be shortened while
   acquisition searches only whole codes.
 
@@ -3191,10 +3197,17 @@ the load. Processor time is the user time of the run.
        were uncorrected and 40 corrected, from the first epoch after the
        inverted sync, none off.
    * - ``make test-top_sideband``
-     - 3 passed, 0 failed. 10.62 ms of samples (6.52 million cycles), 365 s
-       of wall time, 347 s of processor time. Carrier -500.0 Hz in
-       integrations 0 and 1, -498.8 to -499.4 Hz up to integration 5, then
-       0.8 and 1.4 Hz. The times include the build from the compiler cache.
+     - 9 passed, 0 failed. 20.84 ms of samples (12.79 million cycles),
+       1,405 s in the binary on a host at a load average of about 24.
+       Carrier -500.0 Hz in integrations 0 and 1, -498.7 to -499.5 Hz up to
+       integration 5, then 0.9 and 1.3 Hz. Channel 17 lost lock 1.5 updates
+       after the removal, and its re-search handed over Doppler word
+       129,014, 0.1 Hz from the satellite, with phase 20,115 against
+       20,114.5 true. The record names the input sample one after the first
+       sample of chip 0, the first entry after the start was 0.272 chip
+       behind the truth against 0.105 chip from the epoch's place between
+       two samples, and phase lock came 4.0 ms after the start sample. The
+       1,023-chip re-search ended REJECTED with ``CYCLES`` 1.
 
 Earlier runs of the same targets under a heavier load took 584 s of wall
 time and 129 s of processor time (``top_msg``) and 622 s and 243 s
