@@ -1710,8 +1710,10 @@ values of ``REQ_THRESH`` and ``VERIFY`` are the statistics settings.
 acq
 ~~~
 
-The suite runs for about 13 minutes of processor time after a build of about
-2 minutes, most of it in captures at the front end's rate. Its time-out is
+The suite's last run (``make test-acq``) took 21 minutes of processor time
+and 25 minutes of wall time after a build of about 2 minutes, on a host at a
+load average of about 23. Most of it goes to captures at the front end's
+rate. Its time-out is
 5,400 s (``SUITE_TIMEOUT``), as is that of ``acq_cycles``, because on a
 loaded host both take more than the default 1,800 s of wall time.
 
@@ -1973,6 +1975,13 @@ names seen when the design runs, and the partial words are compared without
 their addresses. ``CYCLES`` is read, not modelled, so only the target is
 checked. ``acq_cycles`` ignores assertion reports of its first reset, which
 ``acq/reset_quiet`` covers, and fails on any report during its searches.
+
+``research_centre_quarter`` fails in the full ``acq`` run and passes when
+its group runs alone, because the capture's noise depends on the start count
+that the earlier groups leave. In the failing run the refinement took no
+step, in the design and in the model alike, so the re-search was handed over
+at the channel's frequency, 156.25 Hz from the satellite. It stays in the suite as a
+known failure.
 
 Not tested: ``handover_ready`` held low (and the cycles it must leave out of
 ``CYCLES``), a re-search too old to propagate, a re-search of another code
