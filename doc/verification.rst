@@ -2716,7 +2716,10 @@ after 0 to 24 cycles.
      - Bin 0 of a re-search is centred on the channel's own frequency, so
        the satellite lies halfway between the centres of bins 0 and 1 and
        the quarter-bin refinement puts the handover on it. The 10 Hz PLL
-       without FLL could not pull in a larger error within the run.
+       without FLL could not pull in a larger error within the run. Without
+       noise the neighbouring bin holds about half the peak against the
+       chapter's step threshold of 11/32, so noise could still leave the
+       handover at the channel's frequency.
    * - Its carrier phase is set when the re-search reports
      - The start sample of the handover start is computed from the result
        registers (phase, Doppler word, capture count and age) with the
@@ -3207,7 +3210,7 @@ the load. Processor time is the user time of the run.
        inverted sync, none off.
    * - ``make test-top_sideband``
      - 9 passed, 0 failed. 20.84 ms of samples (12.79 million cycles),
-       1,405 s in the binary on a host at a load average of about 24.
+       1,008 s in the binary on a host at a load average of about 24.
        Carrier -500.0 Hz in integrations 0 and 1, -498.7 to -499.5 Hz up to
        integration 5, then 0.9 and 1.3 Hz. Channel 17 lost lock 1.5 updates
        after the removal, and its re-search handed over Doppler word
