@@ -429,8 +429,10 @@ candidate and 4,584,111 cycles for an edge candidate.
 Soft controls and reset
 -----------------------
 
-``CMD.ABORT`` ends the running search. It is ignored while the unit is idle
-and while a handover record waits. A capture request that has not been
+``CMD.ABORT`` ends the running search at any step up to the cycle in which
+its outcome is written or its handover record is offered, including the steps
+after the last pass or dwell. It is ignored while the unit is idle, while a
+handover record waits and in the cycle in which a result is written. A capture request that has not been
 accepted yet is held until drn_snap accepts it, so the handshake is never
 withdrawn, and a capture in progress is then ended with a one-cycle
 ``cap_abort`` pulse. A ``cap_done`` that arrives no later than the cycle after

@@ -610,6 +610,13 @@ module drn_acq_ctrl
         default: state <= S_IDLE;
       endcase
 
+      // An abort seen after the last pass or dwell still ends the search, up to the cycle in
+      // which the outcome would be written or its handover offered.
+      if ((abort || abort_pending) && state inside {S_DECIDE, S_FREQ, S_CHOOSE, S_AGE_LOW,
+                                                     S_AGE_HIGH, S_FINISH}) begin
+        state <= S_DRAIN;
+      end
+
       if (count_fix) begin
         capture_count[COUNT_W-1:32] <= capture_count[COUNT_W-1:32] - 32'(count_borrow);
         count_fix <= 1'b0;
