@@ -3,6 +3,7 @@
 
 Rows already in the table are kept; a later draw only adds rows.
 """
+import argparse
 import re
 import subprocess
 import sys
@@ -33,19 +34,22 @@ SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|logic|impo
                   r"assert|assume|cover|a_\w+\s*:|else \$error|`)")
 
 
-def candidates():
+def candidates(units):
     lines = []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted(Path("rtl", unit).glob("*.sv")):
             in_checks = False
-            for number, text in enumerate(path.read_text().splitlines(), 1):
+            source = path.read_text().splitlines()
+            # a row is found again by its text when the line moves, so that text must be unique
+            repeated = {text.strip() for text in source if sum(1 for other in source if other.strip() == text.strip()) > 1}
+            for number, text in enumerate(source, 1):
                 if "`ifndef SYNTHESIS" in text:
                     in_checks = True
                 if in_checks:
                     if "`endif" in text:
                         in_checks = False
                     continue
-                if SKIP.match(text) or "$" in text:
+                if SKIP.match(text) or "$" in text or text.strip() in repeated:
                     continue
                 if any(re.search(pattern, text) for pattern, _ in OPERATORS):
                     kind = "control" if CONTROL.search(text) else "data"
@@ -66,20 +70,29 @@ def shuffled(rows, seed, count):
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("per_kind", nargs="?", type=int, default=15)
+    parser.add_argument("seed", nargs="?", default="20261220")
+    parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--kinds", default="control,data")
+    args = parser.parse_args()
     table = Path("dv/mutants/mutants.tsv")
     existing = table.read_text().splitlines() if table.exists() else [
         "# deliberate test bugs: each row is a one-line fault applied to a copy of the RTL",
         "# to check that the named test catches it; the product never contains them",
         "id\tfile\tline\tunit\tkind\tsuite\told\tnew",
     ]
-    taken = {tuple(row.split("\t")[1:3]) for row in existing if not row.startswith(("#", "id\t"))}
-    rows = [row for row in candidates() if (row[0], str(row[1])) not in taken]
-    per_kind = int(sys.argv[1]) if len(sys.argv) > 1 else 15
-    seed = sys.argv[2] if len(sys.argv) > 2 else "20261220"
+    rows = [row.split("\t") for row in existing if not row.startswith(("#", "id\t"))]
+    taken = {tuple(row[1:3]) for row in rows}
+    drawn_before = {(row[1], row[6]) for row in rows}
+    units = args.units.split(",")
+    lines = [row for row in candidates(units)
+             if (row[0], str(row[1])) not in taken and (row[0], row[2].strip()) not in drawn_before]
     drawn = []
-    for kind in ("control", "data"):
-        drawn += shuffled([row for row in rows if row[4] == kind], seed, per_kind)
-    next_id = sum(1 for row in existing if not row.startswith(("#", "id\t"))) + 1
+    for kind in args.kinds.split(","):
+        drawn += shuffled([row for row in lines if row[4] == kind], args.seed, args.per_kind)
+    # ids keep counting past rows that have left the table
+    next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
     for path, number, text, unit, kind in drawn:
         for pattern, replacement in OPERATORS:
             if re.search(pattern, text):
