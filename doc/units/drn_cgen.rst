@@ -45,3 +45,14 @@ write-back of an advance is registered one cycle after the read, and the
 next-cycle read of that slot takes the new state from the write-back stage.
 An advance of a slot that was never loaded is ignored and asserted against.
 The loaded flags are reset, the per-slot parameters and states are not.
+
+Timing
+------
+
+The chip, chip index and last-chip outputs are combinational from ``slot``
+through the slot multiplexer, the forwarding path and the output taps. A user
+must therefore drive ``slot``, ``load``, ``advance`` and ``code`` from
+registers through at most a gate, and capture the outputs in registers through
+at most a compare, as the correlator engine does. ``syn/constraints.sdc``
+times the unit alone with 15% of the clock period at each port for this
+reason, half the budget of the other units.
