@@ -1782,6 +1782,30 @@ The suite runs for about 10 minutes of processor time after a build of about
        (``DROPS.STALE``). A second re-search for a channel with one pending
        is dropped (``DROPS.DUPLICATE``), and the pending one runs after the
        host search.
+   * - ``research_centre_on_bin``, ``research_centre_quarter``
+     - Re-searches with ``RESEARCH.NONCOH`` at 2 for a 47 dB-Hz satellite
+       at the channel's own frequency (2,210 Hz) and a quarter bin above it
+       (2,366.25 Hz). FOUND, result against the model, handover frequency
+       within 125 Hz of the satellite and phase within 2 half-chips.
+   * - ``research_length_2046``, ``research_length_10231``
+     - Re-searches of a 2,046-chip and a 10,231-chip code for one channel,
+       the second sent after the first has ended. Each ends REJECTED with
+       ``RESULT.RESEARCH`` and the channel, ``CYCLES`` of 1, ``SEARCHES``
+       counted, no capture, replay or handover, nothing in ``DROPS``, no
+       assertion, and the model's result.
+   * - ``phase_search_0`` to ``phase_search_15``
+     - Searches for 50 dB-Hz satellites whose chip 0 starts 0.1 to 2.91
+       input samples into a cell, 16 offsets 0.1875 samples apart, at
+       phases from 700 to 19,690 and Doppler from -5,503 to +5,877 Hz.
+       Eight satellites share each of two captures (N = 1 and N = 2) whose
+       start count the testbench sets, and the searches after the first on
+       each capture reuse it. The last search is verified, so its record
+       comes from the dwell's capture. Each search is FOUND or VERIFIED
+       with a handover, matches the model, and its record names an input
+       sample within 2 samples of the first sample of chip 0.
+   * - ``phase_bias``
+     - The mean error of the 16 records of ``phase_search_*`` against the
+       first sample of chip 0 is at most 0.1 half-chip either way.
    * - ``old_capture_stale``, ``old_capture_verified``
      - With ``MAX_AGE`` at 100,000 samples, a PRN found on a reused capture
        older than that ends STALE without a handover, and with verification
@@ -2644,6 +2668,13 @@ after 0 to 24 cycles.
        conversion rules of the tracking chapter, and the carrier is placed
        on the replica at that sample, because the 10 Hz PLL needs tens of
        milliseconds to pull in an arbitrary phase.
+   * - In ``top_sideband``, PRN 13 at +1,843.7 Hz with code Doppler, on
+       channel 17
+     - The satellite is removed after the release case and comes back as
+       soon as the channel has lost lock, at the same Doppler. Its channel's
+       re-search grid then has the satellite on the edge between bins -1
+       and 0 if the capture keeps the half-bin offset. ``FL_CONFIRM`` is set
+       to 0 before the removal.
 
 .. list-table:: ``top_trk``
    :header-rows: 1
@@ -2720,6 +2751,12 @@ after 0 to 24 cycles.
        follows the reported half-chip phase and the 1 Hz DLL does not pull
        it in within the run.
      - tracking after the re-search
+   * - ``research_start_on_truth``
+     - The re-search's phase is within half a half-chip (a quarter chip) of
+       the truth in the record's convention, and the prompt code phase of
+       channel 3's first entry after the handover start is within a quarter
+       chip of the truth.
+     - start placed by a re-search
 
 .. list-table:: ``top_sideband``
    :header-rows: 1
@@ -2754,6 +2791,35 @@ after 0 to 24 cycles.
        the 0.5 ms after it, and the loss and release interrupts reach
        ``irq``.
      - release with the attempts spent
+   * - ``old_doppler_loss``
+     - Channel 17 (PRN 13), in code and phase lock since its host start,
+       loses its satellite: inactive with the next generation, ``ATTEMPTS``
+       1, one more loss and no release.
+     - loss before a return at the old Doppler
+   * - ``old_doppler_handover``
+     - The re-search finds the returned satellite: FOUND with
+       ``HANDED_OVER`` and ``RESEARCH``, PRN and channel, phase within 2
+       half-chips of the truth, capture after the loss, and a Doppler word
+       within a quarter bin (10,933, 156 Hz) of the satellite's. The
+       satellite sits where the channel's own frequency puts it, so the
+       error left is the loop's frequency error plus the grid's offset.
+     - re-search at the old Doppler
+   * - ``old_doppler_relock``
+     - The handover start makes channel 17 active with the generation two
+       above the one before the loss. Code lock within 5 ms and phase lock
+       within 3 ms more, ``ATTEMPTS`` cleared, no handover discarded and no
+       armed start failed.
+     - lock again after a return at the old Doppler
+   * - ``old_doppler_start_on_truth``
+     - The re-search's phase within half a half-chip of the truth, and the
+       prompt code phase of the first entry after the start (entries every
+       15,345 samples from just after it) within a quarter chip of the
+       truth.
+     - start placed by a re-search at the old Doppler
+   * - ``old_doppler_carrier``
+     - At least four entries from phase lock on, each with its carrier word
+       within 25 Hz of +1,843.7 Hz.
+     - tracking at the old Doppler
 
 Top level front end
 -------------------
@@ -2936,6 +3002,13 @@ synthesizer and is the expected code error of the late channel.
        inside the verification capture. Channel 9 becomes active without an
        armed-start failure.
      - handover from the verification capture, backward step before it
+   * - ``search_phases_centred``
+     - The phases of the four found searches (PRNs 5, 11, 17 and 23, the
+       last from its verification capture) are each within half a half-chip
+       (a quarter chip) of the truth in the record's convention, and their
+       mean is within a quarter of a half-chip of it, so a cell placed half
+       a cell late fails.
+     - phase of host searches against the truth
    * - ``late_channel_locks``
      - Channel 9 reaches code and phase lock and keeps them 1 ms later,
        channel 14 keeps code lock, ``LOSSES`` stays 0.
@@ -2962,6 +3035,10 @@ synthesizer and is the expected code error of the late channel.
        each pulse lasts ``PPS_WIDTH`` cycles, and ``OFFSET`` equals the
        model's offset after all five adjustments.
      - PPS moved back by a step, second skipped by a step
+   * - ``late_start_on_truth``
+     - The prompt code phase of channel 9's first entry after its handover
+       start is within a quarter chip of the truth.
+     - start placed by a verified host search
 
 Limits of ``top_dr``
 ~~~~~~~~~~~~~~~~~~~~
