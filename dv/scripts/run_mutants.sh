@@ -11,7 +11,10 @@ broken=0
 mkdir -p "$out_root"
 [ -f "$table" ] || { echo "FAIL mutants: no table"; echo "0 passed, 1 failed"; exit 1; }
 run_one() {
-  local id=$1 file=$2 line=$3 suite=$4 old=$5 new=$6
+  local id=$1 file=$2 line=$3 suite=${4%%:*} old=$5 new=$6
+  # a suite named as suite:group runs that one group of its testbench
+  local group=
+  [ "$4" != "$suite" ] && group=${4#*:}
   local work="$out_root/$id"
   rm -rf "$work"
   mkdir -p "$work"
@@ -37,7 +40,7 @@ indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
 lines[number] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$work" && make -s "test-$suite" BUILD=build >"$work.log" 2>&1)
+  (cd "$work" && DRN_TEST_ARGS="$group" make -s "test-$suite" BUILD=build >"$work.log" 2>&1)
   # a wall-clock time-out is no kill, whatever the count line says
   if grep -q "^FAIL $suite/build" "$work.log"; then
     echo "NOBUILD $id"
@@ -55,7 +58,7 @@ results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file l
   if grep -qx "$unit" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$suite" "$old" "$new"
   fi
-done | xargs -0 -n 6 -P 4 bash -c 'run_one "$@"' _)
+done | xargs -0 -n 6 -P "${DRN_MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _)
 echo "$results" | sort
 while read -r verdict id; do
   case $verdict in

@@ -21,7 +21,7 @@ run_suite() {
   args=$(sed -n 's/^SUITE_ARGS *:\?= *//p' "dv/tests/$suite/suite.mk")
   limit=$(sed -n 's/^SUITE_TIMEOUT *:\?= *//p' "dv/tests/$suite/suite.mk")
   DRN_COVERAGE_FILE="$out_root/$suite.dat" timeout "${limit:-1800}" "$out/V$top" \
-    +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+1 $args ${DRN_TEST_ARGS:-} >"$log" 2>&1
   status=$?
   grep -E "^(PASS|FAIL) " "$log" | sed -E "s#^(PASS|FAIL) #\1 $suite/#" >>"$verdicts"
   if [ "$status" -ne 0 ]; then
