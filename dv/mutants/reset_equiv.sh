@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # proves that a mutant which changes a reset value is equivalent to the product
 # usage: dv/mutants/reset_equiv.sh <row id> <folder>
-set -eu
+set -euf
 id=$1
 out=$(realpath -m "$2")
 
@@ -12,23 +12,48 @@ case $id in
     top=drn_fe
     # The multiplier registers are taken from the product copy, so their operands are
     # compared instead.
-    kept='w:u_blank.out_valid w:notch_enable w:u_notch.* w:u_notch.u_mult_* %d'
-    probes='w:u_notch.op_f w:u_notch.op_b'
     # what decides when the notches take a sample, and what they take in reset
     env='w:u_align.* w:u_dc.y_valid w:u_blank.stage w:u_blank.out_valid w:u_blank.out_i
       w:u_blank.out_q w:u_blank.out_blank w:clean_next w:clean_now w:blank_now w:notch_enable
       w:u_notch.*'
+    kept='w:u_align.win_open w:u_align.win_age w:u_align.aligned_valid w:u_dc.y_valid
+      w:u_blank.stage w:u_blank.out_valid w:u_blank.out_i w:u_blank.out_q w:u_blank.out_blank
+      w:clean_next w:clean_now w:blank_now w:notch_enable w:u_notch.* w:u_notch.u_mult_* %d'
+    probes='w:u_notch.op_f w:u_notch.op_b'
     # the notch outputs are what the rest of drn_fe reads of the kept flops
-    always_extra='u_notch.y_i u_notch.y_q u_notch.y_blank u_notch.coef u_notch.op_f u_notch.op_b'
+    always_extra='u_align.* u_dc.* u_blank.stage u_blank.out_i u_blank.out_q u_blank.out_blank
+      clean_* blank_now u_notch.y_i u_notch.y_q u_notch.y_blank u_notch.coef u_notch.op_f
+      u_notch.op_b'
     settled=all
     # rewritten by each sample before they are read
     unchecked='u_notch.x_hold u_notch.blank_hold u_notch.sum_f_i u_notch.sum_f_q'
-    extra=
+    # Until the first aligned sample has passed the blanker, the product's notches stay
+    # idle and the mutant's run the extra sample through, on zeros.
+    zero_both=
+    for name in first second step_i step_q y_i y_q y_blank state coef trial pending; do
+      zero_both="$zero_both \\gold_u_notch.$name == '0 && \\gate_u_notch.$name == '0 &&"
+    done
+    extra="if (rst_n && since_reset < 5'd12) begin
+      assert (!\\gold_u_align.win_open || \\gold_u_align.win_age <= since_reset);
+      assert (since_reset >= 5'd11 || !\\gold_u_align.aligned_valid );
+      assert (!\\gold_u_dc.y_valid && !\\gold_u_blank.out_valid && \\gold_u_blank.stage == '0);
+      assert (since_reset == '0 || !\\gate_u_blank.out_valid );
+      assert (\\gold_clean_next == '0 && !\\gold_clean_now && !\\gold_blank_now );
+      assert (\\gold_notch_enable == '0 && \\gate_notch_enable == '0);
+      assert (\\gold_u_notch.stage == '0);
+      assert (\\gate_u_notch.stage == ((since_reset >= 5'd1 && since_reset <= 5'd9) ?
+          9'd1 << (since_reset - 5'd1) : 9'd0));
+      assert (\\gate_u_notch.x_hold == '0 && !\\gate_u_notch.blank_hold );
+      assert ($zero_both 1'b1);
+      assert (\\gold_u_notch.op_f == '0 && \\gold_u_notch.op_b == '0);
+      assert (since_reset < 5'd3 || (\\gold_u_notch.sum_i == '0 && \\gold_u_notch.sum_q == '0 &&
+          \\gate_u_notch.sum_i == '0 && \\gate_u_notch.sum_q == '0));
+    end"
     # the copies' registers without reset start apart
     same_start=
     mutated=u_blank.out_valid
     settle=12
-    depth=15
+    depth=8
     ;;
   M18)
     top=drn_acq_lanes
@@ -80,10 +105,17 @@ TMPDIR=/tmp DRN_GOLD=$PWD DRN_GATE="$out/gate" DRN_OUT="$out" DRN_TOP=$top DRN_K
 # Outputs and the listed flops are compared in every cycle, the settled flops from
 # settle cycles after the last reset on.
 compared=$(sed 's#^miter/cmp_##' "$out/compared.txt")
+[ "$always_extra" = all ] && always_extra='*'
 always="$(sed 's#^gate/##' "$out/ports.txt") $always_extra"
-[ "$always_extra" = all ] && always=$compared
-[ "$settled" = all ] && settled=$compared
-listed() { case " $(echo $2) " in *" $1 "*) return 0 ;; esac; return 1; }
+[ "$settled" = all ] && settled='*'
+matches() {
+  local name=$1 pattern
+  shift
+  for pattern in "$@"; do
+    case $name in $pattern) return 0 ;; esac
+  done
+  return 1
+}
 # miter ports as width and name, without the in_ prefix of the inputs
 miter_ports() {
   awk -v dir="$1" -v pattern="$2" '$1 == "wire" && $(NF - 2) == dir {
@@ -93,6 +125,7 @@ miter_ports() {
   }' "$out/miter.il"
 }
 {
+  echo "\`default_nettype none"
   echo "module equiv_check ("
   miter_ports input . | while read -r width name; do
     echo "    input logic [$width-1:0] $name"
@@ -100,12 +133,12 @@ miter_ports() {
   echo ");"
   echo "  logic first = 1'b1;"
   echo "  logic [4:0] since_reset = '0;"
-  miter_ports output '^(cmp_|gold_state$)' | while read -r width name; do
+  miter_ports output '^(cmp_|gold_|gate_)' | while read -r width name; do
     echo "  logic [$width-1:0] \\$name ;"
   done
   echo "  miter u_miter ("
   miter_ports input . | while read -r width name; do echo "      .in_$name($name),"; done
-  miter_ports output '^(cmp_|gold_state$)' | while read -r width name; do
+  miter_ports output '^(cmp_|gold_|gate_)' | while read -r width name; do
     echo "      .\\$name (\\$name ),"
   done
   echo "      .trigger()"
@@ -125,14 +158,18 @@ miter_ports() {
   fi
   echo "  always_comb begin"
   echo "    assert (since_reset <= 5'd$settle);"
-  for name in $always; do
-    listed "$name" "$unchecked" || echo "    assert (\\cmp_$name );"
+  for name in $compared; do
+    if matches "$name" $always && ! matches "$name" $unchecked; then
+      echo "    assert (\\cmp_$name );"
+    fi
   done
   [ -n "$extra" ] && echo "    $extra"
   echo "  end"
   echo "  always_comb if (rst_n && since_reset == 5'd$settle) begin"
-  for name in $settled; do
-    listed "$name" "$always $unchecked" || echo "    assert (\\cmp_$name );"
+  for name in $compared; do
+    if matches "$name" $settled && ! matches "$name" $always $unchecked; then
+      echo "    assert (\\cmp_$name );"
+    fi
   done
   echo "  end"
   echo "endmodule"
