@@ -1991,6 +1991,163 @@ only a fraction of a processor each (10 to 30 minutes per search).
      - ``acq_cycles``: ``full_search_cycles`` and ``full_search_edge_cycles``
        on the large build with verification on.
 
+Mutants
+~~~~~~~
+
+The rows of units ``fe`` and ``acq`` in ``dv/mutants/mutants.tsv`` are
+deliberate test bugs. ``make mutants`` applies each row to a copy of the tree,
+on its recorded line or else on the one line that carries its old text, and
+runs the suite named in the row on the copy. A suite written as
+``acq:<group>`` runs one group of the ``acq`` testbench, because the whole
+suite does not end within its 1,800 s limit on a loaded machine.
+``run_mutants.sh`` passes the group in ``DRN_TEST_ARGS``, which
+``run_tests.sh`` appends to the testbench arguments, and ``reset_quiet`` and
+``registers`` run before every group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 12 34
+
+   * - Row
+     - Fault
+     - Verdict
+     - Failing test
+   * - M01
+     - ``EARLY`` counts down.
+     - killed
+     - ``early_stale_underrun``, ``clean_irregular``
+   * - M08
+     - The statistics window restarts only on a restart and a flush
+       together.
+     - killed
+     - ``statistics`` and 5 others
+   * - M09
+     - The blanker's output valid is set in reset.
+     - equivalent
+     - none, see below
+   * - M10
+     - ``BLANK_CAPS`` counts down.
+     - killed
+     - ``reset_clean_traffic`` and 3 others
+   * - M11
+     - The snapshot path fires on every third sample once primed, or when
+       no restart is pending.
+     - killed
+     - ``align_skew`` and 24 others
+   * - M16
+     - Requantization shifts one bit too far before rounding.
+     - killed
+     - ``align_skew`` and 24 others
+   * - M21
+     - The aligner pops whenever its window is open.
+     - killed
+     - ``align_skew`` and 24 others
+   * - M22
+     - The blanker's threshold product is taken as signed.
+     - killed
+     - ``blank_pulses`` and 6 others
+   * - M26
+     - An underrun is counted in every cycle without a held sample.
+     - killed
+     - ``registers`` and 7 others
+   * - M27
+     - The ``HIST_I`` decode is inverted.
+     - killed
+     - ``registers``, ``statistics``, ``clean_registers``
+   * - M28
+     - A write to ``UNDERRUN`` is refused.
+     - killed
+     - ``early_stale_underrun``
+   * - M30
+     - The clamp at ``-OUT_MAX`` compares with ``<=``.
+     - equivalent
+     - none, see below
+   * - M18
+     - The lanes' half-chip phase resets to 1.
+     - equivalent
+     - none, see below
+   * - M19
+     - The extra dump of lane L-1 writes to word group ``WORD_GROUPS + 1``.
+     - killed
+     - ``acq_cycles``: ``full_search_model`` and 3 others
+   * - M24
+     - The partial buffer's group position counts down.
+     - killed
+     - ``acq:bit_exact``: ``bit_exact_cells``, ``bit_exact_result``
+   * - M25
+     - A noncoherent bank read is never enabled.
+     - killed
+     - ``acq:bit_exact``: ``bit_exact_cells``, ``bit_exact_result``
+   * - M29
+     - The noncoherent rounding stage writes a third field.
+     - killed
+     - ``acq:bit_exact``: ``bit_exact_cells``, ``bit_exact_result``
+   * - M31
+     - The partial buffer's group counts down.
+     - killed
+     - ``acq:bit_exact``: ``bit_exact_cells``, ``bit_exact_result``
+
+M09 sets the blanker's output valid in reset, so the notches take one extra
+sample in reset and in the first cycle after it. Both notches are bypassed
+then, because ``CLEAN_CTRL`` reaches them only with the first aligned
+sample, and the extra sample is 0, so every notch output keeps its reset
+value. ``dv/mutants/reset_equiv.sh M09 <folder>`` proves the mutant
+equivalent at the ports of ``drn_fe`` by k-induction (SymbiYosys, smtbmc
+with yices, depth 8). The check runs the product and the mutant on the same
+inputs, with a reset in the first cycle and resets allowed in any later one.
+The ports, the notch outputs, the operands of the notch multipliers and the
+flops that decide when the notches take a sample must match in every cycle.
+Every other notch flop must match from 12 cycles after the last reset on.
+``x_hold``, ``blank_hold``, ``sum_f_i`` and ``sum_f_q`` are compared only
+while a sample that reads them is in the notch pipeline, because each sample
+writes them before it reads them. For the first 12 cycles the check also
+asserts what the two copies hold: no aligned sample has reached the blanker,
+both notch enables are 0, the product's notches are idle, the mutant's
+notches pass the extra sample down their pipeline, and every notch register
+with a reset is 0. Only the flops named in the check are kept in both
+copies. The mutant's other flops and its multiplier registers are driven
+from the product copy, which holds because the mutant changes none of their
+logic and every kept flop they read is compared in every cycle. The
+product's flops outside the list are left free in both copies, which only
+adds behaviour. An earlier form of the check, without the free flops and the
+assertions for the first 12 cycles, failed within five cycles when the
+mutant copy also gave a notch output a wrong reset value. The proof took 4
+min 29 s of wall time on the shared machine.
+
+M30 is equivalent, because the clamp sends ``-OUT_MAX`` to ``-OUT_MAX``, the
+value the other branch passes. ``dv/mutants/equiv.tcl`` proves every matched
+signal of ``drn_fe`` equal. M09 and M30 are the two waivers in
+``dv/mutants/waivers.txt``.
+
+M18 resets the lanes' half-chip phase to 1. Every arm clears the phase and
+only a running pass reads it, so the mutant is equivalent. It passed the
+``bit_exact`` and ``reset`` groups of ``acq``, and no other group was run on
+it. ``dv/mutants/reset_equiv.sh M18 <folder>`` proves it equivalent at the
+ports of ``drn_acq_lanes`` by k-induction (depth 4), with both copies
+started from one power-up state, because the written words have no reset.
+With the arm's clear of the phase mutated as well, the check fails in its
+third cycle. The proof took 4 min 21 s. M18 is not waived, because the two
+waivers are taken, so ``acq`` is not in ``dv/mutants/enabled_units.txt``.
+
+M19 acts only where the lanes outnumber the samples of a period and make a
+second dump, which the 256 lanes of ``acq`` never do. Its row names
+``acq_cycles``, which runs the large build. M23 was dropped with the sticky
+discard register it changed, and M31 was drawn for it from ``drn_acq`` and
+``drn_fe`` with ``python3 dv/scripts/draw_mutants.py 1 --units acq,fe
+--kinds data``.
+
+The groups of ``acq`` do not all stand alone. On the copy carrying M19, whose
+change cannot act at 256 lanes, ``doppler`` run alone failed
+``doppler_m10000`` (outcome 1, no handover), which the whole suite passes.
+Only ``bit_exact`` and ``reset`` are named in rows. Both passed alone on the
+copy carrying M18.
+
+``make mutants`` with ``fe`` and ``acq`` as the only enabled units (18 rows,
+``DRN_MUTANT_JOBS=2``) ended with ``15 passed, 2 failed`` in 36 min 49 s of
+wall time on the shared machine (load average about 22), before the M09
+waiver was added. M09 and M18 survived and M30 was waived. With the M09
+waiver the same verdicts count 15 passed, 1 failed, which was not run again.
+
 Top level end to end
 --------------------
 

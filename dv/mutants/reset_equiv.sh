@@ -10,8 +10,6 @@ out=$(realpath -m "$2")
 case $id in
   M09)
     top=drn_fe
-    # The multiplier registers are taken from the product copy, so their operands are
-    # compared instead.
     # what decides when the notches take a sample, and what they take in reset
     env='w:u_align.* w:u_dc.y_valid w:u_blank.stage w:u_blank.out_valid w:u_blank.out_i
       w:u_blank.out_q w:u_blank.out_blank w:clean_next w:clean_now w:blank_now w:notch_enable
@@ -19,13 +17,16 @@ case $id in
     kept='w:u_align.win_open w:u_align.win_age w:u_align.aligned_valid w:u_dc.y_valid
       w:u_blank.stage w:u_blank.out_valid w:u_blank.out_i w:u_blank.out_q w:u_blank.out_blank
       w:clean_next w:clean_now w:blank_now w:notch_enable w:u_notch.* w:u_notch.u_mult_* %d'
+    # The multiplier registers are taken from the product copy, so their operands are
+    # compared instead.
     probes='w:u_notch.op_f w:u_notch.op_b'
     # the notch outputs are what the rest of drn_fe reads of the kept flops
     always_extra='u_align.* u_dc.* u_blank.stage u_blank.out_i u_blank.out_q u_blank.out_blank
       clean_* blank_now u_notch.y_i u_notch.y_q u_notch.y_blank u_notch.coef u_notch.op_f
       u_notch.op_b'
     settled=all
-    # rewritten by each sample before they are read
+    # rewritten by each sample before they are read, so compared only while a sample
+    # is in the pipeline
     unchecked='u_notch.x_hold u_notch.blank_hold u_notch.sum_f_i u_notch.sum_f_q'
     # Until the first aligned sample has passed the blanker, the product's notches stay
     # idle and the mutant's run the extra sample through, on zeros.
@@ -48,6 +49,11 @@ case $id in
       assert (\\gold_u_notch.op_f == '0 && \\gold_u_notch.op_b == '0);
       assert (since_reset < 5'd3 || (\\gold_u_notch.sum_i == '0 && \\gold_u_notch.sum_q == '0 &&
           \\gate_u_notch.sum_i == '0 && \\gate_u_notch.sum_q == '0));
+    end
+    if (rst_n && since_reset == 5'd12) begin
+      assert (\\gold_u_notch.stage [4:0] == '0 || \\cmp_u_notch.x_hold );
+      assert (\\gold_u_notch.stage [8:0] == '0 || \\cmp_u_notch.blank_hold );
+      assert (\\gold_u_notch.stage [5:4] == '0 || (\\cmp_u_notch.sum_f_i && \\cmp_u_notch.sum_f_q ));
     end"
     # the copies' registers without reset start apart
     same_start=
