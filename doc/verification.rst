@@ -2041,14 +2041,14 @@ Mutants
 ~~~~~~~
 
 The rows of units ``fe`` and ``acq`` in ``dv/mutants/mutants.tsv`` are
-deliberate test bugs. ``make mutants`` applies each row to a copy of the tree,
-on its recorded line or else on the one line that carries its old text, and
-runs the suite named in the row on the copy. A suite written as
+deliberate test bugs. ``make mutants`` applies each row to a copy of the
+tree, on its recorded line or else on the one line that carries its old
+text, and runs the suite named in the row on the copy. A suite written as
 ``acq:<group>`` runs one group of the ``acq`` testbench, because the whole
-suite does not end within its 1,800 s limit on a loaded machine.
-``run_mutants.sh`` passes the group in ``DRN_TEST_ARGS``, which
-``run_tests.sh`` appends to the testbench arguments, and ``reset_quiet`` and
-``registers`` run before every group.
+suite ran past 30 minutes on the shared machine. ``run_mutants.sh`` passes
+the group in ``DRN_TEST_ARGS``, which ``run_tests.sh`` appends to the
+testbench arguments, and ``reset_quiet`` and ``registers`` run before every
+group.
 
 .. list-table::
    :header-rows: 1
