@@ -53,7 +53,8 @@ case $id in
     if (rst_n && since_reset == 5'd12) begin
       assert (\\gold_u_notch.stage [4:0] == '0 || \\cmp_u_notch.x_hold );
       assert (\\gold_u_notch.stage [8:0] == '0 || \\cmp_u_notch.blank_hold );
-      assert (\\gold_u_notch.stage [5:4] == '0 || (\\cmp_u_notch.sum_f_i && \\cmp_u_notch.sum_f_q ));
+      assert (\\gold_u_notch.stage [5:4] == '0 ||
+          (\\cmp_u_notch.sum_f_i && \\cmp_u_notch.sum_f_q ));
     end"
     # the copies' registers without reset start apart
     same_start=

@@ -41,7 +41,10 @@ def candidates(units):
             in_checks = False
             source = path.read_text().splitlines()
             # a row is found again by its text when the line moves, so that text must be unique
-            repeated = {text.strip() for text in source if sum(1 for other in source if other.strip() == text.strip()) > 1}
+            counts = {}
+            for text in source:
+                counts[text.strip()] = counts.get(text.strip(), 0) + 1
+            repeated = {text for text, count in counts.items() if count > 1}
             for number, text in enumerate(source, 1):
                 if "`ifndef SYNTHESIS" in text:
                     in_checks = True
