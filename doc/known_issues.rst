@@ -9,7 +9,18 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-No test fails at present.
+* ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
+  test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
+  frequency is handed over on the channel's frequency, 156.25 Hz off against
+  the test's limit of 125 Hz, because the quarter-bin refinement took no
+  step on that draw of noise. The design matches the model. Run alone, with
+  the noise of another capture count, the test passes. The refinement rule
+  compares a neighbour bin with 11/32 of the peak and does not remove the
+  floor. In a model run of 40 noise draws at 47 dB-Hz and N = 2 (a scratch
+  program, not a make target) it stepped wrongly on 9 re-searches centred on
+  a bin and missed the step on 5 a quarter bin off, and at 55 dB-Hz with the
+  reset ``SCALE`` the peak cell saturates at 65,535 and 32 of 40 stepped
+  wrongly. Verification dwells use the same rule.
 
 Missed targets
 --------------
@@ -96,8 +107,38 @@ Checks not run or not complete
   its ``chip`` output, which crosses the block's logic between two port
   budgets of 30 % of the period each, and hold by 1.2 ps on a register that
   feeds itself (``make pnr``).
-* ``make coverage`` has been run on two suites only (``common`` and
-  ``msg``), not on the whole set.
+* Coverage (``make coverage``) has not been run over every suite, so the
+  design-wide line and branch totals are not known. On ``fe``, ``snap``,
+  ``cgen`` and ``top_fe`` every front-end, snapshot and code generator file
+  is at 100 % of its lines and branches after the exclusions in
+  ``dv/coverage_exclusions.txt``, and at 63.6 % to 100 % before them
+  (``drn_fe_snap.sv`` 14 of 22 lines, ``drn_fe_notch.sv`` 22 of 26). The
+  acquisition files were measured by one test group per process on a copy,
+  not by a make target, at 85.7 % to 100 % of lines and 88.2 % to 100 % of
+  branches. The long top-level suites have not been run with coverage, and
+  a complete run cannot fit the half hour that CI aims at (the coverage
+  build of ``top_fe`` alone took 1,221 s).
+* Until this release the coverage counts were written after each test had
+  destroyed its verilated model, so they were read from freed memory, and
+  the earlier figures of ``common`` and ``msg`` are not reliable. Each
+  testbench now writes its counts before its model goes.
+* Verilator 5.052 never counts a branch of a function whose body is a
+  ``return`` statement. The clamps of the front-end requantizer and notches,
+  of the acquisition partial scaling, noncoherent rounding and frequency
+  clamp, and the snapshot NCO quadrant table show as not hit and are
+  excluded with that reason, so whether the tests reach them is not
+  measured.
+* The ``acq`` suite does not reach these features of the acquisition
+  chapter: ``CMD.ABORT`` while a capture request waits, in the cycle of
+  ``cap_done``, during propagation or dwell setup and while a pass is armed;
+  a dwell or re-search with dt of 2^32 or more; age saturation;
+  ``handover_ready`` or ``replay_req_ready`` held low; passes that wrap past
+  phase 20,459; ``SCALE.PARTIAL_SHIFT`` of 0; writes of ``RESEARCH`` and
+  ``RESEARCH_THRESH``; and, on the large build, lanes 0 and 1,023 closing
+  together.
+* ``acq/doppler_m10000`` passes in the whole suite but fails when the suite
+  runs with the argument ``doppler`` alone (no detection at -10 kHz on that
+  noise), so its outcome depends on the tests that run before it.
 * ``make formal``: both proofs pass. The ring proof is bounded to depth 16
   on rings of four entries, not unbounded.
 * ``top_queue`` runs DR-9 with 20 channels synced on a shortened scale: the
@@ -106,10 +147,11 @@ Checks not run or not complete
   backdoor (``make test-top_queue``). A job arriving in the cycle in which
   the decoder takes the head of a full queue, and a job overwritten while it
   waits behind an enabled but busy decoder, are not run at the top level.
-* The re-search cases of ``top_trk`` and ``top_sideband`` use one-window
-  captures without a verification dwell, and a satellite that returns at its
-  old Doppler is not run. The verification dwell runs at the top level only
-  for a host search in ``top_dr``.
+* The acquisition chapter gives a re-search no verification dwell, so the
+  dwell runs at the top level only for a host search in ``top_dr``.
+  ``top_dr/search_phases_centred`` holds the mean record offset of its four
+  searches only within half an input sample of 0. The bias over 16 offsets
+  is the subject of ``acq/phase_bias``.
 * ``top_msg``, ``top_ctl`` and ``top_large`` track PRNs cut to 511 or 1,023
   chips with the FLL gains and ``CL_THRESH`` at 0, because a full code of
   1 ms is 613,800 cycles. Tracking at the shipped 1 ms operating point is
@@ -117,28 +159,43 @@ Checks not run or not complete
   ``top_sideband``. In ``top_msg`` every soft
   symbol saturates, so the decoder sees only clean codewords at the top
   level.
-* The suites ``acq`` and ``acq_cycles`` can exceed the 1,800 s wall-clock
-  limit of ``run_tests.sh`` on a heavily loaded machine. ``top_e2e`` runs
+* The suites ``acq`` and ``acq_cycles`` run under a time-out of 5,400 s,
+  because on a loaded host they take more than 1,800 s (25 minutes of wall
+  time for ``acq`` at a load average of about 23). ``top_e2e`` runs
   under a limit of 5,400 s and took 3,528 s after its model build on a host
   at a load average of 15 to 21 (``make test``).
-* ``top_dr``, ``top_trk`` and ``top_sideband`` took 436 s, 371 s and 365 s of
-  wall time in their last runs, and up to 653 s under a heavier load,
-  against an aim of about 8 minutes per suite.
+* In their last runs, on a host at a load average of about 24, the binaries
+  of ``top_dr``, ``top_trk`` and ``top_sideband`` took 902 s, 839 s and
+  1,008 s, against an aim of about 8 minutes per suite. ``top_sideband``
+  runs 20.8 ms of samples, because its old-Doppler and short-code cases run
+  after the release case so as not to change the counts that it checks.
 
 Design weaknesses
 -----------------
 
-* Search phases appear to sit about half a cell after the handover
-  record's convention (``capture_count + 3 code_phase + SNAP_GROUP_DELAY``).
-  In ``top_dr`` all four found searches were 0.07 to 0.67 half-chips late.
-  Lane j's chip 0 covers snapshot samples j and j + 1, centred on input
-  samples 3j + 2 and 3j + 5, so handovers would start 0 to 3 samples (up to
-  0.5 chip) late. The late channel of ``top_dr`` started 0.33 chip behind.
-  This has not been checked against the acquisition model.
-* A re-search capture is centred half a bin above the channel's frequency,
-  so a satellite that returns at its old Doppler lies on the edge between
-  bins -1 and 0 and is handed over 312.5 Hz off, without refinement.
-  ``top_trk`` places the returning satellite on the centre of bin 0.
+* A handover record names the input sample on which the code's chip 0
+  starts to within one input sample (``capture_count + 3 code_phase +
+  SNAP_GROUP_DELAY``, with ``capture_count`` one less than the capture's
+  start count). The code transition lies between that sample and the one
+  before it, so a handed-over replica starts on average half an input
+  sample (1/12 chip) after it, and up to two samples. In ``acq/phase_bias``
+  the 16 records were -0.042 half-chips from the first sample of chip 0 on
+  average and +0.121 half-chips from the transition (``make test-acq``). All
+  three top-level handover starts named the sample after the first one, and
+  their first entries were 0.175 chip (``top_dr``), 0.297 chip (``top_trk``)
+  and 0.272 chip (``top_sideband``) behind the truth. The 1 Hz DLL removes
+  little of that within the runs.
+* A re-search has no verification dwell. Its bins are centred on the
+  channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
+  satellite that returns more than about 9.7 kHz above its old Doppler
+  aliases into the lowest bins. This was found by reasoning and has no test.
+* The returning satellite of ``top_trk`` sits a quarter bin above its
+  channel's frequency and is handed over on it only because the refinement
+  steps, which ``acq/research_centre_quarter`` has seen fail on noise.
+* A re-search of a code other than 10,230 chips ends as REJECTED when it
+  leaves the queue. drn_trk is not told, so the channel stays lost with the
+  attempt spent until software sees ``evt_done`` with ``RESULT.RESEARCH`` and
+  ``RESULT.CHANNEL`` and restarts it (``top_sideband/short_code_research_rejected``).
 * The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
   0.05 ms updates of the short-code suites, a linear model of the
   third-order loop is unstable and diverges within about 0.1 s. This was
@@ -196,15 +253,11 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-* The acquisition chapter refuses host submits with a code length other
-  than 10,230 but states nothing for re-searches. A host-started channel on
-  a shorter code that loses lock with an attempt left fires the assertion
-  ``a_length`` of ``drn_acq_code``, and the search reports NOT_FOUND (seen
-  in a scratch run, not a committed test).
 * A re-search that finds nothing ends the channel's re-searches. The
   channel stays inactive with ``ATTEMPTS`` 1 and is not released, so
   ``MAX_ATTEMPTS`` bounds only losses after re-search handovers
-  (``top_trk/research_not_found``).
+  (``top_trk/research_not_found``). A re-search rejected for its code length
+  leaves the channel the same way.
 * ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
   failing table check was still running. The ``ldpc`` tests wait for
   ``CHECKING`` to clear.

@@ -445,11 +445,11 @@ discarded, counted in ``HO_DISCARDED`` and reported on ``cmd_done`` with
 
 Otherwise it becomes a start as above, with these values:
 
-* ``code_phase`` is the number of half-chips from the capture's first sample
-  (``capture_count``) to the first code epoch of the capture. Because the
-  snapshot runs at two samples per chip and the snapshot path delays the
-  signal by ``SNAP_GROUP_DELAY`` samples, that epoch is at sample count
+* ``code_phase`` and ``capture_count`` name the first sample of the code's
+  chip 0, at sample count
   ``E0 = capture_count + 3 code_phase + SNAP_GROUP_DELAY`` (64 bits).
+  ``capture_count`` is one less than the capture's start count (drn_acq,
+  Passes).
 * ``d = sat(doppler, 24)``, ``carrier_word = (IF[input] + doppler) mod
   2^32`` and ``code_word = (CODE_NOMINAL + rnd(d * 35,545, 22)) mod 2^32``.
 * The code period in samples, in units of 2^-32 sample, is
