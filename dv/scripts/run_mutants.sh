@@ -5,6 +5,7 @@ out_root=$(realpath -m "$1")
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled_units.txt
 waivers=dv/mutants/waivers.txt
+proofs=dv/mutants/equivalent.txt
 killed=0
 survived=0
 broken=0
@@ -40,6 +41,17 @@ indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
 lines[number] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
+  # a row proved equivalent is settled by running its proof again on the copy, not by a suite
+  local proof
+  proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$proofs" 2>/dev/null)
+  if [ -n "$proof" ]; then
+    if (export DRN_GATE="$work" DRN_PROOF="$work.proof" && eval "$proof") >"$work.log" 2>&1; then
+      echo "EQUIVALENT $id"
+    else
+      echo "UNPROVED $id"
+    fi
+    return
+  fi
   (cd "$work" && DRN_TEST_ARGS="$group" make -s "test-$suite" BUILD=build >"$work.log" 2>&1)
   # a wall-clock time-out is no kill, whatever the count line says
   if grep -q "^FAIL $suite/build" "$work.log"; then
@@ -63,6 +75,11 @@ echo "$results" | sort
 while read -r verdict id; do
   case $verdict in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT)
+      echo "equivalent $id: $(awk -F'\t' -v id="$id" '$1 == id {print $3}' "$proofs")"
+      killed=$((killed + 1))
+      ;;
+    UNPROVED) survived=$((survived + 1)) ;;
     SURVIVED)
       if grep -q "^$id\b" "$waivers" 2>/dev/null; then
         echo "waived $id: $(grep "^$id\b" "$waivers" | cut -f2-)"
