@@ -2293,8 +2293,13 @@ min 29 s of wall time on the shared machine.
 
 M30 is equivalent, because the clamp sends ``-OUT_MAX`` to ``-OUT_MAX``, the
 value the other branch passes. ``dv/mutants/equiv.tcl`` proves every matched
-signal of ``drn_fe`` equal. M09 and M30 are the two waivers in
-``dv/mutants/waivers.txt``.
+signal of ``drn_fe`` equal.
+
+M09, M18 and M30 are listed with their proofs in
+``dv/mutants/equivalent.txt``. For these rows ``make mutants`` runs the proof
+again on the mutant copy instead of a suite, and a proof that fails or ends
+undecided counts as failed. No row is waived (``dv/mutants/waivers.txt`` is
+empty).
 
 M18 resets the lanes' half-chip phase to 1. Every arm clears the phase and
 only a running pass reads it, so the mutant is equivalent. It passed the
@@ -2303,8 +2308,7 @@ it. ``dv/mutants/reset_equiv.sh M18 <folder>`` proves it equivalent at the
 ports of ``drn_acq_lanes`` by k-induction (depth 4), with both copies
 started from one power-up state, because the written words have no reset.
 With the arm's clear of the phase mutated as well, the check fails in its
-third cycle. The proof took 4 min 21 s. M18 is not waived, because the two
-waivers are taken, so ``acq`` is not in ``dv/mutants/enabled_units.txt``.
+third cycle. The proof took 4 min 21 s.
 
 M19 acts only where the lanes outnumber the samples of a period and make a
 second dump, which the 256 lanes of ``acq`` never do. Its row names

@@ -65,7 +65,7 @@ PY
   fi
 }
 export -f run_one
-export out_root
+export out_root proofs
 results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit kind suite old new; do
   if grep -qx "$unit" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$suite" "$old" "$new"
