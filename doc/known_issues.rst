@@ -82,25 +82,18 @@ Checks not run or not complete
   interval covers counting noise only.
 * ``backend`` runs two channels at a time, without resets or retasks, and
   its models decide each frame when its job is queued.
-* Mutants. ``make mutants`` runs the rows of ``drn_host``, ``drn_snap``,
-  ``drn_time``, ``drn_trk`` and ``drn_ldpc`` in CI
-  (``dv/mutants/enabled_units.txt``). On the front end, ``make mutants``
-  with ``fe`` enabled killed M01, M08, M10, M11, M16, M21, M22, M26 and M27.
-  M30 is equivalent (the clamp yields the value it compares with), and
-  ``dv/mutants/equiv.tcl`` proves every matched signal of ``drn_fe`` equal,
-  so it is waived. M09 survives. It raises the blanker's internal output
-  valid only in reset and in the first cycle after it, when ``CLEAN_CTRL``
-  holds its reset value and both notches are bypassed and held at 0. A
-  bounded check of the ports from reset, 8 cycles deep, found no
-  difference, but no complete proof was run. M28 was run on a tree where
-  its line had moved and has not been run on the present front end. On the
-  acquisition engine M23 survives every test of ``acq``. Its run of the
-  whole suite ended at the 1,800 s limit in ``reset_mid_search``, which
-  passed on the mutant when run alone (a time-out is no kill). The
-  controller holds ``discard`` from the abort until the lanes are idle,
-  which hides the fault in every abort tested, and neither a test that
-  catches it nor a proof exists. ``drn_fe`` and ``drn_acq`` stay out of CI
-  until these are settled.
+* Mutants. Every unit with rows is in ``dv/mutants/enabled_units.txt``, so
+  CI runs all 30 rows. M09, M18 and M30 are proved equivalent, and ``make
+  mutants`` runs their proofs again (``dv/mutants/equivalent.txt``) instead
+  of a suite. The proofs of M09 and M18 hold at the ports of ``drn_fe`` and
+  ``drn_acq_lanes`` by k-induction over cut models whose kept and free flops
+  are listed by hand in ``dv/mutants/reset_equiv.sh``, so their soundness
+  rests on those lists. M19 is killed only by ``acq_cycles``, because the
+  extra dump it changes exists only on the large build, so its run takes the
+  whole suite. The groups of ``acq`` do not all stand alone (``doppler`` run
+  alone failed ``doppler_m10000`` on a copy whose mutant cannot act at 256
+  lanes). M23 left the table with the redundant sticky discard register of
+  the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` has not passed. Only ``drn_cgen`` has been laid out. Its
   third layout routed every net with no router DRC violation, but missed
   setup by 99.4 ps at the slow corner on the path from its ``slot`` input to

@@ -75,7 +75,9 @@ make mutants
 ```
 
 These are the commands CI runs. `make mutants` runs the rows of the units
-listed in `dv/mutants/enabled_units.txt`, whose rows have all been killed.
+listed in `dv/mutants/enabled_units.txt` (every unit with rows), whose rows
+have all been killed or proved equivalent. A proved row runs its proof again
+instead of a suite.
 One run of `.ci/run` on this 8-core machine took 41 minutes 18 seconds, with
 `make test` at 280 passed, 0 failed, against an aim of ten minutes for
 `make lint elab test`. Its longest step is the 50 ms run of `top_e2e`
