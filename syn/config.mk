@@ -27,3 +27,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export SKIP_INCREMENTAL_REPAIR ?= 0
+# hold is repaired before detailed routing, whose parasitics took 2.9 ps more
+# at the fast corner on shift registers, so the repair keeps a small margin
+export HOLD_SLACK_MARGIN ?= 8
