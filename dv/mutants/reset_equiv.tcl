@@ -1,21 +1,6 @@
 # yosys -c dv/mutants/reset_equiv.tcl, run by dv/mutants/reset_equiv.sh
 yosys -import
-proc load {root name} {
-  cd $root
-  yosys read_slang -f rtl/drn.f --top $::env(DRN_TOP) -D SYNTHESIS
-  yosys hierarchy -top $::env(DRN_TOP)
-  yosys proc
-  yosys flatten
-  yosys memory -nomap
-  yosys memory_map
-  yosys opt_clean
-  yosys rename $::env(DRN_TOP) $name
-  yosys design -stash $name
-}
-load $::env(DRN_GOLD) gold
-load $::env(DRN_GATE) gate
-yosys design -copy-from gold -as gold gold
-yosys design -copy-from gate -as gate gate
+source [file join [file dirname [info script]] load_pair.tcl]
 
 # The mutant copy keeps only the flops named in DRN_KEPT, which hold the mutated line and
 # everything its value reaches before it is compared. Its other flops are cut and driven
