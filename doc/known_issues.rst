@@ -67,8 +67,11 @@ Checks not run or not complete
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on
-  the RTL of this landing. The 20 were run by hand with the binary and
-  arguments of ``make measure``, in parts, not by one run of the target.
+  the RTL before records carried the reference count and re-searches were
+  centred on their own frequency. The 20 were run by hand with the binary
+  and arguments of ``make measure``, in parts, not by one run of the target,
+  and they have not been run on the present RTL. The model's 500 searches
+  were run again on the present model and gave the same figures.
 * The loop figures of ``make measure`` run on the model's dump generator.
   In the pulsed case the DME pairs pass through the front-end model's
   blanker (7.6 % of the samples blanked at 5 % duty, kept power 1.10 times

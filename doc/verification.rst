@@ -2085,7 +2085,10 @@ spread over ``nproc`` threads. The figures were measured before results
 and records carried the reference count, one sample before the capture's
 start count. That change leaves every cell and every pass and dwell
 decision of the model as it was and moves each record's phase error against
-the truth by a third of a half-chip. The run has not been repeated since.
+the truth by a third of a half-chip. The model part of the run (the
+``acq_stats`` binary that the script builds, with its 500 searches) was
+repeated after the change and gave the same figures, 468 of 500 detected
+and 2 false alarms, with the same counts in every Doppler band.
 
 Limits
 ~~~~~~
