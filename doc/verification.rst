@@ -1892,6 +1892,30 @@ loaded host both take more than the default 1,800 s of wall time.
        ``abort_replay_queued``, ``abort_replay_next``
      - The queued search and the search submitted after the abort run next,
        in that order, and match the model.
+   * - ``abort_end_found_sweep``, ``abort_end_verified_sweep``
+     - A one-pass search (N = 1) of a 48 dB-Hz satellite, FOUND and handed
+       over, and the same with the verification dwell, VERIFIED. Each is
+       first run unaborted against the model from its last ``cap_done``,
+       which gives the cycles of the handover offer and of ``evt_done``.
+       From that state the testbench then writes ``CMD.ABORT`` once in
+       every cycle from 64 cycles before the result to three cycles after
+       it, each in its own branch. Up to a fixed cycle before the offer the
+       outcome is ABORTED with no handover and one ``evt_done``. From that
+       cycle on the abort is ignored and the result registers and the
+       record equal the unaborted run's. No abort ends the search again
+       after the first ignored one, and no assertion fires. In every eighth
+       branch and in the branches writing from 12 cycles before the offer
+       to 4 after it, a search for another PRN on the same capture is
+       submitted in the first cycle after ``evt_done``. It must be served
+       by reuse or capture as drn_snap decides and match the model.
+   * - ``abort_end_found_waiting``, ``abort_end_verified_waiting``
+     - The same searches with ``handover_ready`` held low for 13 cycles
+       from the offer and ``CMD.ABORT`` written three cycles after it. The
+       abort is ignored, the result and record equal the unaborted run's,
+       and the next request runs normally.
+   * - ``abort_end_latency``
+     - The last ``CMD`` write that ends the search lies the same number of
+       cycles before the offer in both searches, at most four.
    * - ``noise_only_0`` to ``noise_only_2``
      - Noise only, two passes, verification and handover requested. No
        handover, NOT_FOUND or REJECTED, result against the model.

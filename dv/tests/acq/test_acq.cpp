@@ -2,10 +2,14 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
+#include <new>
 #include <string>
 #include <vector>
+
+#include <sys/mman.h>
 
 #include "Vdrn_acq_tb.h"
 #include "acq_bench.h"
@@ -903,6 +907,246 @@ void phase_accuracy(Acq &a, drn::Results &results) {
   results.check("phase_bias", check.ok(), check.why());
 }
 
+// abort written in every cycle near the end of a search, and once while the handover record waits
+struct EndMarks {
+  uint64_t offer = 0;
+  uint64_t done = 0;
+};
+
+struct EndSlot {
+  bool filled = false;
+  int outcome = 0;
+  int handovers = 0;
+  int evt_dones = 0;
+  int evt_handovers = 0;
+  int errors = 0;
+  uint64_t done = 0;
+  uint64_t submitted = 0;
+  uint64_t written = 0;
+  bool same = false;
+  bool checked = false;
+  bool next_ok = false;
+  char why[200] = {};
+};
+
+void watch_end(Acq &a, EndMarks &marks) {
+  marks = EndMarks{};
+  a.bench.at_edge = [&a, &marks] {
+    if (a.bench.top.handover_valid && !marks.offer) marks.offer = a.bench.cycle;
+    if (a.bench.top.evt_done && !marks.done) marks.done = a.bench.cycle;
+  };
+}
+
+bool same_result(const Seen &x, const Seen &y) {
+  return x.result == y.result && x.phase == y.phase && x.doppler == y.doppler && x.peak == y.peak &&
+         x.second == y.second && x.floor == y.floor && x.count == y.count && x.age == y.age;
+}
+
+// the result of the ended search, and the next request submitted in the first cycle after its evt_done
+void run_next(Acq &a, const Search &next, bool submit, EndSlot &slot, Seen &ended, EndMarks &marks) {
+  drn::Checker check;
+  slot.submitted = a.bench.cycle;
+  if (submit) {
+    auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
+    check.expect(submitted.done && !submitted.error, "next submit refused");
+    // an abort written after evt_done has nothing to wait for, so its submit follows the write
+    check.expect(slot.submitted == slot.done + 1 || slot.done + 1 < slot.written, format("next submit in cycle %llu, evt_done in %llu",
+                                                          (unsigned long long)slot.submitted,
+                                                          (unsigned long long)slot.done));
+  } else {
+    a.bench.step(4);
+  }
+  slot.handovers = int(a.env.handovers.size());
+  slot.evt_handovers = a.env.evt_handovers;
+  slot.evt_dones = a.env.evt_dones;
+  a.env.clear_log();
+  ended = a.read_result();
+  slot.outcome = ended.outcome();
+  slot.next_ok = !submit;
+  if (!submit) return;
+  marks.done = 0;
+  if (check.expect(a.wait_done(1, 8'000'000), "next search never finished")) {
+    a.bench.step(4);
+    Seen seen = a.read_result();
+    try {
+      drn::AcqResult model = run_model(a, next, check, false);
+      compare_result(a, next, model, seen, check);
+    } catch (const std::exception &error) {
+      check.fail(error.what());
+    }
+  }
+  slot.next_ok = check.ok();
+  if (!check.ok()) std::snprintf(slot.why, sizeof slot.why, "%s", check.why().c_str());
+}
+
+void abort_end_case(Acq &a, drn::Results &results, bool verify, const char *name, int &latency) {
+  drn::Checker check;
+  a.signal(0, 9, 48, verify ? -2600 : 1500, verify ? 4321.5 : 2222.5, verify ? 83 : 82);
+  Search s = a.search(9, 1, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.fresh = true;
+  s.request.verify = verify;
+  s.request.handover = true;
+  s.request.channel = 4;
+  s.request.gen = a.gens[4];
+  // another PRN on the last capture, so that drn_snap serves the next request by reuse
+  Search next = a.search(10, 1, 0, 1);
+
+  // the search runs to its last cap_done here, and every branch starts from that state
+  a.env.clear_log();
+  check.expect(!a.submit(s).error, "submit refused");
+  int captures = verify ? 2 : 1;
+  bool captured = check.expect(a.bench.wait_for([&] { return a.env.done_pulses >= captures; }, 8'000'000),
+                               "no cap_done");
+  if (!captured) {
+    results.check(name, false, check.why());
+    return;
+  }
+  uint64_t cap_done = a.bench.cycle;
+
+  const int span = 64;
+  const int slots = span + 8;
+  auto *shared = static_cast<EndSlot *>(
+      mmap(nullptr, sizeof(EndSlot) * (slots + 2), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
+  if (shared == MAP_FAILED) {
+    results.check(name, false, "no shared memory for the branches");
+    return;
+  }
+  for (int i = 0; i < slots + 2; i++) new (&shared[i]) EndSlot();
+  EndSlot &base = shared[slots];
+  Seen *base_seen = static_cast<Seen *>(
+      mmap(nullptr, sizeof(Seen), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
+  uint64_t *base_offer = static_cast<uint64_t *>(
+      mmap(nullptr, sizeof(uint64_t), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
+  EndMarks marks;
+  drn::Branches branches;
+
+  // unaborted run, against the model
+  branches.fork(format("%s_base", name), [&](drn::Results &) {
+    drn::Checker run;
+    watch_end(a, marks);
+    run.expect(a.wait_done(1, 8'000'000), "no evt_done");
+    a.bench.step(4);
+    Seen seen = a.read_result();
+    try {
+      drn::AcqResult model = run_model(a, s, run, false);
+      compare_result(a, s, model, seen, run);
+      run.expect(model.outcome == (verify ? drn::ACQ_VERIFIED : drn::ACQ_FOUND) && model.handover,
+                 format("model outcome %d handover %d, a handed-over find expected", model.outcome, model.handover));
+    } catch (const std::exception &error) {
+      run.fail(error.what());
+    }
+    base.errors = a.bench.new_errors();
+    base.done = marks.done;
+    *base_offer = marks.offer;
+    *base_seen = seen;
+    base.filled = run.ok() && base.errors == 0 && marks.offer && marks.done > marks.offer;
+    if (!run.ok()) std::snprintf(base.why, sizeof base.why, "%s", run.why().c_str());
+  });
+  branches.collect(results);
+  if (!check.expect(base.filled, format("unaborted run: %s, %d assertions", base.why, base.errors))) {
+    results.check(name, false, check.why());
+    return;
+  }
+  uint64_t offer = *base_offer;
+  uint64_t result = base.done;
+
+  // every branch stages the next request, then writes CMD.ABORT in its own cycle
+  uint64_t first = std::min(offer, result - span);
+  a.bench.step(first - 20 - a.bench.cycle);
+  int count = int(result + 2 - first) + 1;
+  if (count > slots) count = slots;
+  for (int k = 0; k <= count; k++) {
+    bool waiting = k == count;
+    branches.fork(waiting ? format("%s_waiting", name) : format("%s_%d", name, k), [&, k, waiting](drn::Results &) {
+      EndSlot &slot = shared[waiting ? slots + 1 : k];
+      Search reuse = next;
+      if (!a.env.captures.empty()) reuse.request.nco_offset = a.env.captures.back().nco;
+      a.stage(reuse);
+      watch_end(a, marks);
+      if (waiting) {
+        a.env.handover_hold = true;
+        a.bench.step(offer + 3 - a.bench.cycle);
+      } else {
+        a.bench.step(first + k - a.bench.cycle);
+      }
+      auto abort = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+      slot.written = a.bench.cycle;
+      if (waiting) {
+        a.bench.step(10);
+        a.env.handover_hold = false;
+      }
+      bool finished = abort.done && !abort.error && a.wait_done(1, 200'000);
+      slot.done = marks.done;
+      Seen ended;
+      // the next request runs around the end of the window and in every eighth branch, to bound the run time
+      uint64_t written = first + k;
+      bool submit = waiting || k % 8 == 0 || (written + 12 >= offer && written <= offer + 4);
+      slot.checked = submit;
+      if (finished)
+        run_next(a, reuse, submit, slot, ended, marks);
+      else
+        std::snprintf(slot.why, sizeof slot.why, "abort refused or no evt_done");
+      slot.same = same_result(ended, *base_seen);
+      slot.errors = a.bench.new_errors();
+      slot.filled = finished;
+    });
+    // two branches at a time
+    if (k % 2 == 1 || k == count) branches.collect(results);
+  }
+
+  // an abort seen before the offer ends the search, one seen at or after it is ignored
+  int boundary = -1;
+  drn::Checker sweep;
+  for (int k = 0; k < count; k++) {
+    const EndSlot &slot = shared[k];
+    if (!slot.filled) {
+      sweep.fail(format("abort %d cycles before the offer: %s", int(offer - first) - k, slot.why));
+      continue;
+    }
+    bool aborted = slot.outcome == drn::ACQ_ABORTED;
+    if (!aborted && boundary < 0) boundary = k;
+    if (boundary >= 0 && aborted) sweep.fail(format("aborted again %d cycles before the offer", int(offer - first) - k));
+    if (aborted)
+      sweep.expect(slot.handovers == 0 && slot.evt_handovers == 0 && slot.evt_dones == 1,
+                   format("abort %d cycles before the offer: %d handovers, %d evt_handover, %d evt_done",
+                          int(offer - first) - k, slot.handovers, slot.evt_handovers, slot.evt_dones));
+    else
+      sweep.expect(slot.same && slot.handovers == 1 && slot.evt_handovers == 1 && slot.evt_dones == 1,
+                   format("ignored abort %d cycles before the offer: outcome %d, same result %d, %d handovers, "
+                          "%d evt_handover, %d evt_done",
+                          int(offer - first) - k, slot.outcome, slot.same, slot.handovers, slot.evt_handovers,
+                          slot.evt_dones));
+    sweep.expect(slot.next_ok, format("next request after the abort %d cycles before the offer: %s",
+                                      int(offer - first) - k, slot.why));
+    sweep.expect(slot.errors == 0, format("%d assertions with the abort %d cycles before the offer", slot.errors,
+                                          int(offer - first) - k));
+  }
+  if (sweep.expect(boundary >= 0, "every abort up to the result ended the search")) {
+    latency = int(offer - first) - boundary;
+    sweep.expect(latency >= 0 && latency <= 3, format("last abort that ends the search is written %d cycles before "
+                                                      "the offer", latency + 1));
+  }
+  if (std::getenv("DRN_VERBOSE"))
+    std::printf("  %s: offer %llu cycles after cap_done, result %llu cycles after the offer, CMD write %d cycles ahead\n",
+                name, (unsigned long long)(offer - cap_done), (unsigned long long)(result - offer), latency);
+  results.check(format("%s_sweep", name), sweep.ok(), sweep.why());
+
+  const EndSlot &held = shared[slots + 1];
+  drn::Checker waiting;
+  waiting.expect(held.filled && held.outcome == base_seen->outcome() && held.same && held.handovers == 1 &&
+                     held.evt_dones == 1 && held.next_ok && held.errors == 0,
+                 format("abort while the record waits: outcome %d, same result %d, %d handovers, %d evt_done, "
+                        "%d assertions, %s",
+                        held.outcome, held.same, held.handovers, held.evt_dones, held.errors, held.why));
+  results.check(format("%s_waiting", name), waiting.ok(), waiting.why());
+  munmap(shared, sizeof(EndSlot) * (slots + 2));
+  munmap(base_seen, sizeof(Seen));
+  munmap(base_offer, sizeof(uint64_t));
+  a.bench.at_edge = nullptr;
+  a.bench.step(offer + 200 - a.bench.cycle);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -945,6 +1189,14 @@ int main(int argc, char **argv) {
     if (want("stale")) stale_capture(a, results);
     if (want("reset")) reset_mid_search(a, results);
     if (want("phase")) phase_accuracy(a, results);
+    if (want("abort_end")) {
+      int plain = -1;
+      int dwell = -1;
+      abort_end_case(a, results, false, "abort_end_found", plain);
+      abort_end_case(a, results, true, "abort_end_verified", dwell);
+      results.check("abort_end_latency", plain >= 0 && plain == dwell,
+                    format("abort window ends %d and %d cycles before the offer", plain, dwell));
+    }
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
