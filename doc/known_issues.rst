@@ -132,6 +132,17 @@ Checks not run or not complete
   phase 20,459; ``SCALE.PARTIAL_SHIFT`` of 0; writes of ``RESEARCH`` and
   ``RESEARCH_THRESH``; and, on the large build, lanes 0 and 1,023 closing
   together.
+* The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
+  64 cycles before the result to three cycles after it, for one FOUND and
+  one VERIFIED search with handover. A search without handover and a
+  re-search are not tested, so the end of the abort window at the result
+  cycle itself is not exercised. The request submitted in the first cycle
+  after an ended search runs in every eighth branch and in the branches
+  from 12 cycles before the handover offer to 4 after it, not after every
+  aborted search. The chapter does not define the cycle in which a ``CMD``
+  write is seen. The tests found that a write presented on ``reg_req`` in
+  the cycle before the handover offer still aborts and one in the offer
+  cycle does not.
 * ``acq/doppler_m10000`` passes in the whole suite but fails when the suite
   runs with the argument ``doppler`` alone (no detection at -10 kHz on that
   noise), so its outcome depends on the tests that run before it.
