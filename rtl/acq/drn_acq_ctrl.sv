@@ -645,7 +645,7 @@ module drn_acq_ctrl
   assign job_pop = state == S_IDLE && job_valid;
   assign refine_start = (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
                          !prop_too_old) ||
-      (state == S_DECIDE && best.valid && job_q.req.research);
+      (state == S_DECIDE && best.valid && job_q.req.research && !abort && !abort_pending);
   assign refine_hit = job_q.req.research ? best : dwell[dwell_index].hit;
   assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&
       (dwell_mode || job_q.req.research);
