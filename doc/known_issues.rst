@@ -97,12 +97,19 @@ Checks not run or not complete
   alone failed ``doppler_m10000`` on a copy whose mutant cannot act at 256
   lanes). M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
-* ``make pnr`` has not passed. Only ``drn_cgen`` has been laid out. Its
-  third layout routed every net with no router DRC violation, but missed
-  setup by 99.4 ps at the slow corner on the path from its ``slot`` input to
-  its ``chip`` output, which crosses the block's logic between two port
-  budgets of 30 % of the period each, and hold by 1.2 ps on a register that
-  feeds itself (``make pnr``).
+* ``make pnr`` lays out only ``drn_cgen`` and ``drn_time``
+  (``syn/blocks.txt``), and both pass: every net routed, no router DRC
+  violation, and setup and hold met at both corners (``drn_cgen`` +48.4 ps
+  setup and +6.9 ps hold, 1,505 um^2; ``drn_time`` +164.9 ps and +2.3 ps,
+  1,378 um^2). The other units, and the whole design at reduced size, have
+  not been laid out, so the release check of ``make pnr`` is not met. The
+  synthesized netlist has not been run through a top-level test or started
+  from X in Icarus. ``drn_cgen`` is laid out with its own port budget of
+  15 % of the period, which is what its ports have inside the correlator
+  engine (``syn/constraints.sdc`` gives the figures). The two layouts ran on
+  copies in which ``drn_time`` resumed from the placement of a run without
+  the hold margin of ``syn/config.mk``, which changes only the stages from
+  clock tree synthesis on.
 * Coverage (``make coverage``) has not been run over every suite, so the
   design-wide line and branch totals are not known. On ``fe``, ``snap``,
   ``cgen`` and ``top_fe`` every front-end, snapshot and code generator file

@@ -87,7 +87,8 @@ suite can shorten.
 the acquisition, loop and decoder statistics on the model (and the RTL match
 of the acquisition statistics), `make synth` synthesizes and times a build
 for ASAP7, and `make pnr` runs the reference flow on the blocks in
-`syn/blocks.txt` (it has not yet passed, see `doc/known_issues.rst`).
+`syn/blocks.txt` (`drn_cgen` and `drn_time`, which pass, while the other
+units have not been laid out, see `doc/known_issues.rst`).
 
 ## Measured results
 
