@@ -266,14 +266,16 @@ module drn_acq_ctrl
       .doppler  (refine_doppler)
   );
 
+  // The pass counters load from the registered job in the cycle after the pop, which
+  // keeps them off the path from the queue head through the generation check.
   drn_acq_pass #(
       .Cfg(Cfg)
   ) u_pass (
       .clk             (clk),
       .rst_n           (rst_n),
-      .job_start       (job_pop),
-      .job_passes      (job.req.full ? PASS_W'(FULL_PASSES) : job.req.num_passes),
-      .job_tau0        (job.req.full ? '0 : job.req.start_phase),
+      .job_start       (search_start),
+      .job_passes      (job_q.req.full ? PASS_W'(FULL_PASSES) : job_q.req.num_passes),
+      .job_tau0        (job_q.req.full ? '0 : job_q.req.start_phase),
       .add_pass        (state == S_DWELL_SETUP),
       .tau0_load       (prop_done && !prop_too_old),
       .tau0_value      (prop_tau0),
