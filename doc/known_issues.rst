@@ -43,27 +43,29 @@ Checks not run or not complete
   simulation on the shared host (trial builds run to the handover, not a
   make target).
 * Synthesis and timing (``make synth``). A synthesis of the whole large
-  build does not finish within about two hours on this machine, so
-  ``make synth`` has not run to its end. Its units were synthesized one at a
-  time with ``syn/run_synth.sh``, each as its own top with the ports
-  budgeted by ``syn/constraints.sdc``, and every unit met 613.8 MHz except
-  ``drn_cgen``, which missed by 57.9 ps on a path from its ``slot`` input to
-  its ``chip`` output that only the unit-level port budget makes a
-  port-to-port path. The code generators met timing inside ``drn_corr`` and
-  inside the small build (``make synth-small``, +36.4 ps). The figures are
-  from runs on different states of the RTL: ``drn_acq`` before its
-  sequencer split and before its two closest paths were shortened,
-  ``drn_corr`` and ``drn_acq`` before ``drn_mult`` took its partial
-  products into the first stage (with it, one correlator engine met timing
-  alone with +656.4 ps and the acquisition sequencer with +283.4 ps), and
-  the small build before this release's path fixes. None of them has been
-  placed, and placement can take the thin margins (the 87 request-queue
-  endpoints of ``drn_acq`` under 200 ps before their loop was shortened,
-  the ``dump`` input of ``drn_trk`` at +134 ps).
-  Before placement ``repair_design`` inserts no buffers, so a net with a
-  fanout of a hundred or more shows a delay that placement would not
-  leave, which is why every RAM is tiled with at most 24 macros where a
-  macro kind allows it.
+  build does not finish on this machine (one run was stopped after 2 h
+  50 min with 26 of its modules mapped by ABC), so ``make synth`` has not
+  run to its end. Its units were synthesized one at a time with
+  ``syn/run_synth.sh``, each as its own top with the ports budgeted by
+  ``syn/constraints.sdc``. At the RTL of this release ``drn_fe`` met
+  613.8 MHz with +282.4 ps, ``drn_snap`` with +465.6 ps and ``drn_cgen``
+  with +430.8 ps under its own port budget of 15 % of the period. The other
+  units' figures are from earlier states of the RTL (README).
+* ``drn_acq`` misses 613.8 MHz. Its path runs from the head of the request
+  queue through the generation check of a re-search against ``chan_gen``
+  (an 80-way select and an 8-bit compare), ``job_valid`` and the pop to the
+  load of the pass counters (``tau0``, ``passes_total``,
+  ``passes_issued``). It missed by 0.1 ps with the queue's read
+  multiplexer on the path and by 5.6 ps after the queue head was given its
+  own register, with 20 endpoints under +50 ps. The pass counters now load
+  from the registered job a cycle after the pop, which takes them off the
+  path, but that RTL has not been synthesized, so the miss stands until a
+  run shows otherwise. None of the units has been placed, and placement
+  can take the thin margins (the ``dump`` input of ``drn_trk`` at +134 ps,
+  the other loads of the pop at +183 to +300 ps). Before placement
+  ``repair_design`` inserts no buffers, so a net with a fanout of a hundred
+  or more shows a delay that placement would not leave, which is why every
+  RAM is tiled with at most 24 macros where a macro kind allows it.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on

@@ -117,35 +117,33 @@ RTL.
 endpoint. The run used the RTL as it stood before the path fixes and the
 two-stage multiplier of this release.
 
-A synthesis of the whole large build does not finish within about two hours
-on this machine (the acquisition engine alone took 2 h 20 min), so its units
-were synthesized one at a time with `syn/run_synth.sh <folder> <unit>`, the
-script behind `make synth`, each unit as its own top with its ports budgeted
-by `syn/constraints.sdc`. Nets are buffered by `repair_design` before timing,
-and only data pins are timed. Slack is at the slow corner against the
-1,629 ps period.
+A synthesis of the whole large build does not finish on this machine (one
+run was stopped after 2 h 50 min, with 26 of its modules mapped), so its
+units were synthesized one at a time with `syn/run_synth.sh <folder> <unit>`,
+the script behind `make synth`, each unit as its own top with its ports
+budgeted by `syn/constraints.sdc`. Nets are buffered by `repair_design`
+before timing, and only data pins are timed. Slack is at the slow corner
+against the 1,629 ps period. The rows come from runs on different states of
+the RTL, named in the last column.
 
-| Unit | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
-|---|---|---|---|---|
-| `drn_fe` | 43,920 | 5,969 | 0 | +233.3 |
-| `drn_snap` | 13,793 | 40,216 | 14 | +465.6 |
-| `drn_acq` | 491,803 | 109,092 | 22 | +1.6 (second peak of the pass result, since shortened) |
-| `drn_cgen` | 9,310 | 1,344 | 0 | -57.9 (slot input to chip output, port to port) |
-| `drn_corr` | 855,405 | 133,757 | 0 | +36.0 |
-| `drn_trk`, flat | 96,515 | 15,493 | 9 | +134.3 |
-| `drn_fsync` | 37,010 | 36,782 | 56 | +274.5 |
-| `drn_ldpc` | 263,588 | 46,953 | 33 | +258.9 |
-| `drn_msg` | 35,347 | 4,820 | 0 | +268.8 |
-| `drn_host` | 50,728 | 7,105 | 0 | +129.1 |
-| `drn_time` | 8,030 | 1,213 | 0 | +418.8 |
+| Unit | Cells | Area (um^2) | Macros | Worst setup slack (ps) | RTL |
+|---|---|---|---|---|---|
+| `drn_fe` | 42,091 | 5,815 | 0 | +282.4 | this release |
+| `drn_snap` | 13,655 | 40,198 | 14 | +465.6 | this release |
+| `drn_acq` | 484,027 | 108,522 | 22 | -5.6 (request queue head to the pass counters) | this release, before the pass counters moved off that path |
+| `drn_cgen` | 9,310 | 1,344 | 0 | +430.8 (own port budget of 15 %) | this release |
+| `drn_corr` | 855,405 | 133,757 | 0 | +36.0 | before the two-stage multiplier |
+| `drn_trk`, flat | 96,515 | 15,493 | 9 | +134.3 | an earlier state |
+| `drn_fsync` | 37,010 | 36,782 | 56 | +274.5 | an earlier state |
+| `drn_ldpc` | 263,588 | 46,953 | 33 | +258.9 | an earlier state |
+| `drn_msg` | 35,347 | 4,820 | 0 | +268.8 | an earlier state |
+| `drn_host` | 50,728 | 7,105 | 0 | +129.1 | an earlier state |
+| `drn_time` | 8,030 | 1,213 | 0 | +418.8 | an earlier state |
 
-The `drn_cgen` path runs from an input port to an output port through the
-unit's logic, so it exists only under the unit-level budget of 30 % of the
-period on each side, and the code generators met timing inside the small
-build. `drn_acq` and `drn_corr` were synthesized before the two-stage
-multiplier, `drn_acq` also before its sequencer split. With the multiplier,
-one correlator engine (`drn_corr_engine`, 119,959 cells) met timing alone
-with +656.4 ps and the split acquisition sequencer (`drn_acq_ctrl`) with
-+283.4 ps. The misses,
-checks not yet run and features not yet built are listed in
+With the two-stage multiplier one correlator engine (`drn_corr_engine`,
+119,959 cells) met timing alone with +656.4 ps. The code generator's outputs
+follow its `slot` input through its logic, so it is timed with the budget
+its ports have inside the correlator engine, where that path met with
++748.1 ps. `drn_time` and `drn_cgen` were also laid out (`make pnr`). The
+misses, checks not yet run and features not yet built are listed in
 `doc/known_issues.rst`.
