@@ -30,6 +30,21 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
+* ``drn_acq`` misses 613.8 MHz. Its path runs from the head of the request
+  queue through the generation check of a re-search against ``chan_gen``
+  (an 80-way select and an 8-bit compare), ``job_valid`` and the pop to the
+  load of the pass counters (``tau0``, ``passes_total``,
+  ``passes_issued``). It missed by 0.1 ps with the queue's read
+  multiplexer on the path and by 5.6 ps after the queue head was given its
+  own register (20 endpoints under +50 ps in the first run). The pass
+  counters now load from the registered job a cycle after the pop, which
+  takes them off the path, but that RTL has not been synthesized, so the
+  miss stands until a run shows otherwise. None of the units has been placed, and placement
+  can take the thin margins (the ``dump`` input of ``drn_trk`` at +134 ps,
+  the other loads of the pop at +183 to +300 ps). Before placement
+  ``repair_design`` inserts no buffers, so a net with a fanout of a hundred
+  or more shows a delay that placement would not leave, which is why every
+  RAM is tiled with at most 24 macros where a macro kind allows it.
 
 Checks not run or not complete
 ------------------------------
@@ -51,21 +66,6 @@ Checks not run or not complete
   613.8 MHz with +282.4 ps, ``drn_snap`` with +465.6 ps and ``drn_cgen``
   with +430.8 ps under its own port budget of 15 % of the period. The other
   units' figures are from earlier states of the RTL (README).
-* ``drn_acq`` misses 613.8 MHz. Its path runs from the head of the request
-  queue through the generation check of a re-search against ``chan_gen``
-  (an 80-way select and an 8-bit compare), ``job_valid`` and the pop to the
-  load of the pass counters (``tau0``, ``passes_total``,
-  ``passes_issued``). It missed by 0.1 ps with the queue's read
-  multiplexer on the path and by 5.6 ps after the queue head was given its
-  own register, with 20 endpoints under +50 ps. The pass counters now load
-  from the registered job a cycle after the pop, which takes them off the
-  path, but that RTL has not been synthesized, so the miss stands until a
-  run shows otherwise. None of the units has been placed, and placement
-  can take the thin margins (the ``dump`` input of ``drn_trk`` at +134 ps,
-  the other loads of the pop at +183 to +300 ps). Before placement
-  ``repair_design`` inserts no buffers, so a net with a fanout of a hundred
-  or more shows a delay that placement would not leave, which is why every
-  RAM is tiled with at most 24 macros where a macro kind allows it.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on
