@@ -9,6 +9,24 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
+* ``top_e2e/measurement_entries`` passed before this release and fails
+  now (``make test``). The handed-over channel's code phase in its
+  measurement entries, 10 ms and more after the start, is 0.28 chip from the
+  synthesized signal against the test's limit of 0.25 chip (17 failing
+  checks). The failure came with the change that makes the
+  handover record name the first input sample of chip 0 one sample earlier
+  than before (the reference count). A half-chip search places that sample
+  within one input sample, and the code transition lies up to one sample
+  before it, so a start can sit from about -0.17 to +0.33 chip from the
+  continuous truth, wider than the test's limit, and the 1 Hz DLL removes
+  little of it within the run. The earlier convention put this channel's
+  start one sample later, where it passed. The top-level suites that check
+  the first entry after a start against the truth (``top_dr``,
+  ``top_trk``, ``top_sideband``) saw the start behind the truth by 0.175 to
+  0.297 chip, while the growth of this test's error when the start moved
+  one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
+  so whether the remaining offset lies in the record, in the start of
+  drn_trk or in a test is not settled.
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against
@@ -49,9 +67,11 @@ Missed targets
 Checks not run or not complete
 ------------------------------
 
-* CI misses its ten-minute aim. One run of ``.ci/run`` on this 8-core
-  machine took 41 minutes 18 seconds, of which the 50 ms run of ``top_e2e``
-  took about 30 minutes after its model build. That run is one simulation of
+* CI misses its ten-minute aim. The last run of ``.ci/run`` on this 8-core
+  machine took 62 minutes 10 seconds, with a synthesis and a layout running
+  beside it for its first part, and the one before it 41 minutes 18 seconds
+  without the front-end and acquisition mutants. The 50 ms run of
+  ``top_e2e`` took 2,603 s of that last run after its model build. That run is one simulation of
   30.7 million cycles. Its independent tail runs in a forked copy, suites
   that share a top share one verilated model, and lint and elaboration run
   beside the tests, but ``-O2`` and Verilator threads did not shorten the

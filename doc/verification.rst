@@ -2580,7 +2580,11 @@ and ``.ci/run`` runs ``make -j4 lint elab`` beside ``make test``.
 
 One run of ``.ci/run`` on this 8-core machine, with the same jobs as CI,
 took 41 min 18 s of wall time and 138 min of processor time, with
-``make test`` at 280 passed, 0 failed. The figures below are from an
+``make test`` at 280 passed, 0 failed. The last run, with every mutant row
+enabled and a synthesis and a layout beside it for its first part, took
+62 min 10 s, with ``make test`` at 316 passed, 1 failed
+(``top_e2e/measurement_entries``, now a known failure) and ``make
+mutants`` at 30 passed, 0 failed. The figures below are from an
 earlier run on the shared host (load average 15 to 21 from other jobs) with
 two jobs instead of the six and four that CI uses.
 

@@ -78,10 +78,16 @@ These are the commands CI runs. `make mutants` runs the rows of the units
 listed in `dv/mutants/enabled_units.txt` (every unit with rows), whose rows
 have all been killed or proved equivalent. A proved row runs its proof again
 instead of a suite.
-One run of `.ci/run` on this 8-core machine took 41 minutes 18 seconds, with
-`make test` at 280 passed, 0 failed, against an aim of ten minutes for
-`make lint elab test`. Its longest step is the 50 ms run of `top_e2e`
-(30.7 million cycles in one simulation, about 30 minutes), which no other
+The last run of `.ci/run` on this 8-core machine, with a synthesis and a
+layout running beside it for its first part, took 62 minutes 10 seconds,
+against an aim of ten minutes for `make lint elab test`. `make test` gave
+316 passed, 1 failed there, the failure being `top_e2e/measurement_entries`,
+which is now listed as a known failure with `acq/research_centre_quarter`
+(`doc/known_issues.rst`), and `make mutants` gave 30 passed, 0 failed. That
+run was on the tree before the acquisition sequencer's pass counters moved
+to the registered job, after which `acq`, `acq_cycles`, `top_dr` and
+`top_smoke` were run again. The longest step is the 50 ms run of `top_e2e`
+(30.7 million cycles in one simulation, 2,603 s in that run), which no other
 suite can shorten.
 `make coverage` and `make formal` run the longer checks, `make measure` runs
 the acquisition, loop and decoder statistics on the model (and the RTL match
