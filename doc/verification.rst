@@ -2482,7 +2482,8 @@ so sample count n is synthesizer sample n.
        fails, ``PUBLISHED`` equals the write index and nothing is dropped. From 10 ms after each start,
        the prompt code phase is within 0.25 chip and the carrier word
        within 25 Hz of the truth at the entry's sample count, for both
-       channels of an epoch.
+       channels of an epoch. It fails at present on the code phase of the
+       handed-over channel (0.28 chip, a known failure).
      - 2 channels per epoch, at least 4 compared entries
    * - ``time_steps``
      - The offset of every entry is the one in force at its sample count
