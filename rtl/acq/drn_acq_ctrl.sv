@@ -677,6 +677,7 @@ module drn_acq_ctrl
 
   assign handover_valid = state == S_HANDOVER;
   assign handover = '{
+          status: HO_FOUND,
           channel: job_q.req.channel,
           gen: job_q.req.gen,
           input_sel: job_q.req.input_sel,

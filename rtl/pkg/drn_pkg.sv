@@ -201,7 +201,16 @@ package drn_pkg;
     logic research;
   } drn_acq_req_t;
 
+  // outcome of a handover record; a re-search that ends without a satellite
+  // still returns a record so that drn_trk can count the attempt
+  typedef enum logic [1:0] {
+    HO_FOUND     = 2'd0,
+    HO_NOT_FOUND = 2'd1,
+    HO_REJECTED  = 2'd2
+  } drn_ho_status_e;
+
   typedef struct packed {
+    drn_ho_status_e status;
     logic [CHANNEL_W-1:0] channel;
     logic [GEN_W-1:0] gen;
     logic [INPUT_W-1:0] input_sel;
