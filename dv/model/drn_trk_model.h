@@ -54,7 +54,10 @@ struct ChanCommand {
   int spacing = 0;
 };
 
+enum HandoverStatus { HO_FOUND = 0, HO_NOT_FOUND = 1, HO_REJECTED = 2 };
+
 struct Handover {
+  HandoverStatus status = HO_FOUND;
   int channel = 0;
   int gen = 0;
   int input = 0;

@@ -296,6 +296,7 @@ class Harness {
   static Bits pack_handover(const Handover &h) {
     const Layout &l = handover_layout();
     Bits b = l.make();
+    l.put(b, "status", uint64_t(h.status));
     l.put(b, "channel", h.channel);
     l.put(b, "gen", h.gen);
     l.put(b, "input_sel", h.input);
