@@ -164,11 +164,35 @@ MboxWord TrkModel::start(const ChanCommand &cmd) {
                cmd.code_fraction, cmd.spacing, fold(cmd.carrier_word, cmd.input), false);
 }
 
+bool TrkModel::retry_or_release(Channel &ch) {
+  if (ch.attempts < regs.max_attempts) {
+    ch.attempts++;
+    ch.research_pending = true;
+    return true;
+  }
+  ch.released = true;
+  releases++;
+  return false;
+}
+
 HandoverResult TrkModel::handover(const Handover &ho, uint64_t now, MboxWord &word) {
   if (ho.channel >= channels_ || ho.gen != chan_[ho.channel].gen) {
     ho_discarded++;
     return HO_STALE;
   }
+
+  // failed re-search: no age check, no generation change and no mailbox word
+  if (ho.status != HO_FOUND) {
+    Channel &ch = chan_[ho.channel];
+    if (ch.active) {
+      ho_discarded++;
+      return HO_STALE;
+    }
+    ch.outcome = ho.status;
+    retry_or_release(ch);
+    return HO_FAILED;
+  }
+
   if (ho.capture_count > now || now - ho.capture_count >= (uint64_t(1) << 25)) {
     ho_too_old++;
     return HO_TOO_OLD;
@@ -181,16 +205,16 @@ HandoverResult TrkModel::handover(const Handover &ho, uint64_t now, MboxWord &wo
   uint32_t code_word = regs.code_nominal + uint32_t(rnd(d * 35545, 22));
   uint64_t period = (uint64_t(61380) << 32) - uint64_t(rnd(d * 798980, 8));
 
-  // smallest whole number of periods reaching the target
+  // smallest whole number of periods from the epoch, half a sample before e0, reaching the target
   uint64_t target = now + regs.ho_margin;
   int32_t r = int32_t(uint32_t(target - e0));
-  unsigned __int128 goal = r > 0 ? (unsigned __int128)(uint64_t(r)) << 32 : 0;
-  unsigned __int128 acc = 0;
+  __int128 goal = __int128(r) * (__int128(1) << 32);
+  __int128 acc = -(__int128(1) << 31);
   while (acc < goal) acc += period;
-  uint64_t acc_int = uint64_t(acc >> 32);
-  uint32_t acc_frac = uint32_t(acc);
+  int64_t acc_int = int64_t(acc >> 32);
+  uint32_t acc_frac = uint32_t(uint64_t(acc));
   uint64_t lead = regs.ho_spacing == 0 ? 1 : uint64_t(regs.ho_spacing);
-  uint64_t start = e0 + acc_int + (acc_frac != 0) - lead;
+  uint64_t start = e0 + uint64_t(acc_int) + (acc_frac != 0) - lead;
   uint32_t fraction = 0;
   if (acc_frac != 0)
     fraction = uint32_t(((uint64_t((uint64_t(1) << 32) - acc_frac) >> 9) * (code_word >> 9)) >> 14);
@@ -406,13 +430,8 @@ MboxWord TrkModel::lose(int channel, bool &research) {
   int attempts = ch.attempts;
   MboxWord word = stop(channel);
   losses++;
-  research = attempts < regs.max_attempts;
-  if (research) {
-    ch.attempts = attempts + 1;
-    ch.research_pending = true;
-  } else {
-    releases++;
-  }
+  ch.attempts = attempts;
+  research = retry_or_release(ch);
   return word;
 }
 

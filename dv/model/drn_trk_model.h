@@ -87,7 +87,7 @@ struct SymbolOut {
   uint64_t epoch_count = 0;
 };
 
-enum HandoverResult { HO_STARTED, HO_STALE, HO_TOO_OLD };
+enum HandoverResult { HO_STARTED, HO_STALE, HO_TOO_OLD, HO_FAILED };
 
 // fixed-point arithmetic of the loop processor
 namespace trk {
@@ -110,7 +110,8 @@ class TrkModel {
 
   explicit TrkModel(int channels) : channels_(channels), chan_(channels) {}
 
-  // a command or handover that starts the channel returns the MBOX_START word
+  // a command or handover that starts the channel returns the MBOX_START word. A failed re-search record
+  // returns HO_FAILED and writes no word.
   MboxWord start(const ChanCommand &cmd);
   HandoverResult handover(const Handover &ho, uint64_t now, MboxWord &word);
   MboxWord stop(int channel);
@@ -134,6 +135,8 @@ class TrkModel {
     bool sense = false;
     int cn0 = 0;
     int attempts = 0;
+    HandoverStatus outcome = HO_FOUND;
+    bool released = false;
     bool research_pending = false;
     bool loss_pending = false;
     bool update_pending = false;
@@ -182,6 +185,8 @@ class TrkModel {
 
  private:
   int64_t fold(uint32_t carrier_word, int input) const;
+  // a failed attempt: another re-search while attempts remain, otherwise a release
+  bool retry_or_release(Channel &ch);
   MboxWord begin(int channel, int input, int prn, const CodeParams &code, uint32_t carrier_word,
                  uint32_t code_word, uint64_t start_count, uint32_t code_fraction, int spacing, int64_t F,
                  bool keep_attempts);

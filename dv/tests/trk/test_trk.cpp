@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <deque>
 #include <map>
@@ -11,6 +12,7 @@
 #include "drn_code.h"
 #include "drn_dump_gen.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "drn_trk_model.h"
 
 using namespace drn;
@@ -185,10 +187,13 @@ class Harness {
     if (top.handover_valid && top.handover_ready) {
       ho_pending = false;
       MboxWord word;
-      if (model.handover(ho, latched, word) == HO_STARTED) {
+      HandoverResult result = model.handover(ho, latched, word);
+      if (result == HO_STARTED) {
         expect(word, cycle);
         handed_over.insert(ho.channel);
       }
+      if (result == HO_FAILED && model.channel(ho.channel).research_pending)
+        research_expected.push_back(model.research(ho.channel));
     }
     if (top.mbox_valid && top.mbox_ready) {
       MboxWord w = unpack_mbox(from_port(top.mbox, mbox_layout().width()));
@@ -1384,6 +1389,164 @@ void test_research_release(Results &results, Harness &h) {
   results.check("research_release", check.ok(), check.why());
 }
 
+// handover starts place the code epoch half a sample before the record's sample E0, plus whole code periods
+void test_start_convention(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::mt19937 rng(57);
+  int compared = 0;
+  for (int k = 0; k < 12; k++) {
+    const int channel = 20 + k;
+    Handover ho;
+    ho.channel = channel;
+    ho.gen = h.generation(channel);
+    ho.input = k % 3;
+    ho.prn = 1 + k;
+    ho.code = codes[size_t(k)];
+    ho.code_phase = int(rng() % 20460);
+    ho.doppler = int32_t(rng() % 1400000) - 700000;
+    ho.capture_count = h.now - 30000 - rng() % 200000;
+    size_t words = h.seen.size();
+    h.hand_over(ho);
+    h.settle();
+    if (!check.expect(h.seen.size() == words + 1 && h.seen.back().word.op == MBOX_START,
+                      format("handover %d started no channel", k)))
+      continue;
+    const MboxWord &w = h.seen.back().word;
+
+    // the replica's epoch from the start word, against E0 - 1/2 and the code period of the record's doppler
+    const double e0 = double(ho.capture_count + 3 * uint64_t(ho.code_phase) + 2);
+    const double samples_per_chip = 4294967296.0 / double(w.code_word);
+    const double epoch = double(w.start_count + 3) - double(w.code_fraction) / 4294967296.0 * samples_per_chip;
+    const double d = double(std::clamp<int64_t>(ho.doppler, -(1 << 23), (1 << 23) - 1));
+    const double period = 61380.0 - d * 798980.0 / 256.0 / 4294967296.0;
+    const double periods = std::round((epoch - (e0 - 0.5)) / period);
+    const double error = epoch - (e0 - 0.5) - periods * period;
+    check.expect(std::fabs(error) < 0.002 && periods >= 0 && w.start_count + 3 >= h.latched,
+                 format("handover %d: epoch %.4f samples from E0 - 1/2 after %.0f periods", k, error, periods));
+    compared++;
+  }
+  check.expect(compared == 12, format("%d starts compared", compared));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("start_convention", check.ok(), check.why());
+}
+
+// re-searches that end without a satellite are failed attempts: each one is retried while attempts remain, the
+// last one releases the channel, and the outcome and the release stay in CHAN_STATUS until the next start
+void test_research_outcomes(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x070, 4);
+  h.model.regs.cl_limit = 4;
+  h.regs.write(0x07C, 2);
+  h.model.regs.max_attempts = 2;
+  const int channels[2] = {61, 35};
+  const HandoverStatus outcomes[2] = {HO_NOT_FOUND, HO_REJECTED};
+  const Layout &l = research_layout();
+  auto status_of = [&](int channel) { return h.regs.read(uint16_t(0x400 + 4 * channel)).data; };
+  auto answer = [&](const Bits &request, HandoverStatus status) {
+    Handover ho;
+    ho.status = status;
+    ho.channel = int(l.get(request, "channel"));
+    ho.gen = int(l.get(request, "gen"));
+    ho.input = int(l.get(request, "input_sel"));
+    ho.prn = int(l.get(request, "prn"));
+    ho.code = get_code(l, request);
+    ho.doppler = int32_t(l.get(request, "doppler"));
+    ho.capture_count = h.now - 20000;
+    h.hand_over(ho);
+    h.settle();
+  };
+
+  for (int n = 0; n < 2; n++) {
+    const int channel = channels[n];
+    const uint32_t outcome = uint32_t(outcomes[n]);
+    Track &t = tracks[channel];
+    t.gen = DumpGen(131 + n);
+    t.gen.cn0_dbhz = 0;
+    h.command(host_start(channel, 12 + n, 300.0 - 700.0 * n, h.now + 10000));
+    h.settle();
+    for (int k = 0; k < 3000 && t.started; k++) run_epochs(h, tracks, 1);
+    h.settle(2000);
+    check.expect(!t.started && h.lock_lost == n + 1, format("channel %d: running %d, %d lock-lost events", channel,
+                                                            t.started, h.lock_lost));
+    const int gen = int(h.model.channel(channel).gen);
+
+    // every failed record but the last sends a new request of the same generation and writes nothing
+    for (int attempt = 1; attempt <= 2; attempt++) {
+      size_t requests = h.research.size();
+      size_t words = h.seen.size();
+      size_t reports = h.done.size();
+      if (!check.expect(requests >= size_t(2 * n + attempt),
+                        format("channel %d attempt %d: %zu re-search requests", channel, attempt, requests)))
+        break;
+      answer(h.research.back(), outcomes[n]);
+      uint32_t status = status_of(channel);
+      bool last = attempt == 2;
+      std::printf("  channel %d attempt %d: CHAN_STATUS %08x\n", channel, attempt, status);
+      check.expect(h.research.size() == requests + (last ? 0 : 1),
+                   format("channel %d attempt %d: %zu requests after the record, %zu before", channel, attempt,
+                          h.research.size(), requests));
+      check.expect(h.seen.size() == words && h.done.size() == reports,
+                   format("channel %d attempt %d: a mailbox word or a completion for a failed record", channel,
+                          attempt));
+      check.expect(!(status & DRN_TRK_STATUS_ACTIVE) && int(DRN_TRK_STATUS_GEN(status)) == gen &&
+                       DRN_TRK_STATUS_ATTEMPTS(status) == uint32_t(attempt) &&
+                       DRN_TRK_STATUS_OUTCOME(status) == outcome && bool(status & DRN_TRK_STATUS_RELEASED) == last,
+                   format("channel %d attempt %d: CHAN_STATUS %08x", channel, attempt, status));
+    }
+    check.expect(h.released == n + 1, format("channel %d: %d release events", channel, h.released));
+    check.expect(h.regs.read(0x0B0).data == uint32_t(n + 1) && h.regs.read(0x0AC).data == uint32_t(n + 1),
+                 format("channel %d: RELEASES %u, LOSSES %u", channel, h.regs.read(0x0B0).data,
+                        h.regs.read(0x0AC).data));
+
+    // a failed record of an old generation is stale
+    uint32_t discarded = h.regs.read(0x0A4).data;
+    size_t reports = h.done.size();
+    Bits old = h.research.back();
+    l.put(old, "gen", uint64_t((gen + 255) & 0xff));
+    answer(old, outcomes[n]);
+    check.expect(h.regs.read(0x0A4).data == discarded + 1 && h.done.size() == reports + 1 &&
+                     h.done.back().status == CMD_STALE && !h.done.back().host,
+                 format("channel %d: stale failed record not discarded", channel));
+  }
+
+  // a stop keeps the outcome and the release, a start clears both
+  const int channel = channels[0];
+  h.command(ChanCommand{2, channel});
+  h.settle();
+  uint32_t stopped = status_of(channel);
+  check.expect(DRN_TRK_STATUS_OUTCOME(stopped) == HO_NOT_FOUND && (stopped & DRN_TRK_STATUS_RELEASED),
+               format("CHAN_STATUS %08x after a stop", stopped));
+  tracks[channel].gen.cn0_dbhz = 45;
+  h.command(host_start(channel, 12, 300.0, h.now + 10000));
+  h.settle();
+  uint32_t started = status_of(channel);
+  check.expect((started & DRN_TRK_STATUS_ACTIVE) && DRN_TRK_STATUS_OUTCOME(started) == 0 &&
+                   !(started & DRN_TRK_STATUS_RELEASED) && DRN_TRK_STATUS_ATTEMPTS(started) == 0,
+               format("CHAN_STATUS %08x after a start", started));
+
+  // a failed record for an active channel is stale
+  uint32_t discarded = h.regs.read(0x0A4).data;
+  Bits request = h.research.front();
+  l.put(request, "channel", uint64_t(channel));
+  l.put(request, "gen", uint64_t(h.model.channel(channel).gen));
+  answer(request, HO_NOT_FOUND);
+  uint32_t running = status_of(channel);
+  check.expect(h.regs.read(0x0A4).data == discarded + 1 && (running & DRN_TRK_STATUS_ACTIVE) &&
+                   DRN_TRK_STATUS_OUTCOME(running) == 0,
+               format("failed record for an active channel: HO_DISCARDED %u, CHAN_STATUS %08x",
+                      h.regs.read(0x0A4).data, running));
+  check.expect(h.research.size() == h.research_expected.size(),
+               format("%zu re-search requests, %zu expected", h.research.size(), h.research_expected.size()));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("research_outcomes", check.ok(), check.why());
+}
+
 // the fll acts on a strong channel only after the c/n0 bound and outside phase lock; a weak one pulls in on the pll
 void test_fll_gate(Results &results, Harness &h) {
   Checker check;
@@ -1789,6 +1952,8 @@ int main(int argc, char **argv) {
     test_done_collision(results, *h);
     test_gain_sets(results, *h);
     test_research_release(results, *h);
+    test_start_convention(results, *h);
+    test_research_outcomes(results, *h);
     test_fll_gate(results, *h);
     test_weak_costas(results, *h);
     test_false_lock_sideband(results, *h);
