@@ -293,3 +293,11 @@ CHAN_STATUS fields:
    * - 25
      - LOSS
      - Loss of lock waiting to be handled.
+   * - 27:26
+     - OUTCOME
+     - Outcome of the last re-search since the last start: 0 found (or
+       none), 1 not found, 2 rejected (``drn_ho_status_e``).
+   * - 28
+     - RELEASED
+     - Channel released with no re-search attempt left. Cleared by a
+       start of the channel.

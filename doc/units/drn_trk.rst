@@ -36,7 +36,8 @@ Ports
      - One-cycle completion report (``drn_cmd_done_t``).
    * - ``handover_valid``, ``handover_ready``, ``handover``
      - in, out, in
-     - Handover from ``drn_acq``. One handover is held at a time.
+     - Handover record from ``drn_acq``, a start or the failed outcome of a
+       re-search (see Re-search outcomes). One record is held at a time.
    * - ``research_valid``, ``research_ready``, ``research``
      - out, in, out
      - Re-search request to ``drn_acq``. Held stable until accepted.
@@ -79,7 +80,8 @@ Channel state
 Each channel has a few bits in reset flops and one word in the loop-state RAM.
 The flops are the generation (8 bits, 0 after reset), the active bit, the code
 lock and phase lock bits, the carrier sense bit, the latest C/N0, the
-re-search attempt count, a re-search pending bit, a loss pending bit and a
+re-search attempt count, a re-search pending bit, a loss pending bit, the
+outcome of the last re-search (a ``drn_ho_status_e``), a released bit and a
 two-bit count of mailbox words written but not yet acknowledged. All of them
 are 0 after reset. The RAM word is read only while the active bit is set or
 the re-search pending bit is set, and both are set only by a step that has
@@ -435,7 +437,9 @@ lock or its handover start fails before the update is folded, and with
 Handover
 ~~~~~~~~
 
-A handover whose channel number is out of range, or whose generation
+A handover record with status ``HO_FOUND`` is a start. Records with other
+status values are failed re-searches (section Re-search outcomes). A
+handover whose channel number is out of range, or whose generation
 differs from the channel's generation when the sequencer executes it, is
 discarded, counted in ``HO_DISCARDED`` and reported on ``cmd_done`` with
 ``host = 0`` and ``CMD_STALE``. A handover whose capture is 2^25 samples
@@ -449,7 +453,8 @@ Otherwise it becomes a start as above, with these values:
   chip 0, at sample count
   ``E0 = capture_count + 3 code_phase + SNAP_GROUP_DELAY`` (64 bits).
   ``capture_count`` is one less than the capture's start count (drn_acq,
-  Passes).
+  Passes). The code epoch is taken half a sample before it (section Start
+  convention).
 * ``d = sat(doppler, 24)``, ``carrier_word = (IF[input] + doppler) mod
   2^32`` and ``code_word = (CODE_NOMINAL + rnd(d * 35,545, 22)) mod 2^32``.
 * The code period in samples, in units of 2^-32 sample, is
@@ -458,10 +463,11 @@ Otherwise it becomes a start as above, with these values:
   frequency, so the code Doppler shortens the period.
 * With ``now`` the ``tick.count`` latched when the conversion starts, the
   target is ``now + HO_MARGIN`` and ``r = target - E0`` (32 bits signed). The
-  converter finds the smallest n >= 0 with ``n x period >= r x 2^32`` by
-  adding ``period`` to an accumulator that starts at 0, one addition per two
-  cycles, so a conversion takes 2n + 11 cycles.
-  With ``acc = n x period = acc_int x 2^32 + acc_frac``, the start is
+  converter finds the smallest n >= 0 with ``n x period - 2^31 >= r x 2^32``
+  by adding ``period`` to an accumulator that starts at -2^31 (half a sample
+  before E0), one addition per two cycles, so a conversion takes 2n + 11
+  cycles. With ``acc = n x period - 2^31 = acc_int x 2^32 + acc_frac``
+  (``acc_int`` signed, ``0 <= acc_frac < 2^32``), the start is
   ``S = E0 + acc_int + (acc_frac != 0) - s``, where s is ``HO_SPACING``
   (0 counts as 1). The correlator's generator starts at S and its prompt
   replica trails it by s samples, so the prompt meets the signal's code
@@ -476,6 +482,29 @@ sat(doppler, 24) << 24``) and the spacing is ``HO_SPACING``. The handover
 start completes silently on ``CMD_OK``. A late handover start
 (``mbox_ack.late`` = 1) reports ``CMD_START_LATE`` with ``host = 0`` and is
 treated as a loss of lock.
+
+Start convention
+~~~~~~~~~~~~~~~~
+
+A record names E0, the first input sample of the code's chip 0, to within
+one sample. The code epoch itself lies between sample E0 - 1 and sample E0,
+and the conversion places it at E0 - 1/2, the middle of that interval. From
+sample S + s on, the prompt replica then has the code phase of a signal
+whose epoch n periods later lies at ``E0 - 1/2 + n x period``, to within
+the resolution of ``code_fraction``, and the prompt's chip 0 begins on
+sample S + s, the first sample at or after that epoch.
+
+The start error of a handover is the code phase of the prompt minus the
+code phase of the signal at the same sample, in chips, so it is positive
+when the replica leads. The prompt's code phase at sample n is the phase that
+the correlator latches for a measurement at n (E, chip index and code
+fraction) less ``s x code_word x 2^-32`` chip. A record that names the first
+sample of chip 0 exactly gives a start error within +/-1/12 chip (half an
+input sample), 0 on average over the place of the epoch between two
+samples. A record that names the sample k samples after the first sample
+of chip 0 lowers the start error by k/6 chip. Every check
+of a handover start against the synthesized signal uses this definition and
+expects 0.
 
 Outcomes when requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -502,8 +531,13 @@ bumps the generation, clears the lock bits and the cn0, writes
 ``MBOX_STOP``, pulses ``evt_lock_lost``, counts
 the loss (``LOSSES``) and retires a pending update of the channel. If the
 attempt count is below ``MAX_ATTEMPTS`` the count is incremented and the
-re-search pending bit is set, otherwise ``evt_released`` pulses and the
-release is counted (``RELEASES``).
+re-search pending bit is set, otherwise the channel is released.
+
+A release sets the channel's released bit, pulses ``evt_released`` in the
+cycle after the step that decides it and counts ``RELEASES``. The channel
+stays inactive with its generation until software starts it again. The
+released bit and the outcome are cleared by the next start of the channel
+(host or handover) and kept by a stop.
 
 The re-search job reads the RAM word and sends ``drn_research_t`` with the
 channel, its current generation, input, PRN, code, ``centre_phase = 0``,
@@ -517,6 +551,32 @@ code_phase + SNAP_GROUP_DELAY``) that is a centre phase of 0 at
 the re-search pending bit, so a request is never sent for an older
 assignment. The resulting handover carries the generation of the request and
 therefore matches unless the channel was commanded in between.
+
+Re-search outcomes
+~~~~~~~~~~~~~~~~~~
+
+Every re-search ends in one handover record with the generation of its
+request. A record with status ``HO_FOUND`` starts the channel (section
+Handover). A record with any other status (``HO_NOT_FOUND`` or
+``HO_REJECTED``) is a failed attempt. It is discarded as a stale handover
+(``HO_DISCARDED``, ``CMD_STALE`` with ``host = 0``) when its channel number
+is out of range, its generation differs from the channel's or the channel
+is active. Otherwise the sequencer applies it in the cycle in which it picks
+it, without a job and without a ``cmd_done`` report:
+
+* the channel's outcome takes the record's status;
+* if the attempt count is below ``MAX_ATTEMPTS``, the count is incremented
+  and the re-search pending bit is set, so a new request goes out;
+* otherwise the channel is released (``evt_released``, ``RELEASES``).
+
+The generation is not changed and no mailbox word is written, because the
+loss already stopped the slot. Both outcomes count as an attempt, so a
+channel that loses lock with an attempt count of 0 is re-searched exactly
+``MAX_ATTEMPTS`` times before it is released, unless a re-search hands over
+and the restarted channel reaches phase lock, which clears the count. A
+rejected re-search is retried like one that found nothing. Its retry is
+rejected again for the same reason, which costs ``drn_acq`` one cycle, and
+the channel is then released with the outcome ``HO_REJECTED``.
 
 Slips
 -----
@@ -575,7 +635,11 @@ the pending update, the sequencer, the output valids and the counters, and
 sets the registers to their reset values. RAM content is kept but never read
 before it is written again. ``cmd_ready``, ``handover_ready`` and
 ``dump_ready`` are low while ``rst_n`` is low and go high after the first
-clock edge that follows its release, so that edge accepts nothing. A register
+clock edge that follows its release, so that edge accepts nothing. The
+latched sample count is 0 after reset, and ``handover_ready`` also stays low
+until the first ``tick.valid`` after reset has been latched, because the age
+and the start of a handover are taken against that count. A handover
+offered earlier therefore waits at the port and is executed normally. A register
 request is answered in the cycle after it is first seen, also right after
 reset.
 
