@@ -149,6 +149,10 @@ module drn_trk_chan
         if (action.research_take && 32'(action.research_channel) == c) begin
           research_pending[c] <= 1'b0;
         end
+        if (action.fail_take && 32'(action.fail_channel) == c && attempts[c] < max_attempts) begin
+          attempts[c] <= attempts[c] + 1'b1;
+          research_pending[c] <= 1'b1;
+        end
 
         if (ack_late && 32'(mbox_ack.channel) == c) begin
           active[c] <= 1'b0;
@@ -167,6 +171,33 @@ module drn_trk_chan
     end
   end
 
+  // re-search outcome and release
+  drn_ho_status_e [NUM_CHANNELS-1:0] outcome;
+  logic [NUM_CHANNELS-1:0] released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome  <= '{default: HO_FOUND};
+      released <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (action.bump_start && 32'(action.bump_channel) == c) begin
+          outcome[c]  <= HO_FOUND;
+          released[c] <= 1'b0;
+        end
+        if (action.loss_take && 32'(action.bump_channel) == c && attempts[c] >= max_attempts) begin
+          released[c] <= 1'b1;
+        end
+        if (action.fail_take && 32'(action.fail_channel) == c) begin
+          outcome[c] <= action.fail_status;
+          if (attempts[c] >= max_attempts) begin
+            released[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // status view
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -179,7 +210,9 @@ module drn_trk_chan
           attempts: attempts[c],
           cn0: cn0[c],
           research: research_pending[c],
-          loss: loss_pending[c]
+          loss: loss_pending[c],
+          outcome: outcome[c],
+          released: released[c]
       };
     end
   end

@@ -43,6 +43,8 @@ module drn_trk_handover
   localparam logic signed [31:0] DOPPLER_MAX = (32'sd1 <<< (DOPPLER_W - 1)) - 1;
   localparam logic signed [PRODUCT_W-1:0] HALF_PERIOD_LSB = 48'sd128;
   localparam logic signed [PRODUCT_W-1:0] HALF_AID_LSB = 48'sd2097152;
+  // the epoch lies between the named sample and the one before it, so the count starts at its middle
+  localparam logic [31:0] HALF_SAMPLE = 32'h8000_0000;
 
   step_e step;
   logic [1:0] wait_count;
@@ -210,9 +212,9 @@ module drn_trk_handover
         {period_int, period_frac} <= {PERIOD_SAMPLES, 32'd0} -
             (PERIOD_INT_W + 32)'(period_adjust >>> 8);
         code_word <= code_nominal + 32'(aid >>> AID_SHIFT);
-        acc_int <= '0;
-        acc_frac <= '0;
-        frac_nonzero <= 1'b0;
+        acc_int <= '1;
+        acc_frac <= HALF_SAMPLE;
+        frac_nonzero <= 1'b1;
       end
 
       // one code period per two cycles until the target is reached
@@ -235,7 +237,8 @@ module drn_trk_handover
       end
 
       H_START_HIGH: begin
-        start_count[COUNT_W-1:32] <= base_high + 32'(start_carry);
+        // acc_int is -1 when no period was added, so its sign extends into the high word
+        start_count[COUNT_W-1:32] <= base_high + {32{acc_int[31]}} + 32'(start_carry);
       end
 
       H_FRACTION: begin

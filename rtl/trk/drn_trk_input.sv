@@ -22,12 +22,15 @@ module drn_trk_input
 );
 
   logic host_busy;
+  logic ticked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now <= '0;
+      ticked <= 1'b0;
     end else if (tick.valid) begin
       now <= tick.count;
+      ticked <= 1'b1;
     end
   end
 
@@ -41,7 +44,8 @@ module drn_trk_input
   end
 
   assign cmd_ready = awake && !host_busy;
-  assign handover_ready = awake && !ho_q_valid;
+  // a handover waits for the first tick, because its age is taken against the latched count
+  assign handover_ready = awake && ticked && !ho_q_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -195,6 +195,8 @@ package drn_trk_pkg;
     logic [CN0_W-1:0] cn0;
     logic research;
     logic loss;
+    drn_ho_status_e outcome;
+    logic released;
   } trk_status_t;
 
   // sequencer actions on the channel flops in one cycle
@@ -214,6 +216,9 @@ package drn_trk_pkg;
     logic [CHANNEL_W-1:0] research_channel;
     logic mbox_fire;
     logic [CHANNEL_W-1:0] mbox_channel;
+    logic fail_take;
+    logic [CHANNEL_W-1:0] fail_channel;
+    drn_ho_status_e fail_status;
   } trk_chan_action_t;
 
   // host command waiting for its acknowledge

@@ -84,7 +84,9 @@ module drn_trk_regs
 
   function automatic logic [31:0] status_word(trk_status_t s);
     return {
-      6'd0,
+      3'd0,
+      s.released,
+      s.outcome,
       s.loss,
       s.research,
       s.cn0,

@@ -127,7 +127,6 @@ module drn_trk_seq
   logic [INPUT_W-1:0] ho_input;
   logic [PRN_W-1:0] ho_prn;
   drn_code_t ho_code;
-  logic dump_slot;
   logic signed [FREQ_W-1:0] research_freq;
   logic [COUNT_W-1:0] research_epoch;
   logic research_borrow;
@@ -151,10 +150,7 @@ module drn_trk_seq
   logic [CHANNEL_W-1:0] loss_channel;
   logic [CHANNEL_W-1:0] research_channel;
   logic mbox_fire;
-
-  function automatic logic [31:0] if_word(logic [INPUT_W-1:0] input_sel);
-    return (int'(input_sel) < MAX_INPUTS) ? cfg.if_word[input_sel] : '0;
-  endfunction
+  logic fail_take;
 
   // halving search for the lowest request, 0 when there is none
   function automatic logic [CHANNEL_W-1:0] lowest(logic [NUM_CHANNELS-1:0] request);
@@ -205,7 +201,10 @@ module drn_trk_seq
         research_take: research_take,
         research_channel: research_channel,
         mbox_fire: mbox_fire,
-        mbox_channel: mbox_q.channel
+        mbox_channel: mbox_q.channel,
+        fail_take: fail_take,
+        fail_channel: ho_q.channel,
+        fail_status: ho_q.status
     };
     arm_valid = (mbox_fire && job == J_MAILBOX && job_host) || (update_write && folded);
     arm_skip = update_write && folded;
@@ -220,6 +219,7 @@ module drn_trk_seq
     job_next = job;
     take_cmd = 1'b0;
     take_handover = 1'b0;
+    fail_take = 1'b0;
     take_dump = 1'b0;
     bump = 1'b0;
     bump_stop = 1'b0;
@@ -280,12 +280,17 @@ module drn_trk_seq
           end
         end else if (ho_q_valid) begin
           take_handover = 1'b1;
-          if (!in_range(ho_q.channel) || ho_q.gen != gen[ho_q.channel[ADDR_W-1:0]]) begin
+          if (!in_range(
+                  ho_q.channel
+              ) || ho_q.gen != gen[ho_q.channel[ADDR_W-1:0]] ||
+                  (ho_q.status != HO_FOUND && active[ho_q.channel[ADDR_W-1:0]])) begin
             count_up[CNT_HO_DISCARDED] = 1'b1;
             seq_done_new = '{
                 valid: 1'b1,
                 done: '{channel: ho_q.channel, status: CMD_STALE, host: 1'b0}
             };
+          end else if (ho_q.status != HO_FOUND) begin
+            fail_take = 1'b1;
           end else begin
             ho_start = 1'b1;
             job_next = J_HANDOVER;
@@ -441,13 +446,22 @@ module drn_trk_seq
         count_up[CNT_RELEASES] = 1'b1;
       end
     end
+    if (fail_take && attempts[ho_q.channel[ADDR_W-1:0]] >= cfg.max_attempts) begin
+      count_up[CNT_RELEASES] = 1'b1;
+    end
   end
 
   // ready comes from flops only, so no path runs from dump_valid to dump_ready
+  logic dump_slot;
+
   assign dump_slot = awake && job == J_IDLE && !seq_done.valid && !cmd_q_valid && !ho_q_valid &&
       loss_pending == '0;
   assign dump_ready = dump_slot;
   assign mbox_fire = mbox_valid && mbox_ready;
+
+  function automatic logic [31:0] if_word(logic [INPUT_W-1:0] input_sel);
+    return (int'(input_sel) < MAX_INPUTS) ? cfg.if_word[input_sel] : '0;
+  endfunction
 
   // sequencer registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -520,6 +534,9 @@ module drn_trk_seq
       if (loss_take) begin
         evt_lock_lost <= 1'b1;
         evt_released  <= attempts[loss_channel[ADDR_W-1:0]] >= cfg.max_attempts;
+      end
+      if (fail_take) begin
+        evt_released <= attempts[ho_q.channel[ADDR_W-1:0]] >= cfg.max_attempts;
       end
 
       if (job == J_RESEARCH_HIGH) begin
