@@ -340,19 +340,19 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - Frequency of the result, as in the handover record.
    * - 0x08C
      - RESULT_PEAK
-     - 15:0
+     - 23:0
      - RO
      - 0
      - Peak cell.
    * - 0x090
      - RESULT_SECOND
-     - 15:0
+     - 23:0
      - RO
      - 0
      - Second peak.
    * - 0x094
      - RESULT_FLOOR
-     - 15:0
+     - 23:0
      - RO
      - 0
      - Floor of the pass.

@@ -16,7 +16,7 @@ dwell on a fresh capture, and the result is handed to drn_trk as a
 The unit is built from these modules: ``drn_acq_regs`` (registers and request
 queue), ``drn_acq_ctrl`` (search sequence) with ``drn_acq_pass`` (pass
 sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
-``drn_acq_refine`` (quarter-bin refinement), ``drn_acq_eval`` (pass tests),
+``drn_acq_refine`` (frequency refinement), ``drn_acq_eval`` (pass tests),
 ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
 ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
 ``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM) and
@@ -54,8 +54,9 @@ the re-search waits, with ``research_ready`` low in that cycle.
      - Dropped without a search. ``DROPS.STALE`` counts it.
    * - Re-search with a code length other than 10,230, when it leaves the
        queue
-     - Ends as REJECTED without a code fill, a capture or a handover. The
-       result registers are written and ``evt_done`` pulses, with
+     - Ends as REJECTED without a code fill or a capture. Its record with
+       status ``HO_REJECTED`` is offered to drn_trk, and then the result
+       registers are written and ``evt_done`` pulses, with
        ``RESULT.RESEARCH`` set and the channel in ``RESULT.CHANNEL``.
 
 A host request with handover is stamped with ``chan_gen[channel]`` in the
@@ -71,8 +72,8 @@ centred on the channel's own frequency, and the pass is centred on
 ``centre_phase`` propagated from ``phase_count`` to the new capture as
 described under Verification. It uses ``RESEARCH.NONCOH`` and the thresholds
 in ``RESEARCH_THRESH`` (both taken when the re-search is queued), has no
-verification dwell, refines its peak by a quarter bin as a dwell does, and
-always hands over to its channel when its candidate passes.
+verification dwell, refines its peak as a dwell does, and always offers a
+record to its channel, whether its candidate passes or not.
 
 The code RAM holds exactly 10,230 chips. A host submit with another code
 length is refused, and a re-search with another length is rejected when it
@@ -82,8 +83,9 @@ Search sequence
 ---------------
 
 #. The request leaves the queue and the cycle counter starts. A re-search
-   whose code length is not 10,230 ends here as REJECTED, and its result is
-   written in the next cycle (``CYCLES`` = 1).
+   whose code length is not 10,230 ends here as REJECTED. Its record is
+   offered in the next cycle, and its result is written in the cycle after
+   drn_trk accepts it (``CYCLES`` = 1).
 #. drn_cgen is loaded with the request's code parameters and advanced one chip
    per cycle for 10,230 cycles while the chips are written to the code RAM,
    16 chips per word.
@@ -232,14 +234,14 @@ capture NCO carries half a bin. Bin k of a re-search or a dwell is centred k x
 Noncoherent accumulation
 ------------------------
 
-Each output becomes a cell value
+Each output becomes a 24-bit cell value
 
-``c = min((re^2 + im^2 + g) >> s_w, 65,535)``
+``c = min((re^2 + im^2 + g) >> s_w, 16,777,215)``
 
 where s_w is ``SCALE.POWER_SHIFT`` and g is 2^(s_w - 1) for s_w > 0 and 0
 otherwise.
 
-The noncoherent RAM holds L x 32 cells of 16 bits. In window w of a pass
+The noncoherent RAM holds L x 32 cells of 24 bits. In window w of a pass
 (w from 0), the output of lane j and bin b goes to address a = j + s(b, w)
 with
 
@@ -250,12 +252,18 @@ DRIFT is the signed register ``DRIFT`` in units of 2^-20 half-chips per
 millisecond per half-bin, and the shift is arithmetic. The reset value 5,554
 fits the B2b ratio of 118 carrier cycles per chip. An output whose address
 falls outside 0 to L - 1 is dropped. In window 0 every cell is written with c.
-In later windows a cell becomes min(cell + c, 65,535).
+In later windows a cell becomes min(cell + c, 16,777,215).
+
+An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 + im^2 stays
+below 13.2 million, and with s_w of 3 or more (the reset value is 5) ten
+windows of that bound stay below 2^24. No cell can saturate at those shifts whatever the signal level,
+so the floor, the thresholds, the peak-to-second-peak test, the refinement
+and the phase never see a clipped value.
 
 The RAM is four single-port banks selected by address parity and by bit 4 of
-the bin (the parity of the output position). A bank word holds 16 cells of
-one bin and one address parity, address a in slot (a >> 1) mod 16 of word
-(b mod 16) x L / 32 + (a >> 5). A read-modify-write reads in cycle t and
+the bin (the parity of the output position). A bank word of 384 bits holds 16 cells of
+one bin and one address parity, address a in slot n = (a >> 1) mod 16 (bits
+24n + 23 to 24n) of word (b mod 16) x L / 32 + (a >> 5). A read-modify-write reads in cycle t and
 writes back in cycle t + 3. FFT A and FFT B use the same shift, so in every
 cycle their cells differ in address parity, and the odd latency puts every
 write-back in the other half of the banks from the reads of that cycle. Every
@@ -330,23 +338,43 @@ each with its own capture and ``EDGE.NONCOH`` windows. When both pass, the one
 with the larger box peak wins, and the first on a tie. Any other candidate
 gets one dwell at F_k with the search's N.
 
-The frequency of a passing dwell is refined from the cells left and right of
-the box peak, at the same address and bins b - 1 and b + 1 modulo 32, which are
-read back from the noncoherent RAM after the pass:
-
-* +1/4 bin when right > left and 32 x right > 11 x peak;
-* -1/4 bin when left > right and 32 x left > 11 x peak;
-* no change otherwise.
-
-The refined frequency is F_v + k_v x 43,733 + q x 10,933, with k_v the signed
-bin of the box peak and q the refinement step (-1, 0 or +1).
+The frequency of a passing dwell is refined as described under Frequency
+refinement, from its box peak and with F_c = F_v.
 
 A re-search uses the same propagation with tau_c = ``centre_phase``,
 C0 = ``phase_count`` and F = ``research.doppler``, and C1 the reference count
 of its own capture (its start count minus one). A re-search whose dt is 2^32
-or more ends as REJECTED without a pass. A passing re-search is refined by
-the same rule from the cells left and right of its peak, with F_v =
-``research.doppler`` and k_v the signed bin of the peak.
+or more ends as REJECTED without a pass. A passing re-search is refined from its peak E0 with F_c =
+``research.doppler``.
+
+Frequency refinement
+--------------------
+
+A passing dwell or re-search moves its frequency by up to half a bin, in
+quarter-bin steps, towards the stronger of the two bins beside its winning
+cell. The winning cell (the box peak of a dwell, the peak E0 of a re-search)
+has value P, address a and bin b. The cells L at address a and bin b - 1 and
+R at address a and bin b + 1, bins modulo 32, are read back from the
+noncoherent RAM after the pass, and F is the floor of the same pass. All
+values are unsigned 24-bit cells and every step below is exact integer
+arithmetic:
+
+#. P' = max(P - F, 0), L' = max(L - F, 0) and R' = max(R - F, 0).
+#. D = |R' - L'|, with the sign s = +1 when R' > L' and s = -1 otherwise.
+#. The step q is 2s when 64 D > 44 P', s when 64 D > 13 P' and not
+   64 D > 44 P', and 0 otherwise.
+
+The refined frequency is F_c + k x 43,733 + q x 10,933 modulo 2^32, with
+F_c the ``nco_offset`` of the pass's capture and k the signed bin of the
+winning cell.
+
+Without noise, (R' - L') / P' is 0 for a signal at the centre of bin b and
+grows to about 1 at the edge of the bin. It reaches 13 / 64 about an eighth of
+a bin from the centre and 44 / 64 about three eighths of a bin from it, so q
+is the quarter-bin step nearest to the signal. The half-bin step covers a
+signal near the edge of the bin whose neighbour came out slightly lower than
+the winning cell. The floor adds the same amount to every cell and is removed
+so that the thresholds do not depend on the noise level.
 
 Results and handover
 --------------------
@@ -381,9 +409,9 @@ Results and handover
      - ABORTED
      - The search was aborted.
 
-A handover is offered for VERIFIED, and for FOUND when the capture age is at
-most ``MAX_AGE``, if the request asks for one. Re-searches always ask for one.
-The record holds:
+A record with status ``HO_FOUND`` is offered for VERIFIED, and for FOUND
+when the capture age is at most ``MAX_AGE``, if the request asks for one.
+Re-searches always ask for one. The record holds:
 
 .. list-table:: Handover record
    :header-rows: 1
@@ -391,6 +419,8 @@ The record holds:
 
    * - Field
      - Value
+   * - ``status``
+     - ``HO_FOUND`` (0)
    * - ``channel``, ``gen``
      - from the request
    * - ``input_sel``, ``prn``, ``code``
@@ -412,9 +442,25 @@ The record holds:
      - box peak (or peak), second and floor of the pass that produced the
        cell, zero-extended
 
-``evt_handover`` pulses in the cycle drn_trk accepts the record. The result
-registers are written and ``evt_done`` pulses once at the end of every
-search, after the handover (if any) has been accepted.
+A re-search that ends NOT_FOUND or REJECTED, for whatever reason (no
+passing candidate, a propagation of 2^32 counts or more, or a code length
+other than 10,230), also offers a record, so drn_trk takes the channel back
+as a failed attempt. Its status is ``HO_NOT_FOUND`` (1) or ``HO_REJECTED``
+(2), ``channel``, ``gen``, ``input_sel``, ``prn`` and ``code`` are taken
+from the request, and every other field is 0. It is offered through the same
+handshake and at the same point of the sequence as a found record.
+
+A host search never offers a record with any other status than
+``HO_FOUND``. A host search with handover that ends NOT_FOUND, REJECTED or
+STALE offers none, because no channel of drn_trk waits for it, and software
+learns the outcome from ``evt_done`` and ``RESULT``. An aborted search offers
+no record, re-search or not.
+
+``evt_handover`` pulses, and ``RESULT.HANDED_OVER`` is set, in the cycle
+drn_trk accepts a record with status ``HO_FOUND``. A record of a failed
+re-search is accepted without either. The result registers are written and
+``evt_done`` pulses once at the end of every search, after its record (if
+any) has been accepted.
 
 Cycle count
 -----------
@@ -429,21 +475,35 @@ candidate and 4,584,111 cycles for an edge candidate.
 Soft controls and reset
 -----------------------
 
-``CMD.ABORT`` ends the running search at any step up to the cycle in which
-its outcome is written or its handover record is offered, including the steps
-after the last pass or dwell. It is ignored while the unit is idle, while a
-handover record waits and in the cycle in which a result is written. A capture request that has not been
-accepted yet is held until drn_snap accepts it, so the handshake is never
-withdrawn, and a capture in progress is then ended with a one-cycle
-``cap_abort`` pulse. A ``cap_done`` that arrives no later than the cycle after
-the ``CMD`` write is seen ends the capture normally, and no ``cap_abort`` is
-sent. A replay that has been requested is read to its end and discarded, the
-FFT feed stops and the pipeline drains with its results ignored. The outcome
-becomes ABORTED, no handover is offered and ``evt_done`` pulses. The queue is
-kept.
+A ``CMD`` write takes effect in the cycle in which it is presented on
+``reg_req``, one cycle before its answer on ``reg_rsp``. That cycle is called
+t below, and each control acts on the state of the unit in cycle t.
 
-``CMD.FLUSH`` empties the queue and clears every pending re-search flag. The
-running search is not affected. A write with both ABORT and FLUSH does both.
+``CMD.ABORT`` ends the running search. It is ignored when, in cycle t, the
+unit is idle (even if a request leaves the queue in that cycle), a handover
+record is offered (``handover_valid`` is high) or the result is written
+(``evt_done`` pulses). In every other cycle it takes effect, including the
+steps after the last pass or dwell up to the cycle before a record is
+offered or a result without a record is written. An aborted search proceeds
+as follows:
+
+* A capture request that is still waiting in cycle t is held until drn_snap
+  accepts it, so the handshake is never withdrawn, and ``cap_abort`` pulses
+  for one cycle in the cycle after the acceptance.
+* A capture in progress whose ``cap_done`` arrives in cycle t or t + 1 ends
+  normally and no ``cap_abort`` is sent. Otherwise ``cap_abort`` pulses in
+  cycle t + 2.
+* A replay that has been requested is read to its end and discarded, the FFT
+  feed stops and the pipeline drains with its results ignored.
+* The outcome becomes ABORTED, no record is offered, the result registers
+  are written and ``evt_done`` pulses. The queue is kept.
+
+``CMD.FLUSH`` empties the queue and clears every pending re-search flag at
+the end of cycle t. A request that leaves the queue in cycle t still runs. A
+re-search offered in cycle t is not queued (``research_ready`` is low),
+except that one for a channel whose flag is set is accepted and dropped as a
+duplicate. The running search is not affected. A write with both ABORT and
+FLUSH does both, and one with SUBMIT and FLUSH is refused.
 
 ``rst_n`` clears the queue, the pending flags, the controller, the counters
 and the result registers. ``research_ready`` is low during reset and in the
