@@ -254,21 +254,23 @@ fits the B2b ratio of 118 carrier cycles per chip. An output whose address
 falls outside 0 to L - 1 is dropped. In window 0 every cell is written with c.
 In later windows a cell becomes min(cell + c, 16,777,215).
 
-An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 + im^2 stays
-below 13.2 million, and with s_w of 3 or more (the reset value is 5) ten
-windows of that bound stay below 2^24. No cell can saturate at those shifts whatever the signal level,
-so the floor, the thresholds, the peak-to-second-peak test, the refinement
-and the phase never see a clipped value.
+An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 +
+im^2 stays below 13.2 million, and with s_w of 3 or more (the reset value is
+5) ten windows of that bound stay below 2^24. No cell can saturate at those
+shifts whatever the signal level, so the floor, the thresholds, the
+peak-to-second-peak test, the refinement and the phase never see a clipped
+value.
 
 The RAM is four single-port banks selected by address parity and by bit 4 of
-the bin (the parity of the output position). A bank word of 384 bits holds 16 cells of
-one bin and one address parity, address a in slot n = (a >> 1) mod 16 (bits
-24n + 23 to 24n) of word (b mod 16) x L / 32 + (a >> 5). A read-modify-write reads in cycle t and
-writes back in cycle t + 3. FFT A and FFT B use the same shift, so in every
-cycle their cells differ in address parity, and the odd latency puts every
-write-back in the other half of the banks from the reads of that cycle. Every
-bank therefore sees at most one access per cycle. The same word is read again
-only by the next lane pair, 32 cycles later.
+the bin (the parity of the output position). A bank word of 384 bits holds 16
+cells of one bin and one address parity, address a in slot n = (a >> 1) mod 16
+(bits 24n + 23 to 24n) of word (b mod 16) x L / 32 + (a >> 5). A
+read-modify-write reads in cycle t and writes back in cycle t + 3. FFT A and
+FFT B use the same shift, so in every cycle their cells differ in address
+parity, and the odd latency puts every write-back in the other half of the
+banks from the reads of that cycle. Every bank therefore sees at most one
+access per cycle. The same word is read again only by the next lane pair, 32
+cycles later.
 
 Detection
 ---------
@@ -341,23 +343,24 @@ gets one dwell at F_k with the search's N.
 The frequency of a passing dwell is refined as described under Frequency
 refinement, from its box peak and with F_c = F_v.
 
-A re-search uses the same propagation with tau_c = ``centre_phase``,
-C0 = ``phase_count`` and F = ``research.doppler``, and C1 the reference count
-of its own capture (its start count minus one). A re-search whose dt is 2^32
-or more ends as REJECTED without a pass. A passing re-search is refined from its peak E0 with F_c =
-``research.doppler``.
+A re-search uses the same propagation with tau_c = ``centre_phase``, C0 =
+``phase_count`` and F = ``research.doppler``, and C1 the reference count of
+its own capture (its start count minus one). A re-search whose dt is 2^32 or
+more ends as REJECTED without a pass. A passing re-search is refined from its
+peak E0 with F_c = ``research.doppler``.
 
 Frequency refinement
 --------------------
 
-A passing dwell or re-search moves its frequency by up to half a bin, in
-quarter-bin steps, towards the stronger of the two bins beside its winning
-cell. The winning cell (the box peak of a dwell, the peak E0 of a re-search)
-has value P, address a and bin b. The cells L at address a and bin b - 1 and
-R at address a and bin b + 1, bins modulo 32, are read back from the
-noncoherent RAM after the pass, and F is the floor of the same pass. All
-values are unsigned 24-bit cells and every step below is exact integer
-arithmetic:
+Every handed-over frequency is refined. A passing dwell, a passing re-search
+and the best pass of a host search move their frequency by up to half a bin,
+in quarter-bin steps, towards the stronger of the two bins beside their
+winning cell. The winning cell (the box peak of a dwell, the peak E0 of a
+search pass or a re-search) has value P, address a and bin b. The cells L at
+address a and bin b - 1 and R at address a and bin b + 1, bins modulo 32, are
+read back from the noncoherent RAM after the pass, and F is the floor of the
+same pass. All values are unsigned 24-bit cells and every step below is exact
+integer arithmetic:
 
 #. P' = max(P - F, 0), L' = max(L - F, 0) and R' = max(R - F, 0).
 #. D = |R' - L'|, with the sign s = +1 when R' > L' and s = -1 otherwise.
@@ -366,7 +369,15 @@ arithmetic:
 
 The refined frequency is F_c + k x 43,733 + q x 10,933 modulo 2^32, with
 F_c the ``nco_offset`` of the pass's capture and k the signed bin of the
-winning cell.
+winning cell. For a host search F_c is F0 + 21,866, so its refined frequency
+is F_k + q x 10,933.
+
+A host search refines a pass as soon as the pass becomes the search's best
+one, because the next pass overwrites the cells. The read-back falls between
+the last transform of that pass and the first transform of the next, which
+cannot start before the next replay has delivered a whole window. The
+refined frequency is used only by a search without a dwell. A dwell is
+still centred on the unrefined F_k.
 
 Without noise, (R' - L') / P' is 0 for a signal at the centre of bin b and
 grows to about 1 at the edge of the bin. It reaches 13 / 64 about an eighth of
@@ -429,8 +440,8 @@ Re-searches always ask for one. The record holds:
      - phase of the reported cell. The code's chip 0 starts on input sample
        ``capture_count + 3 code_phase + SNAP_GROUP_DELAY`` modulo 61,380.
    * - ``doppler``
-     - refined frequency of the winning dwell or of a re-search, or F_k of a
-       search without a dwell
+     - refined frequency of the winning dwell, of a re-search or of the best
+       pass of a search without a dwell
    * - ``capture_count``
      - reference count C1 of the winning dwell's capture, or C0 of the
        search capture without a dwell, one less than that capture's start
@@ -610,11 +621,15 @@ placement can still take that margin.
 The split sequencer (``drn_acq_ctrl`` with its submodules) has been
 synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
 that product, and every endpoint outside the product has at least +206.3 ps.
+None of these runs includes the 24-bit noncoherent cells, the comparison
+stage of ``drn_acq_eval`` or the present refinement, which have not been
+synthesized.
 
 Not built
 ---------
 
-Every part of the search described above is built. The reset values of ``REQ_THRESH`` and ``VERIFY`` are the thresholds with
-which the detection figure is measured on the model (``make measure``), so a
-search that leaves them unchanged runs at that operating point. The reset
-values of ``RESEARCH_THRESH`` and ``SCALE`` have not been tuned.
+Every part of the search described above is built. The reset values of
+``REQ_THRESH`` and ``VERIFY`` are the thresholds with which the detection
+figure is measured on the model (``make measure``), so a search that leaves
+them unchanged runs at that operating point. The reset values of
+``RESEARCH_THRESH`` and ``SCALE`` have not been tuned.
