@@ -135,6 +135,7 @@ module drn_acq_ctrl
   logic reused;
   logic handed_over_q;
   logic [31:0] dwell_freq;
+  drn_ho_status_e handover_status;
 
   // shared sequencer multiplier
   logic signed [MUL_W-1:0] mul_a;
@@ -171,7 +172,10 @@ module drn_acq_ctrl
   logic signed [MUL_W-1:0] refine_mul_a;
   logic signed [MUL_W-1:0] refine_mul_b;
   logic refine_done;
+  logic refine_busy;
   logic [31:0] refine_doppler;
+  logic [31:0] best_doppler;
+  logic search_refine;
 
   // pass evaluation
   logic eval_busy;
@@ -252,6 +256,7 @@ module drn_acq_ctrl
       .addr     (LANE_W'(refine_hit.addr)),
       .bin      (refine_hit.bin),
       .peak     (refine_hit.peak),
+      .floor    (refine_hit.floor),
       .freq     (nco),
       .rd_valid (rd_valid),
       .rd_addr  (rd_addr),
@@ -262,6 +267,7 @@ module drn_acq_ctrl
       .mul_b    (refine_mul_b),
       .mul_ready(mul_wait == '0),
       .product  (mul_p[MUL_W-1:0]),
+      .busy     (refine_busy),
       .done     (refine_done),
       .doppler  (refine_doppler)
   );
@@ -313,6 +319,7 @@ module drn_acq_ctrl
       reused <= 1'b0;
       best <= '0;
       best_freq <= '0;
+      best_doppler <= '0;
       search_count <= '0;
       capture_count <= '0;
       count_borrow <= 1'b0;
@@ -365,6 +372,10 @@ module drn_acq_ctrl
         end
       end
 
+      if (refine_done && search_refine) begin
+        best_doppler <= refine_doppler;
+      end
+
       if (mul_wait != '0) begin
         mul_wait <= mul_wait - 1'b1;
       end
@@ -392,6 +403,7 @@ module drn_acq_ctrl
             dwell[0] <= '0;
             dwell[1] <= '0;
             best <= '0;
+            best_doppler <= '0;
             chosen <= '0;
             chosen_alias <= 1'b0;
             age <= '0;
@@ -402,7 +414,7 @@ module drn_acq_ctrl
             // the code RAM holds 10230 chips, and drn_trk may track shorter codes
             if (job.req.research && job.req.code.length != CHIP_W'(CODE_LENGTH)) begin
               outcome <= OUTCOME_REJECTED;
-              state   <= S_DONE;
+              state   <= S_HANDOVER;
             end
           end
         end
@@ -468,11 +480,14 @@ module drn_acq_ctrl
         end
 
         // candidate frequency F_k = F_c + k x bin, refined at once on a re-search
+        // the refinement of the best search pass may still be running
         S_DECIDE: begin
           search_count <= capture_count;
-          if (!best.valid) begin
+          if (refine_busy) begin
+            state <= S_DECIDE;
+          end else if (!best.valid) begin
             outcome <= OUTCOME_NOT_FOUND;
-            state   <= S_DONE;
+            state   <= job_q.req.research ? S_HANDOVER : S_DONE;
           end else if (job_q.req.research) begin
             state <= S_REFINE;
           end else begin
@@ -495,7 +510,7 @@ module drn_acq_ctrl
               chosen <= '{
                   pass: 1'b1,
                   freq: nco + 32'(product),
-                  doppler: nco + 32'(product),
+                  doppler: best_doppler,
                   capture_count: search_count,
                   hit: best
               };
@@ -563,7 +578,7 @@ module drn_acq_ctrl
             state <= S_AGE_LOW;
           end else begin
             outcome <= OUTCOME_REJECTED;
-            state   <= S_DONE;
+            state   <= job_q.req.research ? S_HANDOVER : S_DONE;
           end
         end
 
@@ -600,7 +615,7 @@ module drn_acq_ctrl
 
         S_DRAIN: begin
           outcome <= OUTCOME_ABORTED;
-          if (fill_busy || lanes_busy || !reader_idle || ncoh_busy) begin
+          if (fill_busy || lanes_busy || !reader_idle || ncoh_busy || refine_busy) begin
             drain_count <= 4'(DRAIN_CYCLES);
           end else if (drain_count != '0) begin
             drain_count <= drain_count - 1'b1;
@@ -645,10 +660,15 @@ module drn_acq_ctrl
   end
 
   assign job_pop = state == S_IDLE && job_valid;
-  assign refine_start = (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
+  // A host search refines each pass that becomes the best one at once, because the next pass
+  // overwrites its cells. The read-back falls in the gap before the next pass's first transform.
+  assign search_refine = !dwell_mode && !job_q.req.research;
+  assign refine_start = (state == S_PASSES && search_refine && eval_done && eval_kind == PASS_SEARCH &&
+                         eval_pass && (!best.valid || eval_peak > best.peak) && !abort_pending) ||
+      (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
                          !prop_too_old) ||
       (state == S_DECIDE && best.valid && job_q.req.research && !abort && !abort_pending);
-  assign refine_hit = job_q.req.research ? best : dwell[dwell_index].hit;
+  assign refine_hit = dwell_mode ? dwell[dwell_index].hit : best;
   assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&
       (dwell_mode || job_q.req.research);
   assign pass_start = (state == S_CAP_WAIT && cap_done && !abort_pending &&
@@ -675,9 +695,18 @@ module drn_acq_ctrl
       };
   assign cap_abort = state == S_CAP_ABORT;
 
+  // a re-search that ends without a satellite still returns its channel to drn_trk
+  always_comb begin
+    case (outcome)
+      OUTCOME_NOT_FOUND: handover_status = HO_NOT_FOUND;
+      OUTCOME_REJECTED: handover_status = HO_REJECTED;
+      default: handover_status = HO_FOUND;
+    endcase
+  end
+
   assign handover_valid = state == S_HANDOVER;
   assign handover = '{
-          status: HO_FOUND,
+          status: handover_status,
           channel: job_q.req.channel,
           gen: job_q.req.gen,
           input_sel: job_q.req.input_sel,
@@ -691,7 +720,7 @@ module drn_acq_ctrl
           second: 32'(chosen.hit.second),
           floor: 32'(chosen.hit.floor)
       };
-  assign evt_handover = state == S_HANDOVER && handover_ready;
+  assign evt_handover = state == S_HANDOVER && handover_ready && handover_status == HO_FOUND;
   assign evt_done = state == S_DONE;
 
   // search cycles, capture waits and the handover wait excluded

@@ -23,6 +23,8 @@ module drn_acq_detect
   localparam int unsigned LIST = 4;
   localparam int unsigned DRAIN = LIST + 2;
   localparam int unsigned FLOOR_W = CELL_W + LANE_W + BIN_W;
+  localparam int unsigned FLOOR_LOW_W = 32;
+  localparam int unsigned FLOOR_HIGH_W = FLOOR_W - FLOOR_LOW_W;
   localparam int unsigned ADDR_W = PAIR_W + 1;
   localparam logic [ADDR_W-1:0] INNER_LOW = ADDR_W'(EDGE_MARGIN);
   localparam logic [ADDR_W-1:0] INNER_HIGH = ADDR_W'(LANES - 1 - EDGE_MARGIN);
@@ -41,7 +43,9 @@ module drn_acq_detect
   cell_t incoming[LIST];
   logic [CELL_W:0] pair_sum;
   logic pair_sum_valid;
-  logic [FLOOR_W-1:0] floor_sum;
+  logic [FLOOR_LOW_W-1:0] floor_low;
+  logic [FLOOR_HIGH_W-1:0] floor_high;
+  logic floor_carry;
   logic [DRAIN-1:0] drain;
   logic finish;
   cell_t reference;
@@ -97,14 +101,18 @@ module drn_acq_detect
       box_best <= '0;
       pair_sum <= '0;
       pair_sum_valid <= 1'b0;
-      floor_sum <= '0;
+      floor_low <= '0;
+      floor_high <= '0;
+      floor_carry <= 1'b0;
     end else if (clear || finish) begin
       candidate <= '0;
       box_candidate <= '0;
       box_best <= '0;
       pair_sum <= '0;
       pair_sum_valid <= 1'b0;
-      floor_sum <= '0;
+      floor_low <= '0;
+      floor_high <= '0;
+      floor_carry <= 1'b0;
     end else begin
       candidate <= larger(inner[0], inner[1]);
       box_candidate <= larger(in_box[0], in_box[1]);
@@ -114,9 +122,13 @@ module drn_acq_detect
       pair_sum_valid <= collect;
       pair_sum <= (cells[0].valid ? (CELL_W + 1)'(cells[0].value) : '0) +
           (cells[1].valid ? (CELL_W + 1)'(cells[1].value) : '0);
+
+      // the carry of the low word goes up a cycle later to keep one 32-bit add per stage
+      floor_carry <= 1'b0;
       if (pair_sum_valid) begin
-        floor_sum <= floor_sum + FLOOR_W'(pair_sum);
+        {floor_carry, floor_low} <= {1'b0, floor_low} + (FLOOR_LOW_W + 1)'(pair_sum);
       end
+      floor_high <= floor_high + FLOOR_HIGH_W'(floor_carry);
     end
   end
 
@@ -212,7 +224,7 @@ module drn_acq_detect
           peak: entry[0],
           box: box_best,
           second: second,
-          floor: CELL_W'(floor_sum >> (LANE_W + BIN_W))
+          floor: CELL_W'({floor_high, floor_low} >> (LANE_W + BIN_W))
       };
     end
   end

@@ -169,7 +169,7 @@ module drn_acq_ncoh
   function automatic cell_value_t scale_power(logic [SUM_W-1:0] value, logic [4:0] shift);
     logic [SUM_W-1:0] shifted;
     shifted = value >> shift;
-    return (shifted > SUM_W'(16'hFFFF)) ? 16'hFFFF : cell_value_t'(shifted);
+    return (shifted > SUM_W'(CELL_MAX)) ? CELL_MAX : cell_value_t'(shifted);
   endfunction
 
   // stage 2 sums
@@ -248,7 +248,7 @@ module drn_acq_ncoh
       if (tag[6].info.first_window) begin
         new_word[f][slot] = lane7[f].value;
       end else begin
-        new_word[f][slot] = sum[CELL_W] ? 16'hFFFF : sum[CELL_W-1:0];
+        new_word[f][slot] = sum[CELL_W] ? CELL_MAX : sum[CELL_W-1:0];
       end
     end
   end

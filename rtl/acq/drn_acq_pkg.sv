@@ -7,12 +7,17 @@ package drn_acq_pkg;
   localparam logic [31:0] HALF_BIN_WORD = 32'd21_866;
   localparam logic [31:0] QUARTER_BIN_WORD = 32'd10_933;
 
+  // refinement thresholds on 64 |R' - L'| in units of P'
+  localparam int unsigned REFINE_QUARTER = 13;
+  localparam int unsigned REFINE_HALF = 44;
+
   // widths
   localparam int unsigned LANE_ACC_W = 13;
   localparam int unsigned PART_W = 8;
   localparam int unsigned FFT_W = 14;
   localparam int unsigned TWIDDLE_W = 16;
-  localparam int unsigned CELL_W = 16;
+  localparam int unsigned CELL_W = 24;
+  localparam logic [CELL_W-1:0] CELL_MAX = '1;
   localparam int unsigned BIN_W = 5;
   localparam int unsigned WINDOW_PARTIALS = 20;
   localparam int unsigned PARTIAL_SLOTS = 40;
