@@ -663,10 +663,10 @@ module drn_acq_ctrl
   // A host search refines each pass that becomes the best one at once, because the next pass
   // overwrites its cells. The read-back falls in the gap before the next pass's first transform.
   assign search_refine = !dwell_mode && !job_q.req.research;
-  assign refine_start = (state == S_PASSES && search_refine && eval_done && eval_kind == PASS_SEARCH &&
-                         eval_pass && (!best.valid || eval_peak > best.peak) && !abort_pending) ||
-      (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass &&
-                         !prop_too_old) ||
+  assign refine_start = (state == S_PASSES && search_refine && eval_done &&
+                         eval_kind == PASS_SEARCH && eval_pass &&
+                         (!best.valid || eval_peak > best.peak) && !abort_pending) ||
+      (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass && !prop_too_old) ||
       (state == S_DECIDE && best.valid && job_q.req.research && !abort && !abort_pending);
   assign refine_hit = dwell_mode ? dwell[dwell_index].hit : best;
   assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&

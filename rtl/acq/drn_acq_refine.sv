@@ -152,10 +152,10 @@ module drn_acq_refine
 
       // frequency before the bin offset is added
       case (step)
-        3'sd1: base <= freq + QUARTER_BIN_WORD;
-        3'sd2: base <= freq + HALF_BIN_WORD;
-        -3'sd1: base <= freq - QUARTER_BIN_WORD;
-        -3'sd2: base <= freq - HALF_BIN_WORD;
+        3'sd1:   base <= freq + QUARTER_BIN_WORD;
+        3'sd2:   base <= freq + HALF_BIN_WORD;
+        -3'sd1:  base <= freq - QUARTER_BIN_WORD;
+        -3'sd2:  base <= freq - HALF_BIN_WORD;
         default: base <= freq;
       endcase
     end
@@ -174,7 +174,7 @@ module drn_acq_refine
       mul_load = 1'b1;
       mul_a = MUL_W'(peak_clear);
       mul_b = MUL_W'(REFINE_HALF);
-    end else if ((state == R_QUARTER && mul_ready && !beyond) || (state == R_HALF && mul_ready)) begin
+    end else if (mul_ready && ((state == R_QUARTER && !beyond) || state == R_HALF)) begin
       mul_load = 1'b1;
       mul_a = MUL_W'(signed'(bin));
       mul_b = MUL_W'(BIN_WORD);
