@@ -1475,7 +1475,8 @@ void test_research_outcomes(Results &results, Harness &h) {
                                                             t.started, h.lock_lost));
     const int gen = int(h.model.channel(channel).gen);
 
-    // every failed record but the last sends a new request of the same generation and writes nothing
+    // the loss spent the first attempt. Every failed record but the last sends a new request of the same
+    // generation and writes nothing.
     for (int attempt = 1; attempt <= 2; attempt++) {
       size_t requests = h.research.size();
       size_t words = h.seen.size();
@@ -1494,7 +1495,7 @@ void test_research_outcomes(Results &results, Harness &h) {
                    format("channel %d attempt %d: a mailbox word or a completion for a failed record", channel,
                           attempt));
       check.expect(!(status & DRN_TRK_STATUS_ACTIVE) && int(DRN_TRK_STATUS_GEN(status)) == gen &&
-                       DRN_TRK_STATUS_ATTEMPTS(status) == uint32_t(attempt) &&
+                       DRN_TRK_STATUS_ATTEMPTS(status) == uint32_t(std::min(attempt + 1, 2)) &&
                        DRN_TRK_STATUS_OUTCOME(status) == outcome && bool(status & DRN_TRK_STATUS_RELEASED) == last,
                    format("channel %d attempt %d: CHAN_STATUS %08x", channel, attempt, status));
     }
