@@ -52,6 +52,22 @@ inline EpochSample epoch_near(const Satellite &sat, int64_t sample) {
   return result;
 }
 
+// start error of a channel in the tracking chapter's definition: code phase of the prompt minus that of the signal
+// at an entry's sample count, in chips, positive when the replica leads. The entry's chip index and fraction lead
+// the prompt by the spacing in samples.
+inline double replica_error(const Satellite &sat, int chip, uint32_t fraction, uint64_t count, int spacing) {
+  const double length = double(sat.code.length);
+  double prompt = chip + fraction / 4294967296.0 - spacing / 6.0;
+  double truth = std::fmod(SignalSynth::code_phase(sat, double(count) / SignalSynth::SAMPLE_RATE), length);
+  return wrap(prompt - truth, length);
+}
+
+// start error that a record naming sample e0 gives, because the conversion places the code epoch at e0 - 1/2
+inline double record_start_error(const Satellite &sat, int64_t e0) {
+  double rate = SignalSynth::CHIP_RATE * (sat.code_doppler ? 1.0 + sat.doppler_hz / SignalSynth::CARRIER_HZ : 1.0);
+  return (epoch_near(sat, e0).epoch - (double(e0) - 0.5)) * rate / SignalSynth::SAMPLE_RATE;
+}
+
 // a host start placed on a satellite's code phase
 struct HostStart {
   uint64_t start = 0;
