@@ -289,11 +289,6 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-* A re-search that finds nothing ends the channel's re-searches. The
-  channel stays inactive with ``ATTEMPTS`` 1 and is not released, so
-  ``MAX_ATTEMPTS`` bounds only losses after re-search handovers
-  (``top_trk/research_not_found``). A re-search rejected for its code length
-  leaves the channel the same way.
 * ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
   failing table check was still running. The ``ldpc`` tests wait for
   ``CHECKING`` to clear.

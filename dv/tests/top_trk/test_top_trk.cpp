@@ -209,28 +209,23 @@ uint64_t handover_start(uint64_t capture, uint32_t code_phase, uint32_t doppler,
   return e0 + (acc >> 32) + ((acc & 0xffffffffu) != 0) - SPACING;
 }
 
-// a record names the first input sample of chip 0 within one sample either way, and a handover start on that
-// sample trails the signal by the epoch's place between two samples, so the first entry after the start is compared
-// with that
+// a record names the first input sample of chip 0 within one sample either way, and the first entry after the
+// handover start has a start error within a quarter chip of 0
 void start_on_truth(drn::Checker &check, const drn::Satellite &s, uint64_t capture, uint32_t phase, uint64_t start,
                     const std::vector<MeasEntry> &entries) {
   int64_t sample = int64_t(capture) + 3 * int64_t(phase) + SNAP_GROUP_DELAY;
-  auto epoch = drn::epoch_near(s, sample);
-  int64_t offset = sample - epoch.first;
-  double expected = (epoch.epoch - double(epoch.first)) / 6.0;
+  int64_t offset = sample - drn::epoch_near(s, sample).first;
   std::printf("  record %lld samples from the first sample of chip 0\n", (long long)offset);
   check.expect(std::llabs(offset) <= 1,
                format("phase %u names a sample %lld from the first sample of chip 0", phase, (long long)offset));
   if (!check.expect(!entries.empty(), "no entry after the handover")) return;
   const auto &entry = entries.front();
-  double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
-  double truth = std::fmod(drn::SignalSynth::code_phase(s, double(entry.count) / SAMPLE_RATE), s.code.length);
-  double error = drn::wrap(prompt - truth, s.code.length);
-  std::printf("  first entry after the start at %llu: code %.3f chips from the truth, %.3f expected\n",
-              (unsigned long long)entry.count, error, expected);
-  check.expect(entry.count >= start && std::fabs(error - expected) <= START_TOLERANCE_CHIPS,
-               format("first entry at %llu (start %llu): code %.3f chips from the truth, %.3f expected",
-                      (unsigned long long)entry.count, (unsigned long long)start, error, expected));
+  double error = drn::replica_error(s, entry.chip, entry.fraction, entry.count, SPACING);
+  std::printf("  first entry after the start at %llu: start error %+.3f chip, %+.3f from the record\n",
+              (unsigned long long)entry.count, error, drn::record_start_error(s, sample));
+  check.expect(entry.count >= start && std::fabs(error) <= START_TOLERANCE_CHIPS,
+               format("first entry at %llu (start %llu): start error %+.3f chip", (unsigned long long)entry.count,
+                      (unsigned long long)start, error));
 }
 
 // the slip case: a channel on a 511-chip PRN, two preloaded frames and a 180 degree step of its carrier
@@ -505,8 +500,8 @@ void research_cases(TrackBench &b, drn::Results &results) {
     const int period = 2 * CODE_LENGTH;
     double truth = capture_phase(s, capture);
     double error = drn::wrap(double(phase) - truth, period);
-    // the start follows the reported phase, so its prompt trails the signal by half the phase error in chips
-    placement = -error / 2.0;
+    // the prompt starts on the record's sample, so it is off the signal by the record's own error
+    placement = drn::record_start_error(s, int64_t(capture) + 3 * int64_t(phase) + SNAP_GROUP_DELAY);
     double offset_hz = double(int32_t(doppler - QUARTER_BIN)) * NCO_HZ;
     std::printf("  re-search: result %08x phase %u (truth %.1f mod %d) doppler %u (%.2f Hz from the old one) capture "
                 "%llu age %llu, start expected at %llu\n",
@@ -564,42 +559,64 @@ void research_cases(TrackBench &b, drn::Results &results) {
     env.finish(check, results, "research_phase_lock");
   }
 
+  // channel 15's satellite never returns: both re-searches find nothing, the first one is retried and the second
+  // one releases the channel with its outcome in CHAN_STATUS
   {
     drn::Checker check;
+    const uint32_t prn = uint32_t(b.sat(lost).code.prn);
+    auto not_found = [&](uint32_t result) {
+      return DRN_ACQ_OUTCOME(result) == DRN_ACQ_OUTCOME_NOT_FOUND && !(result & DRN_ACQ_RESULT_HANDED_OVER) &&
+             (result & DRN_ACQ_RESULT_RESEARCH) && DRN_ACQ_RESULT_CHANNEL(result) == LOST_CHANNEL &&
+             DRN_ACQ_RESULT_PRN(result) == prn;
+    };
     bool done = b.run_until([&] { return env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES) >= 2; }, 6 * drn::CYCLES_PER_MS);
     env.progress("second re-search done");
     uint32_t second = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
     uint32_t status = env.chan_status(LOST_CHANNEL);
-    uint32_t drops = env.read(DRN_ACQ_BASE + DRN_ACQ_DROPS);
     uint64_t second_capture = uint64_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_HI)) << 32 |
                               env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_LO);
     std::printf("  re-search of channel %d: result %08x, capture %llu, status %08x\n", LOST_CHANNEL, second,
                 (unsigned long long)second_capture, status);
     check.expect(done, "no second search finished");
-    check.expect(DRN_ACQ_OUTCOME(second) == DRN_ACQ_OUTCOME_NOT_FOUND && !(second & DRN_ACQ_RESULT_HANDED_OVER) &&
-                     (second & DRN_ACQ_RESULT_RESEARCH) && DRN_ACQ_RESULT_CHANNEL(second) == LOST_CHANNEL &&
-                     DRN_ACQ_RESULT_PRN(second) == uint32_t(b.sat(lost).code.prn),
-                 format("result %08x, NOT_FOUND of a re-search for channel %d expected", second, LOST_CHANNEL));
-    check.expect(!(status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_STATUS_ATTEMPTS(status) == 1 &&
-                     !(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_LOSS)) &&
+    check.expect(not_found(second), format("result %08x, NOT_FOUND of a re-search for channel %d expected", second,
+                                           LOST_CHANNEL));
+    check.expect(!(status & (DRN_TRK_CHAN_ACTIVE | DRN_TRK_STATUS_RELEASED)) && DRN_TRK_STATUS_ATTEMPTS(status) == 2 &&
+                     DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_NOT_FOUND &&
                      int(DRN_TRK_CHAN_GEN(status)) == ((lost_gen + 1) & 0xff),
-                 format("status %08x, inactive with one attempt expected", status));
-    check.expect(drops == 0, format("DROPS %08x", drops));
+                 format("status %08x, inactive with two attempts and outcome NOT_FOUND expected", status));
     env.irq_path(check, DRN_IRQ_LOCK_LOST);
     env.irq_path(check, DRN_IRQ_ACQ_DONE);
 
-    // nothing follows: no handover, no further search and no release
+    bool retried = b.run_until([&] { return env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES) >= 3; }, 6 * drn::CYCLES_PER_MS);
+    env.progress("third re-search done");
+    uint32_t third = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
+    status = env.chan_status(LOST_CHANNEL);
+    uint32_t drops = env.read(DRN_ACQ_BASE + DRN_ACQ_DROPS);
+    std::printf("  retry of channel %d: result %08x, status %08x\n", LOST_CHANNEL, third, status);
+    check.expect(retried, "no retry of the re-search finished");
+    check.expect(not_found(third), format("retry result %08x, NOT_FOUND of a re-search for channel %d expected", third,
+                                          LOST_CHANNEL));
+    check.expect(!(status & DRN_TRK_CHAN_ACTIVE) && (status & DRN_TRK_STATUS_RELEASED) &&
+                     DRN_TRK_STATUS_ATTEMPTS(status) == 2 &&
+                     DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_NOT_FOUND &&
+                     !(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_LOSS)) &&
+                     int(DRN_TRK_CHAN_GEN(status)) == ((lost_gen + 1) & 0xff),
+                 format("status %08x, released with outcome NOT_FOUND expected", status));
+    check.expect(drops == 0, format("DROPS %08x", drops));
+    env.irq_path(check, DRN_IRQ_CHAN_RELEASED);
+
+    // nothing follows: no handover and no further search
     env.bench.step(300000);
     uint32_t raw = b.raw();
     uint32_t searches = env.read(DRN_ACQ_BASE + DRN_ACQ_SEARCHES);
     uint32_t acq_status = env.read(DRN_ACQ_BASE + DRN_ACQ_STATUS);
-    check.expect(!(raw & ((1u << DRN_IRQ_ACQ_HANDOVER) | (1u << DRN_IRQ_CHAN_RELEASED) | (1u << DRN_IRQ_START_FAIL))),
-                 format("IRQ_RAW %05x after the search that found nothing", raw));
-    check.expect(searches == 2 && !(acq_status & DRN_ACQ_STATUS_BUSY),
+    check.expect(!(raw & ((1u << DRN_IRQ_ACQ_HANDOVER) | (1u << DRN_IRQ_START_FAIL))),
+                 format("IRQ_RAW %05x after the searches that found nothing", raw));
+    check.expect(searches == 3 && !(acq_status & DRN_ACQ_STATUS_BUSY),
                  format("SEARCHES %u, acquisition STATUS %08x", searches, acq_status));
-    check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == 2 && env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == 0 &&
+    check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == 2 && env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == 1 &&
                      env.read(DRN_TRK_BASE + DRN_TRK_HO_DISCARDED) == 0,
-                 "LOSSES 2, RELEASES 0 and no discarded handover expected");
+                 "LOSSES 2, RELEASES 1 and no discarded handover expected");
     check.expect(!(env.chan_status(LOST_CHANNEL) & DRN_TRK_CHAN_ACTIVE), "channel 15 active again");
     env.finish(check, results, "research_not_found");
   }
@@ -827,7 +844,8 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
 }
 
 // channel 18 on PRN 19 cut to 1,023 chips loses lock with an attempt left. Its re-search is rejected when it leaves
-// the acquisition queue, without a code fill, capture or handover, and the channel stays stopped.
+// the acquisition queue, without a code fill, capture or handover, and the rejected record spends the last attempt,
+// so the channel is released with the outcome REJECTED in its status.
 void short_code_research(TrackBench &b, drn::Results &results) {
   auto &env = b.env;
   auto &s = b.sat(SHORT_SATELLITE);
@@ -854,7 +872,7 @@ void short_code_research(TrackBench &b, drn::Results &results) {
   uint32_t result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
   uint32_t cycles = env.read(DRN_ACQ_BASE + DRN_ACQ_CYCLES);
 
-  // nothing follows: no capture, handover, further search or release
+  // nothing follows: no capture, handover or further search
   env.bench.step(drn::CYCLES_PER_MS / 5);
   uint32_t status = env.chan_status(channel);
   std::printf("  short-code channel: status %08x after the loss, result %08x, CYCLES %u, status %08x later\n",
@@ -876,11 +894,15 @@ void short_code_research(TrackBench &b, drn::Results &results) {
                       env.read(DRN_ACQ_BASE + DRN_ACQ_DROPS)));
   check.expect(!(b.raw() & (1u << DRN_IRQ_ACQ_HANDOVER)), "handover interrupt raised");
   check.expect(!(status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_STATUS_ATTEMPTS(status) == 1 &&
+                   (status & DRN_TRK_STATUS_RELEASED) &&
+                   DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_REJECTED &&
+                   !(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_LOSS)) &&
                    int(DRN_TRK_CHAN_GEN(status)) == ((gen + 1) & 0xff),
-               format("status %08x, stopped with one attempt expected", status));
+               format("status %08x, released with one attempt and outcome REJECTED expected", status));
   check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == losses + 1 &&
-                   env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == releases,
-               "one more loss and no release expected");
+                   env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == releases + 1,
+               "one more loss and one more release expected");
+  env.irq_path(check, DRN_IRQ_CHAN_RELEASED);
   env.finish(check, results, "short_code_research_rejected");
 }
 
@@ -972,6 +994,8 @@ void sideband_cases(TrackBench &b, drn::Results &results) {
                format("status %08x after the handover start", release.restart_status));
   bound.expect(!(final_status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_STATUS_ATTEMPTS(final_status) == 1 &&
                    !(final_status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_LOSS)) &&
+                   (final_status & DRN_TRK_STATUS_RELEASED) &&
+                   DRN_TRK_STATUS_OUTCOME(final_status) == DRN_TRK_STATUS_OUTCOME_FOUND &&
                    int(DRN_TRK_CHAN_GEN(final_status)) == ((release.gen + 3) & 0xff),
                format("status %08x after the release", final_status));
   bound.expect(release.losses_at_release == 2 && env.read(DRN_TRK_BASE + DRN_TRK_RELEASES) == 1,
@@ -1044,7 +1068,7 @@ int main(int argc, char **argv) {
       env.write(DRN_TRK_BASE + DRN_TRK_CL_THRESH, CL_THRESH);
       env.write(DRN_TRK_BASE + DRN_TRK_CL_LIMIT, CL_LIMIT);
       env.write(DRN_TRK_BASE + DRN_TRK_FL_CONFIRM, 0);
-      env.write(DRN_TRK_BASE + DRN_TRK_MAX_ATTEMPTS, 1);
+      env.write(DRN_TRK_BASE + DRN_TRK_MAX_ATTEMPTS, sideband ? 1 : 2);
       env.write(DRN_TRK_BASE + DRN_TRK_HO_MARGIN, HO_MARGIN);
       env.write(DRN_ACQ_BASE + DRN_ACQ_RESEARCH, 1);
       env.write(DRN_ACQ_BASE + DRN_ACQ_RESEARCH_THRESH, DRN_ACQ_REQ_THRESH_WORD(RESEARCH_ALPHA, RESEARCH_BETA));
