@@ -1534,6 +1534,24 @@ channel, fed with the mailbox words of the design.
        and 3 and is kept by the handover starts, the fourth loss releases
        the channel (``evt_released``, ``RELEASES`` = 1, ``LOSSES`` = 4) and
        sends no request, and every request and word matches the model.
+   * - ``start_convention``
+     - Twelve handovers on channels 20 to 31 with random phases, Dopplers
+       up to +/-10 kHz and capture ages. Every start word matches the model,
+       and the code epoch that the word gives (start count plus spacing,
+       less the code fraction over the code word) lies within 0.002 sample
+       of the record's sample less half a sample plus a whole number of
+       code periods of the record's Doppler.
+   * - ``research_outcomes``
+     - ``MAX_ATTEMPTS`` at 2. Channel 61 loses lock without signal and each
+       re-search request is answered with an ``HO_NOT_FOUND`` record of its
+       generation, channel 35 the same with ``HO_REJECTED``. The first record
+       sends a new request and sets ``ATTEMPTS`` 2 and ``OUTCOME``, the
+       second releases the channel (``RELEASED``, ``evt_released``,
+       ``RELEASES``), neither writes a mailbox word or a completion or
+       changes the generation, and a failed record of an older generation is
+       discarded as stale. A stop keeps ``OUTCOME`` and ``RELEASED``, a host
+       start clears them and ``ATTEMPTS``, and a failed record for the
+       running channel is discarded as stale and changes nothing.
 
 Mutants
 ~~~~~~~
@@ -3015,9 +3033,11 @@ after 0 to 24 cycles.
      - The first update below 40 dB-Hz loses lock. The slip channel reads
        C/N0 13 dB low on its 0.05 ms dumps, so its satellite is at 63 dB-Hz,
        the others at 54 dB-Hz.
-   * - ``MAX_ATTEMPTS`` = 1, ``HO_MARGIN`` = 3,069 samples
-     - One re-search per channel, and a handover start 0.05 ms after the
-       conversion plus whole code periods.
+   * - ``MAX_ATTEMPTS`` = 2 (1 in ``top_sideband``), ``HO_MARGIN`` =
+       3,069 samples
+     - Two re-searches for a satellite that never returns, one per loss in
+       ``top_sideband``, and a handover start 0.05 ms after the conversion
+       plus whole code periods.
    * - ``RESEARCH`` = 1, ``RESEARCH_THRESH`` alpha 20, beta 1.5
      - A re-search capture of 2 ms. With N = 1 the 8,192 cells of a pass are
        exponential on noise, so about 2.7 of them are expected above the
@@ -3109,28 +3129,30 @@ after 0 to 24 cycles.
    * - ``research_not_found``
      - Channel 15 loses its satellite one update later, and the satellite
        does not return. Its re-search reports NOT_FOUND with ``RESEARCH``
-       and without ``HANDED_OVER``, the channel stays inactive with
-       ``ATTEMPTS`` 1, ``LOSSES`` is 2 and ``RELEASES`` 0, and in the
-       0.5 ms after it no search, handover, release or armed-start failure
-       follows.
-     - re-search that finds nothing
+       and without ``HANDED_OVER``, and the channel stays inactive with
+       ``ATTEMPTS`` 2 and ``OUTCOME`` NOT_FOUND while the retry runs. The
+       retry reports NOT_FOUND the same way and releases the channel:
+       ``RELEASED`` set, ``ATTEMPTS`` 2, ``OUTCOME`` NOT_FOUND, the
+       generation unchanged since the loss, ``LOSSES`` 2, ``RELEASES`` 1,
+       and the release interrupt reaches ``irq``. In the 0.5 ms after it no
+       search, handover or armed-start failure follows.
+     - re-searched ``MAX_ATTEMPTS`` times, then released
    * - ``research_entries``
      - Measurement entries of channel 3 before the loss and from one code
        period after the handover start: carrier word within 25 Hz of the
        truth (0 Hz, then 156.2 Hz), and prompt code phase within 0.25 chip
        of the truth before the loss. After the handover the prompt is
-       expected to trail the truth by half the search's phase error in chips
-       (0.3 chip in the recorded run), within 0.1 chip, because the start
-       follows the reported half-chip phase and the 1 Hz DLL does not pull
-       it in within the run.
+       expected within 0.1 chip of the start error that the record gives
+       (the record's sample less half a sample against the synthesizer's
+       epoch), because the 1 Hz DLL does not pull the start in within the
+       run.
      - tracking after the re-search
    * - ``research_start_on_truth``
      - The input sample that the re-search's record names (``capture_count
        + 3 code_phase + SNAP_GROUP_DELAY``) is within one sample of the
-       first sample of chip 0 in the synthesizer. The prompt code phase of
-       channel 3's first entry after the handover start is within a quarter
-       chip of the truth less the epoch's place between two samples, which
-       a start on a whole sample cannot follow.
+       first sample of chip 0 in the synthesizer. The start error of
+       channel 3's first entry after the handover start, in the tracking
+       chapter's definition, is within a quarter chip of 0.
      - start placed by a re-search
 
 .. list-table:: ``top_sideband``
@@ -3162,9 +3184,9 @@ after 0 to 24 cycles.
        hands over (FOUND, ``HANDED_OVER``, ``RESEARCH``), the start keeps
        ``ATTEMPTS`` 1 with the generation two above the first, and when the
        start loses lock on noise the channel is released: ``RELEASES`` 1,
-       ``LOSSES`` 2, generation three above the first, no further search in
-       the 0.5 ms after it, and the loss and release interrupts reach
-       ``irq``.
+       ``LOSSES`` 2, generation three above the first, ``RELEASED`` set with
+       ``OUTCOME`` 0, no further search in the 0.5 ms after it, and the
+       loss and release interrupts reach ``irq``.
      - release with the attempts spent
    * - ``old_doppler_loss``
      - Channel 17 (PRN 13), in code and phase lock since its host start,
@@ -3200,9 +3222,11 @@ after 0 to 24 cycles.
        and the re-search that follows ends REJECTED with ``RESEARCH``, the
        channel and ``CYCLES`` 1, without ``HANDED_OVER``. ``SEARCHES`` is
        one higher, ``CAPTURES`` and ``DROPS`` are unchanged, the unit is
-       idle, no handover interrupt is raised, and in the 0.2 ms after it the
-       channel stays stopped with ``ATTEMPTS`` 1, one more loss and no
-       release. No assertion fires.
+       idle and no handover interrupt is raised. The rejected record spends
+       the last attempt, so the channel is released: in the 0.2 ms after it
+       the channel stays stopped with ``ATTEMPTS`` 1, ``RELEASED`` set and
+       ``OUTCOME`` REJECTED, one more loss and one more release, and the
+       release interrupt reaches ``irq``. No assertion fires.
      - re-search of a code shorter than 10,230 chips
 
 The old-Doppler and short-code cases run one after the other once
@@ -3350,10 +3374,11 @@ the expected values.
 
 The true phase of a search is taken in the convention of the handover
 record: the code epoch at sample count ``capture_count + 3 code_phase +
-SNAP_GROUP_DELAY``. The handover places the late channel's prompt off by
-half the record's phase error in half-chips, and its 1 Hz DLL removes little
-of that within the run. That placement is computed from the record and the
-synthesizer and is the expected code error of the late channel.
+SNAP_GROUP_DELAY``. The handover places the late channel's code epoch half a
+sample before that sample, so the record's own error moves the start, and
+the 1 Hz DLL removes little of that within the run. That placement is
+computed from the record and the synthesizer and is the expected code error
+of the late channel.
 
 .. list-table::
    :header-rows: 1
@@ -3368,7 +3393,8 @@ synthesizer and is the expected code error of the late channel.
      - host start on engine 1
    * - ``fresh_capture_with_step``
      - PRN 5 FOUND, not reused, phase within 2 half-chips of the truth at
-       the recorded capture count, Doppler word of its bin, ``CAPTURES`` 1.
+       the recorded capture count, Doppler word on its bin centre or one
+       quarter-bin refinement step from it, ``CAPTURES`` 1.
        The first step falls inside the capture.
      - forward step inside a capture
    * - ``searches_on_one_capture``
@@ -3425,9 +3451,9 @@ synthesizer and is the expected code error of the late channel.
        model's offset after all five adjustments.
      - PPS moved back by a step, second skipped by a step
    * - ``late_start_on_truth``
-     - The prompt code phase of channel 9's first entry after its handover
-       start is within a quarter chip of the truth less the epoch's place
-       between two samples, as in ``top_trk/research_start_on_truth``.
+     - The start error of channel 9's first entry after its handover start,
+       in the tracking chapter's definition, is within a quarter chip of 0,
+       as in ``top_trk/research_start_on_truth``.
      - start placed by a verified host search
 
 Limits of ``top_dr``
@@ -3448,9 +3474,9 @@ Limits of ``top_dr``
   samples within one of the first sample of chip 0, as the acquisition
   chapter states, but the mean over four is only held within half a
   sample of 0. A record that names the sample one after the first lets
-  the start trail the signal by up to 2 input samples (a third of a chip),
-  so ``late_start_on_truth`` measures the first entry from the first
-  sample of chip 0 rather than from the epoch between two samples.
+  the start trail the signal by up to 1.5 input samples (a quarter of a
+  chip), the limit of ``late_start_on_truth``. The start accuracy over 16
+  handovers is measured by ``top_start``.
 * The late channel's start sample is bounded by the handover rules, not
   computed exactly, and its code error is compared with the placement that
   its record gives rather than with zero.
@@ -3462,6 +3488,61 @@ Limits of ``top_dr``
   for one suite. Two captures of 2 ms each and about
   6 ms of 1 ms loop updates before lock cannot be shortened while
   acquisition searches only whole codes.
+
+Top level handover start accuracy
+---------------------------------
+
+The suite ``top_start`` measures how far the prompt replica of a handover
+start lies from the synthesized signal, over 16 handovers of the RTL at the
+top level of ``drn_top_small``. Input 0 carries 16 satellites at 50 dB-Hz on
+full 10,230-chip codes, PRNs 2 to 17, with random data symbols and Dopplers
+within 30 Hz of a bin centre, from -4,687.5 Hz to +4,687.5 Hz. Chip 0 of
+satellite k lies (k + 1/2)/16 of a search cell (3 input samples) past a cell
+boundary at sample 0, so the starts sample the whole cell. The first search
+takes a fresh capture and the other 15 reuse it. Each is one pass of 256
+lanes centred on the true phase, N = 1, alpha 12 and beta 1.5, with a
+handover to channel 2 + k. ``HO_MARGIN`` is 15,345 samples (0.25 ms), and
+epochs every 6,138 samples (0.1 ms) write every active channel's code phase
+into a measurement ring of 4,096 entries.
+
+The start error is the tracking chapter's (Start convention): the prompt's
+code phase minus the signal's at the same sample, taken from the channel's
+first entry after its start, before its first loop update has taken effect,
+so the DLL plays no part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``setup``
+     - Registers, ring and epochs configured, no assertion in reset.
+     -
+   * - ``handovers_found``
+     - Every search is FOUND and handed over to its channel, on the first
+       search's capture, with its phase within 2 half-chips of the truth
+       and its Doppler word on the centre of its bin or one quarter-bin
+       refinement step from it. Every channel is active in
+       generation 1, no armed start failed and no handover was discarded.
+     - 16 handover starts on one capture
+   * - ``start_on_record``
+     - Each start error is within 0.02 chip of the error that its record
+       gives, the record's sample less half a sample against the
+       synthesizer's epoch, so the conversion of drn_trk is checked apart
+       from the search.
+     - start convention at the top level
+   * - ``start_accuracy``
+     - The mean start error of the 16 handovers is within 0.08 chip of 0,
+       and every start error within 0.35 chip, the specification's limits.
+     - start accuracy against the signal
+
+In one run of the suite's binary (4 passed, 0 failed, 4.49 ms of samples,
+219 s of processor time on a host at a load average of about 40), the 16
+searches ended by 2.99 ms of samples. The start errors ran from -0.265 to
++0.259 chip, with a mean of -0.025 chip, and each was within 0.004 chip of
+the error that its record gives.
 
 Top-level results
 -----------------
@@ -3511,18 +3592,23 @@ the load. Processor time is the user time of the run.
        none dropped or skipped, and the three PPS rises in the model's
        cycles.
    * - ``make test-top_trk``
-     - 12 passed, 0 failed. 10.59 ms of samples (6.50 million cycles),
-       979 s in the binary on a host at a load average of about 24.
-       Loss one update after the removal, re-search phase 20,115 against
-       20,114.4 true, Doppler word 10,932 for the satellite at 10,933,
-       code and phase lock again at 10.10 ms, three updates after the
-       handover's start sample (7.10 ms). The record names the input sample
-       one after the first sample of chip 0, and the first entry after the
-       start was 0.297 chip behind the truth, against 0.133 chip from the
-       epoch's place between two samples.
+     - 12 passed, 0 failed. 10.91 ms of samples (6.70 million cycles),
+       1,218 s of wall time and 473 s of processor time in the binary on a
+       host at a load average of about 40. Loss one update after the
+       removal, re-search phase 20,115 against 20,114.4 true, Doppler word
+       10,932 for the satellite at 10,933, code and phase lock again at
+       10.10 ms. The record names the input sample one after the first
+       sample of chip 0, and the first entry after the start had a start
+       error of -0.214 chip, against -0.217 chip that the record gives.
+       Channel 15's re-search and its retry both ended NOT_FOUND, the retry
+       0.32 ms after the first, and released the channel.
        Of the carrier phase entries, 4 came before the step, 16 after it
        were uncorrected and 40 corrected, from the first epoch after the
        inverted sync, none off.
+   * - ``make test-top_start``
+     - 4 passed, 0 failed. 4.49 ms of samples (2.76 million cycles), 576 s
+       of wall time and 219 s of processor time in the binary on a host at
+       a load average of about 40.
    * - ``make test-top_sideband``
      - 9 passed, 0 failed. 20.84 ms of samples (12.79 million cycles),
        1,008 s in the binary on a host at a load average of about 24.
