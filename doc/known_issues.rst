@@ -20,13 +20,13 @@ Failing tests
   before it, so a start can sit from about -0.17 to +0.33 chip from the
   continuous truth, wider than the test's limit, and the 1 Hz DLL removes
   little of it within the run. The earlier convention put this channel's
-  start one sample later, where it passed. The top-level suites that check
-  the first entry after a start against the truth (``top_dr``,
-  ``top_trk``, ``top_sideband``) saw the start behind the truth by 0.175 to
-  0.297 chip, while the growth of this test's error when the start moved
-  one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
-  so whether the remaining offset lies in the record, in the start of
-  drn_trk or in a test is not settled.
+  start one sample later, where it passed. The tracking chapter now
+  defines the start error (Start convention), with the sign of this test,
+  and places the code epoch half a sample before the record's sample.
+  Measured directly on the first entries after 16 handovers, the start
+  error averaged -0.025 chip and stayed within 0.27 chip
+  (``top_start/start_accuracy``), so the offset of this test builds up
+  after the start. ``top_e2e`` has not been run since that change.
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against
