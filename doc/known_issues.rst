@@ -27,6 +27,19 @@ Failing tests
   error averaged -0.025 chip and stayed within 0.27 chip
   (``top_start/start_accuracy``), so the offset of this test builds up
   after the start. ``top_e2e`` has not been run since that change.
+* ``top_dr/search_phases_centred`` passed before this release and fails
+  now (``make test-top_dr``): the records of the four found searches name
+  input samples -1, -1, 0 and -1 from the first sample of chip 0, a mean of
+  -0.75 against the test's limit of half a sample, though each is within
+  the one sample that the acquisition chapter states. With the acquisition
+  changes of this release the verification capture of PRN 23 starts one
+  sample later (reference count 143,842 against 143,841), its truth falls
+  0.34 half-chip past phase 15,867 and the search reports that phase, where
+  the earlier run reported 15,868 (+1 sample). Records spread evenly over
+  -1, 0 and +1 would put the mean of four outside half a sample about one
+  time in five, so this check cannot tell a bias from the placement of four
+  satellites. ``top_start/start_accuracy`` measures the bias over 16
+  handovers and passes.
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against

@@ -229,7 +229,10 @@ struct DrBench {
     check.expect(DRN_ACQ_RESULT_PRN(s.result) == uint32_t(sat.code.prn),
                  format("%s: result prn %u", what, DRN_ACQ_RESULT_PRN(s.result)));
     check.expect(std::fabs(error) <= 2, format("%s: phase %u, %.1f half-chips off", what, s.phase, error));
-    check.expect(s.doppler == word, format("%s: doppler word %u, %u expected", what, s.doppler, word));
+    // the best pass is refined in quarter bins, 0 or one step for a satellite on its bin centre
+    int32_t step = int32_t(s.doppler - word);
+    check.expect(step == 0 || std::abs(step) == int32_t(QUARTER_BIN),
+                 format("%s: doppler word %u, %u or a quarter bin from it expected", what, s.doppler, word));
   }
 
   uint32_t snap(uint16_t offset) { return env.read(uint16_t(DRN_SNAP_BASE + offset)); }
@@ -606,7 +609,7 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
   // the handover places the prompt where the record's phase puts the code epoch, so the late channel starts off by
   // the record's own phase error and its 1 Hz DLL removes little of it within the run
   const auto &late_sat = b.sat(SAT_LATE);
-  double placement = (b.truth_phase(late_sat, b.late.capture) - double(b.late.phase)) / 2.0;
+  double placement = drn::record_start_error(late_sat, DrBench::record_sample(b.late));
   std::printf("  late channel placement from its record: %.3f chips\n", placement);
 
   // code phase at the prompt tap and Doppler against the synthesizer, from the host channel's code lock and the
@@ -645,20 +648,14 @@ void epochs_and_offsets(DrBench &b, drn::Results &results) {
 void late_start_phase(DrBench &b, drn::Results &results) {
   drn::Checker check;
   const auto &sat = b.sat(SAT_LATE);
-  // a start on the first sample of chip 0 trails the signal by the epoch's place between two samples
-  auto epoch = drn::epoch_near(sat, DrBench::record_sample(b.late));
-  double expected = (epoch.epoch - double(epoch.first)) / 6.0;
   bool found = false;
   for (const auto &entry : b.entries()) {
     if (entry.channel != LATE_CHANNEL) continue;
-    double prompt = entry.chip + entry.fraction / 4294967296.0 - SPACING / 6.0;
-    double truth = std::fmod(drn::SignalSynth::code_phase(sat, double(entry.count) / FS), CODE_LENGTH);
-    double error = drn::wrap(prompt - truth, CODE_LENGTH);
-    std::printf("  first entry of channel %d at %llu: code %.3f chips from the truth, %.3f expected\n",
-                LATE_CHANNEL, (unsigned long long)entry.count, error, expected);
-    check.expect(std::fabs(error - expected) <= START_TOLERANCE_CHIPS,
-                 format("first entry at %llu: code %.3f chips from the truth, %.3f expected",
-                        (unsigned long long)entry.count, error, expected));
+    double error = drn::replica_error(sat, entry.chip, entry.fraction, entry.count, SPACING);
+    std::printf("  first entry of channel %d at %llu: start error %+.3f chip, %+.3f from the record\n", LATE_CHANNEL,
+                (unsigned long long)entry.count, error, drn::record_start_error(sat, DrBench::record_sample(b.late)));
+    check.expect(std::fabs(error) <= START_TOLERANCE_CHIPS,
+                 format("first entry at %llu: start error %+.3f chip", (unsigned long long)entry.count, error));
     found = true;
     break;
   }
