@@ -3581,15 +3581,15 @@ the load. Processor time is the user time of the run.
        13,201.3 true, Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
    * - ``make test-top_dr``
-     - 11 passed, 0 failed. 12.13 ms of samples (7.44 million cycles),
-       902 s in the binary on a host at a load average of about 24. Phase
-       errors of the four found searches -0.27, -0.07, +0.33 and +0.33
-       half-chips, and their records name input samples -1, -1, 0 and +1
-       from the first sample of chip 0 (mean -0.25). The late channel was
-       active at 4.44 ms of samples and locked 6.69 ms later, with its
-       prompt 0.164 chip behind the truth as its record's placement gives,
-       and 0.175 chip behind in its first entry. 93 entries on 58 epochs,
-       none dropped or skipped, and the three PPS rises in the model's
+     - 10 passed, 1 failed (``search_phases_centred``, see the known
+       issues). 12.13 ms of samples (7.44 million cycles), 899 s of wall
+       time and 445 s of processor time in the binary on a host at a load
+       average of about 40. Phase errors of the four found searches -0.27,
+       -0.07, +0.33 and -0.34 half-chips, and their records name input
+       samples -1, -1, 0 and -1 from the first sample of chip 0 (mean
+       -0.75). The late channel was active at 4.44 ms of samples and locked
+       6.69 ms later. Its first entry had a start error of +0.242 chip, the
+       error that its record gives. The PPS rises came in the model's
        cycles.
    * - ``make test-top_trk``
      - 12 passed, 0 failed. 10.91 ms of samples (6.70 million cycles),
