@@ -312,9 +312,6 @@ Specification gaps found by the tests
   2^(CN0_K + 1) + CL_LIMIT updates (264 at reset values). With noise alone
   the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
   count, so the model lost lock after 362 to 909 updates.
-* The tracking chapter does not give the latched sample count after reset.
-  A handover taken before the first tick after reset did not start the
-  channel, so the ``trk`` tests wait for a tick after every reset.
 * The tracking chapter does not say what a command with op 0 for a missing
   channel completes with. The design answers ``CMD_OK``. The host never
   issues op 0, so no test covers it.

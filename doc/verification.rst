@@ -1541,6 +1541,11 @@ channel, fed with the mailbox words of the design.
        less the code fraction over the code word) lies within 0.002 sample
        of the record's sample less half a sample plus a whole number of
        code periods of the record's Doppler.
+   * - ``handover_first_tick``
+     - A handover offered from the release of reset, with ticks held back,
+       finds ``handover_ready`` low for 60 cycles. After the first tick it
+       is taken and starts channel 7 with the start word of the model,
+       which converts against that tick's count.
    * - ``research_outcomes``
      - ``MAX_ATTEMPTS`` at 2. Channel 61 loses lock without signal and each
        re-search request is answered with an ``HO_NOT_FOUND`` record of its

@@ -100,7 +100,7 @@ class Harness {
   void drive() {
     auto &top = bench.top;
     Bits tick = tick_layout().make();
-    if (top.rst_n && bench.cycle % 10 == 0) {
+    if (top.rst_n && ticks && bench.cycle % 10 == 0) {
       tick_layout().put(tick, "valid", 1);
       tick_layout().put(tick, "count", now);
       latched = now;
@@ -351,6 +351,7 @@ class Harness {
 
   uint64_t now = 1'000'000;
   uint64_t latched = 0;
+  bool ticks = true;
   std::deque<CorrDump> dumps;
   bool cmd_pending = false;
   ChanCommand cmd;
@@ -1432,6 +1433,45 @@ void test_start_convention(Results &results, Harness &h) {
   results.check("start_convention", check.ok(), check.why());
 }
 
+// a handover offered from the release of reset waits at the port for the first tick and then starts normally
+void test_handover_first_tick(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.ticks = false;
+  h.bench.assert_reset();
+  h.clear_inputs();
+  h.bench.step(4);
+  h.model = TrkModel(CHANNELS);
+  h.now += 50000;
+  Handover ho;
+  ho.channel = 7;
+  ho.gen = 0;
+  ho.prn = 4;
+  ho.code = codes[3];
+  ho.code_phase = 777;
+  ho.doppler = 21866;
+  ho.capture_count = h.now - 40000;
+  h.ho = ho;
+  h.ho_pending = true;
+  h.bench.top.rst_n = 1;
+
+  int ready = 0;
+  for (int k = 0; k < 60; k++) {
+    h.bench.step();
+    ready += h.bench.top.handover_ready;
+  }
+  check.expect(ready == 0 && h.ho_pending, format("handover_ready high in %d cycles before the first tick", ready));
+  h.ticks = true;
+  bool taken = h.bench.wait_for([&h] { return !h.ho_pending; }, 200);
+  h.settle();
+  check.expect(taken, "handover not taken after the first tick");
+  check.expect(h.seen.size() == 1 && h.seen[0].word.op == MBOX_START && h.seen[0].word.channel == 7,
+               format("%zu mailbox words, one start of channel 7 expected", h.seen.size()));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("handover_first_tick", check.ok(), check.why());
+}
+
 // re-searches that end without a satellite are failed attempts: each one is retried while attempts remain, the
 // last one releases the channel, and the outcome and the release stay in CHAN_STATUS until the next start
 void test_research_outcomes(Results &results, Harness &h) {
@@ -1954,6 +1994,7 @@ int main(int argc, char **argv) {
     test_gain_sets(results, *h);
     test_research_release(results, *h);
     test_start_convention(results, *h);
+    test_handover_first_tick(results, *h);
     test_research_outcomes(results, *h);
     test_fll_gate(results, *h);
     test_weak_costas(results, *h);
