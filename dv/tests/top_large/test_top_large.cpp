@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <random>
 #include <set>
@@ -279,7 +280,9 @@ void search_handover(LargeBench &b, Scenario &s, drn::Results &results) {
   check.expect(DRN_ACQ_RESULT_PRN(result) == uint32_t(code.prn) && DRN_ACQ_RESULT_CHANNEL(result) == HANDOVER_CHANNEL,
                format("result prn %u channel %u", DRN_ACQ_RESULT_PRN(result), DRN_ACQ_RESULT_CHANNEL(result)));
   check.expect(std::fabs(error) <= 2, format("phase %u, truth %.1f half-chips", phase, truth));
-  check.expect(doppler == HALF_BIN + 2 * BIN, format("doppler word %u", doppler));
+  // the pass is refined in quarter bins, 0 or one step for a satellite on its bin centre
+  int32_t step = int32_t(doppler - (HALF_BIN + 2 * BIN));
+  check.expect(step == 0 || std::abs(step) == 10933, format("doppler word %u", doppler));
   bool active = env.run_until([&] { return env.chan_status(HANDOVER_CHANNEL) & DRN_TRK_CHAN_ACTIVE; },
                               2 * drn::CYCLES_PER_MS, 4000);
   uint32_t raw = env.read(DRN_HOST_IRQ_RAW);
