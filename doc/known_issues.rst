@@ -213,11 +213,17 @@ Checks not run or not complete
   time for ``acq`` at a load average of about 23). ``top_e2e`` runs
   under a limit of 5,400 s and took 3,528 s after its model build on a host
   at a load average of 15 to 21 (``make test``).
-* In their last runs, on a host at a load average of about 24, the binaries
-  of ``top_dr``, ``top_trk`` and ``top_sideband`` took 902 s, 839 s and
-  1,008 s, against an aim of about 8 minutes per suite. ``top_sideband``
-  runs 20.8 ms of samples, because its old-Doppler and short-code cases run
-  after the release case so as not to change the counts that it checks.
+* In their last runs, on a host at a load average of about 40, the binaries
+  of ``top_dr``, ``top_trk`` and ``top_sideband`` took 899 s, 1,218 s and
+  1,840 s of wall time (445 s, 473 s and 894 s of processor time), against
+  an aim of about 8 minutes per suite. Runs of ``make test-top_dr`` and
+  ``make test-top_sideband`` at the same load were stopped at the earlier
+  limit of 1,800 s, so these three suites run under a limit of 3,600 s.
+  ``top_sideband`` runs 20.8 ms of samples, because its old-Doppler and
+  short-code cases run after the release case so as not to change the
+  counts that it checks. Every case of these suites that does not test
+  acquisition or a re-search already starts its channel by a host command
+  on the synthesized signal.
 
 Design weaknesses
 -----------------

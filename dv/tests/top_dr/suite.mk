@@ -2,3 +2,4 @@ SUITE_TOP := drn_top_small
 SUITE_SV := rtl/top/drn_top_small.sv
 SUITE_CPP := dv/tests/top_dr/test_top_dr.cpp
 SUITE_ARGS :=
+SUITE_TIMEOUT := 3600
