@@ -3581,9 +3581,10 @@ the load. Processor time is the user time of the run.
        (``LAST_CYCLES``), so the 20 jobs of round 3 were read long before
        their codewords were overwritten.
    * - ``make test-top_large``
-     - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 196 s
-       of wall time, 187 s of processor time. Search phase 13,202 against
-       13,201.3 true, Doppler word 109,332. 23 measurement entries, none
+     - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 453 s
+       of wall time and 226 s of processor time in the binary on a host at a
+       load average of about 40. Search phase 13,202 against 13,201.6 true,
+       Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
    * - ``make test-top_dr``
      - 10 passed, 1 failed (``search_phases_centred``, see the known
@@ -3616,16 +3617,16 @@ the load. Processor time is the user time of the run.
        a load average of about 40.
    * - ``make test-top_sideband``
      - 9 passed, 0 failed. 20.84 ms of samples (12.79 million cycles),
-       1,008 s in the binary on a host at a load average of about 24.
-       Carrier -500.0 Hz in integrations 0 and 1, -498.7 to -499.5 Hz up to
-       integration 5, then 0.9 and 1.3 Hz. Channel 17 lost lock 1.5 updates
-       after the removal, and its re-search handed over Doppler word
-       129,014, 0.1 Hz from the satellite, with phase 20,115 against
-       20,114.5 true. The record names the input sample one after the first
-       sample of chip 0, the first entry after the start was 0.272 chip
-       behind the truth against 0.105 chip from the epoch's place between
-       two samples, and phase lock came 4.0 ms after the start sample. The
-       1,023-chip re-search ended REJECTED with ``CYCLES`` 1.
+       1,840 s of wall time and 894 s of processor time in the binary on a
+       host at a load average of about 40. Carrier -500.0 Hz in
+       integrations 0 and 1, -498.7 to -499.5 Hz up to integration 5, then
+       0.9 and 1.3 Hz. Channel 17 lost lock 1.5 updates after the removal,
+       and its re-search handed over Doppler word 129,014, 0.1 Hz from the
+       satellite, with phase 20,115 against 20,114.5 true. The record names
+       the input sample one after the first sample of chip 0, and the first
+       entry after the start had a start error of -0.189 chip, the error
+       that the record gives. The 1,023-chip re-search ended REJECTED with
+       ``CYCLES`` 1 and released its channel with ``OUTCOME`` REJECTED.
 
 Earlier runs of the same targets under a heavier load took 584 s of wall
 time and 129 s of processor time (``top_msg``) and 622 s and 243 s
