@@ -3661,9 +3661,11 @@ environment's interrupt path check.
        advanced.
    * - ``top_trk``
      - Loss of code lock, search done and handover issued for a re-search,
-       half-cycle slip from a carrier step.
+       channel released after the last failed re-search, half-cycle slip
+       from a carrier step.
    * - ``top_sideband``
-     - Loss of code lock, channel released after the last re-search.
+     - Loss of code lock, channel released after the last re-search and
+       after a rejected re-search.
 
 Not covered at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
