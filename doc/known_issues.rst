@@ -27,6 +27,11 @@ Failing tests
   one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
   so whether the remaining offset lies in the record, in the start of
   drn_trk or in a test is not settled.
+* ``trk/research_outcomes`` fails (``make test-trk``). After the first
+  failed re-search record of a channel with ``MAX_ATTEMPTS`` 2 it expects
+  ``ATTEMPTS`` 1, while the tracking chapter (Re-search outcomes) increments
+  the count with every retry, so the design and the model both show 2, the
+  number of re-searches requested. The other checks of the test pass.
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against
@@ -289,24 +294,20 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-* A re-search that finds nothing ends the channel's re-searches. The
-  channel stays inactive with ``ATTEMPTS`` 1 and is not released, so
-  ``MAX_ATTEMPTS`` bounds only losses after re-search handovers
-  (``top_trk/research_not_found``). A re-search rejected for its code length
-  leaves the channel the same way.
 * ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
   failing table check was still running. The ``ldpc`` tests wait for
   ``CHECKING`` to clear.
 * ``OFFSET`` and ``SOFT_SHIFT`` have to be chosen together: with soft values
   near 3 in magnitude and ``OFFSET`` 8 the model failed 39 of 40 frames at
   4 dB, where an offset of 4 decoded all of them.
-* The tracking chapter says a channel that never locks stops after
-  2^(CN0_K + 1) + CL_LIMIT updates (264 at reset values). With noise alone
-  the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
-  count, so the model lost lock after 362 to 909 updates.
-* The tracking chapter does not give the latched sample count after reset.
-  A handover taken before the first tick after reset did not start the
-  channel, so the ``trk`` tests wait for a tick after every reset.
+* The stop of a channel that never locks has no fixed bound. It is stopped
+  by the first run of ``CL_LIMIT`` low C/N0 updates in a row, and with noise
+  alone the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
+  count, so the model lost lock after 362 to 909 updates, against 264 for a
+  channel whose C/N0 never counts as high (reset values).
+* A handover offered before the first tick after reset waits at the port
+  until that tick (tracking chapter, Reset). No test offers one, and the
+  ``trk`` tests wait for a tick after every reset.
 * The tracking chapter does not say what a command with op 0 for a missing
   channel completes with. The design answers ``CMD_OK``. The host never
   issues op 0, so no test covers it.

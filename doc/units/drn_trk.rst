@@ -336,8 +336,12 @@ is 7 or more). When it is high, the code lock bit is set and the low C/N0
 counter (10 bits) is cleared. The counter also stays 0 while u is below that
 bound. Otherwise the counter is incremented (saturating at 1,023), and when
 it is at or above ``CL_LIMIT`` the channel has lost lock (section Loss of
-lock), so a channel that never locks is stopped after ``2^(CN0_K + 1) +
-CL_LIMIT`` updates. A ``CL_LIMIT`` of 0 is treated as 1. The
+lock). A channel is therefore stopped by the first run of ``CL_LIMIT``
+updates in a row whose cn0 counts as low, and one whose cn0 never counts as
+high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates. On noise alone
+the estimate reaches ``CL_THRESH`` now and then, and each such update clears
+the counter, so the stop of a channel without a signal has no fixed bound.
+A ``CL_LIMIT`` of 0 is treated as 1. The
 code lock bit stays set until the channel stops. u is incremented at the end
 of every update.
 
