@@ -32,6 +32,13 @@ Failing tests
   ``ATTEMPTS`` 1, while the tracking chapter (Re-search outcomes) increments
   the count with every retry, so the design and the model both show 2, the
   number of re-searches requested. The other checks of the test pass.
+* ``top_trk/research_not_found`` passed before this release and fails now
+  (``make test``). It expects a re-search that finds nothing to leave the
+  channel inactive and unreleased, while drn_acq now returns that outcome and
+  drn_trk takes it as a failed attempt (tracking chapter, Re-search
+  outcomes). With ``MAX_ATTEMPTS`` 1 the channel is released, so
+  ``IRQ_CHAN_RELEASED`` is raised, ``RELEASES`` is 1 and ``CHAN_STATUS``
+  reads 0x14001002 (outcome not found, released).
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against
