@@ -9,24 +9,21 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``top_e2e/measurement_entries`` passed before this release and fails
-  now (``make test``). The handed-over channel's code phase in its
-  measurement entries, 10 ms and more after the start, is 0.28 chip from the
-  synthesized signal against the test's limit of 0.25 chip (17 failing
-  checks). The failure came with the change that makes the
-  handover record name the first input sample of chip 0 one sample earlier
-  than before (the reference count). A half-chip search places that sample
-  within one input sample, and the code transition lies up to one sample
-  before it, so a start can sit from about -0.17 to +0.33 chip from the
-  continuous truth, wider than the test's limit, and the 1 Hz DLL removes
-  little of it within the run. The earlier convention put this channel's
-  start one sample later, where it passed. The top-level suites that check
-  the first entry after a start against the truth (``top_dr``,
-  ``top_trk``, ``top_sideband``) saw the start behind the truth by 0.175 to
-  0.297 chip, while the growth of this test's error when the start moved
-  one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
-  so whether the remaining offset lies in the record, in the start of
-  drn_trk or in a test is not settled.
+* ``top_e2e/measurement_entries`` passed before this release and
+  fails now (``make test``). Its handover record is one lane early: phase
+  13,143 where the code epoch lies at 13,143.6, so the record names a sample
+  1.8 samples before the epoch and 2 before the first sample of chip 0,
+  outside the one sample that the acquisition chapter gives. A lane one off
+  is within the noise of a 48 dB-Hz search. The start places the epoch half
+  a sample before the named sample (tracking chapter, Start convention), so
+  the replica begins 2.3 samples (0.38 chip) ahead of the signal, and the
+  1 Hz DLL removes little of that within the run. With the convention of
+  the previous release it began 0.30 chip ahead and the entries read 0.28
+  chip against the test's limit of 0.25 chip. The path from record to
+  correlator adds no offset of its own (first entry under Design
+  weaknesses), so the failure stays until the record is one lane
+  closer. A rerun of the test with this release did not finish in the time
+  available.
 * ``trk/research_outcomes`` fails (``make test-trk``). After the first
   failed re-search record of a channel with ``MAX_ATTEMPTS`` 2 it expects
   ``ATTEMPTS`` 1, while the tracking chapter (Re-search outcomes) increments
@@ -221,18 +218,22 @@ Checks not run or not complete
 Design weaknesses
 -----------------
 
-* A handover record names the input sample on which the code's chip 0
-  starts to within one input sample (``capture_count + 3 code_phase +
-  SNAP_GROUP_DELAY``, with ``capture_count`` one less than the capture's
-  start count). The code transition lies between that sample and the one
-  before it, so a handed-over replica starts on average half an input
-  sample (1/12 chip) after it, and up to two samples. In ``acq/phase_bias``
-  the 16 records were -0.042 half-chips from the first sample of chip 0 on
-  average and +0.121 half-chips from the transition (``make test-acq``). All
-  three top-level handover starts named the sample after the first one, and
-  their first entries were 0.175 chip (``top_dr``), 0.297 chip (``top_trk``)
-  and 0.272 chip (``top_sideband``) behind the truth. The 1 Hz DLL removes
-  little of that within the runs.
+* A handed-over channel starts with the error of its record. A record names
+  the first input sample of chip 0 only to within one sample, and a search
+  lane one off (as in ``top_e2e``) moves it by three samples. The start
+  itself was measured at the top level in a scratch run with two 60 dB-Hz
+  satellites, not a make target: a host start placed on the signal read at
+  most 0.0002 chip from the truth in all 35 entries, and a handover whose
+  record named the first sample of chip 0, 0.386 samples after the epoch,
+  read +0.022 chip against +0.019 chip by the start convention. In a scratch
+  run of 64 records spread over half a chip through the correlator model,
+  the start error averaged +0.001 chip and stayed within 0.083 chip. The
+  half sample of the start convention removed a bias of -0.083 chip (half an
+  input sample) that the earlier convention gave. ``top_trk`` named the
+  sample after the first one, and its first entry after the re-search
+  handover read -0.214 chip against -0.217 chip by the convention. The
+  first-entry checks of ``top_trk``, ``top_dr`` and ``top_sideband`` still
+  expect the earlier convention, 1/12 chip lower, within 0.25 chip.
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
