@@ -13,8 +13,9 @@ Failing tests
   fails now (``make test``). Its handover record is one lane early: phase
   13,143 where the code epoch lies at 13,143.6, so the record names a sample
   1.8 samples before the epoch and 2 before the first sample of chip 0,
-  outside the one sample that the acquisition chapter gives. A lane one off
-  is within the noise of a 48 dB-Hz search. The start places the epoch half
+  outside the one sample that the acquisition chapter gives. The two lanes
+  around this epoch differ by about a tenth of the peak, which the noise of
+  a 48 dB-Hz search with N = 1 can reverse (reasoned, not measured). The start places the epoch half
   a sample before the named sample (tracking chapter, Start convention), so
   the replica begins 2.3 samples (0.38 chip) ahead of the signal, and the
   1 Hz DLL removes little of that within the run. With the convention of
