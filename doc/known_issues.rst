@@ -235,6 +235,11 @@ Design weaknesses
   handover read -0.214 chip against -0.217 chip by the convention. The
   first-entry checks of ``top_trk``, ``top_dr`` and ``top_sideband`` still
   expect the earlier convention, 1/12 chip lower, within 0.25 chip.
+* A re-search that drn_acq aborts, or one found on a capture older than
+  ``MAX_AGE``, returns no handover record, so its channel stays inactive
+  with the attempt spent and is neither retried nor released (tracking
+  chapter, Re-search outcomes). This was found by reading the two chapters
+  and has no test.
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler

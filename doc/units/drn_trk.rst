@@ -559,9 +559,9 @@ therefore matches unless the channel was commanded in between.
 Re-search outcomes
 ~~~~~~~~~~~~~~~~~~
 
-Every re-search ends in one handover record with the generation of its
-request. A record with status ``HO_FOUND`` starts the channel (section
-Handover). A record with any other status (``HO_NOT_FOUND`` or
+A re-search that ends FOUND, NOT_FOUND or REJECTED in ``drn_acq`` returns
+one handover record with the generation of its request. A record with status
+``HO_FOUND`` starts the channel (section Handover). A record with any other status (``HO_NOT_FOUND`` or
 ``HO_REJECTED``) is a failed attempt. It is discarded as a stale handover
 (``HO_DISCARDED``, ``CMD_STALE`` with ``host = 0``) when its channel number
 is out of range, its generation differs from the channel's or the channel
@@ -581,6 +581,11 @@ and the restarted channel reaches phase lock, which clears the count. A
 rejected re-search is retried like one that found nothing. Its retry is
 rejected again for the same reason, which costs ``drn_acq`` one cycle, and
 the channel is then released with the outcome ``HO_REJECTED``.
+
+A re-search that ``drn_acq`` aborts, or one that is found on a capture older
+than its ``MAX_AGE``, returns no record. The channel then stays inactive
+with the attempt spent and is neither retried nor released until software
+starts or stops it.
 
 Slips
 -----
