@@ -37,6 +37,13 @@ Failing tests
   outcomes). With ``MAX_ATTEMPTS`` 1 the channel is released, so
   ``IRQ_CHAN_RELEASED`` is raised, ``RELEASES`` is 1 and ``CHAN_STATUS``
   reads 0x14001002 (outcome not found, released).
+* ``top_dr/late_start_on_truth`` passed before this release and fails now
+  (``make test``). Its first entry after the late handover reads +0.242 chip
+  from the synthesized signal against -0.008 chip expected, with a limit of
+  0.25 chip. The test expects the start of the previous release on the
+  first sample of chip 0. Its record named the sample before that one, and
+  the start convention of the tracking chapter puts the epoch half a sample
+  before the named sample, which gives exactly +0.242 chip.
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against
