@@ -229,19 +229,23 @@ Design weaknesses
 * A handed-over channel starts with the error of its record. A record names
   the first input sample of chip 0 only to within one sample, and a search
   lane one off (as in ``top_e2e``) moves it by three samples. The start
-  itself was measured at the top level in a scratch run with two 60 dB-Hz
-  satellites, not a make target: a host start placed on the signal read at
-  most 0.0002 chip from the truth in all 35 entries, and a handover whose
-  record named the first sample of chip 0, 0.386 samples after the epoch,
-  read +0.022 chip against +0.019 chip by the start convention. In a scratch
-  run of 64 records spread over half a chip through the correlator model,
-  the start error averaged +0.001 chip and stayed within 0.083 chip. The
-  half sample of the start convention removed a bias of -0.083 chip (half an
-  input sample) that the earlier convention gave. ``top_trk`` named the
-  sample after the first one, and its first entry after the re-search
-  handover read -0.214 chip against -0.217 chip by the convention. The
-  first-entry checks of ``top_trk``, ``top_dr`` and ``top_sideband`` still
-  expect the earlier convention, 1/12 chip lower, within 0.25 chip.
+  itself was measured at the top level in scratch runs, not make targets. A
+  host start placed on a 60 dB-Hz signal read at most 0.0002 chip from the
+  truth in all 35 entries. Six handovers, one at 60 dB-Hz and five at 54
+  dB-Hz, read within 0.003 chip of the start error that the start convention
+  gives for their records. Eight records searched on one capture, with their
+  epochs spread over half a chip, lay -0.7 to +1.9 samples from the epoch,
+  the lane grid of the search, so their start errors ran from -0.227 to
+  +0.203 chip with a mean of -0.026 chip. In a scratch run through the
+  correlator model of 64 records that named the first sample of chip 0, with
+  their epochs spread over half a chip, the start error averaged +0.001 chip
+  and stayed within 0.083 chip. The half sample of the start convention
+  removed a bias of -0.083 chip (half an input sample) that the earlier
+  convention gave. ``top_trk`` named the sample after the first one, and its
+  first entry after the re-search handover read -0.214 chip against -0.217
+  chip by the convention. The first-entry checks of ``top_trk``, ``top_dr``
+  and ``top_sideband`` still expect the earlier convention, 1/12 chip lower,
+  within 0.25 chip.
 * A re-search that drn_acq aborts, or one found on a capture older than
   ``MAX_AGE``, returns no handover record, so its channel stays inactive
   with the attempt spent and is neither retried nor released (tracking
