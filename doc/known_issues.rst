@@ -44,6 +44,13 @@ Failing tests
   first sample of chip 0. Its record named the sample before that one, and
   the start convention of the tracking chapter puts the epoch half a sample
   before the named sample, which gives exactly +0.242 chip.
+* ``top_sideband/short_code_research_rejected`` passed before this release
+  and fails now (``make test``). It expects a re-search rejected for its
+  code length to leave the channel inactive and unreleased, while drn_acq
+  now returns the rejection and drn_trk takes it as a failed attempt
+  (tracking chapter, Re-search outcomes). With ``MAX_ATTEMPTS`` 1 the
+  channel is released at once, and ``CHAN_STATUS`` reads 0x18001002
+  (outcome rejected, released).
 * ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
   test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
   frequency is handed over on the channel's frequency, 156.25 Hz off against
@@ -258,10 +265,6 @@ Design weaknesses
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps, which ``acq/research_centre_quarter`` has seen fail on noise.
-* A re-search of a code other than 10,230 chips ends as REJECTED when it
-  leaves the queue. drn_trk is not told, so the channel stays lost with the
-  attempt spent until software sees ``evt_done`` with ``RESULT.RESEARCH`` and
-  ``RESULT.CHANNEL`` and restarts it (``top_sideband/short_code_research_rejected``).
 * The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
   0.05 ms updates of the short-code suites, a linear model of the
   third-order loop is unstable and diverges within about 0.1 s. This was
