@@ -23,8 +23,7 @@ Failing tests
   chip against the test's limit of 0.25 chip. The path from record to
   correlator adds no offset of its own (first entry under Design
   weaknesses), so the failure stays until the record is one lane
-  closer. A rerun of the test with this release did not finish in the time
-  available.
+  closer. The test has not been run to its end with this release.
 * ``trk/research_outcomes`` fails (``make test-trk``). After the first
   failed re-search record of a channel with ``MAX_ATTEMPTS`` 2 it expects
   ``ATTEMPTS`` 1, while the tracking chapter (Re-search outcomes) increments
