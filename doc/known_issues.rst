@@ -9,24 +9,24 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``top_e2e/measurement_entries`` passed before this release and fails
-  now (``make test``). The handed-over channel's code phase in its
-  measurement entries, 10 ms and more after the start, is 0.28 chip from the
-  synthesized signal against the test's limit of 0.25 chip (17 failing
-  checks). The failure came with the change that makes the
-  handover record name the first input sample of chip 0 one sample earlier
-  than before (the reference count). A half-chip search places that sample
-  within one input sample, and the code transition lies up to one sample
-  before it, so a start can sit from about -0.17 to +0.33 chip from the
-  continuous truth, wider than the test's limit, and the 1 Hz DLL removes
-  little of it within the run. The earlier convention put this channel's
-  start one sample later, where it passed. The tracking chapter now
-  defines the start error (Start convention), with the sign of this test,
-  and places the code epoch half a sample before the record's sample.
-  Measured directly on the first entries after 16 handovers, the start
-  error averaged -0.025 chip and stayed within 0.27 chip
-  (``top_start/start_accuracy``), so the offset of this test builds up
-  after the start. ``top_e2e`` has not been run since that change.
+* ``top_e2e/measurement_entries`` passed before this release and
+  fails now (``make test``). Its handover record is one lane early: phase
+  13,143 where the code epoch lies at 13,143.6, so the record names a sample
+  1.8 samples before the epoch and 2 before the first sample of chip 0,
+  outside the one sample that the acquisition chapter gives. The two lanes
+  around this epoch differ by about a tenth of the peak, which the noise of
+  a 48 dB-Hz search with N = 1 can reverse (reasoned, not measured). The start places the epoch half
+  a sample before the named sample (tracking chapter, Start convention), so
+  the replica begins 2.3 samples (0.38 chip) ahead of the signal, and the
+  1 Hz DLL removes little of that within the run. With the convention of
+  the previous release it began 0.30 chip ahead and the entries read 0.28
+  chip against the test's limit of 0.25 chip. The path from record to
+  correlator adds no offset of its own (first entry under Design
+  weaknesses), so the failure stays until the record is one lane
+  closer. The test has not been run to its end with this release. Measured
+  directly on the first entries after 16 handovers, the start error
+  averaged -0.025 chip and stayed within 0.27 chip
+  (``top_start/start_accuracy``).
 * ``top_dr/search_phases_centred`` passed before this release and fails
   now (``make test-top_dr``): the records of the four found searches name
   input samples -1, -1, 0 and -1 from the first sample of chip 0, a mean of
@@ -228,18 +228,31 @@ Checks not run or not complete
 Design weaknesses
 -----------------
 
-* A handover record names the input sample on which the code's chip 0
-  starts to within one input sample (``capture_count + 3 code_phase +
-  SNAP_GROUP_DELAY``, with ``capture_count`` one less than the capture's
-  start count). The code transition lies between that sample and the one
-  before it, so a handed-over replica starts on average half an input
-  sample (1/12 chip) after it, and up to two samples. In ``acq/phase_bias``
-  the 16 records were -0.042 half-chips from the first sample of chip 0 on
-  average and +0.121 half-chips from the transition (``make test-acq``). All
-  three top-level handover starts named the sample after the first one, and
-  their first entries were 0.175 chip (``top_dr``), 0.297 chip (``top_trk``)
-  and 0.272 chip (``top_sideband``) behind the truth. The 1 Hz DLL removes
-  little of that within the runs.
+* A handed-over channel starts with the error of its record. A record names
+  the first input sample of chip 0 only to within one sample, and a search
+  lane one off (as in ``top_e2e``) moves it by three samples. The start
+  itself was measured at the top level in scratch runs, not make targets. A
+  host start placed on a 60 dB-Hz signal read at most 0.0002 chip from the
+  truth in all 35 entries. Six handovers, one at 60 dB-Hz and five at 54
+  dB-Hz, read within 0.003 chip of the start error that the start convention
+  gives for their records. Eight records searched on one capture, with their
+  epochs spread over half a chip, lay -0.7 to +1.9 samples from the epoch,
+  the lane grid of the search, so their start errors ran from -0.227 to
+  +0.203 chip with a mean of -0.026 chip. In a scratch run through the
+  correlator model of 64 records that named the first sample of chip 0, with
+  their epochs spread over half a chip, the start error averaged +0.001 chip
+  and stayed within 0.083 chip. The half sample of the start convention
+  removed a bias of -0.083 chip (half an input sample) that the earlier
+  convention gave. ``top_trk`` named the sample after the first one, and its
+  first entry after the re-search handover read -0.214 chip against -0.217
+  chip by the convention. The first-entry checks of ``top_trk``, ``top_dr``
+  and ``top_sideband`` still expect the earlier convention, 1/12 chip lower,
+  within 0.25 chip.
+* A re-search that drn_acq aborts, or one found on a capture older than
+  ``MAX_AGE``, returns no handover record, so its channel stays inactive
+  with the attempt spent and is neither retried nor released (tracking
+  chapter, Re-search outcomes). This was found by reading the two chapters
+  and has no test.
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
@@ -247,10 +260,6 @@ Design weaknesses
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps, which ``acq/research_centre_quarter`` has seen fail on noise.
-* A re-search of a code other than 10,230 chips ends as REJECTED when it
-  leaves the queue. drn_trk is not told, so the channel stays lost with the
-  attempt spent until software sees ``evt_done`` with ``RESULT.RESEARCH`` and
-  ``RESULT.CHANNEL`` and restarts it (``top_sideband/short_code_research_rejected``).
 * The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
   0.05 ms updates of the short-code suites, a linear model of the
   third-order loop is unstable and diverges within about 0.1 s. This was
@@ -314,10 +323,11 @@ Specification gaps found by the tests
 * ``OFFSET`` and ``SOFT_SHIFT`` have to be chosen together: with soft values
   near 3 in magnitude and ``OFFSET`` 8 the model failed 39 of 40 frames at
   4 dB, where an offset of 4 decoded all of them.
-* The tracking chapter says a channel that never locks stops after
-  2^(CN0_K + 1) + CL_LIMIT updates (264 at reset values). With noise alone
-  the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
-  count, so the model lost lock after 362 to 909 updates.
+* The stop of a channel that never locks has no fixed bound. It is stopped
+  by the first run of ``CL_LIMIT`` low C/N0 updates in a row, and with noise
+  alone the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
+  count, so the model lost lock after 362 to 909 updates, against 264 for a
+  channel whose C/N0 never counts as high (reset values).
 * The tracking chapter does not say what a command with op 0 for a missing
   channel completes with. The design answers ``CMD_OK``. The host never
   issues op 0, so no test covers it.

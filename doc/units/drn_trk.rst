@@ -336,8 +336,12 @@ is 7 or more). When it is high, the code lock bit is set and the low C/N0
 counter (10 bits) is cleared. The counter also stays 0 while u is below that
 bound. Otherwise the counter is incremented (saturating at 1,023), and when
 it is at or above ``CL_LIMIT`` the channel has lost lock (section Loss of
-lock), so a channel that never locks is stopped after ``2^(CN0_K + 1) +
-CL_LIMIT`` updates. A ``CL_LIMIT`` of 0 is treated as 1. The
+lock). A channel is therefore stopped by the first run of ``CL_LIMIT``
+updates in a row whose cn0 counts as low, and one whose cn0 never counts as
+high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates. On noise alone
+the estimate reaches ``CL_THRESH`` now and then, and each such update clears
+the counter, so the stop of a channel without a signal has no fixed bound.
+A ``CL_LIMIT`` of 0 is treated as 1. The
 code lock bit stays set until the channel stops. u is incremented at the end
 of every update.
 
@@ -555,9 +559,9 @@ therefore matches unless the channel was commanded in between.
 Re-search outcomes
 ~~~~~~~~~~~~~~~~~~
 
-Every re-search ends in one handover record with the generation of its
-request. A record with status ``HO_FOUND`` starts the channel (section
-Handover). A record with any other status (``HO_NOT_FOUND`` or
+A re-search that ends FOUND, NOT_FOUND or REJECTED in ``drn_acq`` returns
+one handover record with the generation of its request. A record with status
+``HO_FOUND`` starts the channel (section Handover). A record with any other status (``HO_NOT_FOUND`` or
 ``HO_REJECTED``) is a failed attempt. It is discarded as a stale handover
 (``HO_DISCARDED``, ``CMD_STALE`` with ``host = 0``) when its channel number
 is out of range, its generation differs from the channel's or the channel
@@ -577,6 +581,11 @@ and the restarted channel reaches phase lock, which clears the count. A
 rejected re-search is retried like one that found nothing. Its retry is
 rejected again for the same reason, which costs ``drn_acq`` one cycle, and
 the channel is then released with the outcome ``HO_REJECTED``.
+
+A re-search that ``drn_acq`` aborts, or one that is found on a capture older
+than its ``MAX_AGE``, returns no record. The channel then stays inactive
+with the attempt spent and is neither retried nor released until software
+starts or stops it.
 
 Slips
 -----
