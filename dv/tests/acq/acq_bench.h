@@ -48,9 +48,10 @@ inline const Layout &replay_req_layout() {
   return layout;
 }
 inline const Layout &handover_layout() {
-  static const Layout layout{{"channel", 7},       {"gen", 8},        {"input_sel", 2}, {"prn", 6},
-                             {"code", 112},        {"code_phase", 15}, {"doppler", 32}, {"capture_count", 64},
-                             {"age", 32},          {"peak", 32},      {"second", 32},   {"floor", 32}};
+  static const Layout layout{{"status", 2},    {"channel", 7},        {"gen", 8},      {"input_sel", 2},
+                             {"prn", 6},       {"code", 112},         {"code_phase", 15}, {"doppler", 32},
+                             {"capture_count", 64}, {"age", 32},      {"peak", 32},    {"second", 32},
+                             {"floor", 32}};
   return layout;
 }
 inline const Layout &research_layout() {
@@ -111,6 +112,9 @@ struct ReplayEvent {
   int length = 0;
   uint64_t samples = 0;
 };
+
+// outcome of a handover record
+enum HandoverStatus { HO_FOUND = 0, HO_NOT_FOUND = 1, HO_REJECTED = 2 };
 
 // tick source, front-end snapshot emulator and monitors of the acquisition handshakes
 template <class Top>
@@ -267,6 +271,31 @@ class Env : public drn::Agent {
   // the tick count restarts here, only while the design is in reset
   void set_count(uint64_t next) { next_count_ = next; }
 
+  // tick phase, count, front ends and logs as after construction, only while the design is in reset
+  void rewind(uint64_t next) {
+    for (int input = 0; input < INPUTS; input++) {
+      signals[input] = drn::AcqSignal{};
+      signals[input].present = false;
+      signals[input].noise_seed = 100 + input;
+      streams[input] = Stream{};
+    }
+    if_words = {};
+    plan_start = nullptr;
+    plan_missed = 0;
+    history.clear();
+    snapshot_length = 11 * 20460 + 1023;
+    handover_hold = false;
+    count = 0;
+    done_cycle = 0;
+    clear_log();
+    phase_ = 0;
+    next_count_ = next;
+    planned_ = false;
+    planned_start_ = 0;
+    recent_ = {};
+    outputs_.clear();
+  }
+
   std::array<drn::AcqSignal, INPUTS> signals;
   // IF_WORD of each emulated front end, taken at its capture start
   std::array<uint32_t, INPUTS> if_words{};
@@ -387,6 +416,19 @@ class Harness {
 
   void reset() {
     bench.reset(8);
+    bench.step(4);
+  }
+
+  // reset with the tick count taken from the name, so a test gives the same captures and noise wherever it runs
+  void restart(const std::string &name) {
+    uint64_t hash = 0xcbf29ce484222325ull;
+    for (char c : name) hash = (hash ^ uint8_t(c)) * 0x100000001b3ull;
+    bench.assert_reset();
+    env.rewind(1'000'000 + hash % 10'000'000);
+    gens = {};
+    idle();
+    bench.step(8);
+    bench.top.rst_n = 1;
     bench.step(4);
   }
 
@@ -557,6 +599,8 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
   if (model.handover && a.env.handovers.size() == 1) {
     const auto &h = handover_layout();
     const Bits &bits = a.env.handovers[0];
+    check.expect(h.get(bits, "status") == HO_FOUND,
+                 format("handover status %llu, expected FOUND", (unsigned long long)h.get(bits, "status")));
     check.expect(h.get(bits, "channel") == uint64_t(r.channel), "handover channel");
     check.expect(h.get(bits, "gen") == uint64_t(r.gen), format("handover gen %llu, expected %d",
                                                                (unsigned long long)h.get(bits, "gen"), r.gen));

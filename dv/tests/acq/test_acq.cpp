@@ -607,12 +607,15 @@ void research(Acq &a, drn::Results &results) {
 }
 
 // a re-search at the channel's own frequency and a quarter bin above it, with RESEARCH.NONCOH at 2
-void research_centre(Acq &a, drn::Results &results) {
-  a.regs.write(DRN_ACQ_RESEARCH, 2);
+void research_centre(Acq &a, drn::Results &results, const std::function<void(const std::string &)> &begin,
+                     const std::string &only) {
   const double channel_hz = 2210.0;
   const double steps[] = {0.0, 156.25};
   const char *names[] = {"research_centre_on_bin", "research_centre_quarter"};
   for (int n = 0; n < 2; n++) {
+    if (!only.empty() && only != "research_centre" && only != names[n]) continue;
+    begin(names[n]);
+    a.regs.write(DRN_ACQ_RESEARCH, 2);
     drn::Checker check;
     double hz = channel_hz + steps[n];
     a.signal(0, 23, 47, hz, 1234.5 + 2000.0 * n, 421 + n);
@@ -1156,40 +1159,58 @@ int main(int argc, char **argv) {
   a.bench.arm_watchdog(600'000'000);
   std::string only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : "";
   auto want = [&](const char *name) { return only.empty() || only == name; };
+
+  // every group, and every case that runs alone, starts from its own reset and tick count
+  auto begin = [&](const std::string &name) {
+    a.restart(name);
+    // dwells at alpha 4.0, above the reset values, so that the noise-only searches keep a margin from a false dwell
+    a.settings = drn::AcqSettings{};
+    a.settings.lanes = LANES;
+    a.settings.verify_alpha = 0x0400;
+    a.settings.edge_alpha = 0x0400;
+    setup_settings(a);
+    a.bench.new_errors();
+  };
+  auto group = [&](const char *name) {
+    if (!want(name)) return false;
+    begin(name);
+    return true;
+  };
+
   try {
     a.reset();
     a.bench.step(200);
     results.check("reset_quiet", a.bench.new_errors() == 0, "assertion failed in the design after reset");
     registers(a, results);
-    // dwells at alpha 4.0, above the reset values, so that the noise-only searches keep a margin from a false dwell
-    a.settings.verify_alpha = 0x0400;
-    a.settings.edge_alpha = 0x0400;
-    setup_settings(a);
-    if (want("bit_exact")) bit_exact(a, results);
-    if (want("doppler")) {
-      doppler(a, results, -10000.0, "doppler_m10000", 1);
-      doppler(a, results, -9800.0, "doppler_m9800", 2);
-      doppler(a, results, 0.0, "doppler_0", 3);
-      doppler(a, results, 9800.0, "doppler_p9800", 4);
-      doppler(a, results, 10000.0, "doppler_p10000", 5);
+    if (group("bit_exact")) bit_exact(a, results);
+    const struct {
+      double hz;
+      const char *name;
+    } dopplers[] = {{-10000.0, "doppler_m10000"}, {-9800.0, "doppler_m9800"}, {0.0, "doppler_0"},
+                    {9800.0, "doppler_p9800"},    {10000.0, "doppler_p10000"}};
+    for (size_t i = 0; i < std::size(dopplers); i++) {
+      if (!want("doppler") && !want(dopplers[i].name)) continue;
+      begin(dopplers[i].name);
+      doppler(a, results, dopplers[i].hz, dopplers[i].name, uint32_t(i + 1));
     }
-    if (want("reuse")) {
+    if (group("reuse")) {
       reuse(a, results);
       reuse_if_change(a, results);
     }
-    if (want("abort")) {
+    if (group("abort")) {
       abort_case(a, results, false, "abort_capture");
       abort_case(a, results, true, "abort_replay");
     }
-    if (want("noise")) noise_only(a, results);
-    if (want("queue")) queue_full(a, results);
-    if (want("research")) research(a, results);
-    if (want("research_centre")) research_centre(a, results);
-    if (want("research_length")) research_length(a, results);
-    if (want("stale")) stale_capture(a, results);
-    if (want("reset")) reset_mid_search(a, results);
-    if (want("phase")) phase_accuracy(a, results);
-    if (want("abort_end")) {
+    if (group("noise")) noise_only(a, results);
+    if (group("queue")) queue_full(a, results);
+    if (group("research")) research(a, results);
+    if (want("research_centre") || want("research_centre_on_bin") || want("research_centre_quarter"))
+      research_centre(a, results, begin, only);
+    if (group("research_length")) research_length(a, results);
+    if (group("stale")) stale_capture(a, results);
+    if (group("reset")) reset_mid_search(a, results);
+    if (group("phase")) phase_accuracy(a, results);
+    if (group("abort_end")) {
       int plain = -1;
       int dwell = -1;
       abort_end_case(a, results, false, "abort_end_found", plain);
