@@ -910,6 +910,62 @@ void phase_accuracy(Acq &a, drn::Results &results) {
   results.check("phase_bias", check.ok(), check.why());
 }
 
+// first sample of chip 0 in model records, eight satellites a capture and 64 offsets evenly over one half-chip
+void handover_start(Acq &a, drn::Results &results) {
+  const int captures = 8;
+  const int per_capture = 8;
+  const int total = captures * per_capture;
+  drn::AcqSettings settings = a.settings;
+  ErrorStats chips;
+  drn::Checker check;
+  for (int set = 0; set < captures; set++) {
+    const uint64_t start = 2'000'000 + 500'000 * uint64_t(set);
+    std::vector<PhaseCase> cases(per_capture);
+    drn::AcqSignal source;
+    source.present = false;
+    source.noise_seed = 1300 + set;
+    for (int i = 0; i < per_capture; i++) {
+      auto &c = cases[i];
+      int k = i * captures + set;
+      c.prn = 1 + (11 * set + 7 * i) % 63;
+      c.phase = 600 + 2500 * i + 137 * set;
+      // from one sample before the cell's first sample to two after it, one half-chip in all
+      c.offset = -1.0 + 3.0 * (k + 0.5) / total;
+      c.doppler = -9000.0 + 18000.0 * ((k * 37) % total) / total;
+      c.satellite = place_epoch(a.code(c.prn), 50.0, c.doppler, double(start) + 3.0 * c.phase + c.offset);
+      source.others.push_back(c.satellite);
+    }
+    drn::AcqSnapshot samples = drn::acq_synthesize(source, start, drn::ACQ_HALF_BIN_WORD, 2 * drn::ACQ_PHASES + LANES);
+    for (const auto &c : cases) {
+      Search s = a.search(c.prn, 1, (c.phase - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES, 1);
+      s.request.handover = true;
+      auto capture = [&](uint32_t, int, bool) {
+        drn::AcqCapture served;
+        served.samples = &samples;
+        served.start_count = start;
+        return served;
+      };
+      auto raw = [&](const drn::AcqCapture &served, drn::AcqRaw &table, int first, int count, int partials) {
+        drn::acq_raw_direct(served, s.request.chips, table, first, count, partials);
+      };
+      drn::AcqSearchOptions options;
+      drn::AcqResult model = drn::acq_search(s.request, settings, capture, raw, options);
+      if (!check.expect(model.outcome == drn::ACQ_FOUND && model.handover,
+                        format("prn %d offset %.3f: outcome %d", c.prn, c.offset, model.outcome)))
+        continue;
+      double error = epoch_error(c.satellite, model.capture_count, model.code_phase);
+      chips.values.push_back(std::floor(error) / 6.0);
+    }
+  }
+  std::printf("  first sample of chip 0 over %zu model records: mean %+.4f chip, standard deviation %.4f, largest "
+              "%.4f\n",
+              chips.values.size(), chips.mean(), chips.spread(), chips.worst());
+  check.expect(chips.values.size() == size_t(total), format("%zu of %d records", chips.values.size(), total));
+  check.expect(std::fabs(chips.mean()) <= 0.03, format("mean start error %+.4f chip", chips.mean()));
+  check.expect(chips.worst() <= 2.0 / 6.0, format("a start %.3f chip from the truth", chips.worst()));
+  results.check("handover_start", check.ok(), check.why());
+}
+
 // abort written in every cycle near the end of a search, and once while the handover record waits
 struct EndMarks {
   uint64_t offer = 0;
@@ -1210,6 +1266,7 @@ int main(int argc, char **argv) {
     if (group("stale")) stale_capture(a, results);
     if (group("reset")) reset_mid_search(a, results);
     if (group("phase")) phase_accuracy(a, results);
+    if (group("handover_start")) handover_start(a, results);
     if (group("abort_end")) {
       int plain = -1;
       int dwell = -1;
