@@ -306,6 +306,13 @@ AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, const AcqSettings &set
     if (!entry.valid || (reference.valid && acq_near(entry, reference))) continue;
     pass.second = std::max(pass.second, entry.value);
   }
+  const AcqCell &decided = dwell ? pass.box : pass.peak;
+  if (decided.valid) {
+    uint32_t left = pass.cells[size_t(decided.address) * ACQ_BINS + ((decided.bin - 1) & 31)];
+    uint32_t right = pass.cells[size_t(decided.address) * ACQ_BINS + ((decided.bin + 1) & 31)];
+    pass.saturated = decided.value >= CELL_MAX || left >= CELL_MAX || right >= CELL_MAX;
+  }
+  pass.saturated = pass.saturated || pass.second >= CELL_MAX;
   return pass;
 }
 
@@ -377,6 +384,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
     } else {
       result.outcome = ACQ_NOT_FOUND;
     }
+    result.saturated += pass.saturated;
     if (options.keep_passes) result.passes.push_back(std::move(pass));
     return result;
   }
@@ -398,6 +406,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.candidate_pass = p;
       best = pass;
     }
+    result.saturated += pass.saturated;
     if (options.keep_passes) result.passes.push_back(std::move(pass));
   }
 
@@ -449,6 +458,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       dwell.pass = acq_pass(raw, tau0, noncoh, settings, true, options.keep_partials);
       const AcqCell &box = dwell.pass.box;
       dwell.passed = box.valid && 256ull * box.value > uint64_t(alpha) * dwell.pass.floor;
+      result.saturated += dwell.pass.saturated;
       if (box.valid) {
         dwell.step = refine_step(dwell.pass, box);
         dwell.refined = dwell.frequency + uint32_t(acq_bin_index(box.bin)) * ACQ_BIN_WORD +

@@ -88,6 +88,8 @@ struct AcqPass {
   uint32_t second = 0;
   AcqCell box;
   bool passed = false;
+  // a cell that the pass test or the refinement reads is at the 16-bit limit
+  bool saturated = false;
 };
 
 int acq_bin_index(int bin);
@@ -158,6 +160,8 @@ struct AcqResult {
   uint64_t search_count = 0;
   std::vector<AcqPass> passes;
   std::vector<AcqDwell> dwells;
+  // passes and dwells whose decision read a saturated cell
+  int saturated = 0;
 };
 
 // capture(nco_offset, noncoh, fresh) returns the snapshot drn_snap serves, raw(capture, first, count, partials)

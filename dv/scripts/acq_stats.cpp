@@ -32,6 +32,8 @@ struct Options {
   uint16_t verify_alpha = 0x0280;
   uint16_t edge_alpha = 0x0366;
   int edge_noncoh = 5;
+  int strong_searches = 250;
+  double strong_cn0 = 55.0;
   std::string codes = "dv/tests/cases/codes.txt";
   std::string out = "acq_stats.csv";
 };
@@ -49,13 +51,50 @@ struct Row {
   bool correct = false;
   uint32_t peak = 0;
   uint32_t floor = 0;
+  int saturated = 0;
+};
+
+// handed-over frequencies of the detected searches of one run against the truth
+struct Refinement {
+  int detected = 0;
+  int within_250 = 0;
+  int within_160 = 0;
+  int saturated = 0;
+  int searches = 0;
+
+  void add(const Row &row) {
+    searches++;
+    saturated += row.saturated;
+    if (!row.correct) return;
+    detected++;
+    within_250 += std::fabs(row.frequency_error) <= 250.0;
+    within_160 += std::fabs(row.frequency_error) <= 160.0;
+  }
+  // at least 200 detected searches, 99 % of them within 250 Hz and 95 % within 160 Hz, no saturated decision
+  bool report(const char *name, double cn0) const {
+    double share_250 = detected ? 100.0 * within_250 / detected : 0.0;
+    double share_160 = detected ? 100.0 * within_160 / detected : 0.0;
+    std::printf("refinement at %.1f dB-Hz: %d detected of %d searches, %d within 250 Hz (%.1f %%, target 99 %%), "
+                "%d within 160 Hz (%.1f %%, target 95 %%), %d saturated decisions (target 0)\n",
+                cn0, detected, searches, within_250, share_250, within_160, share_160, saturated);
+    bool enough = detected >= 200;
+    bool met_250 = enough && within_250 * 100 >= detected * 99;
+    bool met_160 = enough && within_160 * 100 >= detected * 95;
+    std::printf("%s acq_stats/%s_detected%s\n", enough ? "PASS" : "FAIL", name, enough ? "" : ": fewer than 200");
+    std::printf("%s acq_stats/%s_250hz%s\n", met_250 ? "PASS" : "FAIL", name, met_250 ? "" : ": below 99 %");
+    std::printf("%s acq_stats/%s_160hz%s\n", met_160 ? "PASS" : "FAIL", name, met_160 ? "" : ": below 95 %");
+    std::printf("%s acq_stats/%s_saturation%s\n", saturated == 0 ? "PASS" : "FAIL", name,
+                saturated == 0 ? "" : ": saturated decisions");
+    return enough && met_250 && met_160 && saturated == 0;
+  }
 };
 
 
-drn::AcqTrialOptions trial_options(const Options &options) {
+drn::AcqTrialOptions trial_options(const Options &options, bool strong) {
   drn::AcqTrialOptions trial;
-  trial.cn0 = options.cn0;
-  trial.seed = options.seed;
+  trial.cn0 = strong ? options.strong_cn0 : options.cn0;
+  // the strong run draws its own satellites
+  trial.seed = strong ? options.seed + 1000 : options.seed;
   trial.lanes = options.lanes;
   trial.noncoh = options.noncoh;
   trial.alpha = options.alpha;
@@ -66,8 +105,9 @@ drn::AcqTrialOptions trial_options(const Options &options) {
   return trial;
 }
 
-Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, int index, bool signal) {
-  drn::AcqTrial trial(trial_options(options), codes, index, signal);
+Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, int index, bool signal,
+            bool strong = false) {
+  drn::AcqTrial trial(trial_options(options, strong), codes, index, signal);
   const drn::AcqSignal &source = trial.source;
   const drn::AcqRequest &request = trial.request;
   Row row;
@@ -98,6 +138,7 @@ Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, i
   row.outcome = result.outcome;
   row.bin = drn::acq_bin_index(result.candidate_bin);
   row.dwells = int(result.dwells.size());
+  row.saturated = result.saturated;
   if (result.outcome == drn::ACQ_VERIFIED) {
     row.peak = result.peak;
     row.floor = result.floor;
@@ -152,6 +193,8 @@ int main(int argc, char **argv) {
     else if (key == "--verify-alpha") options.verify_alpha = parse_q88(value);
     else if (key == "--edge-alpha") options.edge_alpha = parse_q88(value);
     else if (key == "--edge-noncoh") options.edge_noncoh = std::atoi(value);
+    else if (key == "--strong-searches") options.strong_searches = std::atoi(value);
+    else if (key == "--strong-cn0") options.strong_cn0 = std::atof(value);
     else if (key == "--codes") options.codes = value;
     else if (key == "--out") options.out = value;
     else {
@@ -162,8 +205,8 @@ int main(int argc, char **argv) {
   auto codes = drn::load_codes(options.codes);
   if (!check_fast_path(codes)) return 1;
 
-  // signal searches first, then the same number on noise only
-  int total = 2 * options.searches;
+  // signal searches first, then the same number on noise only, then the strong signals
+  int total = 2 * options.searches + options.strong_searches;
   std::vector<Row> rows(total);
   std::atomic<int> next{0};
   std::mutex progress;
@@ -172,8 +215,12 @@ int main(int argc, char **argv) {
   for (int t = 0; t < options.threads; t++) {
     workers.emplace_back([&] {
       for (int job = next++; job < total; job = next++) {
-        bool signal = job < options.searches;
-        rows[job] = run_one(options, codes, signal ? job : job - options.searches, signal);
+        if (job >= 2 * options.searches) {
+          rows[job] = run_one(options, codes, job - 2 * options.searches, true, true);
+        } else {
+          bool signal = job < options.searches;
+          rows[job] = run_one(options, codes, signal ? job : job - options.searches, signal);
+        }
         std::lock_guard<std::mutex> lock(progress);
         if (++finished % 100 == 0) std::fprintf(stderr, "%d of %d searches\n", finished, total);
       }
@@ -192,11 +239,16 @@ int main(int argc, char **argv) {
   int noise_alarms = 0;
   int noise_first_stage = 0;
   std::map<int, std::pair<int, int>> by_doppler;
-  for (const auto &row : rows) {
+  Refinement weak;
+  Refinement strong;
+  for (int job = 2 * options.searches; job < total; job++) strong.add(rows[job]);
+  for (int job = 0; job < 2 * options.searches; job++) {
+    const Row &row = rows[job];
     std::fprintf(csv, "%d,%d,%d,%.1f,%d,%d,%d,%.2f,%.1f,%d,%u,%u\n", row.index, row.signal, row.prn, row.doppler,
                  row.outcome, row.bin, row.dwells, row.phase_error, row.frequency_error, row.correct, row.peak,
                  row.floor);
     if (row.signal) {
+      weak.add(row);
       int band = int(std::floor((row.doppler + 10000.0) / 2000.0));
       by_doppler[band].second++;
       if (row.correct) {
@@ -211,6 +263,16 @@ int main(int argc, char **argv) {
     }
   }
   std::fclose(csv);
+  FILE *strong_csv = std::fopen((options.out + ".strong").c_str(), "w");
+  if (strong_csv) {
+    std::fprintf(strong_csv, "index,prn,doppler_hz,outcome,bin,phase_error,frequency_error_hz,correct,peak,floor,saturated\n");
+    for (int job = 2 * options.searches; job < total; job++) {
+      const Row &row = rows[job];
+      std::fprintf(strong_csv, "%d,%d,%.1f,%d,%d,%.2f,%.1f,%d,%u,%u,%d\n", row.index, row.prn, row.doppler, row.outcome,
+                   row.bin, row.phase_error, row.frequency_error, row.correct, row.peak, row.floor, row.saturated);
+    }
+    std::fclose(strong_csv);
+  }
 
   std::printf("settings: L %d, N %d, alpha 0x%04x, beta 0x%04x, verify alpha 0x%04x, edge alpha 0x%04x, edge N %d, "
               "%.1f dB-Hz\n",
@@ -233,5 +295,8 @@ int main(int argc, char **argv) {
               detection_met ? "" : ": below 90 %");
   std::printf("%s acq_stats/false_alarm%s\n", false_alarm_met ? "PASS" : "FAIL",
               false_alarm_met ? "" : ": above 1 %");
-  return detection_met && false_alarm_met ? 0 : 1;
+  bool weak_met = weak.report("refine_40", options.cn0);
+  bool strong_met = options.strong_searches > 0 && strong.report("refine_55", options.strong_cn0);
+  if (options.strong_searches <= 0) std::printf("FAIL acq_stats/refine_55: no strong searches run\n");
+  return detection_met && false_alarm_met && weak_met && strong_met ? 0 : 1;
 }

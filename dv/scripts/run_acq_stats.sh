@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # 500-search detection and false-alarm measurement on the acquisition model with the theoretical figures beside it,
+# the handed-over frequencies of the detected searches at 40 and 55 dB-Hz,
 # and 20 of those searches run through the RTL on the large build beside the model run
 set -uo pipefail
 out=$(realpath -m "${1:-build/acq_stats}")
