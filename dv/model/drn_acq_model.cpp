@@ -17,7 +17,7 @@ constexpr double PI = 3.14159265358979323846;
 constexpr double INPUT_RATE = SignalSynth::SAMPLE_RATE;
 constexpr double CHIP_RATE = SignalSynth::CHIP_RATE;
 constexpr double CARRIER_HZ = SignalSynth::CARRIER_HZ;
-constexpr uint32_t CELL_MAX = 65535;
+constexpr uint32_t CELL_MAX = ACQ_CELL_MAX;
 
 int code_sign(const std::vector<uint8_t> &chips, int half_chip) { return chips[half_chip / 2] ? -1 : 1; }
 
@@ -108,12 +108,16 @@ uint64_t mix64(uint64_t x) {
   return x ^ (x >> 31);
 }
 
-// quarter-bin step from the cells left and right of a peak, at its address
+// quarter-bin step towards the stronger neighbour of the winning cell, with the floor taken off every cell
 int refine_step(const AcqPass &pass, const AcqCell &peak) {
-  uint32_t left = pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin - 1) & 31)];
-  uint32_t right = pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin + 1) & 31)];
-  if (right > left && 32ull * right > 11ull * peak.value) return 1;
-  if (left > right && 32ull * left > 11ull * peak.value) return -1;
+  auto above = [&](uint32_t cell) { return int64_t(cell > pass.floor ? cell - pass.floor : 0); };
+  int64_t left = above(pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin - 1) & 31)]);
+  int64_t right = above(pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin + 1) & 31)]);
+  int64_t centre = above(peak.value);
+  int64_t difference = std::abs(right - left);
+  int sign = right > left ? 1 : -1;
+  if (64 * difference > 44 * centre) return 2 * sign;
+  if (64 * difference > 13 * centre) return sign;
   return 0;
 }
 
@@ -344,8 +348,11 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   const int lanes = settings.lanes;
   AcqResult result;
 
+  // a re-search offers a record whatever its outcome, a failed one with every other field 0
   if (request.research && request.code_length != ACQ_CODE_LENGTH) {
     result.outcome = ACQ_REJECTED;
+    result.handover = true;
+    result.status = ACQ_HO_REJECTED;
     return result;
   }
 
@@ -359,6 +366,8 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
         acq_propagate(request.centre_phase, request.phase_count, fresh.start_count - 1, request.nco_offset, &ok);
     if (!ok) {
       result.outcome = ACQ_REJECTED;
+      result.handover = true;
+      result.status = ACQ_HO_REJECTED;
       return result;
     }
     AcqRaw raw;
@@ -383,6 +392,8 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.floor = pass.floor;
     } else {
       result.outcome = ACQ_NOT_FOUND;
+      result.handover = true;
+      result.status = ACQ_HO_NOT_FOUND;
     }
     result.saturated += pass.saturated;
     if (options.keep_passes) result.passes.push_back(std::move(pass));

@@ -28,6 +28,11 @@ constexpr int64_t ACQ_EPOCH_OFFSET = int64_t(ACQ_SNAP_GROUP_DELAY);
 
 enum AcqOutcome { ACQ_NONE = 0, ACQ_NOT_FOUND, ACQ_FOUND, ACQ_VERIFIED, ACQ_REJECTED, ACQ_STALE, ACQ_ABORTED };
 
+// status of a handover record
+enum AcqRecordStatus { ACQ_HO_FOUND = 0, ACQ_HO_NOT_FOUND = 1, ACQ_HO_REJECTED = 2 };
+
+constexpr uint32_t ACQ_CELL_MAX = 16777215;
+
 // configuration registers of the region, reset values
 struct AcqSettings {
   int lanes = 256;
@@ -88,7 +93,7 @@ struct AcqPass {
   uint32_t second = 0;
   AcqCell box;
   bool passed = false;
-  // a cell that the pass test or the refinement reads is at the 16-bit limit
+  // a cell that the pass test or the refinement reads is at its limit
   bool saturated = false;
 };
 
@@ -146,6 +151,7 @@ struct AcqResult {
   bool edge_alias = false;
   bool reused = false;
   bool handover = false;
+  int status = ACQ_HO_FOUND;
   int code_phase = 0;
   uint32_t doppler = 0;
   uint64_t capture_count = 0;

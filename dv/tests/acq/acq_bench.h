@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdint>
@@ -60,12 +61,12 @@ inline const Layout &research_layout() {
   return layout;
 }
 
-// images of the 256-bit RAMs, filled by the probe bound into drn_ram_sp
+// images of the 256-bit and 384-bit RAMs, filled by the probe bound into drn_ram_sp
 struct Probe {
   struct Ram {
     std::string path;
-    std::map<int, std::array<uint32_t, 8>> words;
-    std::vector<std::array<uint32_t, 8>> log;
+    std::map<int, std::array<uint32_t, 12>> words;
+    std::vector<std::array<uint32_t, 12>> log;
     bool logging = false;
   };
   std::vector<Ram> rams;
@@ -227,9 +228,13 @@ class Env : public drn::Agent {
                                     int(replay_req_layout().get(req, "length")), 0});
     }
     if (top.replay_valid && !replays.empty()) replays.back().samples++;
+    // the record's age is taken from the count three cycles before it is offered
+    if (top.handover_valid && !offered_) offer_count_ = recent_[3];
+    offered_ = top.handover_valid;
     if (top.handover_valid && top.handover_ready) {
       handovers.push_back(drn::from_port(top.handover, handover_layout().width()));
-      handover_counts.push_back(recent_[3]);
+      handover_counts.push_back(offer_count_);
+      offered_ = false;
     }
     if (top.evt_handover) evt_handovers++;
     if (top.evt_done) {
@@ -271,6 +276,9 @@ class Env : public drn::Agent {
   // the tick count restarts here, only while the design is in reset
   void set_count(uint64_t next) { next_count_ = next; }
 
+  // later ticks count on from a count this far ahead
+  void jump(uint64_t ahead) { next_count_ += ahead; }
+
   // tick phase, count, front ends and logs as after construction, only while the design is in reset
   void rewind(uint64_t next) {
     for (int input = 0; input < INPUTS; input++) {
@@ -294,6 +302,8 @@ class Env : public drn::Agent {
     planned_start_ = 0;
     recent_ = {};
     outputs_.clear();
+    offered_ = false;
+    offer_count_ = 0;
   }
 
   std::array<drn::AcqSignal, INPUTS> signals;
@@ -329,6 +339,8 @@ class Env : public drn::Agent {
   uint64_t planned_start_ = 0;
   std::array<uint64_t, 4> recent_{};
   std::deque<Output> outputs_;
+  bool offered_ = false;
+  uint64_t offer_count_ = 0;
 };
 
 
@@ -373,6 +385,8 @@ class Harness {
     auto &top = bench.top;
     top.research_valid = 0;
     top.if_write = 0;
+    top.cap_hold = 0;
+    top.replay_hold = 0;
     Bits research = research_layout().make();
     drn::to_port(top.research, research);
     set_gen(0, 0);
@@ -590,17 +604,18 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                         seen_replay.length, (unsigned long long)seen_replay.samples, expected[i].first, length));
   }
 
-  // handover record
+  // handover record, and for a failed re-search a record without evt_handover or HANDED_OVER
   size_t handovers = model.handover ? 1 : 0;
+  bool found = model.handover && model.status == drn::ACQ_HO_FOUND;
   check.expect(a.env.handovers.size() == handovers,
                format("%zu handovers, model %zu", a.env.handovers.size(), handovers));
-  check.expect(((seen.result >> 5) & 1) == uint32_t(model.handover), "HANDED_OVER bit");
-  check.expect(a.env.evt_handovers == int(handovers), "evt_handover count");
+  check.expect(((seen.result >> 5) & 1) == uint32_t(found), "HANDED_OVER bit");
+  check.expect(a.env.evt_handovers == int(found), format("%d evt_handover pulses", a.env.evt_handovers));
   if (model.handover && a.env.handovers.size() == 1) {
     const auto &h = handover_layout();
     const Bits &bits = a.env.handovers[0];
-    check.expect(h.get(bits, "status") == HO_FOUND,
-                 format("handover status %llu, expected FOUND", (unsigned long long)h.get(bits, "status")));
+    check.expect(h.get(bits, "status") == uint64_t(model.status),
+                 format("record status %llu, model %d", (unsigned long long)h.get(bits, "status"), model.status));
     check.expect(h.get(bits, "channel") == uint64_t(r.channel), "handover channel");
     check.expect(h.get(bits, "gen") == uint64_t(r.gen), format("handover gen %llu, expected %d",
                                                                (unsigned long long)h.get(bits, "gen"), r.gen));
@@ -612,6 +627,14 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
     check.expect(cl.get(code, "taps1") == s.code.taps1 && cl.get(code, "init2") == s.code.init2 &&
                      cl.get(code, "length") == uint64_t(s.code.length) && cl.get(code, "trunc1") == uint64_t(s.code.trunc1),
                  "handover code parameters");
+    if (!found) {
+      bool zero = true;
+      for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+        zero = zero && h.get(bits, field) == 0;
+      check.expect(zero, "a field of a failed re-search record is not 0");
+      check.expect(a.env.evt_dones == 1, format("%d evt_done pulses", a.env.evt_dones));
+      return;
+    }
     check.expect(h.get(bits, "code_phase") == uint64_t(model.code_phase), "handover code phase");
     check.expect(uint32_t(h.get(bits, "doppler")) == model.doppler, "handover doppler");
     check.expect(h.get(bits, "capture_count") == model.capture_count, "handover capture count");
@@ -620,7 +643,7 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                  format("handover peak %llu second %llu floor %llu, model %u %u %u",
                         (unsigned long long)h.get(bits, "peak"), (unsigned long long)h.get(bits, "second"),
                         (unsigned long long)h.get(bits, "floor"), model.peak, model.second, model.floor));
-    uint64_t age = a.env.handover_counts[0] - model.capture_count;
+    uint64_t age = std::min<uint64_t>(a.env.handover_counts[0] - model.capture_count, 0xffffffffu);
     check.expect(h.get(bits, "age") == age && seen.age == uint32_t(age),
                  format("age %llu (register %u), expected %llu", (unsigned long long)h.get(bits, "age"), seen.age,
                         (unsigned long long)age));
@@ -667,8 +690,8 @@ extern "C" int acq_probe_register(const char *path) {
 extern "C" void acq_probe_write(int handle, int address, const svBitVecVal *data) {
   auto &probe = acq::probe();
   if (!probe.enabled || handle < 0 || handle >= int(probe.rams.size())) return;
-  std::array<uint32_t, 8> word;
-  for (int i = 0; i < 8; i++) word[i] = data[i];
+  std::array<uint32_t, 12> word;
+  for (int i = 0; i < 12; i++) word[i] = data[i];
   auto &ram = probe.rams[handle];
   ram.words[address] = word;
   if (ram.logging) ram.log.push_back(word);

@@ -44,8 +44,17 @@ module drn_acq_tb
     output logic replay_req_ready,
     output drn_replay_req_t replay_req,
     output logic replay_valid,
-    output drn_snap_sample_t replay_sample
+    output drn_snap_sample_t replay_sample,
+    input logic cap_hold,
+    input logic replay_hold
 );
+
+  // the testbench can hold either request of drn_acq unaccepted
+  logic snap_cap_req_ready;
+  logic snap_replay_req_ready;
+
+  assign cap_req_ready = snap_cap_req_ready && !cap_hold;
+  assign replay_req_ready = snap_replay_req_ready && !replay_hold;
 
   drn_snap #(
       .Cfg(Cfg)
@@ -57,14 +66,14 @@ module drn_acq_tb
       .snap_sample     (snap_sample),
       .if_write        (if_write),
       .cap_ctl         (cap_ctl),
-      .cap_req_valid   (cap_req_valid),
-      .cap_req_ready   (cap_req_ready),
+      .cap_req_valid   (cap_req_valid && !cap_hold),
+      .cap_req_ready   (snap_cap_req_ready),
       .cap_req         (cap_req),
       .cap_abort       (cap_abort),
       .cap_done        (cap_done),
       .cap_rsp         (cap_rsp),
-      .replay_req_valid(replay_req_valid),
-      .replay_req_ready(replay_req_ready),
+      .replay_req_valid(replay_req_valid && !replay_hold),
+      .replay_req_ready(snap_replay_req_ready),
       .replay_req      (replay_req),
       .replay_valid    (replay_valid),
       .replay_sample   (replay_sample),
@@ -104,7 +113,7 @@ module drn_acq_tb
 
 endmodule
 
-// reports every 256-bit RAM write to the testbench, which keeps its own image of each RAM
+// reports every 256-bit and 384-bit RAM write to the testbench, which keeps its own image of each RAM
 module drn_acq_tb_probe #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned ADDR_W = 8
@@ -120,16 +129,16 @@ module drn_acq_tb_probe #(
   import "DPI-C" function void acq_probe_write(
     input int handle,
     input int address,
-    input bit [255:0] data
+    input bit [383:0] data
   );
 
-  if (WIDTH == 256) begin : g_wide
+  if (WIDTH == 256 || WIDTH == 384) begin : g_wide
     int handle;
 
     initial handle = acq_probe_register($sformatf("%m"));
 
     always @(posedge clk) begin
-      if (en && we) acq_probe_write(handle, int'(addr), wdata);
+      if (en && we) acq_probe_write(handle, int'(addr), 384'(wdata));
     end
   end
 

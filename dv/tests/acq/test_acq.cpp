@@ -28,15 +28,15 @@ using drn::Bits;
 
 constexpr int LANES = Acq::LANES;
 
-std::array<uint32_t, 8> partial_word(const drn::AcqPass &pass, int partial, int group) {
-  std::array<uint32_t, 8> word{};
+std::array<uint32_t, 12> partial_word(const drn::AcqPass &pass, int partial, int group) {
+  std::array<uint32_t, 12> word{};
   for (int n = 0; n < 16; n++) word[n / 2] |= uint32_t(pass.partials[16 * group + n][partial]) << (16 * (n % 2));
   return word;
 }
 
 // every partial word written to the partial buffer during the search, as a multiset
 void compare_partials(const drn::AcqResult &model, drn::Checker &check) {
-  std::map<std::array<uint32_t, 8>, int> expected;
+  std::map<std::array<uint32_t, 12>, int> expected;
   size_t total = 0;
   auto add = [&](const drn::AcqPass &pass) {
     for (int m = 0; m < 20 * pass.noncoh; m++)
@@ -89,8 +89,11 @@ void compare_cells(const drn::AcqPass &pass, drn::Checker &check) {
           int word = (bin % 16) * LANES / 32 + (address >> 5);
           int slot = (address >> 1) % 16;
           auto found = image.find(word);
-          uint32_t value = found == image.end() ? 0xffffffffu
-                                                : (found->second[slot / 2] >> (16 * (slot % 2))) & 0xffff;
+          uint32_t value = 0xffffffffu;
+          if (found != image.end()) {
+            uint64_t pair = found->second[24 * slot / 32] | uint64_t(found->second[(24 * slot / 32 + 1) % 12]) << 32;
+            value = uint32_t(pair >> (24 * slot % 32)) & drn::ACQ_CELL_MAX;
+          }
           if (value != pass.cells[size_t(address) * 32 + bin]) errors++;
         }
       }
@@ -537,6 +540,41 @@ Search research_search(Acq &a, int prn, int channel, double hz) {
   return s;
 }
 
+// a re-search driven on its port and compared with the model
+bool run_research(Acq &a, const Search &s, drn::Checker &check, drn::AcqResult &model, Seen &seen,
+                  uint64_t limit = 10'000'000) {
+  a.env.clear_log();
+  drive_research(a, s, s.request.nco_offset);
+  if (!check.expect(a.wait_done(1, limit), "no evt_done")) return false;
+  a.bench.step(4);
+  seen = a.read_result();
+  try {
+    model = run_model(a, s, check, false);
+  } catch (const std::exception &error) {
+    check.fail(error.what());
+    return false;
+  }
+  compare_result(a, s, model, seen, check);
+  return true;
+}
+
+// the one record of a re-search that found no satellite, read on the port
+void check_status_record(Acq &a, const Search &s, int status, drn::Checker &check) {
+  check.expect(a.env.handovers.size() == 1 && a.env.evt_handovers == 0,
+               format("%zu records and %d evt_handover pulses, one record without a pulse expected",
+                      a.env.handovers.size(), a.env.evt_handovers));
+  if (a.env.handovers.size() != 1) return;
+  const auto &h = acq::handover_layout();
+  const Bits &bits = a.env.handovers[0];
+  check.expect(h.get(bits, "status") == uint64_t(status),
+               format("record status %llu, expected %d", (unsigned long long)h.get(bits, "status"), status));
+  check.expect(h.get(bits, "channel") == uint64_t(s.request.channel) && h.get(bits, "gen") == uint64_t(s.request.gen),
+               format("record channel %llu gen %llu, expected %d %d", (unsigned long long)h.get(bits, "channel"),
+                      (unsigned long long)h.get(bits, "gen"), s.request.channel, s.request.gen));
+  check.expect(h.get(bits, "prn") == uint64_t(s.request.prn) && h.get(bits, "input_sel") == uint64_t(s.request.input),
+               "record PRN or input");
+}
+
 // re-search from drn_trk: its own generation, stale and duplicate drops
 void research(Acq &a, drn::Results &results) {
   {
@@ -650,6 +688,70 @@ void research_centre(Acq &a, drn::Results &results, const std::function<void(con
   a.regs.write(DRN_ACQ_RESEARCH, 4);
 }
 
+// a re-search on noise alone ends NOT_FOUND with a record of that status
+void research_not_found(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 29, 0, 0, 0, 441);
+  a.set_gen(13, 21);
+  Search s = research_search(a, 29, 13, -2900.0);
+  s.request.noncoh = 1;
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
+  drn::AcqResult model;
+  Seen seen;
+  if (run_research(a, s, check, model, seen)) {
+    check.expect(seen.outcome() == drn::ACQ_NOT_FOUND, format("outcome %d on noise", seen.outcome()));
+    check_status_record(a, s, acq::HO_NOT_FOUND, check);
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_not_found_record", check.ok(), check.why());
+}
+
+// 55 dB-Hz: a search without a dwell, one with a dwell and a re-search are found, timed and refined
+void strong(Acq &a, drn::Results &results, int kind, const char *name) {
+  drn::Checker check;
+  const double hz[] = {-6230.0, 3377.0, 4410.0};
+  const double channel_hz = 4180.0;
+  int prn = 15 + kind;
+  a.signal(0, prn, 55, hz[kind], 2345.6 + 1000.0 * kind, 1700 + kind);
+  drn::AcqResult model;
+  Seen seen;
+  bool ran = false;
+  if (kind < 2) {
+    Search s = a.search(prn, 2, 0, 1);
+    s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+    s.request.verify = kind == 1;
+    s.request.handover = true;
+    s.request.channel = 2;
+    s.request.gen = a.gens[2];
+    s.request.fresh = true;
+    s.request.alpha = 0x0400;
+    s.request.beta = 0x0180;
+    ran = run_search(a, s, check, model, seen);
+    check.expect(!ran || model.saturated == 0, format("%d decisions read a cell at its limit", model.saturated));
+  } else {
+    a.set_gen(11, 5);
+    Search s = research_search(a, prn, 11, channel_hz);
+    ran = run_research(a, s, check, model, seen);
+    check.expect(!ran || model.saturated == 0, format("%d decisions read a cell at its limit", model.saturated));
+  }
+  if (ran) {
+    int expected = kind == 1 ? drn::ACQ_VERIFIED : drn::ACQ_FOUND;
+    check.expect(seen.outcome() == expected && a.env.handovers.size() == 1,
+                 format("outcome %d, %zu handovers", seen.outcome(), a.env.handovers.size()));
+    double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
+    check.expect(std::fabs(std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES))) <= 2.0,
+                 format("phase %u, true %.2f half-chips", seen.phase, truth));
+    // a search without a dwell hands over the centre of its bin, the others are refined
+    double error = word_hz(seen.doppler) - hz[kind];
+    double limit = kind == 0 ? 312.5 : 160.0;
+    check.expect(std::fabs(error) <= limit, format("frequency %.1f Hz for %.1f Hz", word_hz(seen.doppler), hz[kind]));
+    if (std::getenv("DRN_VERBOSE"))
+      std::printf("  %s: peak %u floor %u, frequency error %+.1f Hz\n", name, seen.peak, seen.floor, error);
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check(name, check.ok(), check.why());
+}
+
 // re-searches of codes other than 10,230 chips end REJECTED when they leave the queue, without a capture
 void research_length(Acq &a, drn::Results &results) {
   const int lengths[] = {2046, 10231};
@@ -657,6 +759,7 @@ void research_length(Acq &a, drn::Results &results) {
   a.set_gen(12, 6);
   for (int length : lengths) {
     drn::Checker check;
+    drn::Checker record;
     uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
     uint32_t searches = a.regs.read(DRN_ACQ_SEARCHES).data;
     Search s = research_search(a, 24, 12, 800.0);
@@ -682,9 +785,13 @@ void research_length(Acq &a, drn::Results &results) {
       check.expect(a.env.captures.empty() && a.env.starts == 0 && a.env.replays.empty(), "capture or replay made");
       check.expect(a.regs.read(DRN_ACQ_DROPS).data == drops, "re-search counted as dropped");
       check.expect(a.regs.read(DRN_ACQ_SEARCHES).data - searches == 1, "SEARCHES did not count the re-search");
+      check_status_record(a, s, acq::HO_REJECTED, record);
+    } else {
+      record.fail("no evt_done");
     }
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
     results.check(format("research_length_%d", length), check.ok(), check.why());
+    results.check(format("research_rejected_record_%d", length), record.ok(), record.why());
   }
 }
 
@@ -1206,6 +1313,338 @@ void abort_end_case(Acq &a, drn::Results &results, bool verify, const char *name
   a.bench.step(offer + 200 - a.bench.cycle);
 }
 
+// a pass from 128 phases below 20,460 across the wrap, with the satellite past it
+void pass_wrap(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 31, 48, -1400.0, 0.0, 1901);
+  int phase = a.predicted_phase(0);
+  a.env.signals[0].chip_at_zero = std::fmod(double(phase - 40) / 2.0 + 10230.0, 10230.0);
+  Search s = a.search(31, 1, drn::ACQ_PHASES - 128, 1);
+  s.request.fresh = true;
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  drn::AcqResult model;
+  Seen seen;
+  if (run_search(a, s, check, model, seen)) {
+    double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
+    check.expect(seen.outcome() == drn::ACQ_FOUND && seen.phase < 128,
+                 format("outcome %d phase %u, a find past the wrap expected", seen.outcome(), seen.phase));
+    check.expect(std::fabs(std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES))) <= 2.0,
+                 format("phase %u, true %.2f", seen.phase, truth));
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("pass_wrap", check.ok(), check.why());
+}
+
+// SCALE.PARTIAL_SHIFT of 0: every partial and cell against the model
+void partial_shift_zero(Acq &a, drn::Results &results) {
+  a.settings.partial_shift = 0;
+  setup_settings(a);
+  a.signal(0, 32, 46, 900.0, 4000.5, 1911);
+  Search s = a.search(32, 1, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.fresh = true;
+  for (auto &ram : acq::probe().rams) ram.logging = true;
+  drn::Checker check;
+  drn::AcqResult model;
+  Seen seen;
+  if (run_search(a, s, check, model, seen, true)) {
+    compare_partials(model, check);
+    compare_cells(model.passes.back(), check);
+  }
+  for (auto &ram : acq::probe().rams) ram.logging = false;
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("partial_shift_zero", check.ok(), check.why());
+  a.settings.partial_shift = drn::AcqSettings{}.partial_shift;
+  setup_settings(a);
+}
+
+// RESEARCH and RESEARCH_THRESH written, then rewritten while the re-search waits behind a host search
+void research_registers(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  const uint32_t thresh = 0x0200 << 16 | 0x0600;
+  check.expect(!a.regs.write(DRN_ACQ_RESEARCH, 3).error && !a.regs.write(DRN_ACQ_RESEARCH_THRESH, thresh).error,
+               "write refused");
+  uint32_t noncoh = a.regs.read(DRN_ACQ_RESEARCH).data;
+  uint32_t read = a.regs.read(DRN_ACQ_RESEARCH_THRESH).data;
+  check.expect(noncoh == 3 && read == thresh, format("RESEARCH %08x RESEARCH_THRESH %08x", noncoh, read));
+
+  a.signal(0, 34, 47, -3300.0, 6543.2, 1921);
+  Search host = a.search(35, 1, 0, 1);
+  host.request.fresh = true;
+  a.set_gen(14, 2);
+  Search s = research_search(a, 34, 14, -3300.0);
+  s.request.noncoh = 3;
+  s.request.alpha = 0x0600;
+  s.request.beta = 0x0200;
+  a.env.clear_log();
+  check.expect(!a.submit(host).error, "host submit refused");
+  drive_research(a, s, s.request.nco_offset);
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
+  a.regs.write(DRN_ACQ_RESEARCH_THRESH, 0x01000100);
+  if (check.expect(a.wait_done(1, 4'000'000), "host search never finished")) {
+    a.env.clear_log();
+    a.bench.step(2);
+    if (check.expect(a.wait_done(1, 10'000'000), "no evt_done")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, s, check, false);
+        compare_result(a, s, model, seen, check);
+        check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d", seen.outcome()));
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+    }
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_registers", check.ok(), check.why());
+}
+
+// a re-search whose phase count lies 2^32 samples before its capture ends REJECTED without a pass
+void research_old(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 36, 47, 1200.0, 222.2, 1931);
+  a.set_gen(15, 8);
+  Search s = research_search(a, 36, 15, 1200.0);
+  a.env.plan_start = [&s](int) { return s.request.phase_count + (uint64_t(1) << 32) + 1; };
+  drn::AcqResult model;
+  Seen seen;
+  if (run_research(a, s, check, model, seen)) {
+    check.expect(seen.outcome() == drn::ACQ_REJECTED && a.env.replays.empty(),
+                 format("outcome %d, %zu replays", seen.outcome(), a.env.replays.size()));
+    check.expect(!a.env.captures.empty() && a.env.captures[0].start_count == s.request.phase_count + (1ull << 32) + 1,
+                 "capture not at the planned count");
+  }
+  a.env.plan_start = nullptr;
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_old", check.ok(), check.why());
+}
+
+// dwells 2^32 - 1 and 2^32 samples after the search capture: the first is propagated, the second fails without a pass
+void dwell_old(Acq &a, drn::Results &results, uint64_t dt, const char *name) {
+  drn::Checker check;
+  // bin 4 centre, so that the phase is still in the box after 70 s
+  a.signal(0, 38, 48, 4.5 * 625.0, 3210.5, 1941);
+  Search s = a.search(38, 1, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.fresh = true;
+  s.request.verify = true;
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  uint64_t first = 0;
+  a.env.plan_start = [&a, &first, dt](int) {
+    if (!first) {
+      first = a.env.count + 40;
+      return first;
+    }
+    return first + dt;
+  };
+  drn::AcqResult model;
+  Seen seen;
+  if (run_search(a, s, check, model, seen)) {
+    bool old = dt >= (uint64_t(1) << 32);
+    check.expect(a.env.captures.size() == 2 && a.env.captures[1].start_count - a.env.captures[0].start_count == dt,
+                 "captures not at the planned counts");
+    check.expect(old ? seen.outcome() == drn::ACQ_REJECTED && a.env.replays.size() == 1
+                     : seen.outcome() == drn::ACQ_VERIFIED && a.env.replays.size() == 2,
+                 format("outcome %d, %zu replays", seen.outcome(), a.env.replays.size()));
+  }
+  a.env.plan_start = nullptr;
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check(name, check.ok(), check.why());
+}
+
+// a count 2^32 ahead from the dwell's replay on saturates the age of the record
+void age_saturation(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 39, 48, -700.0, 765.4, 1951);
+  Search s = a.search(39, 1, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.fresh = true;
+  s.request.verify = true;
+  s.request.handover = true;
+  s.request.channel = 16;
+  s.request.gen = a.gens[16];
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  a.env.clear_log();
+  acq::probe().clear_logs();
+  check.expect(!a.submit(s).error, "submit refused");
+  bool jumped = a.bench.wait_for([&] { return a.env.replays.size() >= 2; }, 6'000'000);
+  check.expect(jumped, "no dwell replay");
+  a.env.jump(uint64_t(1) << 32);
+  if (check.expect(a.wait_done(1, 4'000'000), "no evt_done")) {
+    a.bench.step(4);
+    Seen seen = a.read_result();
+    try {
+      drn::AcqResult model = run_model(a, s, check, false);
+      compare_result(a, s, model, seen, check);
+    } catch (const std::exception &error) {
+      check.fail(error.what());
+    }
+    check.expect(seen.outcome() == drn::ACQ_VERIFIED && seen.age == 0xffffffffu,
+                 format("outcome %d, AGE %08x", seen.outcome(), seen.age));
+    check.expect(a.env.handovers.size() == 1 &&
+                     acq::handover_layout().get(a.env.handovers[0], "age") == 0xffffffffull,
+                 "record age not saturated");
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("age_saturation", check.ok(), check.why());
+}
+
+// handover_ready or replay_req_ready held low in one branch and not in the other
+struct HoldSlot {
+  bool filled = false;
+  bool ok = false;
+  bool stable = true;
+  Seen seen;
+  uint32_t record[24] = {};
+  int records = 0;
+  int errors = 0;
+  char why[200] = {};
+};
+
+void hold_case(Acq &a, drn::Results &results, bool replay, const char *name) {
+  const int hold = 3000;
+  a.signal(0, 42, 48, replay ? 3900.0 : -4700.0, replay ? 1500.5 : 2600.5, replay ? 1961 : 1962);
+  Search s = a.search(42, 1, 0, 2);
+  s.request.start_phase = (a.predicted_phase(0) - LANES + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.fresh = true;
+  s.request.handover = true;
+  s.request.channel = 17;
+  s.request.gen = a.gens[17];
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  auto *slots = static_cast<HoldSlot *>(
+      mmap(nullptr, 2 * sizeof(HoldSlot), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
+  if (slots == MAP_FAILED) {
+    results.check(name, false, "no shared memory for the branches");
+    return;
+  }
+  for (int i = 0; i < 2; i++) new (&slots[i]) HoldSlot();
+  a.env.clear_log();
+  a.submit(s);
+  drn::Branches branches;
+  for (int held = 0; held < 2; held++) {
+    branches.fork(format("%s_%s", name, held ? "held" : "free"), [&, held](drn::Results &) {
+      HoldSlot &slot = slots[held];
+      drn::Checker run;
+      Bits offered;
+      bool seen_offer = false;
+      a.bench.at_edge = [&] {
+        if (!a.bench.top.handover_valid) return;
+        Bits now = drn::from_port(a.bench.top.handover, acq::handover_layout().width());
+        if (!seen_offer) offered = now;
+        for (int w = 0; seen_offer && w * 32 < now.width(); w++) slot.stable = slot.stable && now.word(w) == offered.word(w);
+        seen_offer = true;
+      };
+      if (held && replay) {
+        // the second pass's request waits
+        run.expect(a.bench.wait_for([&] { return a.env.replays.size() == 1 && a.bench.top.replay_req_valid; }, 6'000'000),
+                   "no second replay request");
+        a.bench.top.replay_hold = 1;
+        a.bench.step(hold);
+        a.bench.top.replay_hold = 0;
+      } else if (held) {
+        a.env.handover_hold = true;
+        run.expect(a.bench.wait_for([&] { return a.bench.top.handover_valid != 0; }, 6'000'000), "no record offered");
+        a.bench.step(hold);
+        run.expect(a.env.evt_dones == 0 && a.env.evt_handovers == 0, "evt_done or evt_handover while the record waits");
+        a.env.handover_hold = false;
+      }
+      if (run.expect(a.wait_done(1, 6'000'000), "no evt_done")) {
+        a.bench.step(4);
+        slot.seen = a.read_result();
+        slot.seen.cycles = a.regs.read(DRN_ACQ_CYCLES).data;
+        try {
+          drn::AcqResult model = run_model(a, s, run, false);
+          compare_result(a, s, model, slot.seen, run);
+        } catch (const std::exception &error) {
+          run.fail(error.what());
+        }
+      }
+      slot.records = int(a.env.handovers.size());
+      if (slot.records == 1)
+        for (int w = 0; w * 32 < a.env.handovers[0].width() && w < 24; w++) slot.record[w] = a.env.handovers[0].word(w);
+      slot.errors = a.bench.new_errors();
+      slot.ok = run.ok();
+      if (!run.ok()) std::snprintf(slot.why, sizeof slot.why, "%s", run.why().c_str());
+      slot.filled = true;
+      a.bench.at_edge = nullptr;
+    });
+    branches.collect(results);
+  }
+  drn::Checker check;
+  const HoldSlot &free = slots[0];
+  const HoldSlot &held = slots[1];
+  for (const auto *slot : {&free, &held})
+    check.expect(slot->filled && slot->ok && slot->errors == 0 && slot->stable && slot->records == 1,
+                 format("%s run: %s, %d assertions, record stable %d, %d records", slot == &free ? "free" : "held",
+                        slot->why, slot->errors, slot->stable, slot->records));
+  // the wait for handover_ready is not counted, and a replay request that waits shifts the 32-cycle grid
+  int extra = int(held.seen.cycles) - int(free.seen.cycles);
+  check.expect(replay ? extra >= hold && extra < hold + 32 : extra == 0,
+               format("CYCLES %u held, %u free", held.seen.cycles, free.seen.cycles));
+  // a record that waits keeps the age taken when it was offered, and a later record is older
+  bool same_record = true;
+  for (int w = 0; w < 24; w++) same_record = same_record && held.record[w] == free.record[w];
+  check.expect(replay || same_record, "the held record differs from the free one");
+  check.expect(held.seen.outcome() == free.seen.outcome() && held.seen.phase == free.seen.phase &&
+                   held.seen.doppler == free.seen.doppler && held.seen.peak == free.seen.peak,
+               "results differ");
+  results.check(name, check.ok(), check.why());
+  munmap(slots, 2 * sizeof(HoldSlot));
+}
+
+// CMD.ABORT while the capture request waits for cap_req_ready, then a submit in the first cycle after evt_done
+void abort_cap_waiting(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.signal(0, 43, 47, 1700.0, 999.5, 1971);
+  Search s = a.search(43, 1, 0, 1);
+  s.request.fresh = true;
+  s.request.handover = true;
+  s.request.channel = 18;
+  s.request.gen = a.gens[18];
+  Search next = a.search(44, 1, 3000, 1);
+  next.request.fresh = true;
+  a.env.clear_log();
+  a.bench.top.cap_hold = 1;
+  check.expect(!a.submit(s).error, "submit refused");
+  bool waiting = a.bench.wait_for([&] { return a.bench.top.cap_req_valid != 0; }, 100'000);
+  check.expect(waiting, "no capture request");
+  a.bench.step(50);
+  a.stage(next);
+  auto abort = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+  check.expect(abort.done && !abort.error, "abort refused");
+  a.bench.step(100);
+  check.expect(a.bench.top.cap_req_valid != 0 && a.env.evt_dones == 0, "capture request withdrawn or search ended before it was accepted");
+  a.bench.top.cap_hold = 0;
+  if (check.expect(a.bench.wait_for([&] { return a.bench.top.evt_done != 0; }, 1'000'000), "no evt_done after abort")) {
+    a.bench.step();
+    auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
+    check.expect(submitted.done && !submitted.error, "submit after the abort refused");
+    check.expect(a.env.captures.size() == 1 && a.env.abort_pulses == 1 && a.env.handovers.empty(),
+                 format("%zu captures accepted, %d cap_abort cycles, %zu records", a.env.captures.size(),
+                        a.env.abort_pulses, a.env.handovers.size()));
+    Seen ended = a.read_result();
+    check.expect(ended.outcome() == drn::ACQ_ABORTED, format("outcome %d after abort", ended.outcome()));
+    a.env.clear_log();
+    if (check.expect(a.wait_done(1, 4'000'000), "next search never finished")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, next, check, false);
+        compare_result(a, next, model, seen, check);
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+    }
+  }
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("abort_cap_waiting", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1263,10 +1702,29 @@ int main(int argc, char **argv) {
     if (want("research_centre") || want("research_centre_on_bin") || want("research_centre_quarter"))
       research_centre(a, results, begin, only);
     if (group("research_length")) research_length(a, results);
+    if (group("research_not_found")) research_not_found(a, results);
+    const char *strong_names[] = {"strong_found", "strong_verified", "strong_research"};
+    for (int kind = 0; kind < 3; kind++) {
+      if (!want("strong") && !want(strong_names[kind])) continue;
+      begin(strong_names[kind]);
+      strong(a, results, kind, strong_names[kind]);
+    }
     if (group("stale")) stale_capture(a, results);
     if (group("reset")) reset_mid_search(a, results);
     if (group("phase")) phase_accuracy(a, results);
     if (group("handover_start")) handover_start(a, results);
+    if (group("pass_wrap")) pass_wrap(a, results);
+    if (group("partial_shift_zero")) partial_shift_zero(a, results);
+    if (group("research_registers")) research_registers(a, results);
+    if (group("research_old")) research_old(a, results);
+    if (group("dwell_old")) {
+      dwell_old(a, results, (uint64_t(1) << 32) - 1, "dwell_old_propagated");
+      dwell_old(a, results, uint64_t(1) << 32, "dwell_old_rejected");
+    }
+    if (group("age_saturation")) age_saturation(a, results);
+    if (group("handover_wait")) hold_case(a, results, false, "handover_wait");
+    if (group("replay_wait")) hold_case(a, results, true, "replay_wait");
+    if (group("abort_cap_waiting")) abort_cap_waiting(a, results);
     if (group("abort_end")) {
       int plain = -1;
       int dwell = -1;
