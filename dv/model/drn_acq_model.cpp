@@ -431,9 +431,10 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   result.candidate_frequency =
       request.nco_offset + ACQ_HALF_BIN_WORD + uint32_t(acq_bin_index(best.peak.bin)) * ACQ_BIN_WORD;
 
+  // the best pass is refined, and only a search without a dwell hands over the refined frequency
   if (!request.verify) {
     result.code_phase = result.candidate_phase;
-    result.doppler = result.candidate_frequency;
+    result.doppler = result.candidate_frequency + uint32_t(refine_step(best, best.peak)) * ACQ_QUARTER_BIN_WORD;
     result.capture_count = search.start_count - 1;
     result.peak = best.peak.value;
     result.second = best.second;

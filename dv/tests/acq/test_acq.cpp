@@ -741,10 +741,8 @@ void strong(Acq &a, drn::Results &results, int kind, const char *name) {
     double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
     check.expect(std::fabs(std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES))) <= 2.0,
                  format("phase %u, true %.2f half-chips", seen.phase, truth));
-    // a search without a dwell hands over the centre of its bin, the others are refined
     double error = word_hz(seen.doppler) - hz[kind];
-    double limit = kind == 0 ? 312.5 : 160.0;
-    check.expect(std::fabs(error) <= limit, format("frequency %.1f Hz for %.1f Hz", word_hz(seen.doppler), hz[kind]));
+    check.expect(std::fabs(error) <= 160.0, format("frequency %.1f Hz for %.1f Hz", word_hz(seen.doppler), hz[kind]));
     if (std::getenv("DRN_VERBOSE"))
       std::printf("  %s: peak %u floor %u, frequency error %+.1f Hz\n", name, seen.peak, seen.floor, error);
   }
