@@ -498,12 +498,12 @@ steps after the last pass or dwell up to the cycle before a record is
 offered or a result without a record is written. An aborted search proceeds
 as follows:
 
-* A capture request that is still waiting in cycle t is held until drn_snap
-  accepts it, so the handshake is never withdrawn, and ``cap_abort`` pulses
-  for one cycle in the cycle after the acceptance.
-* A capture in progress whose ``cap_done`` arrives in cycle t or t + 1 ends
-  normally and no ``cap_abort`` is sent. Otherwise ``cap_abort`` pulses in
-  cycle t + 2.
+* A capture request that drn_snap has not accepted by the end of cycle t is
+  held until it is accepted, so the handshake is never withdrawn, and
+  ``cap_abort`` pulses for one cycle in the cycle after the acceptance.
+* A capture whose request was accepted in cycle t or earlier ends normally
+  when its ``cap_done`` arrives in cycle t or t + 1, and no ``cap_abort`` is
+  sent. Otherwise ``cap_abort`` pulses for one cycle in cycle t + 2.
 * A replay that has been requested is read to its end and discarded, the FFT
   feed stops and the pipeline drains with its results ignored.
 * The outcome becomes ABORTED, no record is offered, the result registers
