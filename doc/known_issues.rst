@@ -27,18 +27,6 @@ Failing tests
   one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
   so whether the remaining offset lies in the record, in the start of
   drn_trk or in a test is not settled.
-* ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
-  test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
-  frequency is handed over on the channel's frequency, 156.25 Hz off against
-  the test's limit of 125 Hz, because the quarter-bin refinement took no
-  step on that draw of noise. The design matches the model. Run alone, with
-  the noise of another capture count, the test passes. The refinement rule
-  compares a neighbour bin with 11/32 of the peak and does not remove the
-  floor. In a model run of 40 noise draws at 47 dB-Hz and N = 2 (a scratch
-  program, not a make target) it stepped wrongly on 9 re-searches centred on
-  a bin and missed the step on 5 a quarter bin off, and at 55 dB-Hz with the
-  reset ``SCALE`` the peak cell saturates at 65,535 and 32 of 40 stepped
-  wrongly. Verification dwells use the same rule.
 
 Missed targets
 --------------
@@ -77,6 +65,10 @@ Checks not run or not complete
   beside the tests, but ``-O2`` and Verilator threads did not shorten the
   simulation on the shared host (trial builds run to the handover, not a
   make target).
+* The 24-bit noncoherent cells (each bank now six ``fakeram_256x128``
+  macros instead of two ``fakeram7_256x256``), the comparison stage of
+  ``drn_acq_eval``, the split floor sum of ``drn_acq_detect`` and the
+  present refinement have not been synthesized or timed.
 * Synthesis and timing (``make synth``). A synthesis of the whole large
   build does not finish on this machine (one run was stopped after 2 h
   50 min with 26 of its modules mapped by ABC), so ``make synth`` has not
@@ -227,11 +219,16 @@ Design weaknesses
   aliases into the lowest bins. This was found by reasoning and has no test.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
-  steps, which ``acq/research_centre_quarter`` has seen fail on noise.
+  steps. The refinement decides on noisy cells, so on some draws of noise a
+  re-search a quarter bin off takes no step or a centred one takes a step.
 * A re-search of a code other than 10,230 chips ends as REJECTED when it
-  leaves the queue. drn_trk is not told, so the channel stays lost with the
-  attempt spent until software sees ``evt_done`` with ``RESULT.RESEARCH`` and
-  ``RESULT.CHANNEL`` and restarts it (``top_sideband/short_code_research_rejected``).
+  leaves the queue, and drn_acq returns it to drn_trk as a record with status
+  ``HO_REJECTED``. A short code therefore cannot be re-acquired by the
+  hardware, and software has to restart the channel
+  (``top_sideband/short_code_research_rejected``).
+* An aborted re-search offers no record, so its channel waits without a
+  re-search until software restarts it. This was found by reasoning and has
+  no test.
 * The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
   0.05 ms updates of the short-code suites, a linear model of the
   third-order loop is unstable and diverges within about 0.1 s. This was
@@ -282,8 +279,8 @@ Design weaknesses
 * ``drn_mult`` forms its partial products as vector operations, so a
   multiply simulates about 2.5 times slower than the ``*`` operator, and
   suites with many multipliers (``acq_cycles``, ``top_e2e``) run longer.
-* ``drn_acq_ctrl.sv`` is 715 lines after its split (561 lines of logic
-  without port connections), ``drn_trk_seq.sv`` 694 lines and ``drn_fe.sv``
+* ``drn_acq_ctrl.sv`` is 791 lines after its split (609 lines without blank
+  lines, comments and port connections), ``drn_trk_seq.sv`` 694 lines and ``drn_fe.sv``
   650 lines with their ports and assertions.
 
 Specification gaps found by the tests
