@@ -17,7 +17,7 @@ constexpr double PI = 3.14159265358979323846;
 constexpr double INPUT_RATE = SignalSynth::SAMPLE_RATE;
 constexpr double CHIP_RATE = SignalSynth::CHIP_RATE;
 constexpr double CARRIER_HZ = SignalSynth::CARRIER_HZ;
-constexpr uint32_t CELL_MAX = 65535;
+constexpr uint32_t CELL_MAX = ACQ_CELL_MAX;
 
 int code_sign(const std::vector<uint8_t> &chips, int half_chip) { return chips[half_chip / 2] ? -1 : 1; }
 
@@ -108,12 +108,16 @@ uint64_t mix64(uint64_t x) {
   return x ^ (x >> 31);
 }
 
-// quarter-bin step from the cells left and right of a peak, at its address
+// quarter-bin step towards the stronger neighbour of the winning cell, with the floor taken off every cell
 int refine_step(const AcqPass &pass, const AcqCell &peak) {
-  uint32_t left = pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin - 1) & 31)];
-  uint32_t right = pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin + 1) & 31)];
-  if (right > left && 32ull * right > 11ull * peak.value) return 1;
-  if (left > right && 32ull * left > 11ull * peak.value) return -1;
+  auto above = [&](uint32_t cell) { return int64_t(cell > pass.floor ? cell - pass.floor : 0); };
+  int64_t left = above(pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin - 1) & 31)]);
+  int64_t right = above(pass.cells[size_t(peak.address) * ACQ_BINS + ((peak.bin + 1) & 31)]);
+  int64_t centre = above(peak.value);
+  int64_t difference = std::abs(right - left);
+  int sign = right > left ? 1 : -1;
+  if (64 * difference > 44 * centre) return 2 * sign;
+  if (64 * difference > 13 * centre) return sign;
   return 0;
 }
 
@@ -306,6 +310,13 @@ AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, const AcqSettings &set
     if (!entry.valid || (reference.valid && acq_near(entry, reference))) continue;
     pass.second = std::max(pass.second, entry.value);
   }
+  const AcqCell &decided = dwell ? pass.box : pass.peak;
+  if (decided.valid) {
+    uint32_t left = pass.cells[size_t(decided.address) * ACQ_BINS + ((decided.bin - 1) & 31)];
+    uint32_t right = pass.cells[size_t(decided.address) * ACQ_BINS + ((decided.bin + 1) & 31)];
+    pass.saturated = decided.value >= CELL_MAX || left >= CELL_MAX || right >= CELL_MAX;
+  }
+  pass.saturated = pass.saturated || pass.second >= CELL_MAX;
   return pass;
 }
 
@@ -337,8 +348,11 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   const int lanes = settings.lanes;
   AcqResult result;
 
+  // a re-search offers a record whatever its outcome, a failed one with every other field 0
   if (request.research && request.code_length != ACQ_CODE_LENGTH) {
     result.outcome = ACQ_REJECTED;
+    result.handover = true;
+    result.status = ACQ_HO_REJECTED;
     return result;
   }
 
@@ -352,6 +366,8 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
         acq_propagate(request.centre_phase, request.phase_count, fresh.start_count - 1, request.nco_offset, &ok);
     if (!ok) {
       result.outcome = ACQ_REJECTED;
+      result.handover = true;
+      result.status = ACQ_HO_REJECTED;
       return result;
     }
     AcqRaw raw;
@@ -376,7 +392,10 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.floor = pass.floor;
     } else {
       result.outcome = ACQ_NOT_FOUND;
+      result.handover = true;
+      result.status = ACQ_HO_NOT_FOUND;
     }
+    result.saturated += pass.saturated;
     if (options.keep_passes) result.passes.push_back(std::move(pass));
     return result;
   }
@@ -398,6 +417,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.candidate_pass = p;
       best = pass;
     }
+    result.saturated += pass.saturated;
     if (options.keep_passes) result.passes.push_back(std::move(pass));
   }
 
@@ -411,9 +431,10 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   result.candidate_frequency =
       request.nco_offset + ACQ_HALF_BIN_WORD + uint32_t(acq_bin_index(best.peak.bin)) * ACQ_BIN_WORD;
 
+  // the best pass is refined, and only a search without a dwell hands over the refined frequency
   if (!request.verify) {
     result.code_phase = result.candidate_phase;
-    result.doppler = result.candidate_frequency;
+    result.doppler = result.candidate_frequency + uint32_t(refine_step(best, best.peak)) * ACQ_QUARTER_BIN_WORD;
     result.capture_count = search.start_count - 1;
     result.peak = best.peak.value;
     result.second = best.second;
@@ -449,6 +470,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       dwell.pass = acq_pass(raw, tau0, noncoh, settings, true, options.keep_partials);
       const AcqCell &box = dwell.pass.box;
       dwell.passed = box.valid && 256ull * box.value > uint64_t(alpha) * dwell.pass.floor;
+      result.saturated += dwell.pass.saturated;
       if (box.valid) {
         dwell.step = refine_step(dwell.pass, box);
         dwell.refined = dwell.frequency + uint32_t(acq_bin_index(box.bin)) * ACQ_BIN_WORD +
