@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <atomic>
 #include <cmath>
 #include <cstdint>
@@ -32,6 +33,7 @@ struct Options {
   uint16_t verify_alpha = 0x0280;
   uint16_t edge_alpha = 0x0366;
   int edge_noncoh = 5;
+  int noise_searches = -1;
   int strong_searches = 250;
   double strong_cn0 = 55.0;
   std::string codes = "dv/tests/cases/codes.txt";
@@ -193,6 +195,7 @@ int main(int argc, char **argv) {
     else if (key == "--verify-alpha") options.verify_alpha = parse_q88(value);
     else if (key == "--edge-alpha") options.edge_alpha = parse_q88(value);
     else if (key == "--edge-noncoh") options.edge_noncoh = std::atoi(value);
+    else if (key == "--noise-searches") options.noise_searches = std::atoi(value);
     else if (key == "--strong-searches") options.strong_searches = std::atoi(value);
     else if (key == "--strong-cn0") options.strong_cn0 = std::atof(value);
     else if (key == "--codes") options.codes = value;
@@ -205,8 +208,10 @@ int main(int argc, char **argv) {
   auto codes = drn::load_codes(options.codes);
   if (!check_fast_path(codes)) return 1;
 
-  // signal searches first, then the same number on noise only, then the strong signals
-  int total = 2 * options.searches + options.strong_searches;
+  // signal searches first, then the same number on noise only unless told otherwise, then the strong signals
+  if (options.noise_searches < 0) options.noise_searches = options.searches;
+  const int weak_total = options.searches + options.noise_searches;
+  int total = weak_total + options.strong_searches;
   std::vector<Row> rows(total);
   std::atomic<int> next{0};
   std::mutex progress;
@@ -215,8 +220,8 @@ int main(int argc, char **argv) {
   for (int t = 0; t < options.threads; t++) {
     workers.emplace_back([&] {
       for (int job = next++; job < total; job = next++) {
-        if (job >= 2 * options.searches) {
-          rows[job] = run_one(options, codes, job - 2 * options.searches, true, true);
+        if (job >= weak_total) {
+          rows[job] = run_one(options, codes, job - weak_total, true, true);
         } else {
           bool signal = job < options.searches;
           rows[job] = run_one(options, codes, signal ? job : job - options.searches, signal);
@@ -241,8 +246,8 @@ int main(int argc, char **argv) {
   std::map<int, std::pair<int, int>> by_doppler;
   Refinement weak;
   Refinement strong;
-  for (int job = 2 * options.searches; job < total; job++) strong.add(rows[job]);
-  for (int job = 0; job < 2 * options.searches; job++) {
+  for (int job = weak_total; job < total; job++) strong.add(rows[job]);
+  for (int job = 0; job < weak_total; job++) {
     const Row &row = rows[job];
     std::fprintf(csv, "%d,%d,%d,%.1f,%d,%d,%d,%.2f,%.1f,%d,%u,%u\n", row.index, row.signal, row.prn, row.doppler,
                  row.outcome, row.bin, row.dwells, row.phase_error, row.frequency_error, row.correct, row.peak,
@@ -266,7 +271,7 @@ int main(int argc, char **argv) {
   FILE *strong_csv = std::fopen((options.out + ".strong").c_str(), "w");
   if (strong_csv) {
     std::fprintf(strong_csv, "index,prn,doppler_hz,outcome,bin,phase_error,frequency_error_hz,correct,peak,floor,saturated\n");
-    for (int job = 2 * options.searches; job < total; job++) {
+    for (int job = weak_total; job < total; job++) {
       const Row &row = rows[job];
       std::fprintf(strong_csv, "%d,%d,%.1f,%d,%d,%.2f,%.1f,%d,%u,%u,%d\n", row.index, row.prn, row.doppler, row.outcome,
                    row.bin, row.phase_error, row.frequency_error, row.correct, row.peak, row.floor, row.saturated);
@@ -282,19 +287,21 @@ int main(int argc, char **argv) {
               100.0 * detected / options.searches);
   std::printf("verified at a wrong cell with signal present: %d of %d\n", wrong, options.searches);
   std::printf("false alarm on noise: %d of %d searches (%.2f %%, target at most 1 %%), first stage passed %d\n",
-              noise_alarms, options.searches, 100.0 * noise_alarms / options.searches, noise_first_stage);
+              noise_alarms, options.noise_searches, 100.0 * noise_alarms / std::max(options.noise_searches, 1),
+              noise_first_stage);
   std::printf("detection against Doppler:\n");
   for (const auto &band : by_doppler)
     std::printf("  %6d to %6d Hz: %3d of %3d\n", -10000 + 2000 * band.first, -8000 + 2000 * band.first,
                 band.second.first, band.second.second);
 
   // targets of the requirement: 90 % detection, at most 1 % false alarm per search
-  bool detection_met = detected * 10 >= options.searches * 9;
-  bool false_alarm_met = noise_alarms * 100 <= options.searches;
+  // both figures are stated over 500 searches, so a shorter run is no measurement of them
+  bool detection_met = options.searches >= 500 && detected * 10 >= options.searches * 9;
+  bool false_alarm_met = options.noise_searches >= 500 && noise_alarms * 100 <= options.noise_searches;
   std::printf("%s acq_stats/detection%s\n", detection_met ? "PASS" : "FAIL",
-              detection_met ? "" : ": below 90 %");
+              detection_met ? "" : options.searches < 500 ? ": fewer than 500 searches" : ": below 90 %");
   std::printf("%s acq_stats/false_alarm%s\n", false_alarm_met ? "PASS" : "FAIL",
-              false_alarm_met ? "" : ": above 1 %");
+              false_alarm_met ? "" : options.noise_searches < 500 ? ": fewer than 500 searches" : ": above 1 %");
   bool weak_met = weak.report("refine_40", options.cn0);
   bool strong_met = options.strong_searches > 0 && strong.report("refine_55", options.strong_cn0);
   if (options.strong_searches <= 0) std::printf("FAIL acq_stats/refine_55: no strong searches run\n");
