@@ -27,18 +27,6 @@ Failing tests
   one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
   so whether the remaining offset lies in the record, in the start of
   drn_trk or in a test is not settled.
-* ``acq/research_centre_quarter`` fails in the whole ``acq`` run (``make
-  test-acq``). A 47 dB-Hz satellite a quarter bin above its channel's
-  frequency is handed over on the channel's frequency, 156.25 Hz off against
-  the test's limit of 125 Hz, because the quarter-bin refinement took no
-  step on that draw of noise. The design matches the model. Run alone, with
-  the noise of another capture count, the test passes. The refinement rule
-  compares a neighbour bin with 11/32 of the peak and does not remove the
-  floor. In a model run of 40 noise draws at 47 dB-Hz and N = 2 (a scratch
-  program, not a make target) it stepped wrongly on 9 re-searches centred on
-  a bin and missed the step on 5 a quarter bin off, and at 55 dB-Hz with the
-  reset ``SCALE`` the peak cell saturates at 65,535 and 32 of 40 stepped
-  wrongly. Verification dwells use the same rule.
 
 Missed targets
 --------------
@@ -92,8 +80,10 @@ Checks not run or not complete
   the RTL before records carried the reference count and re-searches were
   centred on their own frequency. The 20 were run by hand with the binary
   and arguments of ``make measure``, in parts, not by one run of the target,
-  and they have not been run on the present RTL. The model's 500 searches
-  were run again on the present model and gave the same figures.
+  and they have not been run on the present RTL. The detection figures are
+  those of the model before its cells were widened to 24 bits and its
+  refinement was replaced, and the 500 searches have not been run again on
+  the present model.
 * The loop figures of ``make measure`` run on the model's dump generator.
   In the pulsed case the DME pairs pass through the front-end model's
   blanker (7.6 % of the samples blanked at 5 % duty, kept power 1.10 times
