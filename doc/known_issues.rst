@@ -27,6 +27,12 @@ Failing tests
   one sample earlier points to a start ahead of it. The sign conventions of the two checks have not been reconciled,
   so whether the remaining offset lies in the record, in the start of
   drn_trk or in a test is not settled.
+* ``acq/abort_cmd_search`` fails (``make test-acq``). A ``CMD.ABORT``
+  presented two cycles before the search capture's ``cap_done`` gives the
+  ``cap_abort`` pulse in the ``cap_done`` cycle, as the chapter states, and
+  the sequencer's assertion ``a_cap_done_expected`` then reports a capture
+  done without a capture. The outcome, the records and the next request are
+  as the chapter states, and the other seven write cycles of the sweep pass.
 
 Missed targets
 --------------

@@ -1295,6 +1295,9 @@ void abort_end_case(Acq &a, drn::Results &results, bool verify, const char *name
     std::printf("  %s: offer %llu cycles after cap_done, result %llu cycles after the offer, CMD write %d cycles ahead\n",
                 name, (unsigned long long)(offer - cap_done), (unsigned long long)(result - offer), latency);
   results.check(format("%s_sweep", name), sweep.ok(), sweep.why());
+  // the write takes effect in the cycle it is presented, so the last one that aborts is presented just before the offer
+  results.check(format("%s_cmd_cycle", name), latency == 0,
+                format("the last abort that ends the search is presented %d cycles before the offer", latency + 1));
 
   const EndSlot &held = shared[slots + 1];
   drn::Checker waiting;
@@ -1643,6 +1646,242 @@ void abort_cap_waiting(Acq &a, drn::Results &results) {
   results.check("abort_cap_waiting", check.ok(), check.why());
 }
 
+// CMD.ABORT presented in cycle t against the chapter's rule, each branch followed by a request in the first cycle
+// after its evt_done
+enum SweepEvent { AT_CAP_DONE, AT_REPLAY, AT_OFFER, AT_DONE };
+
+struct SweepMarks {
+  uint64_t cap_done[2] = {0, 0};
+  uint64_t replay = 0;
+  uint64_t offer = 0;
+  uint64_t done = 0;
+  int cap_dones = 0;
+};
+
+struct SweepBranch {
+  SweepEvent event;
+  int offset;
+  // cycles the replay request waits, counted from the event
+  int hold;
+};
+
+struct SweepSlot {
+  bool filled = false;
+  uint64_t written = 0;
+  int outcome = 0;
+  int records = 0;
+  int cap_aborts = 0;
+  uint64_t cap_abort = 0;
+  bool replays_whole = true;
+  bool next_ok = false;
+  int errors = 0;
+  char why[200] = {};
+};
+
+void watch_sweep(Acq &a, SweepMarks &marks, SweepSlot *slot) {
+  marks = SweepMarks{};
+  a.bench.at_edge = [&a, &marks, slot] {
+    auto &top = a.bench.top;
+    if (top.cap_done && marks.cap_dones < 2) marks.cap_done[marks.cap_dones++] = a.bench.cycle;
+    if (top.replay_req_valid && !marks.replay && marks.cap_dones > 0) marks.replay = a.bench.cycle;
+    if (top.handover_valid && !marks.offer) marks.offer = a.bench.cycle;
+    if (top.evt_done && !marks.done) marks.done = a.bench.cycle;
+    if (slot && top.cap_abort) {
+      slot->cap_aborts++;
+      slot->cap_abort = a.bench.cycle;
+    }
+  };
+}
+
+uint64_t sweep_cycle(const SweepMarks &marks, SweepEvent event, int capture) {
+  switch (event) {
+    case AT_CAP_DONE: return marks.cap_done[capture];
+    case AT_REPLAY: return marks.replay;
+    case AT_OFFER: return marks.offer;
+    default: return marks.done;
+  }
+}
+
+void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::function<void()> &launch,
+                 const Search &next, const std::vector<SweepBranch> &plan, int capture) {
+  const int count = int(plan.size());
+  auto *slots = static_cast<SweepSlot *>(
+      mmap(nullptr, sizeof(SweepSlot) * (count + 1), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
+  auto *base_marks = static_cast<SweepMarks *>(
+      mmap(nullptr, sizeof(SweepMarks), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
+  if (slots == MAP_FAILED || base_marks == MAP_FAILED) {
+    results.check(name, false, "no shared memory for the branches");
+    return;
+  }
+  for (int i = 0; i <= count; i++) new (&slots[i]) SweepSlot();
+  a.env.clear_log();
+  launch();
+  SweepMarks marks;
+  drn::Branches branches;
+
+  // unaborted run for the event cycles and the result
+  branches.fork(format("%s_base", name), [&](drn::Results &) {
+    SweepSlot &base = slots[count];
+    watch_sweep(a, marks, nullptr);
+    base.filled = a.wait_done(1, 8'000'000);
+    a.bench.step(4);
+    base.outcome = a.read_result().outcome();
+    base.records = int(a.env.handovers.size());
+    *base_marks = marks;
+  });
+  branches.collect(results);
+  const SweepSlot &base = slots[count];
+  drn::Checker check;
+  if (!check.expect(base.filled && base.outcome != drn::ACQ_ABORTED, "unaborted run did not finish")) {
+    results.check(name, false, check.why());
+    return;
+  }
+
+  // branches in order of their write, the parent stepped to just before each
+  std::vector<int> order(count);
+  for (int i = 0; i < count; i++) order[i] = i;
+  auto when = [&](int i) { return sweep_cycle(*base_marks, plan[i].event, capture) + plan[i].offset; };
+  std::sort(order.begin(), order.end(), [&](int x, int y) { return when(x) < when(y); });
+  for (int n = 0; n < count; n++) {
+    int i = order[n];
+    uint64_t t = when(i);
+    // staging the next request takes 16 cycles, and a branch that holds the replay request starts before the
+    // request is made
+    uint64_t fork_at = std::min(t, sweep_cycle(*base_marks, plan[i].event, capture)) - 24;
+    if (a.bench.cycle < fork_at) a.bench.step(fork_at - a.bench.cycle);
+    branches.fork(format("%s_%d", name, i), [&, i, t](drn::Results &) {
+      SweepSlot &slot = slots[i];
+      const SweepBranch &branch = plan[i];
+      Search reuse = next;
+      if (!a.env.captures.empty()) reuse.request.nco_offset = a.env.captures.back().nco - drn::ACQ_HALF_BIN_WORD;
+      a.stage(reuse);
+      watch_sweep(a, marks, &slot);
+      uint64_t release = sweep_cycle(*base_marks, branch.event, capture) + branch.hold;
+      if (branch.hold) a.bench.top.replay_hold = 1;
+      if (a.bench.cycle > t) {
+        std::snprintf(slot.why, sizeof slot.why, "branch started after its write cycle");
+        return;
+      }
+      a.bench.step(t - a.bench.cycle);
+      slot.written = a.bench.cycle;
+      auto abort = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+      if (branch.hold) {
+        if (a.bench.cycle < release) a.bench.step(release - a.bench.cycle);
+        a.bench.top.replay_hold = 0;
+      }
+      bool finished = abort.done && !abort.error && a.wait_done(1, 2'000'000);
+      if (!finished) {
+        std::snprintf(slot.why, sizeof slot.why, "abort refused or no evt_done");
+        return;
+      }
+      drn::Checker run;
+      auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
+      run.expect(submitted.done && !submitted.error, "next submit refused");
+      slot.records = int(a.env.handovers.size());
+      for (const auto &replay : a.env.replays) slot.replays_whole = slot.replays_whole && replay.samples == uint64_t(replay.length);
+      a.env.clear_log();
+      slot.outcome = a.read_result().outcome();
+      if (run.expect(a.wait_done(1, 4'000'000), "next search never finished")) {
+        a.bench.step(4);
+        Seen seen = a.read_result();
+        try {
+          drn::AcqResult model = run_model(a, reuse, run, false);
+          compare_result(a, reuse, model, seen, run);
+        } catch (const std::exception &error) {
+          run.fail(error.what());
+        }
+      }
+      slot.next_ok = run.ok();
+      if (!run.ok()) std::snprintf(slot.why, sizeof slot.why, "%s", run.why().c_str());
+      slot.errors = a.bench.new_errors();
+      slot.filled = true;
+      a.bench.at_edge = nullptr;
+    });
+    if (n % 2 == 1 || n == count - 1) branches.collect(results);
+  }
+
+  // the rule of the chapter for each write cycle t
+  uint64_t cap_done = base_marks->cap_done[capture];
+  for (int i = 0; i < count; i++) {
+    const SweepSlot &slot = slots[i];
+    uint64_t t = when(i);
+    std::string where = format("abort at %+d from the event", plan[i].offset);
+    if (!check.expect(slot.filled, format("%s: %s", where.c_str(), slot.why))) continue;
+    bool ignored = (base_marks->offer && t >= base_marks->offer) || t >= base_marks->done;
+    if (ignored) {
+      check.expect(slot.outcome == base.outcome && slot.records == base.records,
+                   format("%s: outcome %d with %d records, the unaborted run gives %d with %d", where.c_str(),
+                          slot.outcome, slot.records, base.outcome, base.records));
+    } else {
+      check.expect(slot.outcome == drn::ACQ_ABORTED && slot.records == 0,
+                   format("%s: outcome %d with %d records", where.c_str(), slot.outcome, slot.records));
+    }
+    // a capture that ends in t or t + 1 ends normally, one that waits or runs on gets cap_abort in t + 2
+    if (plan[i].event == AT_CAP_DONE && !ignored) {
+      bool sent = t + 2 <= cap_done;
+      check.expect(slot.cap_aborts == (sent ? 1 : 0) && (!sent || slot.cap_abort == t + 2),
+                   format("%s: %d cap_abort cycles, last %+lld from t", where.c_str(), slot.cap_aborts,
+                          (long long)(slot.cap_abort - t)));
+    }
+    check.expect(slot.replays_whole, format("%s: a requested replay was not read to its end", where.c_str()));
+    check.expect(slot.next_ok, format("%s, next request: %s", where.c_str(), slot.why));
+    check.expect(slot.errors == 0, format("%s: %d assertions", where.c_str(), slot.errors));
+  }
+  results.check(name, check.ok(), check.why());
+  a.bench.at_edge = nullptr;
+  a.wait_done(1, 8'000'000);
+  a.bench.step(4);
+  munmap(slots, sizeof(SweepSlot) * (count + 1));
+  munmap(base_marks, sizeof(SweepMarks));
+}
+
+void abort_cmd(Acq &a, drn::Results &results) {
+  // a search without handover: around its cap_done, while its replay request waits, and at its end
+  {
+    a.signal(0, 45, 48, 2100.0, 3456.5, 1981);
+    Search s = a.search(45, 1, 0, 1);
+    s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+    s.request.fresh = true;
+    s.request.alpha = 0x0400;
+    s.request.beta = 0x0180;
+    Search next = a.search(46, 1, 5000, 1);
+    std::vector<SweepBranch> plan;
+    for (int offset = -2; offset <= 1; offset++) plan.push_back({AT_CAP_DONE, offset, 0});
+    plan.push_back({AT_REPLAY, 10, 200});
+    for (int offset = -2; offset <= 0; offset++) plan.push_back({AT_DONE, offset, 0});
+    abort_sweep(a, results, "abort_cmd_search", [&] { a.submit(s); }, next, plan, 0);
+  }
+
+  // a verified search: in the dwell's cap_done cycle, during propagation and setup of the dwell pass
+  {
+    a.signal(0, 47, 48, -3900.0, 1212.5, 1982);
+    Search s = a.search(47, 1, 0, 1);
+    s.request.start_phase = (a.predicted_phase(0) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+    s.request.fresh = true;
+    s.request.verify = true;
+    s.request.alpha = 0x0400;
+    s.request.beta = 0x0180;
+    Search next = a.search(48, 1, 5000, 1);
+    std::vector<SweepBranch> plan;
+    for (int offset : {-1, 0, 1, 2, 4, 8, 16, 32}) plan.push_back({AT_CAP_DONE, offset, 0});
+    abort_sweep(a, results, "abort_cmd_dwell", [&] { a.submit(s); }, next, plan, 1);
+  }
+
+  // a re-search: up to its record
+  {
+    a.signal(0, 49, 48, 2600.0, 888.5, 1983);
+    a.set_gen(19, 3);
+    Search s = research_search(a, 49, 19, 2600.0);
+    s.request.noncoh = 1;
+    a.regs.write(DRN_ACQ_RESEARCH, 1);
+    Search next = a.search(50, 1, 5000, 1);
+    std::vector<SweepBranch> plan;
+    for (int offset = -2; offset <= 0; offset++) plan.push_back({AT_OFFER, offset, 0});
+    abort_sweep(a, results, "abort_cmd_research", [&] { drive_research(a, s, s.request.nco_offset); }, next, plan, 0);
+    a.regs.write(DRN_ACQ_RESEARCH, 4);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1723,6 +1962,7 @@ int main(int argc, char **argv) {
     if (group("handover_wait")) hold_case(a, results, false, "handover_wait");
     if (group("replay_wait")) hold_case(a, results, true, "replay_wait");
     if (group("abort_cap_waiting")) abort_cap_waiting(a, results);
+    if (group("abort_cmd")) abort_cmd(a, results);
     if (group("abort_end")) {
       int plain = -1;
       int dwell = -1;
