@@ -71,6 +71,13 @@ Checks not run or not complete
   beside the tests, but ``-O2`` and Verilator threads did not shorten the
   simulation on the shared host (trial builds run to the handover, not a
   make target).
+* The refinement figures of ``make measure`` were measured on the present
+  model by a shorter run of its ``acq_stats`` program (230 searches at
+  40 dB-Hz and 210 at 55 dB-Hz, no noise searches), not by the target. At
+  40 dB-Hz 219 searches were detected, all within 250 Hz and 214 (97.7 %)
+  within 160 Hz. At 55 dB-Hz all 210 were detected and within 160 Hz. No
+  decision read a cell at its limit in either run. No run was made at
+  35 dB-Hz.
 * The 24-bit noncoherent cells (each bank now six ``fakeram_256x128``
   macros instead of two ``fakeram7_256x256``), the comparison stage of
   ``drn_acq_eval``, the split floor sum of ``drn_acq_detect`` and the
