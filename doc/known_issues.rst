@@ -40,6 +40,12 @@ Failing tests
   time in five, so this check cannot tell a bias from the placement of four
   satellites. ``top_start/start_accuracy`` measures the bias over 16
   handovers and passes.
+* ``acq/abort_cmd_search`` fails (``make test-acq``). A ``CMD.ABORT``
+  presented two cycles before the search capture's ``cap_done`` gives the
+  ``cap_abort`` pulse in the ``cap_done`` cycle, as the chapter states, and
+  the sequencer's assertion ``a_cap_done_expected`` then reports a capture
+  done without a capture. The outcome, the records and the next request are
+  as the chapter states, and the other seven write cycles of the sweep pass.
 
 Missed targets
 --------------
@@ -78,6 +84,13 @@ Checks not run or not complete
   beside the tests, but ``-O2`` and Verilator threads did not shorten the
   simulation on the shared host (trial builds run to the handover, not a
   make target).
+* The refinement figures of ``make measure`` were measured on the present
+  model by a shorter run of its ``acq_stats`` program (230 searches at
+  40 dB-Hz and 210 at 55 dB-Hz, no noise searches), not by the target. At
+  40 dB-Hz 219 searches were detected, all within 250 Hz and 214 (97.7 %)
+  within 160 Hz. At 55 dB-Hz all 210 were detected and within 160 Hz. No
+  decision read a cell at its limit in either run. No run was made at
+  35 dB-Hz.
 * The 24-bit noncoherent cells (each bank now six ``fakeram_256x128``
   macros instead of two ``fakeram7_256x256``), the comparison stage of
   ``drn_acq_eval``, the split floor sum of ``drn_acq_detect`` and the
@@ -97,8 +110,10 @@ Checks not run or not complete
   the RTL before records carried the reference count and re-searches were
   centred on their own frequency. The 20 were run by hand with the binary
   and arguments of ``make measure``, in parts, not by one run of the target,
-  and they have not been run on the present RTL. The model's 500 searches
-  were run again on the present model and gave the same figures.
+  and they have not been run on the present RTL. The detection figures are
+  those of the model before its cells were widened to 24 bits and its
+  refinement was replaced, and the 500 searches have not been run again on
+  the present model.
 * The loop figures of ``make measure`` run on the model's dump generator.
   In the pulsed case the DME pairs pass through the front-end model's
   blanker (7.6 % of the samples blanked at 5 % duty, kept power 1.10 times
