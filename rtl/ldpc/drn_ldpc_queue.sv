@@ -73,6 +73,9 @@ module drn_ldpc_queue #(
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
   else $error("drn_ldpc_queue: count out of range");
+  a_pop_delivers :
+  assert property (@(posedge clk) disable iff (!rst_n) do_pop |=> pop_valid)
+  else $error("drn_ldpc_queue: popped job not delivered in the next cycle");
 `endif
 
 endmodule
