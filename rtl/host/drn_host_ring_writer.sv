@@ -143,12 +143,78 @@ module drn_host_ring_writer
   );
 
 `ifndef SYNTHESIS
+  // age of each fifo entry, and whether AW, W and a response slot stayed ready since
+  localparam int unsigned FIFO_DEPTH = MSG_FIFO_DEPTH;
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned ENTRY_BOUND = FIFO_DEPTH * (MSG_BEATS + MEAS_BEATS + 2);
+  localparam int unsigned AGE_W = $clog2(ENTRY_BOUND + 2);
+
+  logic axi_ready;
+  logic [NUM_RINGS-1:0] fifo_push;
+  logic [NUM_RINGS-1:0][FIFO_PTR_W-1:0] fifo_wr;
+  logic [NUM_RINGS-1:0][FIFO_PTR_W-1:0] fifo_rd;
+  logic [NUM_RINGS-1:0][FIFO_PTR_W:0] fifo_count;
+  logic [NUM_RINGS-1:0][FIFO_DEPTH-1:0][AGE_W-1:0] entry_age;
+  logic [NUM_RINGS-1:0][FIFO_DEPTH-1:0] entry_held;
+  logic [NUM_RINGS-1:0][FIFO_DEPTH-1:0] entry_waiting;
+  logic entry_bound_met;
+  logic took_q;
+
+  assign axi_ready = awready && wready && u_axi.order_push_ready;
+  assign fifo_push = {u_meas_ring.push, u_msg_ring.push};
+  assign fifo_wr = {u_meas_ring.u_fifo.wr_ptr, u_msg_ring.u_fifo.wr_ptr};
+  assign fifo_rd = {u_meas_ring.u_fifo.rd_ptr, u_msg_ring.u_fifo.rd_ptr};
+  assign fifo_count = {u_meas_ring.u_fifo.count, u_msg_ring.u_fifo.count};
+
+  always_comb begin
+    entry_bound_met = 1'b1;
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      for (int unsigned k = 0; k < FIFO_DEPTH; k++) begin
+        entry_waiting[r][k] = entry_held[r][k] &&
+            (FIFO_PTR_W + 1)'(FIFO_PTR_W'(k) - fifo_rd[r]) < fifo_count[r];
+        if (entry_waiting[r][k] && 32'(entry_age[r][k]) >= ENTRY_BOUND) begin
+          entry_bound_met = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_age  <= '0;
+      entry_held <= '0;
+      took_q     <= 1'b0;
+    end else begin
+      took_q <= u_axi.take;
+      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+        for (int unsigned k = 0; k < FIFO_DEPTH; k++) begin
+          if (fifo_push[r] && fifo_wr[r] == FIFO_PTR_W'(k)) begin
+            entry_age[r][k]  <= '0;
+            entry_held[r][k] <= axi_ready;
+          end else begin
+            entry_age[r][k]  <= (entry_age[r][k] == '1) ? entry_age[r][k] : entry_age[r][k] + 1'b1;
+            entry_held[r][k] <= entry_held[r][k] && axi_ready;
+          end
+        end
+      end
+    end
+  end
+
+  a_entry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_bound_met)
+  else $error("drn_host_ring_writer: entry waited %0d cycles with AXI ready", ENTRY_BOUND);
+  a_burst_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) took_q |-> awvalid && wvalid)
+  else $error("drn_host_ring_writer: burst did not start after its grant");
+
   initial begin
     assert ($bits(MSG_T) == MSG_BEATS * AXI_DATA_W && $bits(MEAS_T) == MEAS_BEATS * AXI_DATA_W)
     else $fatal(1, "drn_host_ring_writer: entry types must be whole beats");
     assert (MSG_BEATS * AXI_DATA_W / 8 == (1 << MSG_SHIFT)
         && MEAS_BEATS * AXI_DATA_W / 8 == (1 << MEAS_SHIFT))
     else $fatal(1, "drn_host_ring_writer: entry shift does not match the entry size");
+    assert (MSG_FIFO_DEPTH == MEAS_FIFO_DEPTH && FIFO_DEPTH == (1 << FIFO_PTR_W))
+    else $fatal(1, "drn_host_ring_writer: the entry age check needs equal power-of-two fifos");
   end
 `endif
 

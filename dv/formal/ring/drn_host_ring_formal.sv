@@ -22,10 +22,13 @@ module drn_host_ring_formal
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned FIFO_SLOTS = MSG_FIFO_DEPTH;
   localparam int unsigned QUEUE = 8;
   localparam int unsigned PTR_W = 3;
   localparam logic [ADDR_W-1:0] MSG_BASE = 12'h100;
   localparam logic [ADDR_W-1:0] MEAS_BASE = 12'h200;
+  localparam int unsigned ENTRY_STEP = 2 + 1 + 2;
+  localparam int unsigned ENTRY_BOUND = FIFO_SLOTS * ENTRY_STEP;
 
   typedef logic [2*AXI_DATA_W-1:0] msg_t;
   typedef logic [AXI_DATA_W-1:0] meas_t;
@@ -481,6 +484,81 @@ module drn_host_ring_formal
       if (settled) begin
         assert (bready);
       end
+    end
+  end
+`endif
+
+  // age of each fifo entry, and whether AW, W and a response slot stayed ready since
+  logic room;
+  logic ready;
+  logic [NUM_RINGS-1:0] ring_push;
+  logic [NUM_RINGS-1:0] ring_pop;
+  logic [NUM_RINGS-1:0][1:0] ring_wr;
+  logic [NUM_RINGS-1:0][1:0] ring_rd;
+  logic [NUM_RINGS-1:0][2:0] ring_count;
+  logic [NUM_RINGS-1:0][FIFO_SLOTS-1:0][7:0] age;
+  logic [NUM_RINGS-1:0][FIFO_SLOTS-1:0] held;
+  logic [NUM_RINGS-1:0][FIFO_SLOTS-1:0] waiting;
+  logic [NUM_RINGS-1:0][FIFO_SLOTS-1:0][7:0] budget;
+  logic [NUM_RINGS-1:0][7:0] head_wait;
+  logic took_q;
+
+  assign room = dut.u_axi.order_push_ready;
+  assign ready = awready && wready && room;
+  assign ring_push = {dut.u_meas_ring.push, dut.u_msg_ring.push};
+  assign ring_pop = {dut.u_meas_ring.pop, dut.u_msg_ring.pop};
+  assign ring_wr = {dut.u_meas_ring.u_fifo.wr_ptr, dut.u_msg_ring.u_fifo.wr_ptr};
+  assign ring_rd = {dut.u_meas_ring.u_fifo.rd_ptr, dut.u_msg_ring.u_fifo.rd_ptr};
+  assign ring_count = {dut.u_meas_ring.fifo_count, dut.u_msg_ring.fifo_count};
+
+  // an entry p places behind the head leaves within the head's wait plus a step for each
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      for (int unsigned k = 0; k < FIFO_SLOTS; k++) begin
+        waiting[r][k] = 3'(2'(k[1:0] - ring_rd[r])) < ring_count[r] && held[r][k];
+        budget[r][k] = 8'(FIFO_SLOTS - 1 - 32'(2'(k[1:0] - ring_rd[r]))) * 8'(ENTRY_STEP)
+            + head_wait[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age <= '0;
+      held <= '0;
+      head_wait <= '0;
+      took_q <= 1'b0;
+    end else begin
+      took_q <= dut.u_axi.take;
+      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+        head_wait[r] <= (ring_count[r] == '0 || ring_pop[r] || !ready) ? '0 :
+            (head_wait[r] == '1) ? head_wait[r] : head_wait[r] + 1'b1;
+        for (int unsigned k = 0; k < FIFO_SLOTS; k++) begin
+          if (ring_push[r] && ring_wr[r] == k[1:0]) begin
+            age[r][k]  <= '0;
+            held[r][k] <= ready;
+          end else begin
+            age[r][k]  <= (age[r][k] == '1) ? age[r][k] : age[r][k] + 1'b1;
+            held[r][k] <= held[r][k] && ready;
+          end
+        end
+      end
+    end
+  end
+
+`ifdef CHECK_PROGRESS
+  always_ff @(posedge clk) begin
+    if (rst_n && !init) begin
+      // every entry leaves its fifo within the bound, and its burst starts in the next cycle
+      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+        assert (ring_count[r] <= 3'(FIFO_SLOTS) && 2'(ring_wr[r] - ring_rd[r]) == ring_count[r][1:0]);
+        assert (ring_count[r] == '0 || head_wait[r] < ENTRY_STEP);
+        for (int unsigned k = 0; k < FIFO_SLOTS; k++) begin
+          assert (!waiting[r][k] || age[r][k] <= budget[r][k]);
+          assert (!waiting[r][k] || age[r][k] < ENTRY_BOUND);
+        end
+      end
+      assert (!took_q || (awvalid && wvalid));
     end
   end
 `endif

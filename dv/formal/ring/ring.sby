@@ -4,6 +4,7 @@ once
 overwrite
 count
 bus
+progress
 cover
 
 [options]
@@ -11,23 +12,32 @@ order: mode bmc
 once: mode bmc
 overwrite: mode bmc
 count: mode bmc
-bus: mode bmc
+bus: mode prove
+progress: mode prove
 cover: mode cover
 order: depth 16
 once: depth 16
 overwrite: depth 16
 count: depth 16
-bus: depth 16
+bus: depth 6
+progress: depth 10
 cover: depth 20
 
 [engines]
-smtbmc boolector
+order: smtbmc boolector
+once: smtbmc boolector
+overwrite: smtbmc boolector
+count: smtbmc boolector
+cover: smtbmc boolector
+bus: smtbmc yices
+progress: smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS -D FORMAL -D CHECK_ORDER --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
 once: read_slang -D SYNTHESIS -D FORMAL -D CHECK_ONCE --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
 overwrite: read_slang -D SYNTHESIS -D FORMAL -D CHECK_OVERWRITE --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
 count: read_slang -D SYNTHESIS -D FORMAL -D CHECK_COUNT --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
+progress: read_slang -D SYNTHESIS -D FORMAL -D CHECK_PROGRESS --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
 bus: read_slang -D SYNTHESIS -D FORMAL -D CHECK_BUS --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
 cover: read_slang -D SYNTHESIS -D FORMAL --top drn_host_ring_formal drn_pkg.sv drn_fifo.sv drn_rr_arb.sv drn_host_pkg.sv drn_host_ring.sv drn_host_axi.sv drn_host_ring_writer.sv drn_host_ring_formal.sv
 prep -top drn_host_ring_formal
