@@ -175,8 +175,11 @@ Checks not run or not complete
 * ``acq/doppler_m10000`` passes in the whole suite but fails when the suite
   runs with the argument ``doppler`` alone (no detection at -10 kHz on that
   noise), so its outcome depends on the tests that run before it.
-* ``make formal``: both proofs pass. The ring proof is bounded to depth 16
-  on rings of four entries, not unbounded.
+* ``make formal``: every task passes. The ring ordering tasks (``order``,
+  ``once``, ``overwrite``, ``count``) are bounded to depth 12 on rings of four
+  entries, not unbounded, and three ring covers lie beyond that depth. The
+  progress of the decoder's state machine has no concurrent assertion in
+  ``drn_ldpc``, only the proof.
 * ``top_queue`` runs DR-9 with 20 channels synced on a shortened scale: the
   decoder is disabled for 2.49 ms of samples and AXI is held for 0.8 ms,
   against a second and 50 ms, with frames preloaded through the frame sync

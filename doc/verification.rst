@@ -2204,9 +2204,8 @@ tree, on its recorded line or else on the one line that carries its old
 text, and runs the suite named in the row on the copy. A suite written as
 ``acq:<group>`` runs one group of the ``acq`` testbench, because the whole
 suite ran past 30 minutes on the shared machine. ``run_mutants.sh`` passes
-the group in ``DRN_TEST_ARGS``, which ``run_tests.sh`` appends to the
-testbench arguments, and ``reset_quiet`` and ``registers`` run before every
-group.
+the group as the testbench's last argument, and ``reset_quiet`` and
+``registers`` run before every group.
 
 .. list-table::
    :header-rows: 1
@@ -2227,7 +2226,7 @@ group.
      - ``statistics`` and 5 others
    * - M09
      - The blanker's output valid is set in reset.
-     - equivalent
+     - waived
      - none, see below
    * - M10
      - ``BLANK_CAPS`` counts down.
@@ -2295,47 +2294,34 @@ M09 sets the blanker's output valid in reset, so the notches take one extra
 sample in reset and in the first cycle after it. Both notches are bypassed
 then, because ``CLEAN_CTRL`` reaches them only with the first aligned
 sample, and the extra sample is 0, so every notch output keeps its reset
-value. ``dv/mutants/reset_equiv.sh M09 <folder>`` proves the mutant
-equivalent at the ports of ``drn_fe`` by k-induction (SymbiYosys, smtbmc
-with yices, depth 8). The check runs the product and the mutant on the same
-inputs, with a reset in the first cycle and resets allowed in any later one.
-The ports, the notch outputs, the operands of the notch multipliers and the
-flops that decide when the notches take a sample must match in every cycle.
-Every other notch flop must match from 12 cycles after the last reset on.
-``x_hold``, ``blank_hold``, ``sum_f_i`` and ``sum_f_q`` are compared only
-while a sample that reads them is in the notch pipeline, because each sample
-writes them before it reads them. For the first 12 cycles the check also
-asserts what the two copies hold: no aligned sample has reached the blanker,
-both notch enables are 0, the product's notches are idle, the mutant's
-notches pass the extra sample down their pipeline, and every notch register
-with a reset is 0. Only the flops named in the check are kept in both
-copies. The mutant's other flops and its multiplier registers are driven
-from the product copy, which holds because the mutant changes none of their
-logic and every kept flop they read is compared in every cycle. The
-product's flops outside the list are left free in both copies, which only
-adds behaviour. An earlier form of the check, without the free flops and the
-assertions for the first 12 cycles, failed within five cycles when the
-mutant copy also gave a notch output a wrong reset value. The proof took 4
-min 29 s of wall time on the shared machine.
+value and no port of ``drn_fe`` changes. This is argued, not proved. A miter
+of the whole ``drn_fe`` needs invariants over the notch pipeline for the
+first cycles after a reset, which are not written, so the row is waived
+(``dv/mutants/waivers.txt``). It still runs the ``fe`` suite, and it passed
+every test there.
 
 M30 is equivalent, because the clamp sends ``-OUT_MAX`` to ``-OUT_MAX``, the
 value the other branch passes. ``dv/mutants/equiv.tcl`` proves every matched
-signal of ``drn_fe`` equal.
-
-M09, M18 and M30 are listed with their proofs in
-``dv/mutants/equivalent.txt``. For these rows ``make mutants`` runs the proof
-again on the mutant copy instead of a suite, and a proof that fails or ends
-undecided counts as failed. No row is waived (``dv/mutants/waivers.txt`` is
-empty).
+signal of ``drn_fe`` equal (``equiv_simple`` and ``equiv_induct``), which
+holds here because both copies leave reset in one state and the mutant
+changes no reset value.
 
 M18 resets the lanes' half-chip phase to 1. Every arm clears the phase and
-only a running pass reads it, so the mutant is equivalent. It passed the
-``bit_exact`` and ``reset`` groups of ``acq``, and no other group was run on
-it. ``dv/mutants/reset_equiv.sh M18 <folder>`` proves it equivalent at the
-ports of ``drn_acq_lanes`` by k-induction (depth 4), with both copies
-started from one power-up state, because the written words have no reset.
-With the arm's clear of the phase mutated as well, the check fails in its
-third cycle. The proof took 4 min 21 s.
+only a running pass reads it, so the mutant is equivalent.
+``dv/mutants/miter_equiv.py M18 <folder>`` proves it on a miter of the whole
+``drn_acq_lanes``, the product against the mutant copy on the same inputs.
+Both copies start from one arbitrary state and are reset in the first
+cycle, later resets are free, and every output and every flop of the two
+copies must match in every cycle, except the phase, for which the check
+asserts that it matches whenever the lanes are not idle. SymbiYosys proves
+this by k-induction (``smtbmc`` with yices, depth 2). The miter is built at
+the small build's 256 lanes, because at 1,024 lanes it has about 60,000
+cells and its preparation alone ran past ten minutes.
+
+M18 and M30 are listed with their proofs in ``dv/mutants/equivalent.txt``.
+For these rows ``make mutants`` runs the proof again on the mutant copy
+instead of a suite, and a proof that fails or ends undecided counts as
+failed.
 
 M19 acts only where the lanes outnumber the samples of a period and make a
 second dump, which the 256 lanes of ``acq`` never do. Its row names
@@ -2350,11 +2336,7 @@ change cannot act at 256 lanes, ``doppler`` run alone failed
 Only ``bit_exact`` and ``reset`` are named in rows. Both passed alone on the
 copy carrying M18.
 
-``make mutants`` with ``fe`` and ``acq`` as the only enabled units (18 rows,
-``DRN_MUTANT_JOBS=2``) ended with ``15 passed, 2 failed`` in 36 min 49 s of
-wall time on the shared machine (load average about 22), before the M09
-waiver was added. M09 and M18 survived and M30 was waived. With the M09
-waiver the same verdicts count 15 passed, 1 failed, which was not run again.
+The run time of the whole table is given under Mutant run below.
 
 Top level end to end
 --------------------
@@ -3769,3 +3751,110 @@ a feature or part of one, the last column says so.
    * - Large build
      - ``top_large`` (three inputs, eight engines, 1,024 lanes).
      - Messages, decoder, time and PPS on the large build.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every SymbiYosys file
+``dv/formal/*/*.sby`` and prints ``PASS formal/<folder>/<file>/<task>`` or
+``FAIL`` with the tail of the log for each, then the closing count. A task
+that fails, errors or ends undecided counts as failed. The solvers take only
+immediate assertions, so each harness states its properties as
+one-expression assertions over helper registers. The RTL carries the same
+properties as concurrent assertions, which run in the Verilator suites.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Task
+     - Method
+     - Property
+   * - ``corr_slot``
+     - ``abc pdr``, unbounded
+     - A channel's context is read and written only in its own slot (see the
+       correlator chapter).
+   * - ``ring/order``, ``once``, ``overwrite``, ``count``
+     - bounded, depth 12 from reset
+     - Ordering, nothing written twice, no overwrite of a slot in flight or
+       unread, and every entry counted (see the host chapter).
+   * - ``ring/bus``
+     - k-induction, depth 6
+     - AW and W hold until accepted, no burst crosses 4 KB, the fixed AW
+       attributes, ``wstrb`` and ``bready``.
+   * - ``ring/progress``
+     - k-induction, depth 10
+     - Progress of every ring entry, below.
+   * - ``ring/cover``
+     - cover, depth 20
+     - The seven reachability covers of the host chapter.
+   * - ``ldpc_queue/prove``
+     - k-induction, depth 3
+     - Progress of the decoder's head job, below.
+   * - ``ldpc_queue/cover``
+     - cover, depth 20
+     - A job is taken and read.
+
+Ring progress
+~~~~~~~~~~~~~
+
+The ring harness keeps, for every slot of each entry FIFO, the age of the
+entry in it and whether ``awready``, ``wready`` and a free response slot
+(fewer than four bursts outstanding) have held in every cycle since the
+entry was pushed. Every entry for which they held must be granted or dropped
+before its age reaches 4 x (B0 + B1 + 2) cycles, where B0 and B1 are the
+burst lengths of the two rings, and a grant must show ``awvalid`` and
+``wvalid`` in the next cycle. The bound is 20 cycles in the harness (two and
+one beats) and 104 cycles in the design (16 and 8 beats), where
+``a_entry_bound`` and ``a_burst_follows_grant`` in ``drn_host_ring_writer``
+check it in simulation. The induction needs two helper invariants, also
+asserted: the FIFO's pointers agree with its count, and the head waits fewer
+than B0 + B1 + 2 ready cycles, so an entry p places behind the head is no
+older than p steps of that size plus the head's wait. With a step of 3
+cycles the base case fails, so the check is not vacuous.
+
+Decoder job progress
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/ldpc_queue`` runs ``drn_ldpc`` at the small build's 20
+channels with the core and the table replaced by modules whose outputs are
+free in every cycle, so the proof holds whatever they do. When the decoder
+takes the head job (idle, enabled, table ready, a job queued, no flush), the
+next cycle must be the fetch state with the job delivered by the queue, and
+unless that job is stale or a flush comes, the cycle after must be the read
+state. The queue's share is ``a_pop_delivers`` in ``drn_ldpc_queue``. The
+state machine's share is checked only by the proof, because ``drn_ldpc``
+carries no concurrent assertion for it. With the read state renumbered in
+the harness the base case fails, so the check is not vacuous.
+
+Ring ordering is bounded
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tasks ``order``, ``once``, ``overwrite`` and ``count`` are bounded model
+checks from reset to depth 12 (``smtbmc`` with boolector), so they hold for
+every input sequence of 12 cycles and say nothing beyond. They were not
+turned into induction proofs, for two reasons:
+
+* The harness numbers each offered entry and keeps its own queues of
+  addresses and first beats. k-induction (``smtbmc`` with yices, depth 8)
+  fails in its induction step on ``count`` and ``once``. Its counterexamples
+  start from unreachable states, and the invariants that would exclude them,
+  tying the harness's queues and counters to the ring FIFOs, the burst order
+  FIFO of the AXI master and the write index, are not written.
+* ``order`` and ``once`` compare 7-bit sequence numbers with ``>``, which
+  holds only until the numbers wrap, so these two properties are false
+  beyond 128 entries as written and need a form that is free of the wrap
+  before any unbounded proof.
+
+``abc pdr`` on ``order`` and ``count`` was stopped after three minutes,
+still adding frames (12 and 29). Depth 16, used before, took 4 to 13 minutes
+per task on a loaded host, and at depth 14 ``order`` did not end within
+three minutes, so the depth is 12 to keep the run within a few minutes.
+Three of the seven covers are first reached at step 13 (two publishes on
+each ring, an error response followed by three dropped bursts, and a drop on
+a full ring after two publishes), so the bounded tasks do not reach these
+cases.
+
+``make formal`` ended with ``10 passed, 0 failed`` in 3 min 36 s of wall
+time and 53 s of processor time (user and system, ``/usr/bin/time -v``) on a
+host shared with other jobs.

@@ -216,6 +216,10 @@ channel to be free (or its address accepted in this cycle), the data channel
 to be free (or its last beat accepted in this cycle) and fewer than four
 bursts outstanding over both rings. A granted entry leaves its FIFO and I
 increments.
+While ``awready`` and ``wready`` stay high and fewer than four bursts are
+outstanding, every entry is granted or dropped within 4 x (16 + 8 + 2) = 104
+cycles of entering its FIFO, and a granted entry's address and first data
+beat are valid in the next cycle.
 
 .. list-table::
    :header-rows: 1

@@ -79,6 +79,9 @@ with ``chan_gen`` of its channel in the cycle after it leaves the queue. A
 job whose generation differs, or whose channel is ``Cfg.num_channels`` or
 above, is dropped and counted in ``DROP_STALE``, and the next job can be taken
 in the following cycle.
+A job at the head of the queue is taken in the first cycle in which the
+decoder is idle and enabled with its table ready, and unless it is stale or
+flushed the decoder is reading its codeword two cycles after that cycle.
 
 For a current job the decoder issues 162 requests in 162 consecutive cycles,
 for symbols 0 to 161. Every request carries the job's channel, ``seq`` and

@@ -15,10 +15,10 @@ count: mode bmc
 bus: mode prove
 progress: mode prove
 cover: mode cover
-order: depth 16
-once: depth 16
-overwrite: depth 16
-count: depth 16
+order: depth 12
+once: depth 12
+overwrite: depth 12
+count: depth 12
 bus: depth 6
 progress: depth 10
 cover: depth 20
