@@ -108,12 +108,12 @@ Checks not run or not complete
 * ``backend`` runs two channels at a time, without resets or retasks, and
   its models decide each frame when its job is queued.
 * Mutants. Every unit with rows is in ``dv/mutants/enabled_units.txt``, so
-  CI runs all 30 rows. M09, M18 and M30 are proved equivalent, and ``make
-  mutants`` runs their proofs again (``dv/mutants/equivalent.txt``) instead
-  of a suite. The proofs of M09 and M18 hold at the ports of ``drn_fe`` and
-  ``drn_acq_lanes`` by k-induction over cut models whose kept and free flops
-  are listed by hand in ``dv/mutants/reset_equiv.sh``, so their soundness
-  rests on those lists. M19 is killed only by ``acq_cycles``, because the
+  CI runs all 30 rows. M30 is proved equivalent, and ``make mutants`` runs
+  its proof again (``dv/mutants/equivalent.txt``) instead of a suite. M09 and
+  M18 are waived, the two waivers allowed: their equivalence is argued, not
+  proved, because a miter of the whole ``drn_fe`` needs invariants over the
+  notch pipeline that are not written, and the miter of the whole
+  ``drn_acq_lanes`` did not close in minutes. M19 is killed only by ``acq_cycles``, because the
   extra dump it changes exists only on the large build, so its run takes the
   whole suite. The groups of ``acq`` do not all stand alone (``doppler`` run
   alone failed ``doppler_m10000`` on a copy whose mutant cannot act at 256

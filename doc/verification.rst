@@ -2267,7 +2267,7 @@ the group as the testbench's last argument, and ``reset_quiet`` and
      - none, see below
    * - M18
      - The lanes' half-chip phase resets to 1.
-     - equivalent
+     - waived
      - none, see below
    * - M19
      - The extra dump of lane L-1 writes to word group ``WORD_GROUPS + 1``.
@@ -2307,21 +2307,20 @@ holds here because both copies leave reset in one state and the mutant
 changes no reset value.
 
 M18 resets the lanes' half-chip phase to 1. Every arm clears the phase and
-only a running pass reads it, so the mutant is equivalent.
-``dv/mutants/miter_equiv.py M18 <folder>`` proves it on a miter of the whole
-``drn_acq_lanes``, the product against the mutant copy on the same inputs.
-Both copies start from one arbitrary state and are reset in the first
-cycle, later resets are free, and every output and every flop of the two
-copies must match in every cycle, except the phase, for which the check
-asserts that it matches whenever the lanes are not idle. SymbiYosys proves
-this by k-induction (``smtbmc`` with yices, depth 2). The miter is built at
-the small build's 256 lanes, because at 1,024 lanes it has about 60,000
-cells and its preparation alone ran past ten minutes.
+only a running pass reads it, so the mutant is equivalent, but this is
+argued, not proved. A miter of the whole ``drn_acq_lanes`` at the small
+build's 256 lanes was built (the product against the mutant copy on the same
+inputs, both from one arbitrary state with a reset in the first cycle, every
+output and every flop compared in every cycle except the phase, which must
+match whenever the lanes are not idle). k-induction (``smtbmc`` with yices,
+depth 2) was stopped after 5 minutes and ``abc pdr`` after 3 minutes without
+an answer, and at 1,024 lanes the miter has about 60,000 cells and its
+preparation alone ran past ten minutes. The row is therefore waived
+(``dv/mutants/waivers.txt``) and runs its ``acq:reset`` group.
 
-M18 and M30 are listed with their proofs in ``dv/mutants/equivalent.txt``.
-For these rows ``make mutants`` runs the proof again on the mutant copy
-instead of a suite, and a proof that fails or ends undecided counts as
-failed.
+M30 is listed with its proof in ``dv/mutants/equivalent.txt``, and ``make
+mutants`` runs the proof again on the mutant copy instead of a suite. A
+proof that fails or ends undecided counts as failed.
 
 M19 acts only where the lanes outnumber the samples of a period and make a
 second dump, which the 256 lanes of ``acq`` never do. Its row names
@@ -3858,3 +3857,46 @@ cases.
 ``make formal`` ended with ``10 passed, 0 failed`` in 3 min 36 s of wall
 time and 53 s of processor time (user and system, ``/usr/bin/time -v``) on a
 host shared with other jobs.
+
+Mutant run
+----------
+
+``make mutants`` runs ``dv/scripts/run_mutants.sh`` over every row of
+``dv/mutants/mutants.tsv`` whose unit is listed in
+``dv/mutants/enabled_units.txt``, three rows at a time unless
+``DRN_MUTANT_JOBS`` says otherwise. For each row it copies the tracked files
+of the tree, applies the row on its recorded line or else on the one line
+that carries its old text, builds the row's suite on the copy and runs the
+testbench. The testbench is stopped at its first failed test, because one
+failure kills the row, so a killed row costs the tests up to the one that
+kills it. The copies share one compiler cache, so only the code of the
+mutated module is compiled again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Verdict
+     - Condition
+     - Counted as
+   * - killed
+     - A test failed, the cycle watchdog fired or an assertion stopped the
+       run.
+     - passed
+   * - equivalent
+     - The row's proof in ``dv/mutants/equivalent.txt`` passed on the copy.
+     - passed
+   * - waived
+     - Every test passed and the row is in ``dv/mutants/waivers.txt`` with
+       its reason.
+     - neither
+   * - survived, unproved
+     - Every test passed, or the row's proof failed or ended undecided.
+     - failed
+   * - time-out
+     - The suite's wall-clock limit ended the run. This is never a kill.
+     - failed
+   * - no build, gone
+     - The copy does not build, or the old text is on no line or on more
+       than one.
+     - failed

@@ -52,14 +52,25 @@ PY
     fi
     return
   fi
-  (cd "$work" && DRN_TEST_ARGS="$group" make -s "test-$suite" BUILD=build >"$work.log" 2>&1)
-  # a wall-clock time-out is no kill, whatever the count line says
-  if grep -q "^FAIL $suite/build" "$work.log"; then
+  if ! (cd "$work" && make -s -f dv/scripts/suite.mk SUITE="$suite" OUT="$work/build/$suite") \
+    >"$work.log" 2>&1; then
     echo "NOBUILD $id"
-  elif grep -E "^FAIL $suite/" "$work.log" | grep -qvE "^FAIL $suite/(exit: status 124|no-result|incomplete)"; then
-    echo "KILLED $id"
-  elif grep -q "^FAIL $suite/exit: status 124" "$work.log"; then
+    return
+  fi
+  # The suite stops at its first failed test, because one failure kills the row.
+  local top args limit status
+  top=$(sed -n 's/^SUITE_TOP *:\?= *//p' "$work/dv/tests/$suite/suite.mk")
+  args=$(sed -n 's/^SUITE_ARGS *:\?= *//p' "$work/dv/tests/$suite/suite.mk")
+  limit=$(sed -n 's/^SUITE_TIMEOUT *:\?= *//p' "$work/dv/tests/$suite/suite.mk")
+  cd "$work" || return
+  timeout "${limit:-1800}" stdbuf -oL "$work/build/$suite/V$top" +verilator+rand+reset+2 \
+    +verilator+seed+1 $args $group 2>&1 | awk '{ print } /^FAIL / { exit }' >>"$work.log"
+  status=${PIPESTATUS[0]}
+  # a wall-clock time-out is no kill, the testbench's cycle watchdog or an assertion is one
+  if [ "$status" -eq 124 ]; then
     echo "TIMEOUT $id"
+  elif grep -q "^FAIL " "$work.log" || [ "$status" -ne 0 ]; then
+    echo "KILLED $id"
   else
     echo "SURVIVED $id"
   fi
@@ -70,7 +81,7 @@ results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file l
   if grep -qx "$unit" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$suite" "$old" "$new"
   fi
-done | xargs -0 -n 6 -P "${DRN_MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _)
+done | xargs -0 -n 6 -P "${DRN_MUTANT_JOBS:-3}" bash -c 'run_one "$@"' _)
 echo "$results" | sort
 while read -r verdict id; do
   case $verdict in
