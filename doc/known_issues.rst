@@ -114,8 +114,10 @@ Checks not run or not complete
   proved, because a miter of the whole ``drn_fe`` needs invariants over the
   notch pipeline that are not written, and the miter of the whole
   ``drn_acq_lanes`` did not close in minutes. M19 is killed only by ``acq_cycles``, because the
-  extra dump it changes exists only on the large build, so its run takes the
-  whole suite. The groups of ``acq`` do not all stand alone (``doppler`` run
+  extra dump it changes exists only on the large build, so its run lasts
+  until the first full search of that build ends. ``make mutants`` took
+  42 minutes of processor time, above the 40 minutes it is meant to stay
+  within. The groups of ``acq`` do not all stand alone (``doppler`` run
   alone failed ``doppler_m10000`` on a copy whose mutant cannot act at 256
   lanes). M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.

@@ -3900,3 +3900,14 @@ mutated module is compiled again.
      - The copy does not build, or the old text is on no line or on more
        than one.
      - failed
+
+``DRN_MUTANT_JOBS=3 /usr/bin/time -v make mutants`` ended with ``28 passed,
+0 failed`` (27 rows killed, M30 equivalent, M09 and M18 waived) in 51 min
+37 s of wall time and 42 min 23 s of processor time (2,432 s user, 111 s
+system) on a host shared with other jobs. The compiler cache held the
+objects of an earlier run, so a run with an empty cache costs more. The
+figure is above the 40 minutes of processor time that the mutant run is
+meant to stay within. The longest rows are M19, which must run a full search
+on the large build before ``acq_cycles`` reports its first failure, and the
+waived M09, which runs the whole ``fe`` suite.
+
