@@ -128,14 +128,16 @@ Checks not run or not complete
 * ``backend`` runs two channels at a time, without resets or retasks, and
   its models decide each frame when its job is queued.
 * Mutants. Every unit with rows is in ``dv/mutants/enabled_units.txt``, so
-  CI runs all 30 rows. M09, M18 and M30 are proved equivalent, and ``make
-  mutants`` runs their proofs again (``dv/mutants/equivalent.txt``) instead
-  of a suite. The proofs of M09 and M18 hold at the ports of ``drn_fe`` and
-  ``drn_acq_lanes`` by k-induction over cut models whose kept and free flops
-  are listed by hand in ``dv/mutants/reset_equiv.sh``, so their soundness
-  rests on those lists. M19 is killed only by ``acq_cycles``, because the
-  extra dump it changes exists only on the large build, so its run takes the
-  whole suite. The groups of ``acq`` do not all stand alone (``doppler`` run
+  CI runs all 30 rows. M30 is proved equivalent, and ``make mutants`` runs
+  its proof again (``dv/mutants/equivalent.txt``) instead of a suite. M09 and
+  M18 are waived, the two waivers allowed: their equivalence is argued, not
+  proved, because a miter of the whole ``drn_fe`` needs invariants over the
+  notch pipeline that are not written, and the miter of the whole
+  ``drn_acq_lanes`` did not close in minutes. M19 is killed only by ``acq_cycles``, because the
+  extra dump it changes exists only on the large build, so its run lasts
+  until the first full search of that build ends. ``make mutants`` took
+  42 minutes of processor time, above the 40 minutes it is meant to stay
+  within. The groups of ``acq`` do not all stand alone (``doppler`` run
   alone failed ``doppler_m10000`` on a copy whose mutant cannot act at 256
   lanes). M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
@@ -195,8 +197,11 @@ Checks not run or not complete
 * ``acq/doppler_m10000`` passes in the whole suite but fails when the suite
   runs with the argument ``doppler`` alone (no detection at -10 kHz on that
   noise), so its outcome depends on the tests that run before it.
-* ``make formal``: both proofs pass. The ring proof is bounded to depth 16
-  on rings of four entries, not unbounded.
+* ``make formal``: every task passes. The ring ordering tasks (``order``,
+  ``once``, ``overwrite``, ``count``) are bounded to depth 12 on rings of four
+  entries, not unbounded, and three ring covers lie beyond that depth. The
+  progress of the decoder's state machine has no concurrent assertion in
+  ``drn_ldpc``, only the proof.
 * ``top_queue`` runs DR-9 with 20 channels synced on a shortened scale: the
   decoder is disabled for 2.49 ms of samples and AXI is held for 0.8 ms,
   against a second and 50 ms, with frames preloaded through the frame sync
