@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through the plan and recomputed its budgets. Each
 row below is a case that broke the plan, with the change made and the test or
-run that covers it. A second reading of the plan produced rows R2-1 to R2-6.
+run that covers it. A second reading of the plan produced rows R2-1 to R2-6, and a review of the
+changed handover between acquisition and tracking produced rows R3-1 to R3-9.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -217,3 +218,132 @@ the last column come from the make target of the suite named.
        noncoherent count (default 5) and threshold, for 4,584,111 cycles in
        all.
      - ``acq_cycles/full_search_edge_cycles`` (4,581,702 cycles).
+   * - R3-1
+     - A re-search is dropped as a duplicate although its generation is newer
+       than the queued one. Channel 3 loses lock (generation 2) and its
+       re-search waits in the acquisition queue behind host searches (a full
+       search with verification takes about 27 ms with its two captures).
+       Software retasks the channel (stop and start, generation 4). It never
+       locks and is stopped after 2^(CN0_K + 1) + ``CL_LIMIT`` updates
+       (generation 5, attempt count 1), and drn_trk sends a re-search with
+       generation 5. The channel's pending flag in drn_acq is still set, so
+       the new request is accepted and dropped (``DROPS.DUPLICATE``). The old
+       entry reaches the head and is dropped for its generation
+       (``DROPS.STALE``). No record ever returns, and channel 3 stays
+       inactive, neither retried nor released, with no event. The same
+       happens when the old request sits in the re-search output of drn_trk
+       behind a full queue during the retask. Two requests of one generation
+       never meet, so the duplicate rule only ever drops a live request. The
+       order of an arrival and a leaving entry of the same channel in one
+       cycle is not stated either.
+     - high
+     - Keep the pending generation per channel instead of a flag. A re-search
+       with that generation is a duplicate, one with another generation is
+       queued and becomes the pending one, and an entry leaving the queue
+       clears the pending state only if its generation is the pending one.
+       State the outcome of an arrival in the cycle an entry of the same
+       channel leaves.
+     - not yet covered (``acq/research_duplicate`` sends one generation
+       twice)
+   * - R3-2
+     - ``CMD.FLUSH`` removes queued re-searches without a record. Channel 3
+       loses lock, its re-search is queued, and software flushes the queue to
+       drop its own searches. The re-search is gone, drn_trk never gets a
+       record, and the channel stays inactive with ``CHAN_STATUS`` showing
+       ATTEMPTS 1, RESEARCH 0 and RELEASED 0, indefinitely and without an
+       event. A re-search offered in the flush cycle for a channel with a
+       queued entry is accepted, dropped as a duplicate and lost the same
+       way.
+     - high
+     - Let ``CMD.FLUSH`` remove host requests only and keep queued
+       re-searches and their pending state, so every re-search still ends in
+       a record.
+     - not yet covered
+   * - R3-3
+     - A re-search that ends without a record strands its channel. An
+       ``CMD.ABORT`` meant for a host search ends a re-search that happens to
+       be running (the queue is shared), or ``MAX_AGE`` is set below the
+       age of a re-search capture (4 ms of samples, 245,520, at the reset
+       value of ``RESEARCH``), so the re-search ends STALE. No record is
+       offered, and the channel stays inactive with the attempt spent until
+       software acts, while nothing in drn_trk shows that a re-search is
+       outstanding. The acquisition chapter also contradicts itself: a
+       re-search "always offers a record, whether its candidate passes or
+       not", but the record rules give none for STALE.
+     - medium
+     - Offer a failed record for an aborted re-search, with the free status
+       code 3 treated by drn_trk like ``HO_NOT_FOUND``. Exempt re-searches
+       from ``MAX_AGE``, because their capture is always fresh and drn_trk
+       checks the age itself. Add a ``CHAN_STATUS`` bit for a re-search sent
+       and not yet answered.
+     - not yet covered
+   * - R3-4
+     - The Handover section of drn_trk applies its age checks to "a
+       handover" without limiting them to ``HO_FOUND``. A failed record has
+       ``capture_count`` 0, so once the latched sample count reaches 2^25
+       (0.55 s after reset) every ``HO_NOT_FOUND`` or ``HO_REJECTED`` record
+       would be discarded as ``HO_TOO_OLD`` and its channel stranded. The
+       section Re-search outcomes lists other discard rules (including an
+       active channel), and ``HO_DISCARDED`` is described as counting only an
+       old generation or a bad channel, so a testbench cannot tell which
+       rules hold.
+     - medium
+     - State that the age and future-count checks apply only to records with
+       status ``HO_FOUND``, and name the active-channel discard in the
+       description of ``HO_DISCARDED``.
+     - not yet covered
+   * - R3-5
+     - ``RESEARCH`` and ``EDGE`` are 4-bit fields documented as 1 to 10 with
+       no outcome for 0 or 11 to 15. With 11 windows and a power shift of 3 a
+       cell reaches 11 x 1,638,400 = 18,022,400, above 16,777,215, so the
+       no-saturation claim fails. drn_snap captures at most 10 ms, so the
+       replay of 11 x 20,460 + L - 1 samples reads samples never captured,
+       and from 13 windows on (267,003 samples on the large build) the
+       length does not fit the 18-bit replay length. A count of 0 gives a
+       pass without a window.
+     - medium
+     - Clamp both fields on write (0 to 1, above 10 to 10) and state it in
+       the register page, or refuse the write with an error.
+     - not yet covered
+   * - R3-6
+     - A re-search rejected for its code length leaves the queue in cycle t,
+       its record is offered and accepted in t + 1 and its result is written
+       in t + 2. By the stated rule (waiting for ``handover_ready``
+       excluded) ``CYCLES`` is 2, but the chapter gives 1, which holds only
+       if every cycle with ``handover_valid`` high is excluded, also the
+       cycle of acceptance.
+     - low
+     - Define the excluded cycles as every cycle in which a record is
+       offered.
+     - ``acq``: ``research_length_2046`` and ``research_length_10231``
+       expect 1 (read, not run)
+   * - R3-7
+     - The chapter says a rejected re-search is retried once at a cost of
+       one cycle and the channel is then released. With ``MAX_ATTEMPTS`` 3
+       and an attempt count of 0 at the loss, a code-length rejection is
+       retried twice before the release. A rejection for a propagation of
+       2^32 counts or more is found only after the code fill and the capture
+       (about 2.5 million cycles at the reset value of ``RESEARCH``), and
+       every retry repeats it with the same ``phase_count``.
+     - low
+     - Release the channel at once on ``HO_REJECTED``, because a retry with
+       the same request cannot succeed, or correct the count and the cost.
+     - not yet covered
+   * - R3-8
+     - Every handover start check "expects 0" with no tolerance. The record
+       names chip 0 to within one sample and the conversion adds up to half a
+       sample, so one start can be off by up to 1/4 chip, plus the code drift
+       of the frequency error over ``r`` (a 1/8 bin error is 0.66 chip/s, so
+       0.033 chip over 50 ms). The outcome of a single check is undefined.
+     - low
+     - State the bound for one start (1/4 chip plus the drift term) and, if
+       a mean is checked, the number of starts and its bound.
+     - not yet covered
+   * - R3-9
+     - ``RESULT_PEAK``, ``RESULT_SECOND`` and ``RESULT_FLOOR`` widen from 16 to
+       24 bits and ``CHAN_STATUS`` gains bits 28:26, while ``VERSION`` stays
+       0x0001_0000 in both regions, so software cannot tell the maps apart.
+     - low
+     - Raise the register map version of regions 6 and 8 and state the new
+       value where the versions are listed.
+     - not yet covered
