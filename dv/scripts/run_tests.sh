@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # builds and runs test suites, six at a time, then prints the closing count
 set -u
+export TIMEFORMAT="%R %U %S"
 out_root=$(realpath -m "$1")
 shift
 known=dv/tests/known_failures.txt
@@ -12,16 +13,23 @@ run_suite() {
   local out="$out_root/$suite" log="$out_root/$suite.log" verdicts="$out_root/$suite.verdicts"
   mkdir -p "$out"
   : >"$verdicts"
-  if ! make -s -f dv/scripts/suite.mk SUITE="$suite" OUT="$out" >"$out_root/$suite.build.log" 2>&1; then
+  rm -f "$out_root/$suite.run.time"
+  # wall, user and system seconds of the build and of the run, each in its own file
+  { time make -s -f dv/scripts/suite.mk SUITE="$suite" OUT="$out" >"$out_root/$suite.build.log" 2>&1; } \
+    2>"$out_root/$suite.build.time"
+  if [ $? -ne 0 ]; then
     echo "FAIL $suite/build (see $out_root/$suite.build.log)" >>"$verdicts"
+    echo "END" >>"$verdicts"
     return
   fi
   local top args limit status
   top=$(sed -n 's/^SUITE_TOP *:\?= *//p' "dv/tests/$suite/suite.mk")
   args=$(sed -n 's/^SUITE_ARGS *:\?= *//p' "dv/tests/$suite/suite.mk")
   limit=$(sed -n 's/^SUITE_TIMEOUT *:\?= *//p' "dv/tests/$suite/suite.mk")
-  DRN_COVERAGE_FILE="$out_root/$suite.dat" timeout "${limit:-1800}" "$out/V$top" \
-    +verilator+rand+reset+2 +verilator+seed+1 $args ${DRN_TEST_ARGS:-} >"$log" 2>&1
+  limit=$((${limit:-1800} * ${DRN_TIMEOUT_SCALE:-1}))
+  { time DRN_COVERAGE_FILE="$out_root/$suite.dat" timeout "$limit" "$out/V$top" \
+    +verilator+rand+reset+2 +verilator+seed+1 $args ${DRN_TEST_ARGS:-} >"$log" 2>&1; } \
+    2>"$out_root/$suite.run.time"
   status=$?
   grep -E "^(PASS|FAIL) " "$log" | sed -E "s#^(PASS|FAIL) #\1 $suite/#" >>"$verdicts"
   if [ "$status" -ne 0 ]; then
@@ -61,6 +69,17 @@ for suite in "$@"; do
       esac
     fi
   done <"$out_root/$suite.verdicts"
+done
+
+# build and run times of each suite, model builds counted in the suite that made them
+for suite in "$@"; do
+  read -r build_wall build_user build_system 2>/dev/null <"$out_root/$suite.build.time"
+  read -r run_wall run_user run_system 2>/dev/null <"$out_root/$suite.run.time"
+  awk -v suite="$suite" -v bw="${build_wall:-0}" -v bu="${build_user:-0}" -v bs="${build_system:-0}" \
+    -v rw="${run_wall:-0}" -v ru="${run_user:-0}" -v rs="${run_system:-0}" 'BEGIN {
+    printf "suite %s: wall %.0f s, cpu %.0f s (build %.0f s, cpu %.0f s; run %.0f s, cpu %.0f s)\n",
+      suite, bw + rw, bu + bs + ru + rs, bw, bu + bs, rw, ru + rs }'
+  unset build_wall build_user build_system run_wall run_user run_system
 done
 if [ "$known_failed" -gt 0 ]; then
   echo "known failures (listed in doc/known_issues.rst): $known_failed"
