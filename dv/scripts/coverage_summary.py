@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Totals line and branch points of rtl/ from a Verilator coverage file."""
+"""Totals line and branch points of rtl/ and reports the cover points from a Verilator coverage file."""
 import argparse
 import re
 import sys
@@ -27,6 +27,19 @@ def read_exclusions(name):
     return patterns, problems
 
 
+def read_cover_points(name):
+    names = []
+    module = ""
+    for line in open(name):
+        match = re.match(r"\s*module\s+(\w+)", line)
+        if match:
+            module = match.group(1)
+        match = re.match(r"\s*(\w+)\s*:\s*cover\s+property\b", line)
+        if match:
+            names.append((module, match.group(1)))
+    return names
+
+
 def percent(covered, count):
     return 100.0 * covered / count if count else 0.0
 
@@ -35,6 +48,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
     parser.add_argument("exclusions")
+    parser.add_argument("cover_points", help="file of the test plan's cover properties")
     parser.add_argument("--uncovered", action="store_true", help="list every point never hit")
     args = parser.parse_args()
 
@@ -42,6 +56,7 @@ def main():
 
     # instances of one module share a point, which counts as hit when any instance hit it
     points = defaultdict(int)
+    covers = {}
     for number, line in enumerate(open(args.data, errors="replace"), 1):
         if not line.startswith("C '"):
             continue
@@ -51,7 +66,13 @@ def main():
             continue
         fields = dict(re.findall(r"\x01(\w+)\x02([^\x01]*)", match.group(1)))
         path = fields.get("f", "")
-        kind = fields.get("page", "").split("/")[0].removeprefix("v_")
+        page = fields.get("page", "")
+        kind = page.split("/")[0].removeprefix("v_")
+        # a cover property counts as hit when any instance of its module hit it
+        if kind == "user":
+            key = (page.partition("/")[2], fields.get("o", ""))
+            covers[key] = max(covers.get(key, 0), int(match.group(2)))
+            continue
         if not path.startswith("rtl/") or kind not in KINDS:
             continue
         where = f"{path}:{fields.get('l', '')}"
@@ -79,15 +100,24 @@ def main():
         for path, kind, line, kind_detail, _ in sorted(key for key, count in points.items() if count == 0):
             print(f"uncovered {path}:{line} {kind} {kind_detail}")
 
-    for problem in problems:
-        print(f"error: {problem}")
-    met = not problems
+    # verdicts, counted by the caller against the list of known failures
+    for module, label in read_cover_points(args.cover_points):
+        if (module, label) not in covers:
+            print(f"FAIL cover/{label}: not in the coverage data ({module} not built)")
+        elif covers[(module, label)] == 0:
+            print(f"FAIL cover/{label}: missed")
+        else:
+            print(f"PASS cover/{label}: hit {covers[(module, label)]} times")
+    if problems:
+        for problem in problems:
+            print(f"error: {problem}")
+        print("FAIL coverage/exclusions: see the errors above")
     for kind in KINDS:
         count, covered = totals[kind]
-        met = met and count > 0 and percent(covered, count) >= TARGET
-        print(f"{kind} points of rtl/: {covered}/{count} ({percent(covered, count):.1f} %, target {TARGET:.0f} %)")
-    print("coverage met" if met else "coverage below target")
-    return 0 if met else 1
+        figure = f"{covered}/{count} {kind} points of rtl/ ({percent(covered, count):.1f} %, target {TARGET:.0f} %)"
+        verdict = "PASS" if count > 0 and percent(covered, count) >= TARGET else "FAIL"
+        print(f"{verdict} coverage/{kind}: {figure}")
+    return 0
 
 
 if __name__ == "__main__":

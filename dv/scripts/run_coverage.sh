@@ -1,36 +1,76 @@
 #!/usr/bin/env bash
-# runs every suite with coverage, merges the counts and checks the rtl/ lines and branches against 90 %
+# runs every suite with coverage, merges the counts and checks lines, branches and cover points of rtl/
 set -u
 out_root=$(realpath -m "$1")
 shift
+known=dv/tests/known_failures.txt
 rm -rf "$out_root"
-COVERAGE=1 dv/scripts/run_tests.sh "$out_root" "$@"
-tests_ok=$?
+mkdir -p "$out_root"
 
-# a suite that wrote no counts leaves its lines unmeasured, so the run fails
+# the suites' own verdicts are the test verdicts of this run
+COVERAGE=1 dv/scripts/run_tests.sh "$out_root" "$@" | tee "$out_root/tests.log" |
+  sed -E 's/^([0-9]+ passed, [0-9]+ failed)$/tests: \1/'
+closing=$(tail -1 "$out_root/tests.log")
+if [[ $closing =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+  passed=${BASH_REMATCH[1]}
+  failed=${BASH_REMATCH[2]}
+else
+  echo "FAIL coverage/tests: no closing count from the test run"
+  passed=0
+  failed=1
+fi
+
+# a suite that wrote no counts leaves its lines unmeasured
 shopt -s nullglob
 dats=()
-missing=0
+checks=()
 for suite in "$@"; do
   if [ -s "$out_root/$suite.dat" ]; then
     dats+=("$out_root/$suite.dat")
   else
-    echo "FAIL coverage/$suite: no coverage data written"
-    missing=1
+    checks+=("FAIL coverage/$suite: no coverage data written")
   fi
   # forked branches of a suite write their own files
   dats+=("$out_root/$suite".*.dat)
 done
-if [ ${#dats[@]} -eq 0 ]; then
-  exit 1
-fi
 
-if ! verilator_coverage --write "$out_root/merged.dat" "${dats[@]}" >"$out_root/merge.log" 2>&1; then
-  echo "FAIL coverage: merge failed (see $out_root/merge.log)"
-  exit 1
+summary_ok=0
+if [ ${#dats[@]} -eq 0 ]; then
+  checks+=("FAIL coverage/merge: no coverage data")
+elif ! verilator_coverage --write "$out_root/merged.dat" "${dats[@]}" >"$out_root/merge.log" 2>&1; then
+  checks+=("FAIL coverage/merge: see $out_root/merge.log")
+else
+  verilator_coverage --annotate "$out_root/annotate" --annotate-min 1 "$out_root/merged.dat" \
+    >"$out_root/annotate.log" 2>&1
+  python3 dv/scripts/coverage_summary.py "$out_root/merged.dat" dv/coverage_exclusions.txt \
+    dv/coverage/drn_cover_points.sv >"$out_root/summary.log" 2>&1 || summary_ok=$?
+  grep -vE "^(PASS|FAIL) " "$out_root/summary.log"
+  while read -r line; do
+    checks+=("$line")
+  done < <(grep -E "^(PASS|FAIL) " "$out_root/summary.log")
+  for kind in line branch; do
+    grep -q "^[A-Z]* coverage/$kind:" "$out_root/summary.log" ||
+      checks+=("FAIL coverage/$kind: no total from the summary")
+  done
 fi
-verilator_coverage --annotate "$out_root/annotate" --annotate-min 1 "$out_root/merged.dat" \
-  >"$out_root/annotate.log" 2>&1
-python3 dv/scripts/coverage_summary.py "$out_root/merged.dat" dv/coverage_exclusions.txt
-summary_ok=$?
-[ "$tests_ok" -eq 0 ] && [ "$summary_ok" -eq 0 ] && [ "$missing" -eq 0 ]
+[ "$summary_ok" -eq 0 ] || checks+=("FAIL coverage/summary: exit status $summary_ok")
+
+# coverage checks count like tests, a listed shortfall as a known failure
+known_failed=0
+for line in "${checks[@]}"; do
+  echo "$line"
+  name=${line#* }
+  name=${name%%:*}
+  if [[ $line == PASS* ]]; then
+    passed=$((passed + 1))
+  elif grep -qx "$name" "$known" 2>/dev/null; then
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+if [ "$known_failed" -gt 0 ]; then
+  echo "known coverage shortfalls (listed in doc/known_issues.rst): $known_failed"
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -7,6 +7,7 @@ RTL_FILES := $(shell grep -v '^\s*$$' rtl/drn.f | grep -v 'rtl/top/drn_top_')
 MODEL_CPP := $(wildcard dv/model/*.cpp)
 COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user,)
 COVERAGE_CPP := $(if $(COVERAGE),dv/tb/drn_coverage_main.cpp,)
+COVERAGE_SV := $(if $(COVERAGE),dv/coverage/drn_cover_points.sv,)
 CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
   $(if $(COVERAGE),-Dmain=drn_test_main,)
 
@@ -22,12 +23,12 @@ HEADERS := $(wildcard dv/tb/*.h dv/model/*.h include/*.h)
 
 ifeq ($(STEP),model)
 
-$(MODEL)/flags.mk: $(RTL_FILES) $(SUITE_SV)
+$(MODEL)/flags.mk: $(RTL_FILES) $(SUITE_SV) $(COVERAGE_SV)
 	$(VERILATOR) --cc --build -j 4 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module $(SUITE_TOP) --Mdir $(MODEL) \
 	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)",) \
-	  $(RTL_FILES) $(SUITE_SV)
+	  $(RTL_FILES) $(SUITE_SV) $(COVERAGE_SV)
 	$(MAKE) -s -C $(MODEL) -f V$(SUITE_TOP).mk \
 	  --eval 'drn-flags: ; @echo "MODEL_CXXFLAGS := $$(CXXFLAGS) $$(CPPFLAGS) $$(OPT_FAST)"; echo "MODEL_LDLIBS := $$(LDFLAGS) $$(LDLIBS)"' \
 	  drn-flags >$@.tmp
