@@ -7,8 +7,9 @@ known=dv/tests/known_failures.txt
 rm -rf "$out_root"
 mkdir -p "$out_root"
 
-# the suites' own verdicts are the test verdicts of this run
-COVERAGE=1 dv/scripts/run_tests.sh "$out_root" "$@" | tee "$out_root/tests.log" |
+# the suites' own verdicts are the test verdicts of this run, whose counters slow every suite,
+# so each suite's wall-clock limit is doubled
+COVERAGE=1 DRN_TIMEOUT_SCALE=${DRN_TIMEOUT_SCALE:-2} dv/scripts/run_tests.sh "$out_root" "$@" | tee "$out_root/tests.log" |
   sed -E 's/^([0-9]+ passed, [0-9]+ failed)$/tests: \1/'
 closing=$(tail -1 "$out_root/tests.log")
 if [[ $closing =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
