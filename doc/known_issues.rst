@@ -67,16 +67,22 @@ Missed targets
 Checks not run or not complete
 ------------------------------
 
-* CI misses its ten-minute aim. The last run of ``.ci/run`` on this 8-core
-  machine took 62 minutes 10 seconds, with a synthesis and a layout running
-  beside it for its first part, and the one before it 41 minutes 18 seconds
-  without the front-end and acquisition mutants. The 50 ms run of
-  ``top_e2e`` took 2,603 s of that last run after its model build. That run is one simulation of
-  30.7 million cycles. Its independent tail runs in a forked copy, suites
-  that share a top share one verilated model, and lint and elaboration run
-  beside the tests, but ``-O2`` and Verilator threads did not shorten the
-  simulation on the shared host (trial builds run to the handover, not a
-  make target).
+* CI has not been shown to meet its limits of 30 minutes of wall time on
+  8 cores and 3 hours of CPU time. No run of ``.ci/run`` with its six
+  targets has reached its closing line. The one run measured, on a clean
+  clone with three jobs on a host shared with other jobs (load average 19
+  to 51), was stopped after about 105 minutes, with ``make lint`` and
+  ``make elab`` passed, ``make formal`` at 6 passed, 1 failed, 9 of the 30
+  mutant rows run and the coverage run still in ``top_e2e`` and ``acq``.
+  The README gives its figures. The CPU cost is led by the coverage build
+  of ``drn_top_small`` (678 s), the coverage run of ``top_e2e`` (the 50 ms
+  run took 2,603 s of wall time in an earlier CI run, and the
+  counters slow a top-level run by about 60 %), one suite per mutant row,
+  and the ring proof.
+* ``make formal`` failed in that run: the ``order`` task of the ring proof
+  (``dv/formal/ring``, depth 16) was stopped at the script's limit of
+  1,800 s of wall time on the loaded host, with its solver still at step 15.
+  The other six tasks passed.
 * Synthesis and timing (``make synth``). A synthesis of the whole large
   build does not finish on this machine (one run was stopped after 2 h
   50 min with 26 of its modules mapped by ABC), so ``make synth`` has not
@@ -132,27 +138,38 @@ Checks not run or not complete
   copies in which ``drn_time`` resumed from the placement of a run without
   the hold margin of ``syn/config.mk``, which changes only the stages from
   clock tree synthesis on.
-* Coverage (``make coverage``) has not been run over every suite, so the
-  design-wide line and branch totals are not known. On ``fe``, ``snap``,
-  ``cgen`` and ``top_fe`` every front-end, snapshot and code generator file
-  is at 100 % of its lines and branches after the exclusions in
-  ``dv/coverage_exclusions.txt``, and at 63.6 % to 100 % before them
-  (``drn_fe_snap.sv`` 14 of 22 lines, ``drn_fe_notch.sv`` 22 of 26). The
-  acquisition files were measured by one test group per process on a copy,
-  not by a make target, at 85.7 % to 100 % of lines and 88.2 % to 100 % of
-  branches. The long top-level suites have not been run with coverage, and
-  a complete run cannot fit the half hour that CI aims at (the coverage
-  build of ``top_fe`` alone took 1,221 s).
+* Coverage (``make coverage``) has not run to its end over every suite, so
+  the design-wide line and branch totals and the hit or miss of each cover
+  point of ``dv/coverage/drn_cover_points.sv`` are not known. The counts of
+  ``fe`` and ``trk`` (the coverage chapter gives them per file) are at
+  92.3 % of lines and 95.7 % of branches over the modules that these two
+  suites build. The tests still to write there are, in ``drn_trk_regs``,
+  writes of ``DLL0``, ``DLL1``, ``PL_CONFIRM``, ``CL_THRESH``,
+  ``CL_LIMIT``, ``MAX_ATTEMPTS``, ``HO_MARGIN`` and ``HO_SPACING`` and a
+  clear of the loop counters, in ``drn_trk_lock``, a ``PL_CONFIRM``
+  lowered below a running count and the frequency and code lock counters
+  at their limit, in ``drn_trk_seq``, a ``CMD_NONE`` command, in
+  ``drn_trk_ops``, the angle clamp of the discriminator, and in
+  ``drn_trk_loop``, C/N0 saturating at 255. The function branches that
+  Verilator does not count are listed in the entry on them below.
 * Until this release the coverage counts were written after each test had
   destroyed its verilated model, so they were read from freed memory, and
   the earlier figures of ``common`` and ``msg`` are not reliable. Each
   testbench now writes its counts before its model goes.
 * Verilator 5.052 never counts a branch of a function whose body is a
-  ``return`` statement. The clamps of the front-end requantizer and notches,
-  of the acquisition partial scaling, noncoherent rounding and frequency
-  clamp, and the snapshot NCO quadrant table show as not hit and are
-  excluded with that reason, so whether the tests reach them is not
-  measured.
+  ``return`` statement, and these points are no longer excluded, so they
+  count as missed in ``make coverage`` until each function assigns its
+  result in every branch and returns it once. In the counts of ``fe`` and
+  ``trk`` this holds for ``requantize`` (``drn_fe.sv``), ``clamp_y``,
+  ``clamp_f``, ``clamp_z`` and ``clamp_d`` (``drn_fe_notch.sv``),
+  ``cosine`` and ``sine`` (``drn_fe_snap.sv``), ``saturate_doppler``
+  (``drn_trk_handover.sv``), ``saturate`` and ``mantissa``
+  (``drn_trk_loop.sv``) and ``get_gain`` (``drn_trk_regs.sv``). The same
+  form is found in ``larger`` (``drn_acq_detect.sv``), ``scale``
+  (``drn_acq_lanes.sv``), ``clamp_shift`` (``drn_acq_ncoh.sv``),
+  ``clamp24`` (``drn_acq_prop.sv``), ``tap_value`` and ``saturate``
+  (``drn_corr_accum.sv``), ``lo_cos`` (``drn_corr_pkg.sv``) and
+  ``is_stale`` (``drn_ldpc.sv``), whose counts have not been read.
 * The ``acq`` suite does not reach these features of the acquisition
   chapter: ``CMD.ABORT`` while a capture request waits, in the cycle of
   ``cap_done``, during propagation or dwell setup and while a pass is armed;

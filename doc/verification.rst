@@ -202,34 +202,155 @@ polynomials give the full period of 8,191.
 Coverage
 --------
 
-``make coverage`` builds every suite with Verilator's line coverage, which
-counts statement blocks and both sides of every branch, runs it and merges
-the counts of all suites with ``verilator_coverage``.
-``dv/scripts/coverage_summary.py`` then totals the points in ``rtl/``, line
-points and branch points apart, per file and over the design. A point of a
-module counts as hit when any instance of the module hit it. The target is
-90 % of the line points and 90 % of the branch points. The run fails when
-either total is below it, when a suite fails or writes no counts, or when an
-exclusion has no reason. Annotated sources with the count of every point are
-written to ``<build>/coverage/annotate``, and ``coverage_summary.py
---uncovered`` lists every point that was never hit.
+``make coverage`` builds every suite with Verilator's line and user coverage
+(``--coverage-line --coverage-user``), runs it and merges the counts of all
+suites with ``verilator_coverage``. Line coverage counts statement blocks and
+both sides of every branch. The coverage build also binds the cover
+properties of ``dv/coverage/drn_cover_points.sv`` into the units, so the test
+builds of ``make test`` are left as they are. The suites keep their
+assertions, seeds and verdicts in this run, and its verdicts are the test
+verdicts of CI (see Coverage run time below).
 
-``make coverage SUITES="fe snap"`` measures a subset. Its totals hold only
+``dv/scripts/coverage_summary.py`` totals the points in ``rtl/``, line
+points and branch points apart, per file and over the design. A point of a
+module counts as hit when any instance of the module hit it. The summary
+gives one verdict per check, and the checks count in the closing line with
+the tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Passes when
+   * - ``coverage/line``
+     - At least 90 % of the line points of ``rtl/`` are hit.
+   * - ``coverage/branch``
+     - At least 90 % of the branch points of ``rtl/`` are hit.
+   * - ``cover/<name>``
+     - The cover property was hit at least once. A property whose unit was
+       not built fails as not measured.
+   * - ``coverage/<suite>``
+     - Fails when the suite wrote no counts.
+   * - ``coverage/exclusions``
+     - Fails when an exclusion has no reason.
+
+A shortfall that is listed in ``dv/tests/known_failures.txt`` counts as a
+known failure, as a failing test does. Annotated sources with the count of
+every point are written to ``<build>/coverage/annotate``, and
+``coverage_summary.py --uncovered`` lists every point that was never hit.
+``make coverage SUITES="fe snap"`` measures a subset, whose totals hold only
 the modules that the subset builds.
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one to a line: a
 regular expression matched against ``path:line``, a tab and the reason.
 
-The counts are held in the verilated model and are written after the test's
-``main`` returns, so every test must keep its model alive until then. A model
-destroyed earlier leaves counts read from freed memory, which can show
-points as hit that never ran.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Points
+     - Reason
+   * - ``drn_mult``, the length table of ``drn_snap``
+     - Constant functions, evaluated only at elaboration.
+   * - The ``default`` item of the ``drn_snap`` state case
+     - No legal state reaches it.
+
+Verilator 5.052 never counts a branch or case item of a function whose
+body is a ``return`` statement, even when it is taken. Such points are not
+excluded. They count as missed until the function assigns its result in
+each branch and returns it once, which Verilator counts.
+
+The counts are held in the verilated model, so each testbench writes them
+before its model is destroyed, one file per model beside
+``DRN_COVERAGE_FILE``, and a forked copy writes its own file.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties name the conditions of the test plan below and of the
+corner cases of the specification. Each holds one expression, sampled on the
+unit's clock outside reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Property
+     - Unit
+     - Condition
+   * - ``msg_released``, ``msg_crc_fail``, ``msg_masked_type``,
+       ``msg_sow_out_of_range``, ``msg_sow_jump``, ``msg_stale``,
+       ``msg_not_converged``
+     - ``drn_msg``
+     - A frame decided with each outcome of the decision order.
+   * - ``msg_week_end``
+     - ``drn_msg``
+     - A released frame with SOW 0 that follows a checked frame of its
+       channel, without a discontinuity.
+   * - ``msg_start_at_decision``
+     - ``drn_msg``
+     - A start of the frame's channel in its decision cycle.
+   * - ``msg_entry_waiting``
+     - ``drn_msg``
+     - An entry held by ``entry_ready`` low.
+   * - ``ldpc_converged``, ``ldpc_not_converged``
+     - ``drn_ldpc``
+     - A frame leaves the decoder converged, or at the iteration limit.
+   * - ``ldpc_queue_full``, ``ldpc_stale_at_start``,
+       ``ldpc_stale_at_output``, ``ldpc_invalid_codeword``
+     - ``drn_ldpc``
+     - A job dropped as full, stale when fetched, stale in the output
+       register, or with a codeword read not intact.
+   * - ``ldpc_flush_busy``
+     - ``drn_ldpc``
+     - A flush with a job decoding and jobs queued.
+   * - ``ldpc_frame_waiting``
+     - ``drn_ldpc``
+     - A frame held by ``frame_ready`` low.
+   * - ``fsync_sync``, ``fsync_slip``, ``fsync_miss_loss``,
+       ``fsync_fail_loss``, ``fsync_invalid_read``, ``fsync_job_drop``,
+       ``fsync_stale_symbol``
+     - ``drn_fsync``
+     - Each counter event of the unit.
+   * - ``fsync_back_to_back_reads``
+     - ``drn_fsync``
+     - Codeword reads in two consecutive cycles.
+   * - ``ring_full_under_traffic``, ``ring_fifo_full``, ``ring_overrun``,
+       ``ring_bus_error``
+     - ``drn_host_ring``
+     - An entry dropped as full, by the entry FIFO, as overrun, or by a bus
+       error.
+   * - ``ring_two_outstanding``, ``ring_all_outstanding``
+     - ``drn_host_ring``
+     - Two, and four, bursts outstanding.
+   * - ``ring_reset_pending``, ``ring_disable_pending``
+     - ``drn_host_ring``
+     - A ring reset, or a disable, waiting for outstanding bursts.
+   * - ``ring_halted``
+     - ``drn_host_ring``
+     - A ring halted after an error response.
+   * - ``host_bus_timeout``
+     - ``drn_host_apb``
+     - A unit register access ended by the bus time-out.
+   * - ``top_handover``, ``top_frame_sync``, ``top_lock_lost``,
+       ``top_message_entry``, ``top_pps``
+     - ``drn_top``
+     - A handover, a frame sync, a loss of lock, a message entry accepted by
+       the host and a PPS pulse in a top-level run.
+   * - ``top_saturated_in_lock``
+     - ``drn_top``
+     - A saturated input sample while a channel holds phase lock.
 
 Results
 ~~~~~~~
 
-Per file, from ``make coverage SUITES="fe snap cgen top_fe"``, without
-exclusions. Points are line and branch points as Verilator counts them.
+A complete ``make coverage`` over every suite has not run to its end, so
+the design-wide totals and the cover points are not known (see the known
+issues chapter). The counts of ``fe`` and ``trk`` from ``make coverage
+SUITES="trk fe top_smoke"``, which was stopped during the ``top_smoke``
+build, were merged and summarized with the scripts above, without the
+function exclusions of earlier releases.
 
 .. list-table::
    :header-rows: 1
@@ -238,68 +359,90 @@ exclusions. Points are line and branch points as Verilator counts them.
    * - File
      - Line points hit
      - Branch points hit
-   * - ``rtl/cgen/drn_cgen.sv``
-     - 13 of 13 (100.0 %)
-     - 18 of 18 (100.0 %)
    * - ``rtl/fe/drn_fe.sv``
      - 64 of 65 (98.5 %)
      - 41 of 42 (97.6 %)
-   * - ``rtl/fe/drn_fe_align.sv``
-     - 13 of 13 (100.0 %)
-     - 18 of 18 (100.0 %)
-   * - ``rtl/fe/drn_fe_blank.sv``
-     - 26 of 26 (100.0 %)
-     - 48 of 48 (100.0 %)
-   * - ``rtl/fe/drn_fe_dc.sv``
-     - 4 of 4 (100.0 %)
-     - 6 of 6 (100.0 %)
    * - ``rtl/fe/drn_fe_notch.sv``
      - 22 of 26 (84.6 %)
      - 50 of 54 (92.6 %)
    * - ``rtl/fe/drn_fe_snap.sv``
      - 14 of 22 (63.6 %)
      - 58 of 58 (100.0 %)
-   * - ``rtl/fe/drn_fe_stats.sv``
-     - 8 of 8 (100.0 %)
-     - 14 of 14 (100.0 %)
-   * - ``rtl/snap/drn_snap.sv``
-     - 41 of 44 (93.2 %)
-     - 60 of 60 (100.0 %)
-   * - ``rtl/snap/drn_snap_mem.sv``
-     - 1 of 1 (100.0 %)
-     - 6 of 6 (100.0 %)
-   * - ``rtl/snap/drn_snap_replay.sv``
-     - 9 of 9 (100.0 %)
-     - 12 of 12 (100.0 %)
+   * - Other files of ``rtl/fe``
+     - 51 of 51 (100.0 %)
+     - 86 of 86 (100.0 %)
+   * - ``rtl/trk/drn_trk_handover.sv``
+     - 34 of 36 (94.4 %)
+     - 13 of 16 (81.2 %)
+   * - ``rtl/trk/drn_trk_lock.sv``
+     - 11 of 14 (78.6 %)
+     - 7 of 8 (87.5 %)
+   * - ``rtl/trk/drn_trk_loop.sv``
+     - 87 of 91 (95.6 %)
+     - 49 of 56 (87.5 %)
+   * - ``rtl/trk/drn_trk_regs.sv``
+     - 50 of 61 (82.0 %)
+     - 27 of 28 (96.4 %)
+   * - Other files of ``rtl/trk``
+     - 106 of 110 (96.4 %)
+     - 180 of 186 (96.8 %)
+   * - Total, with ``drn_mult`` and ``drn_ram_sp``
+     - 442 of 479 (92.3 %)
+     - 515 of 538 (95.7 %)
 
-Points that are not hit fall into the following groups.
+The points missed in ``rtl/fe`` are the function branches that Verilator
+does not count. Those in ``rtl/trk`` are function branches of the same kind,
+the register writes of ``DLL0``, ``DLL1``, ``PL_CONFIRM``, ``CL_THRESH``,
+``CL_LIMIT``, ``MAX_ATTEMPTS``, ``HO_MARGIN`` and ``HO_SPACING``, the clear
+of the loop counters, a ``PL_CONFIRM`` lowered below a running count, the
+frequency and code lock counters at their limit, a ``CMD_NONE`` command, the
+angle clamp of the discriminator, C/N0 saturating at 255, and the
+``default`` items of three state cases.
 
-* Verilator 5.052 never counts a branch or case item of a function whose
-  body is a ``return`` statement, even when it is taken (reproduced on a
-  small module outside the project). This covers the clamps
-  of the requantizer (``drn_fe``) and of the notch (``drn_fe_notch``) and the
-  quadrant cases of the snapshot NCO table (``drn_fe_snap``). Whether the
-  tests reach these clamps is therefore not measured. A function that
-  assigns a result variable in each branch and returns it once is counted.
-* Constant functions that are evaluated only at elaboration
-  (``drn_mult``, the length table of ``drn_snap``).
-* The ``default`` item of a state case, which no legal state reaches
-  (``drn_snap``).
+Coverage run time
+~~~~~~~~~~~~~~~~~
 
-Run time
-~~~~~~~~
+CI runs ``make coverage`` alone and takes its suites' verdicts as the test
+verdicts, because simulating every suite twice would cost the whole test run
+again, while the counters add 14 % to 19 % to the run of a unit suite and
+60 % to that of a top-level suite. ``make test`` stays for development. The
+figures below are CPU seconds (user plus system) from the per-suite lines of
+``dv/scripts/run_tests.sh``, on an 8-core host shared with other jobs at a
+load average of 21 to 51. Wall times on that host were five to ten times the
+CPU times and are not comparable between runs.
 
-Every suite runs under the wall-clock limit it has in ``make test``, and
-coverage makes both the build and the run slower. On a host shared with
-other jobs, the coverage build of ``drn_top_small`` for ``top_fe`` took
-20 minutes, and the one coverage run of ``acq`` was stopped at the suite's
-limit of 1,800 s, so it wrote no counts. The long top-level suites
-(``top_e2e`` and the other suites that build ``drn_top_small`` or
-``drn_top_large`` and run for minutes) have not been run with coverage. A
-complete ``make coverage`` has therefore not been run, and the design-wide
-totals are not known. Because ``top_e2e`` alone runs for about 30 minutes
-without coverage (see the known issues chapter), a complete run cannot fit
-the half hour that CI aims at.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Suite
+     - ``make test``, build and run
+     - ``make coverage``, build and run
+     - Run slowdown
+   * - ``fe``
+     - 77.7 s and 39.0 s
+     - 61.7 s and 44.5 s
+     - 14 %
+   * - ``trk``
+     - 49.4 s and 30.7 s
+     - 119.0 s and 36.6 s
+     - 19 %
+   * - ``top_fe``
+     - 7.7 s and 42.0 s
+     - 39.8 s and 67.2 s
+     - 60 %
+   * - ``drn_top_small`` model
+     - 219.8 s
+     - 678.3 s
+     -
+
+The build figures depend on what the compiler cache already held. A model
+is built once per run for all the suites that share it and is linked by each
+of them (the ``top_fe`` build figures), and the coverage build of
+``drn_top_small`` is the longest single build, because of the size of its
+generated sources. Each suite's wall-clock limit is doubled in a
+coverage run (``DRN_TIMEOUT_SCALE``), so that the counters do not turn a
+passing suite into a time-out on a loaded host.
 
 Test plan
 ---------

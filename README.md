@@ -68,33 +68,63 @@ OpenROAD flow (for `make synth` and `make pnr`), with Python 3, NumPy, SciPy
 and galois for the table generators, and ccache to share compiled objects
 between suites and mutant copies.
 
+| Command | Runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys elaboration of both builds, checked for latches, loops and undriven or multiply driven nets |
+| `make test` | every suite in `dv/tests`, longest first; `make test-<suite>` runs one |
+| `make coverage` | every suite with coverage counters and the cover points, then the line, branch and cover point checks |
+| `make formal` | the SymbiYosys proofs in `dv/formal` |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each on a copy) |
+
+CI runs `bash .ci/run`. It installs make, g++, ccache and a Python venv
+with NumPy, SciPy and galois, fails when a tool is missing from the path,
+and then runs these commands:
+
 ```
-make -j4 lint elab
-make test
-make mutants
+DRN_TEST_JOBS=<half the cores> make coverage &
+DRN_MUTANT_JOBS=<the other half, less one> make mutants &
+make formal &
+make lint
+make elab
 ```
 
-These are the commands CI runs. `make mutants` runs the rows of the units
-listed in `dv/mutants/enabled_units.txt` (every unit with rows), whose rows
-have all been killed or proved equivalent. A proved row runs its proof again
-instead of a suite.
-The last run of `.ci/run` on this 8-core machine, with a synthesis and a
-layout running beside it for its first part, took 62 minutes 10 seconds,
-against an aim of ten minutes for `make lint elab test`. `make test` gave
-316 passed, 1 failed there, the failure being `top_e2e/measurement_entries`,
-which is now listed as a known failure with `acq/research_centre_quarter`
-(`doc/known_issues.rst`), and `make mutants` gave 30 passed, 0 failed. That
-run was on the tree before the acquisition sequencer's pass counters moved
-to the registered job, after which `acq`, `acq_cycles`, `top_dr` and
-`top_smoke` were run again. The longest step is the 50 ms run of `top_e2e`
-(30.7 million cycles in one simulation, 2,603 s in that run), which no other
-suite can shorten.
-`make coverage` and `make formal` run the longer checks, `make measure` runs
-the acquisition, loop and decoder statistics on the model (and the RTL match
-of the acquisition statistics), `make synth` synthesizes and times a build
-for ASAP7, and `make pnr` runs the reference flow on the blocks in
-`syn/blocks.txt` (`drn_cgen` and `drn_time`, which pass, while the other
-units have not been laid out, see `doc/known_issues.rst`).
+The coverage run takes the place of `make test` in CI. Its suites keep their
+assertions, seeds and verdicts. The counters made the run of a unit suite
+14 % to 19 % slower in CPU time and that of a top-level suite 60 % slower
+(`fe`, `trk` and `top_fe`, see `doc/verification.rst`), which costs less
+than a second simulation of every suite. `DRN_CI_JOBS` sets the number
+of parallel jobs (all cores when unset). Each target prints its wall and CPU
+time, and the run ends with one line `N passed, N failed` over the tests and
+checks of all targets, and a non-zero exit status on any failure.
+
+CI must finish within 30 minutes of wall time on 8 cores and 3 hours of CPU
+time (user plus system), so that a 2-core host stays inside its 120-minute
+limit. Neither has been shown: no run of `.ci/run` with all six targets has
+reached its closing line. One run on a clean clone with an empty home
+directory (`env -i HOME=$(mktemp -d) PATH=/usr/local/bin:/usr/bin:/bin
+CI=true DRN_CI_JOBS=3 bash .ci/run`), on an 8-core host shared with other
+jobs at a load average of 19 to 51, was stopped after about 105 minutes,
+having used about 40 minutes of CPU time. Its targets had then measured:
+
+| Target | Wall | CPU | Result |
+|---|---|---|---|
+| `make lint` | 834 s | 66 s | passed |
+| `make elab` | 1,366 s | 145 s | passed |
+| `make formal` | 4,615 s | 473 s | 6 passed, 1 failed (`ring/order` stopped at its 1,800 s limit) |
+| `make mutants` (one job) | stopped | not measured | 9 of 30 rows run |
+| `make coverage` (two jobs) | stopped | not measured | coverage model of `drn_top_small` built in 4,148 s wall and 678 s CPU, `top_e2e` and `acq` still running |
+
+The coverage build of `drn_top_small` takes three times the CPU time of
+its test build (678 s against 220 s). On that host, wall times were five to
+ten times the CPU times.
+
+`make measure` runs the acquisition, loop and decoder statistics on the
+model (and the RTL match of the acquisition statistics), `make synth`
+synthesizes and times a build for ASAP7, and `make pnr` runs the reference
+flow on the blocks in `syn/blocks.txt` (`drn_cgen` and `drn_time`, which
+pass, while the other units have not been laid out, see
+`doc/known_issues.rst`).
 
 ## Measured results
 
