@@ -77,8 +77,11 @@ Checks not run or not complete
   The README gives its figures. The CPU cost is led by the coverage build
   of ``drn_top_small`` (678 s), the coverage run of ``top_e2e`` (the 50 ms
   run took 2,603 s of wall time in an earlier CI run, and the
-  counters slow a top-level run by about 60 %), one suite per mutant row,
-  and the ring proof.
+  counters slowed the top-level runs of ``top_fe`` and ``top_msg`` by 60 %
+  and 125 % in CPU time), one suite per mutant row, and the ring proof. At
+  these rates the coverage run of the top-level suites alone is expected
+  to exceed the 3 hours until those suites are shortened (an estimate, not
+  a measurement).
 * ``make formal`` failed in that run: the ``order`` task of the ring proof
   (``dv/formal/ring``, depth 16) was stopped at the script's limit of
   1,800 s of wall time on the loaded host, with its solver still at step 15.

@@ -405,7 +405,9 @@ Coverage run time
 CI runs ``make coverage`` alone and takes its suites' verdicts as the test
 verdicts, because simulating every suite twice would cost the whole test run
 again, while the counters add 14 % to 19 % to the run of a unit suite and
-60 % to that of a top-level suite. ``make test`` stays for development. The
+60 % to 125 % to that of a top-level suite. With and without the counters,
+``top_fe`` and ``top_msg`` gave the same verdicts, 16 passed and 0 failed
+between them. ``make test`` stays for development. The
 figures below are CPU seconds (user plus system) from the per-suite lines of
 ``dv/scripts/run_tests.sh``, on an 8-core host shared with other jobs at a
 load average of 21 to 51. Wall times on that host were five to ten times the
@@ -431,6 +433,10 @@ CPU times and are not comparable between runs.
      - 7.7 s and 42.0 s
      - 39.8 s and 67.2 s
      - 60 %
+   * - ``top_msg``
+     - 8.0 s and 85.8 s
+     - 8.3 s and 193.3 s
+     - 125 %
    * - ``drn_top_small`` model
      - 219.8 s
      - 678.3 s
@@ -438,7 +444,7 @@ CPU times and are not comparable between runs.
 
 The build figures depend on what the compiler cache already held. A model
 is built once per run for all the suites that share it and is linked by each
-of them (the ``top_fe`` build figures), and the coverage build of
+of them (the ``top_fe`` and ``top_msg`` build figures), and the coverage build of
 ``drn_top_small`` is the longest single build, because of the size of its
 generated sources. Each suite's wall-clock limit is doubled in a
 coverage run (``DRN_TIMEOUT_SCALE``), so that the counters do not turn a

@@ -91,9 +91,10 @@ make elab
 
 The coverage run takes the place of `make test` in CI. Its suites keep their
 assertions, seeds and verdicts. The counters made the run of a unit suite
-14 % to 19 % slower in CPU time and that of a top-level suite 60 % slower
-(`fe`, `trk` and `top_fe`, see `doc/verification.rst`), which costs less
-than a second simulation of every suite. `DRN_CI_JOBS` sets the number
+14 % to 19 % slower in CPU time and that of a top-level suite 60 % to
+125 % slower (`fe`, `trk`, `top_fe` and `top_msg`, see
+`doc/verification.rst`), which still costs less than a second simulation
+of every suite. `DRN_CI_JOBS` sets the number
 of parallel jobs (all cores when unset). Each target prints its wall and CPU
 time, and the run ends with one line `N passed, N failed` over the tests and
 checks of all targets, and a non-zero exit status on any failure.
