@@ -70,10 +70,11 @@ Checks not run or not complete
 * CI has not been shown to meet its limits of 30 minutes of wall time on
   8 cores and 3 hours of CPU time. No run of ``.ci/run`` with its six
   targets has reached its closing line. The one run measured, on a clean
-  clone with three jobs on a host shared with other jobs (load average 19
-  to 51), was stopped after about 105 minutes, with ``make lint`` and
-  ``make elab`` passed, ``make formal`` at 6 passed, 1 failed, 9 of the 30
-  mutant rows run and the coverage run still in ``top_e2e`` and ``acq``.
+  clone with three jobs on a host shared with other jobs (load average 16
+  to 51), was stopped after 104 minutes and 51 minutes of CPU time, with
+  ``make lint`` and ``make elab`` passed, ``make formal`` at 6 passed,
+  1 failed, 16 of the 30 mutant rows finished and the coverage run still
+  in ``top_e2e`` and ``acq``.
   The README gives its figures. The CPU cost is led by the coverage build
   of ``drn_top_small`` (678 s), the coverage run of ``top_e2e`` (the 50 ms
   run took 2,603 s of wall time in an earlier CI run, and the

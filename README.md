@@ -105,15 +105,16 @@ limit. Neither has been shown: no run of `.ci/run` with all six targets has
 reached its closing line. One run on a clean clone with an empty home
 directory (`env -i HOME=$(mktemp -d) PATH=/usr/local/bin:/usr/bin:/bin
 CI=true DRN_CI_JOBS=3 bash .ci/run`), on an 8-core host shared with other
-jobs at a load average of 19 to 51, was stopped after about 105 minutes,
-having used about 40 minutes of CPU time. Its targets had then measured:
+jobs at a load average of 16 to 51, was stopped after 104 minutes, having
+used 51 minutes of CPU time (read from its processes as it was stopped).
+Its targets had then measured:
 
 | Target | Wall | CPU | Result |
 |---|---|---|---|
 | `make lint` | 834 s | 66 s | passed |
 | `make elab` | 1,366 s | 145 s | passed |
 | `make formal` | 4,615 s | 473 s | 6 passed, 1 failed (`ring/order` stopped at its 1,800 s limit) |
-| `make mutants` (one job) | stopped | not measured | 9 of 30 rows run |
+| `make mutants` (one job) | stopped | not measured | 16 of 30 rows finished |
 | `make coverage` (two jobs) | stopped | not measured | coverage model of `drn_top_small` built in 4,148 s wall and 678 s CPU, `top_e2e` and `acq` still running |
 
 The coverage build of `drn_top_small` takes three times the CPU time of
