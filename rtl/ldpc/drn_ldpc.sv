@@ -307,21 +307,13 @@ module drn_ldpc
   end
 
   // output frame
-  drn_frame_t next_frame;
-
-  always_comb begin
-    next_frame.channel = current.channel;
-    next_frame.gen = current.gen;
-    next_frame.seq = current.seq;
-    next_frame.polarity = current.polarity;
-    next_frame.status = current.status;
-    next_frame.rx_count = current.rx_count;
-    next_frame.iterations = iterations;
-    next_frame.converged = converged;
+  function automatic logic [MESSAGE_BITS-1:0] message_of(gf_t [LDPC_K-1:0] symbols);
+    logic [MESSAGE_BITS-1:0] bits;
     for (int unsigned m = 0; m < LDPC_K; m++) begin
-      next_frame.bits[MESSAGE_BITS-1-GF_BITS*m-:GF_BITS] = decisions[m];
+      bits[MESSAGE_BITS-1-GF_BITS*m-:GF_BITS] = symbols[m];
     end
-  end
+    return bits;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +327,15 @@ module drn_ldpc
 
   always_ff @(posedge clk) begin
     if (output_done && !output_stale) begin
-      frame <= next_frame;
+      frame.channel <= current.channel;
+      frame.gen <= current.gen;
+      frame.seq <= current.seq;
+      frame.polarity <= current.polarity;
+      frame.status <= current.status;
+      frame.rx_count <= current.rx_count;
+      frame.iterations <= iterations;
+      frame.converged <= converged;
+      frame.bits <= message_of(decisions);
     end
   end
 

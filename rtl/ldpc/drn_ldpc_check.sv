@@ -60,8 +60,15 @@ module drn_ldpc_check
   dense_t next_a;
   dense_t next_b;
 
-  assign next_a = combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
-  assign next_b = combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
+  // the accumulators hold while their slot carries no row
+  always_comb begin
+    next_a = acc_a;
+    next_b = acc_b;
+    if (fwd_valid) begin
+      next_a = combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
+      next_b = combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
+    end
+  end
 
   // output k combines the three other edges
   logic out_stage_valid;
@@ -73,10 +80,15 @@ module drn_ldpc_check
   dense_t [WEIGHT-1:0] acc_out;
   dense_t [WEIGHT-1:0] next_out;
 
-  assign next_out[0] = combine(acc_out[0], first, back_shift[1][0], back_b);
-  assign next_out[1] = combine(acc_out[1], first, back_shift[0][0], back_b);
-  assign next_out[2] = combine(acc_out[2], first, back_shift[3][0], back_a);
-  assign next_out[3] = combine(acc_out[3], first, back_shift[2][0], back_a);
+  always_comb begin
+    next_out = acc_out;
+    if (back_valid) begin
+      next_out[0] = combine(acc_out[0], first, back_shift[1][0], back_b);
+      next_out[1] = combine(acc_out[1], first, back_shift[0][0], back_b);
+      next_out[2] = combine(acc_out[2], first, back_shift[3][0], back_a);
+      next_out[3] = combine(acc_out[3], first, back_shift[2][0], back_a);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,8 +126,12 @@ module drn_ldpc_check
       out_edges <= back_edges;
     end else begin
       for (int unsigned k = 0; k < WEIGHT; k++) begin
-        fwd_shift[k]  <= fwd_shift[k] >> $bits(entry_t);
-        back_shift[k] <= back_shift[k] >> $bits(entry_t);
+        if (fwd_valid) begin
+          fwd_shift[k] <= fwd_shift[k] >> $bits(entry_t);
+        end
+        if (back_valid) begin
+          back_shift[k] <= back_shift[k] >> $bits(entry_t);
+        end
       end
     end
   end

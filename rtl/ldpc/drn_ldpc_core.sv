@@ -186,7 +186,9 @@ module drn_ldpc_core
   end
 
   always_ff @(posedge clk) begin
-    load_soft <= soft_of(rsp_llr, polarity);
+    if (rsp_valid) begin
+      load_soft <= soft_of(rsp_llr, polarity);
+    end
   end
 
   // variable nodes
@@ -305,8 +307,10 @@ module drn_ldpc_core
   );
 
   always_ff @(posedge clk) begin
-    vn3_intrinsic <= intrinsic(vn_intrinsic_rdata);
-    vn3_message   <= first_iter ? '0 : expand(bank_rdata[!write_bank], iter_offset);
+    if (vn2_valid) begin
+      vn3_intrinsic <= intrinsic(vn_intrinsic_rdata);
+      vn3_message   <= first_iter ? '0 : expand(bank_rdata[!write_bank], iter_offset);
+    end
   end
 
   always_comb begin
@@ -412,9 +416,11 @@ module drn_ldpc_core
   end
 
   always_ff @(posedge clk) begin
-    cn_list   <= scale(out_list, out_tag.inverse);
-    cn_edge   <= '{column: out_tag.column, coef: out_tag.coef, row: out_tag.row};
-    cn_second <= out_tag.second;
+    if (out_valid) begin
+      cn_list   <= scale(out_list, out_tag.inverse);
+      cn_edge   <= '{column: out_tag.column, coef: out_tag.coef, row: out_tag.row};
+      cn_second <= out_tag.second;
+    end
   end
 
   assign bank_we = cn_valid;
@@ -448,12 +454,35 @@ module drn_ldpc_core
   logic [ROW_W-1:0] app5_row;
   logic [ROW_W-1:0] app5_first_row;
   gf_t app5_first_coef;
-  dense_t app_total;
-  best_t [GROUPS-1:0] group_best;
-  // only the symbol of the winner is used
-  // verilator lint_off UNUSEDSIGNAL
-  best_t overall;
-  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic dense_t total_of(dense_t intrinsic_metrics, dense_t first, dense_t own);
+    dense_t total;
+    for (int unsigned x = 0; x < GF_SIZE; x++) begin
+      total[x] = sat_add(sat_add(intrinsic_metrics[x], first[x]), own[x]);
+    end
+    return total;
+  endfunction
+
+  function automatic best_t [GROUPS-1:0] groups_of(dense_t total);
+    best_t [GROUPS-1:0] best;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      best_t [GROUP_SIZE-1:0] members;
+      for (int unsigned i = 0; i < GROUP_SIZE; i++) begin
+        members[i] = '{metric: total[g*GROUP_SIZE+i], symbol: gf_t'(g * GROUP_SIZE + i)};
+      end
+      best[g] = best_of_eight(members);
+    end
+    return best;
+  endfunction
+
+  function automatic gf_t winner(best_t [GROUPS-1:0] groups);
+    // only the symbol of the winner is used
+    // verilator lint_off UNUSEDSIGNAL
+    best_t overall;
+    // verilator lint_on UNUSEDSIGNAL
+    overall = best_of_eight(groups);
+    return overall.symbol;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,39 +500,35 @@ module drn_ldpc_core
     end
   end
 
-  always_comb begin
-    for (int unsigned x = 0; x < GF_SIZE; x++) begin
-      app_total[x] = sat_add(sat_add(app2_intrinsic[x], app2_first[x]), app2_own[x]);
-    end
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      best_t [GROUP_SIZE-1:0] members;
-      for (int unsigned i = 0; i < GROUP_SIZE; i++) begin
-        members[i] = '{metric: app3_total[g*GROUP_SIZE+i], symbol: gf_t'(g * GROUP_SIZE + i)};
-      end
-      group_best[g] = best_of_eight(members);
-    end
-    overall = best_of_eight(app4_groups);
-  end
-
   always_ff @(posedge clk) begin
-    app1_list <= cn_list;
-    app1_edge <= cn_edge;
-    app2_intrinsic <= intrinsic(app_intrinsic_rdata);
-    app2_first <= expand(bank_rdata[write_bank], iter_offset);
-    app2_own <= expand(app1_list, iter_offset);
-    app2_edge <= app1_edge;
-    app3_total <= app_total;
-    app3_edge <= app2_edge;
-    app4_groups <= group_best;
-    app4_column <= app3_edge.column;
-    app4_coef <= app3_edge.coef;
-    app4_row <= app3_edge.row;
-    app5_symbol <= overall.symbol;
-    app5_column <= app4_column;
-    app5_coef <= app4_coef;
-    app5_row <= app4_row;
-    app5_first_row <= first_row;
-    app5_first_coef <= first_coef;
+    if (app_read) begin
+      app1_list <= cn_list;
+      app1_edge <= cn_edge;
+    end
+    if (app1_valid) begin
+      app2_intrinsic <= intrinsic(app_intrinsic_rdata);
+      app2_first <= expand(bank_rdata[write_bank], iter_offset);
+      app2_own <= expand(app1_list, iter_offset);
+      app2_edge <= app1_edge;
+    end
+    if (app2_valid) begin
+      app3_total <= total_of(app2_intrinsic, app2_first, app2_own);
+      app3_edge  <= app2_edge;
+    end
+    if (app3_valid) begin
+      app4_groups <= groups_of(app3_total);
+      app4_column <= app3_edge.column;
+      app4_coef <= app3_edge.coef;
+      app4_row <= app3_edge.row;
+    end
+    if (app4_valid) begin
+      app5_symbol <= winner(app4_groups);
+      app5_column <= app4_column;
+      app5_coef <= app4_coef;
+      app5_row <= app4_row;
+      app5_first_row <= first_row;
+      app5_first_coef <= first_coef;
+    end
   end
 
   // syndrome and decisions

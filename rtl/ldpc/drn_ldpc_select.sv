@@ -61,14 +61,96 @@ module drn_ldpc_select
     return result;
   endfunction
 
+  typedef struct packed {
+    mask_t lt;
+    mask_t eq;
+    logic [TALLY_W-1:0] count;
+  } radix_t;
+
+  // keys with a zero in this bit are taken while fewer than LIST_LEN lie below them
+  function automatic radix_t radix_step(radix_t state, mask_t bits);
+    mask_t zeros;
+    logic [TALLY_W-1:0] below;
+    radix_t next;
+    zeros = state.eq & ~bits;
+    below = state.count + popcount(zeros);
+    if (below < TALLY_W'(LIST_LEN)) begin
+      next = '{lt: state.lt | zeros, eq: state.eq & ~zeros, count: below};
+    end else begin
+      next = '{lt: state.lt, eq: zeros, count: state.count};
+    end
+    return next;
+  endfunction
+
+  function automatic counts_t ones_of(mask_t mask);
+    counts_t ones;
+    for (int unsigned s = 0; s < GF_SIZE; s++) begin
+      ones[s] = TALLY_W'(mask[s]);
+    end
+    return ones;
+  endfunction
+
+  function automatic metric_t largest_of(mask_t mask, dense_t metrics);
+    metric_t largest;
+    largest = '0;
+    for (int unsigned s = 0; s < GF_SIZE; s++) begin
+      if (mask[s]) begin
+        largest = largest | metrics[s];
+      end
+    end
+    return largest;
+  endfunction
+
+  // compact into list order
+  function automatic list_t compact(mask_t chosen, counts_t rank, dense_t metrics,
+                                    metric_t largest);
+    list_t list;
+    list = '0;
+    list.max = largest;
+    for (int unsigned p = 0; p < LIST_LEN; p++) begin
+      for (int unsigned s = 0; s < GF_SIZE; s++) begin
+        if (chosen[s] && rank[s] == TALLY_W'(p + 1)) begin
+          list.entries[p].symbol = list.entries[p].symbol | gf_t'(s);
+          list.entries[p].metric = list.entries[p].metric | metrics[s];
+        end
+      end
+    end
+    return list;
+  endfunction
+
+  // the list maximum takes no part
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic metric_t smallest_of(list_t list);
+    // verilator lint_on UNUSEDSIGNAL
+    metric_t [LIST_LEN-1:0] level;
+    for (int unsigned p = 0; p < LIST_LEN; p++) begin
+      level[p] = list.entries[p].metric;
+    end
+    for (int unsigned width = LIST_LEN / 2; width >= 1; width = width / 2) begin
+      for (int unsigned p = 0; p < width; p++) begin
+        level[p] = (level[2*p+1] < level[2*p]) ? level[2*p+1] : level[2*p];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic list_t normalize(list_t list, metric_t smallest);
+    list_t result;
+    result = list;
+    result.max = list.max - smallest;
+    for (int unsigned p = 0; p < LIST_LEN; p++) begin
+      result.entries[p].metric = list.entries[p].metric - smallest;
+    end
+    return result;
+  endfunction
+
+  // data registers load only with their stage valid, so an idle decoder holds still
   // radix search for the 16th smallest key
-  logic [KEY_W:0] radix_valid;
+  logic   [KEY_W:0] radix_valid;
   // packed so that synthesis keeps the stages as flops rather than inferring a memory
   dense_t [KEY_W:0] radix_metrics;
-  TAG_T [KEY_W:0] radix_tag;
-  mask_t [KEY_W:0] radix_lt;
-  mask_t [KEY_W:0] radix_eq;
-  logic [KEY_W:0][TALLY_W-1:0] radix_count;
+  TAG_T   [KEY_W:0] radix_tag;
+  radix_t [KEY_W:0] radix;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,22 +161,15 @@ module drn_ldpc_select
   end
 
   always_ff @(posedge clk) begin
-    radix_metrics[0] <= in_metrics;
-    radix_tag[0] <= in_tag;
-    radix_lt[0] <= '0;
-    radix_eq[0] <= '1;
-    radix_count[0] <= '0;
+    if (in_valid) begin
+      radix_metrics[0] <= in_metrics;
+      radix_tag[0] <= in_tag;
+      radix[0] <= '{lt: '0, eq: '1, count: '0};
+    end
   end
 
   for (genvar stage = 0; stage < KEY_W; stage++) begin : g_radix
     localparam int unsigned BIT = KEY_W - 1 - stage;
-    mask_t zeros;
-    logic [TALLY_W-1:0] below;
-    logic take_zeros;
-
-    assign zeros = radix_eq[stage] & ~key_bits(radix_metrics[stage], BIT);
-    assign below = radix_count[stage] + popcount(zeros);
-    assign take_zeros = below < TALLY_W'(LIST_LEN);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -105,36 +180,18 @@ module drn_ldpc_select
     end
 
     always_ff @(posedge clk) begin
-      radix_metrics[stage+1] <= radix_metrics[stage];
-      radix_tag[stage+1] <= radix_tag[stage];
-      if (take_zeros) begin
-        radix_lt[stage+1] <= radix_lt[stage] | zeros;
-        radix_eq[stage+1] <= radix_eq[stage] & ~zeros;
-        radix_count[stage+1] <= below;
-      end else begin
-        radix_lt[stage+1] <= radix_lt[stage];
-        radix_eq[stage+1] <= zeros;
-        radix_count[stage+1] <= radix_count[stage];
+      if (radix_valid[stage]) begin
+        radix_metrics[stage+1] <= radix_metrics[stage];
+        radix_tag[stage+1] <= radix_tag[stage];
+        radix[stage+1] <= radix_step(radix[stage], key_bits(radix_metrics[stage], BIT));
       end
     end
   end
 
   // rank the selected symbols
-  mask_t   chosen;
-  counts_t ones;
-  metric_t largest;
+  mask_t chosen;
 
-  assign chosen = radix_lt[KEY_W] | radix_eq[KEY_W];
-
-  always_comb begin
-    largest = '0;
-    for (int unsigned s = 0; s < GF_SIZE; s++) begin
-      ones[s] = TALLY_W'(chosen[s]);
-      if (radix_eq[KEY_W][s]) begin
-        largest = largest | radix_metrics[KEY_W][s];
-      end
-    end
-  end
+  assign chosen = radix[KEY_W].lt | radix[KEY_W].eq;
 
   logic rank_valid_a;
   logic rank_valid_b;
@@ -160,34 +217,23 @@ module drn_ldpc_select
   end
 
   always_ff @(posedge clk) begin
-    rank_metrics_a <= radix_metrics[KEY_W];
-    rank_tag_a <= radix_tag[KEY_W];
-    rank_chosen_a <= chosen;
-    rank_partial <= scan(ones, 0, RANK_SPLIT);
-    rank_largest_a <= largest;
-    rank_metrics_b <= rank_metrics_a;
-    rank_tag_b <= rank_tag_a;
-    rank_chosen_b <= rank_chosen_a;
-    rank_full <= scan(rank_partial, RANK_SPLIT, RANK_STEPS);
-    rank_largest_b <= rank_largest_a;
-  end
-
-  // compact into list order
-  list_t packed_list;
-
-  always_comb begin
-    packed_list = '0;
-    packed_list.max = rank_largest_b;
-    for (int unsigned p = 0; p < LIST_LEN; p++) begin
-      for (int unsigned s = 0; s < GF_SIZE; s++) begin
-        if (rank_chosen_b[s] && rank_full[s] == TALLY_W'(p + 1)) begin
-          packed_list.entries[p].symbol = packed_list.entries[p].symbol | gf_t'(s);
-          packed_list.entries[p].metric = packed_list.entries[p].metric | rank_metrics_b[s];
-        end
-      end
+    if (radix_valid[KEY_W]) begin
+      rank_metrics_a <= radix_metrics[KEY_W];
+      rank_tag_a <= radix_tag[KEY_W];
+      rank_chosen_a <= chosen;
+      rank_partial <= scan(ones_of(chosen), 0, RANK_SPLIT);
+      rank_largest_a <= largest_of(radix[KEY_W].eq, radix_metrics[KEY_W]);
+    end
+    if (rank_valid_a) begin
+      rank_metrics_b <= rank_metrics_a;
+      rank_tag_b <= rank_tag_a;
+      rank_chosen_b <= rank_chosen_a;
+      rank_full <= scan(rank_partial, RANK_SPLIT, RANK_STEPS);
+      rank_largest_b <= rank_largest_a;
     end
   end
 
+  // compact
   logic  pack_valid;
   list_t pack_list;
   TAG_T  pack_tag;
@@ -201,26 +247,13 @@ module drn_ldpc_select
   end
 
   always_ff @(posedge clk) begin
-    pack_list <= packed_list;
-    pack_tag  <= rank_tag_b;
+    if (rank_valid_b) begin
+      pack_list <= compact(rank_chosen_b, rank_full, rank_metrics_b, rank_largest_b);
+      pack_tag  <= rank_tag_b;
+    end
   end
 
   // smallest metric
-  metric_t smallest;
-
-  always_comb begin
-    metric_t [LIST_LEN-1:0] level;
-    for (int unsigned p = 0; p < LIST_LEN; p++) begin
-      level[p] = pack_list.entries[p].metric;
-    end
-    for (int unsigned width = LIST_LEN / 2; width >= 1; width = width / 2) begin
-      for (int unsigned p = 0; p < width; p++) begin
-        level[p] = (level[2*p+1] < level[2*p]) ? level[2*p+1] : level[2*p];
-      end
-    end
-    smallest = level[0];
-  end
-
   logic min_valid;
   list_t min_list;
   TAG_T min_tag;
@@ -235,22 +268,14 @@ module drn_ldpc_select
   end
 
   always_ff @(posedge clk) begin
-    min_list  <= pack_list;
-    min_tag   <= pack_tag;
-    min_value <= smallest;
-  end
-
-  // normalize
-  list_t normalized;
-
-  always_comb begin
-    normalized = min_list;
-    normalized.max = min_list.max - min_value;
-    for (int unsigned p = 0; p < LIST_LEN; p++) begin
-      normalized.entries[p].metric = min_list.entries[p].metric - min_value;
+    if (pack_valid) begin
+      min_list  <= pack_list;
+      min_tag   <= pack_tag;
+      min_value <= smallest_of(pack_list);
     end
   end
 
+  // normalize
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -260,19 +285,21 @@ module drn_ldpc_select
   end
 
   always_ff @(posedge clk) begin
-    out_list <= normalized;
-    out_tag  <= min_tag;
+    if (min_valid) begin
+      out_list <= normalize(min_list, min_value);
+      out_tag  <= min_tag;
+    end
   end
 
 `ifndef SYNTHESIS
   a_one_at_threshold :
   assert property (@(posedge clk) disable iff (!rst_n) radix_valid[KEY_W] |-> $onehot(
-      radix_eq[KEY_W]
+      radix[KEY_W].eq
   ))
   else $error("drn_ldpc_select: threshold not unique");
   a_list_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      radix_valid[KEY_W] |-> radix_count[KEY_W] == TALLY_W'(LIST_LEN - 1))
+      radix_valid[KEY_W] |-> radix[KEY_W].count == TALLY_W'(LIST_LEN - 1))
   else $error("drn_ldpc_select: selection is not 16 entries");
 `endif
 
