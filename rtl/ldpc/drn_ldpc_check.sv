@@ -57,18 +57,6 @@ module drn_ldpc_check
   edge_t [WEIGHT-1:0] fwd_edges;
   dense_t acc_a;
   dense_t acc_b;
-  dense_t next_a;
-  dense_t next_b;
-
-  // the accumulators hold while their slot carries no row
-  always_comb begin
-    next_a = acc_a;
-    next_b = acc_b;
-    if (fwd_valid) begin
-      next_a = combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
-      next_b = combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
-    end
-  end
 
   // output k combines the three other edges
   logic out_stage_valid;
@@ -78,17 +66,6 @@ module drn_ldpc_check
   edge_t [WEIGHT-1:0] back_edges;
   logic back_valid;
   dense_t [WEIGHT-1:0] acc_out;
-  dense_t [WEIGHT-1:0] next_out;
-
-  always_comb begin
-    next_out = acc_out;
-    if (back_valid) begin
-      next_out[0] = combine(acc_out[0], first, back_shift[1][0], back_b);
-      next_out[1] = combine(acc_out[1], first, back_shift[0][0], back_b);
-      next_out[2] = combine(acc_out[2], first, back_shift[3][0], back_a);
-      next_out[3] = combine(acc_out[3], first, back_shift[2][0], back_a);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,10 +83,20 @@ module drn_ldpc_check
     end
   end
 
+  // The accumulators load only while their slot carries a row. The entry that
+  // closes a slot is combined again into the stage registers at start, where
+  // synthesis merges the two copies.
   always_ff @(posedge clk) begin
-    acc_a   <= next_a;
-    acc_b   <= next_b;
-    acc_out <= next_out;
+    if (fwd_valid) begin
+      acc_a <= combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
+      acc_b <= combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
+    end
+    if (back_valid) begin
+      acc_out[0] <= combine(acc_out[0], first, back_shift[1][0], back_b);
+      acc_out[1] <= combine(acc_out[1], first, back_shift[0][0], back_b);
+      acc_out[2] <= combine(acc_out[2], first, back_shift[3][0], back_a);
+      acc_out[3] <= combine(acc_out[3], first, back_shift[2][0], back_a);
+    end
     if (start) begin
       for (int unsigned k = 0; k < WEIGHT; k++) begin
         fwd_shift[k]  <= in_lists[k].entries;
@@ -119,10 +106,13 @@ module drn_ldpc_check
       fwd_dense1 <= expand(in_lists[1], offset);
       fwd_dense3 <= expand(in_lists[3], offset);
       fwd_edges <= in_edges;
-      back_a <= next_a;
-      back_b <= next_b;
+      back_a <= combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
+      back_b <= combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
       back_edges <= fwd_edges;
-      out_dense <= next_out;
+      out_dense[0] <= combine(acc_out[0], first, back_shift[1][0], back_b);
+      out_dense[1] <= combine(acc_out[1], first, back_shift[0][0], back_b);
+      out_dense[2] <= combine(acc_out[2], first, back_shift[3][0], back_a);
+      out_dense[3] <= combine(acc_out[3], first, back_shift[2][0], back_a);
       out_edges <= back_edges;
     end else begin
       for (int unsigned k = 0; k < WEIGHT; k++) begin
