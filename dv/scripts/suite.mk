@@ -7,7 +7,10 @@ RTL_FILES := $(shell grep -v '^\s*$$' rtl/drn.f | grep -v 'rtl/top/drn_top_')
 MODEL_CPP := $(wildcard dv/model/*.cpp)
 COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user,)
 COVERAGE_CPP := $(if $(COVERAGE),dv/tb/drn_coverage_main.cpp,)
-CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
+# the model's per-cycle code at -O2 and its construction code at -O1; the
+# testbench takes OPT_FAST of the model makefile
+MODEL_OPT := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O1
+CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
   $(if $(COVERAGE),-Dmain=drn_test_main,)
 
 # suites with the same top, testbench files and defines share one verilated model
@@ -26,7 +29,7 @@ $(MODEL)/flags.mk: $(RTL_FILES) $(SUITE_SV)
 	$(VERILATOR) --cc --build -j 4 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module $(SUITE_TOP) --Mdir $(MODEL) \
-	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)",) \
+	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" -MAKEFLAGS "$(MODEL_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE),)" \
 	  $(RTL_FILES) $(SUITE_SV)
 	$(MAKE) -s -C $(MODEL) -f V$(SUITE_TOP).mk \
 	  --eval 'drn-flags: ; @echo "MODEL_CXXFLAGS := $$(CXXFLAGS) $$(CPPFLAGS) $$(OPT_FAST)"; echo "MODEL_LDLIBS := $$(LDFLAGS) $$(LDLIBS)"' \
