@@ -24,6 +24,17 @@ proc dict_or {dict_value key fallback} {
 # units sit under u_top in the shipped builds and directly under a unit top
 set unit_depth [expr {[string match drn_top_* $::env(DRN_TOP)] ? 1 : 0}]
 
+# a pin is named after its cell, a port sits on the top
+proc unit_of {pin} {
+  set name [get_full_name $pin]
+  set last [string last / $name]
+  if {$last < 0} {
+    return "(top)"
+  }
+  set parts [split [string range $name 0 [expr {$last - 1}]] {/.}]
+  return [expr {[llength $parts] > $::unit_depth + 1 ? [lindex $parts $::unit_depth] : "(top)"}]
+}
+
 set unit_cells [dict create]
 set unit_area [dict create]
 set unit_macros [dict create]
@@ -49,6 +60,25 @@ foreach unit [lsort [dict keys $unit_cells]] {
     [dict get $unit_area $unit] [dict_or $unit_macros $unit 0]]
 }
 
+# worst slack at every register, macro input and output, by the unit of the endpoint
+set macro_inputs [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] -filter "direction == input"]
+set unit_slack [dict create]
+foreach pin [concat [all_registers -data_pins] $macro_inputs [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {![string is double -strict $slack]} {
+    continue
+  }
+  set unit [unit_of $pin]
+  if {![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit]} {
+    dict set unit_slack $unit $slack
+  }
+}
+puts "worst slack by unit"
+puts [format "%-32s %10s" unit slack_ps]
+foreach unit [lsort [dict keys $unit_slack]] {
+  puts [format "%-32s %10.1f" $unit [dict get $unit_slack $unit]]
+}
+
 puts "worst setup paths"
 puts [format "%10s %6s  %s -> %s" slack_ps levels start end]
 foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {
@@ -61,10 +91,6 @@ foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_p
   }
   puts [format "%10.1f %6d  %s -> %s" [get_property $path slack] $levels \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-}
-proc unit_of {pin} {
-  set parts [split [get_full_name $pin] {/.}]
-  return [expr {[llength $parts] > $::unit_depth + 1 ? [lindex $parts $::unit_depth] : "(top)"}]
 }
 
 puts "failing paths by unit"
