@@ -4,6 +4,7 @@ set -euo pipefail
 out_root=$(realpath -m "$1")
 shift
 root=$(pwd)
+cores=${NUM_CORES:-$(nproc)}
 blocks=("$@")
 if [ ${#blocks[@]} -eq 0 ]; then
   mapfile -t blocks < <(grep -v '^#' syn/blocks.txt | awk 'NF {print $1}')
@@ -27,7 +28,7 @@ for block in "${blocks[@]}"; do
   echo "pnr: $block"
   if ! make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
       WORK_HOME="$work" DRN_ROOT="$root" DRN_DESIGN="$block" DRN_VERILOG_FILES="$files" \
-      DRN_MACRO_LEFS="$lefs" DRN_MACRO_LIBS="$libs" NUM_CORES="$(nproc)" \
+      DRN_MACRO_LEFS="$lefs" DRN_MACRO_LIBS="$libs" NUM_CORES="$cores" \
       >"$work/flow.log" 2>&1; then
     echo "FAIL pnr $block (see $work/flow.log)"
     status=1
