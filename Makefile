@@ -65,5 +65,11 @@ synth-small: | $(BUILD)
 pnr: | $(BUILD)
 	@syn/run_pnr.sh $(BUILD)/pnr
 
+.PHONY: gate-reset
+GATE_NETLIST ?= $(BUILD)/synth/drn_top_small/drn_top_small.v
+
+gate-reset: | $(BUILD)
+	@dv/gate/run_reset.sh $(BUILD)/gate $(GATE_NETLIST)
+
 clean:
 	rm -rf $(BUILD)
