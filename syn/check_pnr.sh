@@ -1,31 +1,68 @@
 #!/usr/bin/env bash
-# checks a finished layout: every net routed, no router DRC violation, no negative slack
+# checks a finished layout: every net routed, no router DRC violation, no
+# negative setup or hold slack at any corner, and prints the block's figures
 set -u
 work=$1
 block=$2
 reports="$work/reports/asap7/$block/base"
 logs="$work/logs/asap7/$block/base"
+results="$work/results/asap7/$block/base"
 status=0
-finish="$reports/6_finish.rpt"
-if [ ! -f "$finish" ]; then
-  echo "FAIL pnr $block: no final report"
+fail() {
+  echo "FAIL pnr $block: $1"
+  status=1
+}
+
+# one numeric metric from a flow json, one key per line
+metric() {
+  local value
+  value=$(sed -n "s/^[[:space:]]*\"$2\": *\(-\?[0-9.e+-]*\),\?$/\1/p" "$1" 2>/dev/null | tail -1)
+  if [ -z "$value" ]; then
+    fail "$2 not found in $(basename "$1")"
+    value="?"
+  fi
+  eval "$3=\$value"
+}
+
+if [ ! -f "$results/6_final.odb" ] || [ ! -f "$logs/6_report.json" ]; then
+  echo "FAIL pnr $block: no final result"
   exit 1
 fi
-drc=$(grep -h "Number of violations" "$logs"/5_2_route.log 2>/dev/null | tail -1 | awk '{print $NF}' | tr -d .)
-if [ -z "$drc" ]; then
-  echo "FAIL pnr $block: router violation count not found"
-  status=1
-elif [ "$drc" != 0 ]; then
-  echo "FAIL pnr $block: $drc router DRC violations"
-  status=1
+
+metric "$logs/6_report.json" finish__design__instance__count__stdcell cells
+metric "$logs/6_report.json" finish__design__instance__count__macros macros
+metric "$logs/6_report.json" finish__design__instance__area area
+metric "$logs/5_2_route.json" detailedroute__route__drc_errors drc
+if [ "$drc" != "?" ] && [ "$drc" != 0 ]; then
+  fail "$drc router DRC violations"
 fi
-if grep -q "slack (VIOLATED)" "$finish"; then
-  echo "FAIL pnr $block: negative slack in $finish"
-  status=1
+if [ ! -f "$results/5_2_route.odb" ] || grep -q "unrouted nets" "$logs/5_2_route.log"; then
+  fail "nets left unrouted"
 fi
-if ! grep -q "slack (MET)" "$finish"; then
-  echo "FAIL pnr $block: no slack figure in $finish"
-  status=1
+
+# every line of the corner report is a corner, a check and a slack
+corners="$reports/6_corners.rpt"
+figures=""
+if [ ! -f "$corners" ]; then
+  fail "no corner report"
+else
+  while read -r line; do
+    if [[ ! "$line" =~ ^([A-Z]+)\ (setup|hold)\ (-?[0-9]+\.[0-9])$ ]]; then
+      fail "unparsed line in 6_corners.rpt: '$line'"
+      continue
+    fi
+    figures="$figures ${BASH_REMATCH[1]} ${BASH_REMATCH[2]} ${BASH_REMATCH[3]}"
+    if [[ "${BASH_REMATCH[3]}" == -* ]]; then
+      fail "negative ${BASH_REMATCH[2]} slack at ${BASH_REMATCH[1]}"
+    fi
+  done <"$corners"
+  for expected in "WC setup" "WC hold" "BC setup" "BC hold"; do
+    if [[ "$figures" != *"$expected "* ]]; then
+      fail "$expected missing from 6_corners.rpt"
+    fi
+  done
 fi
+
+echo "pnr $block: cells $cells macros $macros area_um2 $area drc $drc slack_ps$figures"
 [ "$status" -eq 0 ] && echo "PASS pnr $block"
 exit $status

@@ -21,7 +21,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export ADDITIONAL_LEFS = $(DRN_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(DRN_MACRO_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# a 2 um halo left 4 um channels between the snapshot RAMs that the power grid
+# could not strap (PDN-0179)
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
@@ -30,3 +32,5 @@ export SKIP_INCREMENTAL_REPAIR ?= 0
 # hold is repaired before detailed routing, whose parasitics took 2.9 ps more
 # at the fast corner on shift registers, so the repair keeps a small margin
 export HOLD_SLACK_MARGIN ?= 8
+
+export POST_FINAL_REPORT_TCL = $(DRN_ROOT)/syn/corner_report.tcl
