@@ -77,15 +77,20 @@ Checks not run or not complete
   beside the tests, but ``-O2`` and Verilator threads did not shorten the
   simulation on the shared host (trial builds run to the handover, not a
   make target).
-* Synthesis and timing (``make synth``). A synthesis of the whole large
-  build does not finish on this machine (one run was stopped after 2 h
-  50 min with 26 of its modules mapped by ABC), so ``make synth`` has not
-  run to its end. Its units were synthesized one at a time with
-  ``syn/run_synth.sh``, each as its own top with the ports budgeted by
-  ``syn/constraints.sdc``. At the RTL of this release ``drn_fe`` met
-  613.8 MHz with +282.4 ps, ``drn_snap`` with +465.6 ps and ``drn_cgen``
-  with +430.8 ps under its own port budget of 15 % of the period. The other
-  units' figures are from earlier states of the RTL (README).
+* Synthesis and timing (``make synth``). ``make synth-small`` ran to its end
+  bottom up and passed, with no failing endpoint (README). ``make synth`` on
+  the large build has not yet run to its end with the bottom-up script, so
+  whether it finishes within three hours on this machine is not known. The
+  large build's figures per unit in the README come from earlier runs of one
+  unit at a time on earlier states of the RTL. The thinnest margin of the
+  small build is +75.8 ps, on a 34-level path within the measurement ring
+  of ``drn_host``, before placement.
+* Gate-level checks. ``make gate-reset`` was started on the netlist of
+  ``make synth-small`` and stopped while Icarus was still compiling it, at
+  10 GB of memory with under 5 GB left on the machine, so the from-X reset
+  check has not run. No reduced-size top has been synthesized for it. The
+  top-level test of the synthesized netlist in Verilator has not been
+  written.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on
@@ -123,15 +128,18 @@ Checks not run or not complete
   (``syn/blocks.txt``), and both pass: every net routed, no router DRC
   violation, and setup and hold met at both corners (``drn_cgen`` +48.4 ps
   setup and +6.9 ps hold, 1,505 um^2; ``drn_time`` +164.9 ps and +2.3 ps,
-  1,378 um^2). The other units, and the whole design at reduced size, have
-  not been laid out, so the release check of ``make pnr`` is not met. The
-  synthesized netlist has not been run through a top-level test or started
-  from X in Icarus. ``drn_cgen`` is laid out with its own port budget of
-  15 % of the period, which is what its ports have inside the correlator
-  engine (``syn/constraints.sdc`` gives the figures). The two layouts ran on
-  copies in which ``drn_time`` resumed from the placement of a run without
-  the hold margin of ``syn/config.mk``, which changes only the stages from
-  clock tree synthesis on.
+  1,378 um^2). Those figures are the worst over both corners, from runs
+  before ``syn/check_pnr.sh`` read a report per corner. The other units, and
+  the whole design at reduced size, have not been laid out, so the release
+  check of ``make pnr`` is not met. A layout of ``drn_snap`` with a 2 um
+  macro halo stopped in power grid generation (PDN-0179, an unstrapped
+  channel between two RAMs), and the second, with the 5 um halo of
+  ``syn/config.mk``, had not finished when this was written. ``drn_cgen`` is
+  laid out with its own port budget of 15 % of the period, which is what its
+  ports have inside the correlator engine (``syn/constraints.sdc`` gives the
+  figures). The two layouts ran on copies in which ``drn_time`` resumed from
+  the placement of a run without the hold margin of ``syn/config.mk``, which
+  changes only the stages from clock tree synthesis on.
 * Coverage (``make coverage``) has not been run over every suite, so the
   design-wide line and branch totals are not known. On ``fe``, ``snap``,
   ``cgen`` and ``top_fe`` every front-end, snapshot and code generator file

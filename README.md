@@ -95,6 +95,9 @@ of the acquisition statistics), `make synth` synthesizes and times a build
 for ASAP7, and `make pnr` runs the reference flow on the blocks in
 `syn/blocks.txt` (`drn_cgen` and `drn_time`, which pass, while the other
 units have not been laid out, see `doc/known_issues.rst`).
+`make gate-reset` starts the synthesized small build from unknown values in
+Icarus and checks its control outputs after reset (not yet run to its end,
+see `doc/known_issues.rst`).
 
 ## Measured results
 
@@ -117,20 +120,57 @@ RTL.
 
 ### Synthesis at 613.8 MHz
 
-`make synth-small` synthesized the small build with hierarchy kept and met
-613.8 MHz: 979,350 cells, 225,525 um^2 and 118 macros, worst setup slack
-+36.4 ps (a 34 x 34 product in the acquisition sequencer), no failing
-endpoint. The run used the RTL as it stood before the path fixes and the
-two-stage multiplier of this release.
+`make synth` (large build) and `make synth-small` synthesize bottom up with
+the reference flow's Yosys and its hierarchical settings (`syn/run_synth.sh`).
+The build is elaborated once, and `syn/split.tcl` compares the elaborated
+modules, so that every distinct module is synthesized once, with its
+submodules as black boxes, in jobs run side by side (`NUM_CORES` of them,
+every core by default). The module netlists are joined into one hierarchical
+netlist, which OpenSTA times whole at the slow corner against the 1,629 ps
+period, so that paths between units are timed as well. Nets are buffered by
+`repair_design` before timing, and only data pins are timed. The report
+(`timing.rpt` beside the netlist) gives cells, area and macros per unit, the
+worst slack per unit, the worst paths and the failing endpoints of each
+unit, and the script fails on a missing section or on negative slack.
 
-A synthesis of the whole large build does not finish on this machine (one
-run was stopped after 2 h 50 min, with 26 of its modules mapped), so its
-units were synthesized one at a time with `syn/run_synth.sh <folder> <unit>`,
-the script behind `make synth`, each unit as its own top with its ports
-budgeted by `syn/constraints.sdc`. Nets are buffered by `repair_design`
-before timing, and only data pins are timed. Slack is at the slow corner
-against the 1,629 ps period. The rows come from runs on different states of
-the RTL, named in the last column.
+Slang gives every instance a module of its own, so instances whose
+elaborated logic is the same are merged before synthesis, while modules that
+differ only in a constant, such as a correlator engine's index, stay
+distinct. On the small build the 230 elaborated modules gave 134 jobs.
+
+`NUM_CORES=4 make synth-small`, run on a copy of the tree, passed on the RTL
+as it stood when the handover record gained an outcome for re-searches that
+end without a satellite: 964,708 cells, 224,324 um^2 and 118 macros, worst
+setup slack +75.8 ps and no failing endpoint. The module jobs took 78
+minutes, the timing 25 minutes and the whole run 1 h 46 min on this machine,
+while other work kept its load near 40. The worst path runs
+34 levels from bit 0 of the measurement ring's `issue_index` to bit 15 of
+the same register in `drn_host`.
+
+| Unit | Instance | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
+|---|---|---|---|---|---|
+| `drn_fe` | `g_fe[0]` | 41,764 | 5,790 | 0 | +216.3 |
+| `drn_snap` | `u_snap` | 14,008 | 40,242 | 14 | +619.9 |
+| `drn_acq` | `u_acq` | 210,356 | 54,723 | 22 | +289.5 |
+| `drn_corr` | `u_corr` | 249,704 | 39,222 | 0 | +694.1 |
+| `drn_trk` | `u_trk` | 73,976 | 14,473 | 3 | +180.2 |
+| `drn_fsync` | `u_fsync` | 24,531 | 11,148 | 48 | +349.3 |
+| `drn_ldpc` | `u_ldpc` | 273,156 | 47,902 | 31 | +235.2 |
+| `drn_msg` | `u_msg` | 18,621 | 2,507 | 0 | +349.4 |
+| `drn_time` | `u_time` | 8,257 | 1,231 | 0 | +592.9 |
+| `drn_host` | `u_host` | 50,328 | 7,087 | 0 | +75.8 |
+| reset synchronizer and top | | 7 | 1 | 0 | +797.9 |
+
+The slack of a unit is the worst at its registers, macro inputs and, for the
+top, the output ports, so a path from another unit counts where it ends.
+`make synth` on the large build has not yet run to its end with this
+script.
+
+The table below comes from earlier runs of a single synthesis per unit, each
+unit as its own top with its ports budgeted by `syn/constraints.sdc`, on the
+states of the RTL named in the last column. A single synthesis of the whole
+large build did not finish on this machine (one run was stopped after 2 h
+50 min, with 26 of its modules mapped).
 
 | Unit | Cells | Area (um^2) | Macros | Worst setup slack (ps) | RTL |
 |---|---|---|---|---|---|
