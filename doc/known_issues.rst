@@ -134,7 +134,10 @@ Checks not run or not complete
   check of ``make pnr`` is not met. A layout of ``drn_snap`` with a 2 um
   macro halo stopped in power grid generation (PDN-0179, an unstrapped
   channel between two RAMs), and the second, with the 5 um halo of
-  ``syn/config.mk``, had not finished when this was written. ``drn_cgen`` is
+  ``syn/config.mk``, had not finished when this was written. At clock tree
+  synthesis its setup repair stopped at -618 ps (the ``desc`` and
+  ``cap_ctl`` registers) with 2,581 endpoints short of the hold margin, so a
+  failure is expected. ``drn_cgen`` is
   laid out with its own port budget of 15 % of the period, which is what its
   ports have inside the correlator engine (``syn/constraints.sdc`` gives the
   figures). The two layouts ran on copies in which ``drn_time`` resumed from
