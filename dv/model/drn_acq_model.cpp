@@ -499,6 +499,56 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   return result;
 }
 
+AcqResult acq_aborted(const AcqRequest &request) {
+  AcqResult result;
+  result.outcome = ACQ_ABORTED;
+  if (request.research) {
+    result.handover = true;
+    result.status = ACQ_HO_ABORTED;
+  }
+  return result;
+}
+
+void AcqQueue::step(Cycle &cycle, const std::vector<int> &chan_gen) {
+  // arrivals are judged on the state at the start of the cycle
+  size_t occupied = entries_.size();
+  int channel = cycle.research.channel;
+  cycle.submitted = cycle.submit && occupied < DEPTH;
+  cycle.duplicate = cycle.research_valid && pending_[size_t(channel)] == cycle.research.gen;
+  cycle.research_ready = cycle.duplicate || (cycle.research_valid && !cycle.submit && occupied < DEPTH);
+
+  // head, to run or to be dropped as stale
+  cycle.left = cycle.leave && !entries_.empty();
+  if (cycle.left) {
+    cycle.head = entries_.front();
+    entries_.pop_front();
+    if (cycle.head.research) {
+      int &pending = pending_[size_t(cycle.head.channel)];
+      cycle.stale = cycle.head.gen != chan_gen[size_t(cycle.head.channel)];
+      if (cycle.stale && stales < 0xffff) stales++;
+      if (pending == cycle.head.gen) pending = -1;
+    }
+  }
+
+  if (cycle.duplicate && duplicates < 0xffff) duplicates++;
+  if (cycle.submitted) {
+    AcqQueueEntry entry = cycle.host;
+    entry.research = false;
+    entries_.push_back(entry);
+  }
+  if (cycle.research_ready && !cycle.duplicate) {
+    AcqQueueEntry entry = cycle.research;
+    entry.research = true;
+    entries_.push_back(entry);
+    pending_[size_t(channel)] = entry.gen;
+  }
+
+  // a flush keeps the re-searches in their order
+  if (cycle.flush)
+    entries_.erase(std::remove_if(entries_.begin(), entries_.end(), [](const AcqQueueEntry &e) { return !e.research; }),
+                   entries_.end());
+}
+
 void acq_raw_direct(const AcqCapture &capture, const std::vector<uint8_t> &chips, AcqRaw &raw, int first, int count,
                     int partials) {
   raw.build_direct(*capture.samples, chips, first, count, partials);

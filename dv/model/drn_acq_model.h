@@ -1,7 +1,9 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <random>
 #include <vector>
@@ -29,9 +31,12 @@ constexpr int64_t ACQ_EPOCH_OFFSET = int64_t(ACQ_SNAP_GROUP_DELAY);
 enum AcqOutcome { ACQ_NONE = 0, ACQ_NOT_FOUND, ACQ_FOUND, ACQ_VERIFIED, ACQ_REJECTED, ACQ_STALE, ACQ_ABORTED };
 
 // status of a handover record
-enum AcqRecordStatus { ACQ_HO_FOUND = 0, ACQ_HO_NOT_FOUND = 1, ACQ_HO_REJECTED = 2 };
+enum AcqRecordStatus { ACQ_HO_FOUND = 0, ACQ_HO_NOT_FOUND = 1, ACQ_HO_REJECTED = 2, ACQ_HO_ABORTED = 3 };
 
 constexpr uint32_t ACQ_CELL_MAX = 16777215;
+
+// stored value of a write to RESEARCH.NONCOH or EDGE.NONCOH
+inline int acq_window_count(uint32_t written) { return int(std::clamp<uint32_t>(written & 15, 1, 10)); }
 
 // configuration registers of the region, reset values
 struct AcqSettings {
@@ -191,6 +196,53 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
 // lane sums for every phase of a pass range straight from the definition
 void acq_raw_direct(const AcqCapture &capture, const std::vector<uint8_t> &chips, AcqRaw &raw, int first, int count,
                     int partials);
+
+// outcome of a search ended by CMD.ABORT: a re-search offers an HO_ABORTED record, a host search none
+AcqResult acq_aborted(const AcqRequest &request);
+
+struct AcqQueueEntry {
+  bool research = false;
+  int channel = 0;
+  int gen = 0;
+  int tag = 0;
+};
+
+// request queue with the pending generation of every channel, stepped once per cycle
+class AcqQueue {
+ public:
+  static constexpr int DEPTH = 8;
+  explicit AcqQueue(int channels) : pending_(size_t(channels), -1) {}
+
+  struct Cycle {
+    // inputs of the cycle
+    bool submit = false;
+    AcqQueueEntry host;
+    bool research_valid = false;
+    AcqQueueEntry research;
+    bool leave = false;
+    bool flush = false;
+    // outcomes of the cycle
+    bool submitted = false;
+    bool research_ready = false;
+    bool duplicate = false;
+    bool left = false;
+    bool stale = false;
+    AcqQueueEntry head;
+  };
+
+  // chan_gen is the generation of every channel in this cycle
+  void step(Cycle &cycle, const std::vector<int> &chan_gen);
+
+  int pending(int channel) const { return pending_[size_t(channel)]; }
+  size_t size() const { return entries_.size(); }
+  const std::deque<AcqQueueEntry> &entries() const { return entries_; }
+  uint32_t duplicates = 0;
+  uint32_t stales = 0;
+
+ private:
+  std::deque<AcqQueueEntry> entries_;
+  std::vector<int> pending_;
+};
 
 // one satellite through drn_signal and the snapshot path of drn_fe_model
 struct AcqSignal {
