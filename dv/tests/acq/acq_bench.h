@@ -115,7 +115,7 @@ struct ReplayEvent {
 };
 
 // outcome of a handover record
-enum HandoverStatus { HO_FOUND = 0, HO_NOT_FOUND = 1, HO_REJECTED = 2 };
+enum HandoverStatus { HO_FOUND = 0, HO_NOT_FOUND = 1, HO_REJECTED = 2, HO_ABORTED = 3 };
 
 // tick source, front-end snapshot emulator and monitors of the acquisition handshakes
 template <class Top>

@@ -498,7 +498,8 @@ void queue_full(Acq &a, drn::Results &results) {
 }
 
 
-void drive_research(Acq &a, const Search &s, uint32_t doppler) {
+// the re-search held on its port for up to the given cycles, true when it was accepted
+bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles) {
   const auto &layout = acq::research_layout();
   Bits record = layout.make();
   layout.put(record, "channel", uint64_t(s.request.channel));
@@ -521,9 +522,14 @@ void drive_research(Acq &a, const Search &s, uint32_t doppler) {
   layout.put(record, "phase_count", s.request.phase_count);
   drn::to_port(a.bench.top.research, record);
   a.bench.top.research_valid = 1;
-  a.bench.wait_for([&] { return a.bench.top.research_ready != 0; }, 100);
-  a.bench.step();
+  bool accepted = a.bench.wait_for([&] { return a.bench.top.research_ready != 0; }, uint64_t(cycles));
+  if (accepted) a.bench.step();
   a.bench.top.research_valid = 0;
+  return accepted;
+}
+
+void drive_research(Acq &a, const Search &s, uint32_t doppler) {
+  if (!offer_research(a, s, doppler, 100)) a.bench.step();
 }
 
 Search research_search(Acq &a, int prn, int channel, double hz) {
@@ -750,12 +756,15 @@ void strong(Acq &a, drn::Results &results, int kind, const char *name) {
   results.check(name, check.ok(), check.why());
 }
 
-// re-searches of codes other than 10,230 chips end REJECTED when they leave the queue, without a capture
+// re-searches of codes other than 10,230 chips end REJECTED when they leave the queue, without a capture, the last
+// with its record held for 20 cycles
 void research_length(Acq &a, drn::Results &results) {
-  const int lengths[] = {2046, 10231};
+  const int lengths[] = {2046, 10231, 2046};
   a.signal(0, 24, 47, 800.0, 100.0, 431);
   a.set_gen(12, 6);
-  for (int length : lengths) {
+  for (int run = 0; run < 3; run++) {
+    int length = lengths[run];
+    bool held = run == 2;
     drn::Checker check;
     drn::Checker record;
     uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
@@ -766,7 +775,13 @@ void research_length(Acq &a, drn::Results &results) {
     s.request.chips = drn::code_chips(s.code);
     s.request.code_length = length;
     a.env.clear_log();
+    a.env.handover_hold = held;
     drive_research(a, s, s.request.nco_offset);
+    if (held) {
+      check.expect(a.bench.wait_for([&] { return a.bench.top.handover_valid != 0; }, 1000), "no record offered");
+      a.bench.step(20);
+      a.env.handover_hold = false;
+    }
     if (check.expect(a.wait_done(1, 200'000), "no evt_done")) {
       a.bench.step(4);
       Seen seen = a.read_result();
@@ -788,8 +803,346 @@ void research_length(Acq &a, drn::Results &results) {
       record.fail("no evt_done");
     }
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
-    results.check(format("research_length_%d", length), check.ok(), check.why());
-    results.check(format("research_rejected_record_%d", length), record.ok(), record.why());
+    std::string name = held ? "held" : std::to_string(length);
+    results.check("research_length_" + name, check.ok(), check.why());
+    results.check("research_rejected_record_" + name, record.ok(), record.why());
+  }
+}
+
+// host request entering the queue model, and the head leaving it when the unit is free
+void model_submit(drn::AcqQueue &queue, const std::vector<int> &gens, int tag, bool idle) {
+  drn::AcqQueue::Cycle cycle;
+  cycle.submit = true;
+  cycle.host.tag = tag;
+  queue.step(cycle, gens);
+  if (!idle) return;
+  drn::AcqQueue::Cycle leave;
+  leave.leave = true;
+  queue.step(leave, gens);
+}
+
+void model_research(drn::AcqQueue &queue, const std::vector<int> &gens, const Search &s) {
+  drn::AcqQueue::Cycle cycle;
+  cycle.research_valid = true;
+  cycle.research.channel = s.request.channel;
+  cycle.research.gen = s.request.gen;
+  cycle.research.tag = s.request.prn;
+  queue.step(cycle, gens);
+}
+
+std::vector<int> gen_list(const Acq &a) { return std::vector<int>(a.gens.begin(), a.gens.end()); }
+
+// the re-search that the model runs next, with the stale entries ahead of it dropped
+bool model_next_research(drn::AcqQueue &queue, const std::vector<int> &gens, drn::AcqQueueEntry &ran) {
+  while (queue.size()) {
+    drn::AcqQueue::Cycle cycle;
+    cycle.leave = true;
+    queue.step(cycle, gens);
+    if (cycle.stale) continue;
+    ran = cycle.head;
+    return cycle.head.research;
+  }
+  return false;
+}
+
+// a stale re-search queued, then one of a newer generation and a true duplicate of the newer one
+void research_generation(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
+  a.signal(0, 31, 47, 1900.0, 4321.5, 2101);
+  Search host = a.search(32, 1, 0, 1);
+  host.request.fresh = true;
+  a.env.clear_log();
+  check.expect(!a.submit(host).error, "host submit refused");
+  model_submit(queue, gen_list(a), 32, true);
+
+  a.set_gen(3, 2);
+  Search old = research_search(a, 31, 3, 1900.0);
+  old.request.noncoh = 1;
+  drive_research(a, old, old.request.nco_offset);
+  model_research(queue, gen_list(a), old);
+  a.set_gen(3, 5);
+  Search newer = research_search(a, 31, 3, 1900.0);
+  newer.request.noncoh = 1;
+  drive_research(a, newer, newer.request.nco_offset);
+  model_research(queue, gen_list(a), newer);
+  drive_research(a, newer, newer.request.nco_offset);
+  model_research(queue, gen_list(a), newer);
+
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size(),
+               format("STATUS %08x, model queues %zu", status, queue.size()));
+  uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect((now & 0xffff) - (drops & 0xffff) == queue.duplicates && (now >> 16) == (drops >> 16),
+               format("DROPS %08x after %08x, model counts %u duplicates", now, drops, queue.duplicates));
+
+  drn::AcqQueueEntry ran;
+  bool research = model_next_research(queue, gen_list(a), ran);
+  check.expect(research && ran.gen == 5, format("model runs gen %d", ran.gen));
+  if (check.expect(a.wait_done(1, 2'000'000), "host search never finished")) {
+    a.env.clear_log();
+    a.bench.step(2);
+    if (check.expect(a.wait_done(1, 2'000'000), "newer re-search never finished")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, newer, check, false);
+        compare_result(a, newer, model, seen, check);
+        check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d", seen.outcome()));
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+      now = a.regs.read(DRN_ACQ_DROPS).data;
+      check.expect((now >> 16) - (drops >> 16) == queue.stales && (now & 0xffff) - (drops & 0xffff) == queue.duplicates,
+                   format("DROPS %08x after %08x, model counts %u stale and %u duplicates", now, drops, queue.stales,
+                          queue.duplicates));
+      a.bench.step(20000);
+      status = a.regs.read(DRN_ACQ_STATUS).data;
+      check.expect((status & 1) == 0 && DRN_ACQ_STATUS_QUEUED(status) == 0 && a.env.evt_dones == 1,
+                   format("STATUS %08x and %d evt_done pulses after the re-search", status, a.env.evt_dones));
+    }
+  }
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_newer_gen", check.ok(), check.why());
+}
+
+// a duplicate offered to a full queue is accepted and dropped, a newer generation waits
+void research_duplicate_full(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  a.signal(0, 42, 0, 0, 0, 2151);
+  Search running = a.search(42, 3, 0, 1);
+  running.request.fresh = true;
+  a.env.clear_log();
+  check.expect(!a.submit(running).error, "first submit refused");
+  model_submit(queue, gen_list(a), 42, true);
+  check.expect(a.bench.wait_for([&] { return (a.regs.read(DRN_ACQ_STATUS).data & 1) != 0; }, 100), "never busy");
+  for (int n = 0; n < 7; n++) {
+    check.expect(!a.submit(a.search(43 + n, 1, 0, 1)).error, format("submit %d refused", n));
+    model_submit(queue, gen_list(a), 43 + n, false);
+  }
+  a.set_gen(17, 4);
+  Search s = research_search(a, 42, 17, 0.0);
+  drive_research(a, s, s.request.nco_offset);
+  model_research(queue, gen_list(a), s);
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size(),
+               format("STATUS %08x, model queues %zu", status, queue.size()));
+
+  drn::AcqQueue::Cycle cycle;
+  cycle.research_valid = true;
+  cycle.research.channel = 17;
+  cycle.research.gen = 4;
+  queue.step(cycle, gen_list(a));
+  bool taken = offer_research(a, s, s.request.nco_offset, 20);
+  check.expect(taken == cycle.research_ready, format("duplicate at a full queue accepted %d, model %d", taken,
+                                                     cycle.research_ready));
+  a.set_gen(17, 5);
+  Search newer = s;
+  newer.request.gen = 5;
+  cycle = drn::AcqQueue::Cycle{};
+  cycle.research_valid = true;
+  cycle.research.channel = 17;
+  cycle.research.gen = 5;
+  queue.step(cycle, gen_list(a));
+  taken = offer_research(a, newer, newer.request.nco_offset, 20);
+  check.expect(taken == cycle.research_ready, format("newer generation at a full queue accepted %d, model %d", taken,
+                                                     cycle.research_ready));
+  uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect((now & 0xffff) - (drops & 0xffff) == queue.duplicates && (now >> 16) == (drops >> 16),
+               format("DROPS %08x after %08x, model counts %u duplicates", now, drops, queue.duplicates));
+
+  // the flush keeps the re-search, which is stale by now and dropped when the aborted search ends
+  a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH | DRN_ACQ_CMD_ABORT);
+  cycle = drn::AcqQueue::Cycle{};
+  cycle.flush = true;
+  queue.step(cycle, gen_list(a));
+  drn::AcqQueueEntry ran;
+  check.expect(!model_next_research(queue, gen_list(a), ran) && queue.stales == 1, "model runs a request");
+  check.expect(a.wait_done(1, 1'000'000), "no evt_done after the abort");
+  a.bench.step(2000);
+  status = a.regs.read(DRN_ACQ_STATUS).data;
+  now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect((status & 1) == 0 && DRN_ACQ_STATUS_QUEUED(status) == 0 && a.env.evt_dones == 1,
+               format("STATUS %08x and %d evt_done pulses", status, a.env.evt_dones));
+  check.expect((now >> 16) - (drops >> 16) == queue.stales && (now & 0xffff) - (drops & 0xffff) == queue.duplicates,
+               format("DROPS %08x after %08x, model counts %u stale and %u duplicates", now, drops, queue.stales,
+                      queue.duplicates));
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_duplicate_full", check.ok(), check.why());
+}
+
+// CMD.FLUSH with host requests and a re-search queued behind a running search
+void research_flush(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
+  a.signal(0, 33, 47, -2400.0, 765.5, 2111);
+  Search running = a.search(34, 1, 0, 1);
+  running.request.fresh = true;
+  a.env.clear_log();
+  check.expect(!a.submit(running).error, "first submit refused");
+  model_submit(queue, gen_list(a), 34, true);
+  check.expect(!a.submit(a.search(35, 1, 0, 1)).error, "second submit refused");
+  model_submit(queue, gen_list(a), 35, false);
+  a.set_gen(8, 6);
+  Search s = research_search(a, 33, 8, -2400.0);
+  s.request.noncoh = 1;
+  drive_research(a, s, s.request.nco_offset);
+  model_research(queue, gen_list(a), s);
+  check.expect(!a.submit(a.search(36, 1, 0, 1)).error, "third submit refused");
+  model_submit(queue, gen_list(a), 36, false);
+
+  auto flush = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH);
+  check.expect(flush.done && !flush.error, "flush refused");
+  drn::AcqQueue::Cycle cycle;
+  cycle.flush = true;
+  queue.step(cycle, gen_list(a));
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size(),
+               format("STATUS %08x after the flush, model queues %zu", status, queue.size()));
+
+  drn::AcqQueueEntry ran;
+  bool research = model_next_research(queue, gen_list(a), ran);
+  check.expect(research && ran.channel == 8 && queue.size() == 0, "model does not run the re-search alone");
+  if (check.expect(a.wait_done(1, 2'000'000), "running search never finished")) {
+    a.env.clear_log();
+    a.bench.step(2);
+    if (check.expect(a.wait_done(1, 2'000'000), "re-search never finished")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, s, check, false);
+        compare_result(a, s, model, seen, check);
+        check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d", seen.outcome()));
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+      a.bench.step(20000);
+      status = a.regs.read(DRN_ACQ_STATUS).data;
+      check.expect((status & 1) == 0 && DRN_ACQ_STATUS_QUEUED(status) == 0 && a.env.evt_dones == 1,
+                   format("STATUS %08x and %d evt_done pulses after the re-search", status, a.env.evt_dones));
+    }
+  }
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_flush", check.ok(), check.why());
+}
+
+// CMD.ABORT while a re-search waits for its capture and while its replay runs
+void research_abort(Acq &a, drn::Results &results) {
+  const char *names[] = {"research_abort_capture", "research_abort_replay"};
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
+  for (int n = 0; n < 2; n++) {
+    drn::Checker check;
+    a.signal(0, 37, 47, 3100.0, 2222.5 + 3000.0 * n, 2121 + n);
+    a.set_gen(9, 7 + n);
+    Search s = research_search(a, 37, 9, 3100.0);
+    s.request.noncoh = 1;
+    a.env.clear_log();
+    drive_research(a, s, s.request.nco_offset);
+    bool reached = n == 0 ? a.bench.wait_for([&] { return !a.env.captures.empty(); }, 100'000)
+                          : a.bench.wait_for([&] { return !a.env.replays.empty(); }, 1'000'000);
+    if (check.expect(reached, "the re-search never reached its capture or replay")) {
+      a.bench.step(500);
+      auto abort = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+      check.expect(abort.done && !abort.error, "abort refused");
+      if (check.expect(a.wait_done(1, 1'000'000), "no evt_done after the abort")) {
+        a.bench.step(4);
+        Seen seen = a.read_result();
+        drn::AcqResult model = drn::acq_aborted(s.request);
+        check.expect(seen.outcome() == model.outcome, format("outcome %d, model %d", seen.outcome(), model.outcome));
+        check.expect(((seen.result >> 5) & 1) == 0 && a.env.evt_handovers == 0, "aborted re-search handed over");
+        check.expect(a.env.replays.size() == size_t(n), format("%zu replays", a.env.replays.size()));
+        for (const auto &replay : a.env.replays)
+          check.expect(replay.samples == uint64_t(replay.length), "replay not read to its end");
+        check_status_record(a, s, model.status, check);
+        if (a.env.handovers.size() == 1) {
+          const auto &h = acq::handover_layout();
+          const Bits &bits = a.env.handovers[0];
+          bool zero = true;
+          for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+            zero = zero && h.get(bits, field) == 0;
+          check.expect(zero, "a field of the aborted record is not 0");
+          Bits code(112);
+          for (int b = 0; b < 112; b++) code.set(b, bits.bit(h.lsb("code") + b));
+          const auto &cl = drn::code_layout();
+          check.expect(cl.get(code, "taps1") == s.code.taps1 && cl.get(code, "taps2") == s.code.taps2 &&
+                           cl.get(code, "init1") == s.code.init1 && cl.get(code, "init2") == s.code.init2 &&
+                           cl.get(code, "out1") == s.code.out1 && cl.get(code, "out2") == s.code.out2 &&
+                           cl.get(code, "length") == uint64_t(s.code.length) &&
+                           cl.get(code, "trunc1") == uint64_t(s.code.trunc1),
+                       "record code parameters");
+        }
+      }
+    }
+    a.bench.step(100);
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check(names[n], check.ok(), check.why());
+  }
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
+}
+
+// MAX_AGE far below the age of a re-search capture: the re-search still hands over
+void research_max_age(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  a.regs.write(DRN_ACQ_MAX_AGE, 1000);
+  a.settings.max_age = 1000;
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
+  a.signal(0, 39, 47, -1300.0, 5555.5, 2131);
+  a.set_gen(10, 4);
+  Search s = research_search(a, 39, 10, -1300.0);
+  s.request.noncoh = 1;
+  drn::AcqResult model;
+  Seen seen;
+  if (run_research(a, s, check, model, seen)) {
+    check.expect(seen.outcome() == drn::ACQ_FOUND && a.env.handovers.size() == 1,
+                 format("outcome %d, %zu records", seen.outcome(), a.env.handovers.size()));
+    check.expect(seen.age > 1000, format("AGE %u, not above MAX_AGE", seen.age));
+  }
+  a.regs.write(DRN_ACQ_MAX_AGE, 3069000);
+  a.settings.max_age = 3069000;
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_max_age", check.ok(), check.why());
+}
+
+// RESEARCH and EDGE written with 0, 11 and 15, then a re-search with RESEARCH written 0
+void window_clamp(Acq &a, drn::Results &results) {
+  {
+    drn::Checker check;
+    for (uint32_t written : {0u, 11u, 15u, 10u, 1u}) {
+      for (uint16_t offset : {uint16_t(DRN_ACQ_RESEARCH), uint16_t(DRN_ACQ_EDGE)}) {
+        auto write = a.regs.write(offset, written);
+        auto read = a.regs.read(offset);
+        check.expect(write.done && !write.error && read.done && read.data == uint32_t(drn::acq_window_count(written)),
+                     format("offset %03x written %u reads %u (error %d), model %d", offset, written, read.data,
+                            write.error, drn::acq_window_count(written)));
+      }
+    }
+    a.regs.write(DRN_ACQ_EDGE, uint32_t(a.settings.edge_noncoh));
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check("window_clamp_registers", check.ok(), check.why());
+  }
+
+  {
+    drn::Checker check;
+    a.regs.write(DRN_ACQ_RESEARCH, 0);
+    a.signal(0, 41, 47, 600.0, 1818.5, 2141);
+    a.set_gen(16, 3);
+    Search s = research_search(a, 41, 16, 600.0);
+    s.request.noncoh = drn::acq_window_count(0);
+    drn::AcqResult model;
+    Seen seen;
+    if (run_research(a, s, check, model, seen))
+      check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d", seen.outcome()));
+    a.regs.write(DRN_ACQ_RESEARCH, 4);
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check("window_clamp_research_0", check.ok(), check.why());
   }
 }
 
@@ -1670,6 +2023,8 @@ struct SweepSlot {
   uint64_t written = 0;
   int outcome = 0;
   int records = 0;
+  int status = -1;
+  bool zero = true;
   int cap_aborts = 0;
   uint64_t cap_abort = 0;
   bool replays_whole = true;
@@ -1703,7 +2058,7 @@ uint64_t sweep_cycle(const SweepMarks &marks, SweepEvent event, int capture) {
 }
 
 void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::function<void()> &launch,
-                 const Search &next, const std::vector<SweepBranch> &plan, int capture) {
+                 const Search &next, const std::vector<SweepBranch> &plan, int capture, bool research = false) {
   const int count = int(plan.size());
   auto *slots = static_cast<SweepSlot *>(
       mmap(nullptr, sizeof(SweepSlot) * (count + 1), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0));
@@ -1778,6 +2133,13 @@ void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::fun
       auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
       run.expect(submitted.done && !submitted.error, "next submit refused");
       slot.records = int(a.env.handovers.size());
+      if (!a.env.handovers.empty()) {
+        const auto &h = acq::handover_layout();
+        const Bits &bits = a.env.handovers[0];
+        slot.status = int(h.get(bits, "status"));
+        for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+          slot.zero = slot.zero && h.get(bits, field) == 0;
+      }
       for (const auto &replay : a.env.replays) slot.replays_whole = slot.replays_whole && replay.samples == uint64_t(replay.length);
       a.env.clear_log();
       slot.outcome = a.read_result().outcome();
@@ -1812,6 +2174,11 @@ void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::fun
       check.expect(slot.outcome == base.outcome && slot.records == base.records,
                    format("%s: outcome %d with %d records, the unaborted run gives %d with %d", where.c_str(),
                           slot.outcome, slot.records, base.outcome, base.records));
+    } else if (research) {
+      check.expect(slot.outcome == drn::ACQ_ABORTED && slot.records == 1 && slot.status == drn::ACQ_HO_ABORTED &&
+                       slot.zero,
+                   format("%s: outcome %d with %d records, status %d, other fields zero %d", where.c_str(),
+                          slot.outcome, slot.records, slot.status, slot.zero));
     } else {
       check.expect(slot.outcome == drn::ACQ_ABORTED && slot.records == 0,
                    format("%s: outcome %d with %d records", where.c_str(), slot.outcome, slot.records));
@@ -1877,7 +2244,8 @@ void abort_cmd(Acq &a, drn::Results &results) {
     Search next = a.search(50, 1, 5000, 1);
     std::vector<SweepBranch> plan;
     for (int offset = -2; offset <= 0; offset++) plan.push_back({AT_OFFER, offset, 0});
-    abort_sweep(a, results, "abort_cmd_research", [&] { drive_research(a, s, s.request.nco_offset); }, next, plan, 0);
+    abort_sweep(a, results, "abort_cmd_research", [&] { drive_research(a, s, s.request.nco_offset); }, next, plan, 0,
+                true);
     a.regs.write(DRN_ACQ_RESEARCH, 4);
   }
 }
@@ -1939,6 +2307,12 @@ int main(int argc, char **argv) {
     if (want("research_centre") || want("research_centre_on_bin") || want("research_centre_quarter"))
       research_centre(a, results, begin, only);
     if (group("research_length")) research_length(a, results);
+    if (group("research_newer_gen")) research_generation(a, results);
+    if (group("research_flush")) research_flush(a, results);
+    if (group("research_duplicate_full")) research_duplicate_full(a, results);
+    if (group("research_abort")) research_abort(a, results);
+    if (group("research_max_age")) research_max_age(a, results);
+    if (group("window_clamp")) window_clamp(a, results);
     if (group("research_not_found")) research_not_found(a, results);
     const char *strong_names[] = {"strong_found", "strong_verified", "strong_research"};
     for (int kind = 0; kind < 3; kind++) {
