@@ -55,7 +55,7 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 2
      - WO
      - 0
-     - FLUSH. Writing 1 empties the queue and clears every pending re-search flag.
+     - FLUSH. Writing 1 removes every host request from the queue. Queued re-searches stay, with their pending generations.
    * - 0x00C
      - STATUS
      - 0
@@ -235,7 +235,7 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 3:0
      - RW
      - 5
-     - Noncoherent count of each edge dwell (1 to 10).
+     - Noncoherent count of each edge dwell, 1 to 10. A write of 0 stores 1 and a write above 10 stores 10, and the stored value is read back.
    * - 0x050
      - MAX_AGE
      - 31:0
@@ -247,7 +247,7 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 3:0
      - RW
      - 4
-     - Noncoherent count of a re-search (1 to 10), taken when the re-search is queued.
+     - Noncoherent count of a re-search, 1 to 10, taken when the re-search is queued. A write of 0 stores 1 and a write above 10 stores 10, and the stored value is read back.
    * - 0x058
      - RESEARCH_THRESH
      - 15:0
@@ -277,7 +277,7 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 15:0
      - RO
      - 0
-     - DUPLICATE. Re-searches dropped because their channel had one pending, saturating.
+     - DUPLICATE. Re-searches dropped because their generation was their channel's pending generation, saturating.
    * -
      -
      - 31:16

@@ -45,10 +45,13 @@ the re-search waits, with ``research_ready`` low in that cycle.
        ``Cfg.num_channels``, a code length other than 10,230, or FLUSH set in
        the same write
      - The write is refused with ``reg_rsp.error`` and nothing is queued.
-   * - Re-search while the queue is full, or in the first cycle after reset
+   * - Re-search that is not a duplicate, while the queue is full, or in
+       the first cycle after reset
      - ``research_ready`` is low.
-   * - Re-search for a channel that already has one pending
-     - Accepted and dropped. ``DROPS.DUPLICATE`` counts it.
+   * - Re-search whose generation equals its channel's pending generation
+       (a duplicate), from the first cycle after reset on
+     - Accepted, also with a full queue, and dropped. ``DROPS.DUPLICATE``
+       counts it.
    * - Re-search whose generation differs from ``chan_gen`` when it reaches
        the head of the queue
      - Dropped without a search. ``DROPS.STALE`` counts it.
@@ -62,9 +65,21 @@ the re-search waits, with ``research_ready`` low in that cycle.
 A host request with handover is stamped with ``chan_gen[channel]`` in the
 cycle it is queued. A re-search keeps the generation that drn_trk gave it.
 The generation is copied into the handover record, and drn_trk discards a
-handover whose generation is no longer current. A channel's pending flag is
-set when its re-search is queued and cleared when that entry leaves the queue
-or is flushed.
+handover whose generation is no longer current.
+
+Every channel has a pending generation, which is either empty or holds the
+generation of the channel's latest queued re-search. A re-search whose
+generation equals the pending one is a duplicate. Any other re-search is
+queued when the queue allows it, and its generation becomes the pending one,
+even when an older re-search of the channel is still queued. When a re-search
+leaves the queue, to run or to be dropped as stale, the pending generation of
+its channel becomes empty if it equals the generation of that entry, and is
+kept otherwise. When a re-search arrives in the cycle in which an entry of the
+same channel leaves, the duplicate test uses the pending generation at the
+start of the cycle, and a queued arrival's generation is the pending one after
+the cycle, whatever the leaving entry was. An arrival with the generation of
+the leaving entry is therefore dropped as a duplicate, and the leaving entry
+answers for both.
 
 A re-search becomes a one-pass search on a fresh capture. The capture's
 ``nco_offset`` is ``research.doppler`` without the half bin, so bin 0 is
@@ -72,8 +87,9 @@ centred on the channel's own frequency, and the pass is centred on
 ``centre_phase`` propagated from ``phase_count`` to the new capture as
 described under Verification. It uses ``RESEARCH.NONCOH`` and the thresholds
 in ``RESEARCH_THRESH`` (both taken when the re-search is queued), has no
-verification dwell, refines its peak as a dwell does, and always offers a
-record to its channel, whether its candidate passes or not.
+verification dwell and refines its peak as a dwell does. Every re-search
+that leaves the queue and is not stale ends with a record to its channel,
+whatever its outcome (see Results and handover).
 
 The code RAM holds exactly 10,230 chips. A host submit with another code
 length is refused, and a re-search with another length is rejected when it
@@ -256,7 +272,9 @@ In later windows a cell becomes min(cell + c, 16,777,215).
 
 An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 +
 im^2 stays below 13.2 million, and with s_w of 3 or more (the reset value is
-5) ten windows of that bound stay below 2^24. No cell can saturate at those
+5) ten windows of that bound stay below 2^24. No pass has more than ten
+windows, because a submit with N above 10 is refused and ``RESEARCH.NONCOH``
+and ``EDGE.NONCOH`` are clamped to 1 to 10 when written. No cell can saturate at those
 shifts whatever the signal level, so the floor, the thresholds, the
 peak-to-second-peak test, the refinement and the phase never see a clipped
 value.
@@ -415,14 +433,17 @@ Results and handover
        propagate, or a re-search had a code length other than 10,230.
    * - 5
      - STALE
-     - FOUND with handover, but the capture was older than ``MAX_AGE``.
+     - FOUND on a host search with handover, but the capture was older than
+       ``MAX_AGE``. A re-search is never STALE.
    * - 6
      - ABORTED
      - The search was aborted.
 
 A record with status ``HO_FOUND`` is offered for VERIFIED, and for FOUND
 when the capture age is at most ``MAX_AGE``, if the request asks for one.
-Re-searches always ask for one. The record holds:
+Re-searches always ask for one, and a FOUND re-search offers its record
+whatever its age, because its capture is fresh and drn_trk checks the age
+itself. The record holds:
 
 .. list-table:: Handover record
    :header-rows: 1
@@ -453,19 +474,37 @@ Re-searches always ask for one. The record holds:
      - box peak (or peak), second and floor of the pass that produced the
        cell, zero-extended
 
-A re-search that ends NOT_FOUND or REJECTED, for whatever reason (no
-passing candidate, a propagation of 2^32 counts or more, or a code length
-other than 10,230), also offers a record, so drn_trk takes the channel back
-as a failed attempt. Its status is ``HO_NOT_FOUND`` (1) or ``HO_REJECTED``
-(2), ``channel``, ``gen``, ``input_sel``, ``prn`` and ``code`` are taken
-from the request, and every other field is 0. It is offered through the same
-handshake and at the same point of the sequence as a found record.
+A re-search that ends NOT_FOUND, REJECTED or ABORTED also offers a record,
+so drn_trk takes the channel back as a failed attempt. REJECTED covers a
+propagation of 2^32 counts or more and a code length other than 10,230.
+
+.. list-table:: Status of a failed re-search record
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Outcome
+     - ``status``
+     - Code
+   * - NOT_FOUND
+     - ``HO_NOT_FOUND``
+     - 1
+   * - REJECTED
+     - ``HO_REJECTED``
+     - 2
+   * - ABORTED
+     - ``HO_ABORTED``
+     - 3
+
+In a failed record ``channel``, ``gen``, ``input_sel``, ``prn`` and ``code``
+are taken from the request, and every other field is 0, also when the abort
+came after a candidate was chosen. The record is offered through the same
+handshake as a found record, after the last step of the search (for an
+abort, after the drain).
 
 A host search never offers a record with any other status than
-``HO_FOUND``. A host search with handover that ends NOT_FOUND, REJECTED or
-STALE offers none, because no channel of drn_trk waits for it, and software
-learns the outcome from ``evt_done`` and ``RESULT``. An aborted search offers
-no record, re-search or not.
+``HO_FOUND``. A host search with handover that ends NOT_FOUND, REJECTED,
+STALE or ABORTED offers none, because no channel of drn_trk waits for it, and
+software learns the outcome from ``evt_done`` and ``RESULT``.
 
 ``evt_handover`` pulses, and ``RESULT.HANDED_OVER`` is set, in the cycle
 drn_trk accepts a record with status ``HO_FOUND``. A record of a failed
@@ -476,9 +515,14 @@ any) has been accepted.
 Cycle count
 -----------
 
-``CYCLES`` counts clock cycles from the cycle the request leaves the queue to
-the cycle the result is written, except the cycles between a capture request
-and its ``cap_done`` and the cycles spent waiting for ``handover_ready``. The
+``CYCLES`` counts clock cycles from the cycle the request leaves the queue up
+to the cycle before the result is written, both included. Two kinds of cycle
+are left out: every cycle in which a capture is waited for (from the first
+cycle of ``cap_req_valid`` up to and including the cycle of ``cap_done``, or
+up to the cycle before ``cap_abort`` of an aborted capture), and every cycle
+in which a record is offered (``handover_valid`` high, the cycle of
+acceptance included). A re-search rejected for its code length therefore
+counts only the cycle in which it leaves the queue (``CYCLES`` = 1). The
 requirement for a full search on the large build is 4.6 million cycles with
 verification, against which the plan budgets 4,566,704 cycles for a non-edge
 candidate and 4,584,111 cycles for an edge candidate.
@@ -503,20 +547,25 @@ as follows:
   ``cap_abort`` pulses for one cycle in the cycle after the acceptance.
 * A capture whose request was accepted in cycle t or earlier ends normally
   when its ``cap_done`` arrives in cycle t or t + 1, and no ``cap_abort`` is
-  sent. Otherwise ``cap_abort`` pulses for one cycle in cycle t + 2.
+  sent. Otherwise ``cap_abort`` pulses for one cycle in cycle t + 2, also
+  when ``cap_done`` arrives in that cycle, and that ``cap_done`` is ignored.
 * A replay that has been requested is read to its end and discarded, the FFT
   feed stops and the pipeline drains with its results ignored.
-* The outcome becomes ABORTED, no record is offered, the result registers
-  are written and ``evt_done`` pulses. The queue is kept.
+* The outcome becomes ABORTED. A re-search offers its ``HO_ABORTED``
+  record, and a host search offers none. The result registers are written
+  and ``evt_done`` pulses. The queue is kept.
 
-``CMD.FLUSH`` empties the queue and clears every pending re-search flag at
-the end of cycle t. A request that leaves the queue in cycle t still runs. A
-re-search offered in cycle t is not queued (``research_ready`` is low),
-except that one for a channel whose flag is set is accepted and dropped as a
-duplicate. The running search is not affected. A write with both ABORT and
-FLUSH does both, and one with SUBMIT and FLUSH is refused.
+``CMD.FLUSH`` removes every host request from the queue at the end of cycle
+t and keeps the queued re-searches, in their order and with their pending
+generations, so every re-search still ends in a record. Cycle t is otherwise
+an ordinary cycle. The head leaves the queue as it would without the flush (a
+request that leaves in cycle t still runs, and a stale re-search is dropped
+and counted), and a re-search offered in cycle t is a duplicate, queued or
+refused by the same rules as in any other cycle. A queued one goes behind the
+kept re-searches. The running search is not affected. A write with both
+ABORT and FLUSH does both, and one with SUBMIT and FLUSH is refused.
 
-``rst_n`` clears the queue, the pending flags, the controller, the counters
+``rst_n`` clears the queue, the pending generations, the controller, the counters
 and the result registers. ``research_ready`` is low during reset and in the
 first cycle after it. RAM contents are not reset and every RAM word a search
 reads has been written earlier in the same search.
