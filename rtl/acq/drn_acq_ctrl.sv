@@ -136,6 +136,7 @@ module drn_acq_ctrl
   logic handed_over_q;
   logic [31:0] dwell_freq;
   drn_ho_status_e handover_status;
+  logic record_found;
 
   // shared sequencer multiplier
   logic signed [MUL_W-1:0] mul_a;
@@ -597,7 +598,7 @@ module drn_acq_ctrl
         S_FINISH: begin
           if (!job_q.req.handover && !job_q.req.research) begin
             state <= S_DONE;
-          end else if (outcome == OUTCOME_FOUND && age > cfg.max_age) begin
+          end else if (outcome == OUTCOME_FOUND && age > cfg.max_age && !job_q.req.research) begin
             outcome <= OUTCOME_STALE;
             state   <= S_DONE;
           end else begin
@@ -620,7 +621,7 @@ module drn_acq_ctrl
           end else if (drain_count != '0) begin
             drain_count <= drain_count - 1'b1;
           end else begin
-            state <= S_DONE;
+            state <= job_q.req.research ? S_HANDOVER : S_DONE;
           end
         end
 
@@ -700,11 +701,14 @@ module drn_acq_ctrl
     case (outcome)
       OUTCOME_NOT_FOUND: handover_status = HO_NOT_FOUND;
       OUTCOME_REJECTED: handover_status = HO_REJECTED;
+      OUTCOME_ABORTED: handover_status = HO_ABORTED;
       default: handover_status = HO_FOUND;
     endcase
   end
 
   assign handover_valid = state == S_HANDOVER;
+  // an abort can come after a candidate was chosen, so a failed record masks it
+  assign record_found = handover_status == HO_FOUND;
   assign handover = '{
           status: handover_status,
           channel: job_q.req.channel,
@@ -712,13 +716,13 @@ module drn_acq_ctrl
           input_sel: job_q.req.input_sel,
           prn: job_q.req.prn,
           code: job_q.req.code,
-          code_phase: chosen.hit.phase,
-          doppler: chosen.doppler,
-          capture_count: chosen.capture_count,
-          age: age,
-          peak: 32'(chosen.hit.peak),
-          second: 32'(chosen.hit.second),
-          floor: 32'(chosen.hit.floor)
+          code_phase: record_found ? chosen.hit.phase : '0,
+          doppler: record_found ? chosen.doppler : '0,
+          capture_count: record_found ? chosen.capture_count : '0,
+          age: record_found ? age : '0,
+          peak: record_found ? 32'(chosen.hit.peak) : '0,
+          second: record_found ? 32'(chosen.hit.second) : '0,
+          floor: record_found ? 32'(chosen.hit.floor) : '0
       };
   assign evt_handover = state == S_HANDOVER && handover_ready && handover_status == HO_FOUND;
   assign evt_done = state == S_DONE;
@@ -779,8 +783,10 @@ module drn_acq_ctrl
       handover
   ))
   else $error("drn_acq_ctrl: handover withdrawn");
+  // cap_done may meet the cap_abort of an abort seen two cycles earlier, and is then ignored
   a_cap_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> state == S_CAP_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done |-> state == S_CAP_WAIT || state == S_CAP_ABORT)
   else $error("drn_acq_ctrl: capture done without a capture");
   a_count_settled :
   assert property (@(posedge clk) disable iff (!rst_n) prop_first |=> !count_fix)
