@@ -85,7 +85,8 @@ module drn_acq_regs
   logic [31:0] searches;
   logic [15:0] duplicate_drops;
   logic [15:0] stale_drops;
-  logic [CHANNELS-1:0] pending;
+  logic [CHANNELS-1:0] pending_valid;
+  logic [CHANNELS-1:0][GEN_W-1:0] pending_gen;
 
   logic access;
   logic is_write;
@@ -110,6 +111,12 @@ module drn_acq_regs
   acq_job_t queue_head;
   logic [QUEUE_COUNT_W-1:0] queue_count;
   logic head_stale;
+  acq_job_t slots[QUEUE_DEPTH];
+  acq_job_t next_slots[QUEUE_DEPTH];
+  acq_job_t kept[QUEUE_DEPTH];
+  logic [QUEUE_COUNT_W-1:0] kept_count;
+  logic [QUEUE_COUNT_W-1:0] next_count;
+  logic head_kept;
 
   assign access = reg_req.valid && !answered;
   assign is_write = access && reg_req.write;
@@ -168,9 +175,10 @@ module drn_acq_regs
       stage_code.length == CHIP_W'(CODE_LENGTH);
 
   // a host submit wins the queue port over a re-search
-  assign research_duplicate = pending[CHANNEL_INDEX_W'(research.channel)];
+  assign research_duplicate = pending_valid[CHANNEL_INDEX_W'(research.channel)] &&
+      pending_gen[CHANNEL_INDEX_W'(research.channel)] == research.gen;
   assign research_ready = out_of_reset &&
-      (research_duplicate || (queue_ready && !(submit && submit_ok) && !flush));
+      (research_duplicate || (queue_ready && !(submit && submit_ok)));
   assign research_push = research_valid && research_ready && !research_duplicate;
 
   assign queue_push = (submit && submit_ok) || research_push;
@@ -184,23 +192,64 @@ module drn_acq_regs
   // is formed here from busy rather than from job_pop, which would loop through drn_acq_ctrl.
   assign queue_pop = queue_valid && (head_stale || !busy);
 
-  // the head feeds the generation check and the sequencer's job start, so it is registered
-  drn_fifo #(
-      .T       (acq_job_t),
-      .DEPTH   (QUEUE_DEPTH),
-      .REG_HEAD(1'b1)
-  ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .push_valid(queue_push && !flush),
-      .push_ready(queue_ready),
-      .push_data (queue_in),
-      .pop_valid (queue_valid),
-      .pop_ready (queue_pop && !flush),
-      .pop_data  (queue_head),
-      .count     (queue_count)
-  );
+  // queue, oldest entry in slot 0
+  assign queue_ready = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH);
+  assign queue_valid = queue_count != '0;
+  assign queue_head = slots[0];
+
+  // re-searches behind the head that a flush keeps, in order
+  always_comb begin
+    kept = slots;
+    kept_count = '0;
+    for (int j = 1; j < QUEUE_DEPTH; j++) begin
+      if (QUEUE_COUNT_W'(j) < queue_count && slots[j].req.research) begin
+        kept[kept_count[QUEUE_COUNT_W-2:0]] = slots[j];
+        kept_count = kept_count + 1'b1;
+      end
+    end
+  end
+
+  // The flush is resolved from the slots alone and the pop only picks a result at the end,
+  // because the pop comes late through the generation check of the head.
+  assign head_kept = queue_valid && slots[0].req.research && !queue_pop;
+
+  always_comb begin
+    next_slots = slots;
+    next_count = queue_count;
+    if (flush) begin
+      if (head_kept) begin
+        for (int k = 1; k < QUEUE_DEPTH; k++) begin
+          next_slots[k] = kept[k-1];
+        end
+        next_count = kept_count + 1'b1;
+      end else begin
+        next_slots = kept;
+        next_count = kept_count;
+      end
+    end else if (queue_pop) begin
+      for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
+        next_slots[k] = slots[k+1];
+      end
+      next_count = queue_count - 1'b1;
+    end
+    if (queue_push) begin
+      next_slots[next_count[QUEUE_COUNT_W-2:0]] = queue_in;
+      next_count = next_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= next_count;
+    end
+  end
+
+  // entries need no reset: only slots below the count are read
+  always_ff @(posedge clk) begin
+    slots <= next_slots;
+  end
 
   // no re-search is taken while the unit is held in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,18 +260,21 @@ module drn_acq_regs
     end
   end
 
-  // pending re-search per channel
+  // pending re-search generation per channel
+  // A leaving entry clears only its own generation, so a newer re-search queued behind an
+  // older one of the same channel stays pending. An arrival in the same cycle wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= '0;
-    end else if (flush) begin
-      pending <= '0;
+      pending_valid <= '0;
+      pending_gen   <= '0;
     end else begin
-      if (queue_pop && queue_head.req.research) begin
-        pending[CHANNEL_INDEX_W'(queue_head.req.channel)] <= 1'b0;
+      if (queue_pop && queue_head.req.research &&
+          pending_gen[CHANNEL_INDEX_W'(queue_head.req.channel)] == queue_head.req.gen) begin
+        pending_valid[CHANNEL_INDEX_W'(queue_head.req.channel)] <= 1'b0;
       end
       if (research_push) begin
-        pending[CHANNEL_INDEX_W'(research.channel)] <= 1'b1;
+        pending_valid[CHANNEL_INDEX_W'(research.channel)] <= 1'b1;
+        pending_gen[CHANNEL_INDEX_W'(research.channel)]   <= research.gen;
       end
     end
   end
@@ -242,11 +294,22 @@ module drn_acq_regs
       if (research_valid && research_ready && research_duplicate && duplicate_drops != '1) begin
         duplicate_drops <= duplicate_drops + 1'b1;
       end
-      if (queue_valid && head_stale && !flush && stale_drops != '1) begin
+      if (queue_valid && head_stale && stale_drops != '1) begin
         stale_drops <= stale_drops + 1'b1;
       end
     end
   end
+
+  // window counts beyond 10 would break the no-saturation bound of the noncoherent cells
+  function automatic logic [3:0] clamp_noncoh(logic [3:0] value);
+    if (value == '0) begin
+      return 4'd1;
+    end
+    if (value > 4'(MAX_NONCOH)) begin
+      return 4'(MAX_NONCOH);
+    end
+    return value;
+  endfunction
 
   // register writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,9 +386,9 @@ module drn_acq_regs
           cfg.verify_alpha <= reg_req.wdata[15:0];
           cfg.edge_alpha   <= reg_req.wdata[31:16];
         end
-        REG_EDGE: cfg.edge_noncoh <= reg_req.wdata[3:0];
+        REG_EDGE: cfg.edge_noncoh <= clamp_noncoh(reg_req.wdata[3:0]);
         REG_MAX_AGE: cfg.max_age <= reg_req.wdata;
-        REG_RESEARCH: cfg.research_noncoh <= reg_req.wdata[3:0];
+        REG_RESEARCH: cfg.research_noncoh <= clamp_noncoh(reg_req.wdata[3:0]);
         REG_RESEARCH_THRESH: begin
           cfg.research_alpha <= reg_req.wdata[15:0];
           cfg.research_beta  <= reg_req.wdata[31:16];
@@ -475,8 +538,14 @@ module drn_acq_regs
   ))
   else $error("drn_acq_regs: re-search request changed while waiting");
   a_queue_push :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push && !flush |-> queue_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready)
   else $error("drn_acq_regs: push into a full queue");
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH))
+  else $error("drn_acq_regs: queue count out of range");
+  a_flush_keeps_research :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !queue_valid || queue_head.req.research)
+  else $error("drn_acq_regs: host request left after a flush");
   a_research_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
       research_valid |-> int'(research.channel) < CHANNELS)
