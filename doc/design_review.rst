@@ -237,12 +237,13 @@ the last column come from the make target of the suite named.
        order of an arrival and a leaving entry of the same channel in one
        cycle is not stated either.
      - high
-     - Keep the pending generation per channel instead of a flag. A re-search
-       with that generation is a duplicate, one with another generation is
-       queued and becomes the pending one, and an entry leaving the queue
-       clears the pending state only if its generation is the pending one.
-       State the outcome of an arrival in the cycle an entry of the same
-       channel leaves.
+     - Every channel keeps the generation of its latest queued re-search
+       instead of a flag. Only a re-search with that generation is a
+       duplicate, and an entry that leaves the queue, to run or as stale,
+       empties the pending generation only when it matches. An arrival in the
+       cycle an entry of its channel leaves is tested against the pending
+       generation at the start of the cycle, and a queued arrival stays
+       pending.
      - not yet covered (``acq/research_duplicate`` sends one generation
        twice)
    * - R3-2
@@ -255,9 +256,11 @@ the last column come from the make target of the suite named.
        queued entry is accepted, dropped as a duplicate and lost the same
        way.
      - high
-     - Let ``CMD.FLUSH`` remove host requests only and keep queued
-       re-searches and their pending state, so every re-search still ends in
-       a record.
+     - ``CMD.FLUSH`` removes host requests only. Queued re-searches stay in
+       their order with their pending generations. The flush cycle is
+       otherwise ordinary, so the head leaves as it would and a re-search
+       offered in it is a duplicate, queued behind the kept re-searches or
+       refused by the usual rules.
      - not yet covered
    * - R3-3
      - A re-search that ends without a record strands its channel. An
@@ -271,11 +274,14 @@ the last column come from the make target of the suite named.
        re-search "always offers a record, whether its candidate passes or
        not", but the record rules give none for STALE.
      - medium
-     - Offer a failed record for an aborted re-search, with the free status
-       code 3 treated by drn_trk like ``HO_NOT_FOUND``. Exempt re-searches
-       from ``MAX_AGE``, because their capture is always fresh and drn_trk
-       checks the age itself. Add a ``CHAN_STATUS`` bit for a re-search sent
-       and not yet answered.
+     - An aborted re-search offers a record with the new status
+       ``HO_ABORTED`` (3) after the drain, with the request's channel,
+       generation, input, PRN and code and every other field 0. Re-searches
+       are exempt from ``MAX_AGE``, because their capture is always fresh and
+       drn_trk checks the age itself, and the chapter no longer claims a
+       record for every outcome against its record rules. drn_trk is to
+       treat status 3 like ``HO_NOT_FOUND`` and gain a ``CHAN_STATUS`` bit
+       for a re-search sent and not yet answered.
      - not yet covered
    * - R3-4
      - The Handover section of drn_trk applies its age checks to "a
@@ -302,8 +308,10 @@ the last column come from the make target of the suite named.
        length does not fit the 18-bit replay length. A count of 0 gives a
        pass without a window.
      - medium
-     - Clamp both fields on write (0 to 1, above 10 to 10) and state it in
-       the register page, or refuse the write with an error.
+     - ``RESEARCH.NONCOH`` and ``EDGE.NONCOH`` are clamped on write, 0 to 1
+       and above 10 to 10, and read back clamped, as the register page
+       states. ``REQ_CTRL.N`` outside 1 to 10 was already refused at
+       ``CMD.SUBMIT``, so no pass has more than ten windows.
      - not yet covered
    * - R3-6
      - A re-search rejected for its code length leaves the queue in cycle t,
@@ -313,8 +321,10 @@ the last column come from the make target of the suite named.
        if every cycle with ``handover_valid`` high is excluded, also the
        cycle of acceptance.
      - low
-     - Define the excluded cycles as every cycle in which a record is
-       offered.
+     - ``CYCLES`` runs up to the cycle before the result is written and
+       leaves out every cycle in which a record is offered, the cycle of
+       acceptance included, which is what the RTL counts. A code-length
+       rejection therefore counts 1, as the chapter states.
      - ``acq``: ``research_length_2046`` and ``research_length_10231``
        expect 1 (read, not run)
    * - R3-7

@@ -40,12 +40,6 @@ Failing tests
   time in five, so this check cannot tell a bias from the placement of four
   satellites. ``top_start/start_accuracy`` measures the bias over 16
   handovers and passes.
-* ``acq/abort_cmd_search`` fails (``make test-acq``). A ``CMD.ABORT``
-  presented two cycles before the search capture's ``cap_done`` gives the
-  ``cap_abort`` pulse in the ``cap_done`` cycle, as the chapter states, and
-  the sequencer's assertion ``a_cap_done_expected`` then reports a capture
-  done without a capture. The outcome, the records and the next request are
-  as the chapter states, and the other seven write cycles of the sweep pass.
 
 Missed targets
 --------------
@@ -260,11 +254,6 @@ Design weaknesses
   chip by the convention. The first-entry checks of ``top_trk``, ``top_dr``
   and ``top_sideband`` still expect the earlier convention, 1/12 chip lower,
   within 0.25 chip.
-* A re-search that drn_acq aborts, or one found on a capture older than
-  ``MAX_AGE``, returns no handover record, so its channel stays inactive
-  with the attempt spent and is neither retried nor released (tracking
-  chapter, Re-search outcomes). This was found by reading the two chapters
-  and has no test.
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
@@ -278,9 +267,6 @@ Design weaknesses
   ``HO_REJECTED``. A short code therefore cannot be re-acquired by the
   hardware, and software has to restart the channel
   (``top_sideband/short_code_research_rejected``).
-* An aborted re-search offers no record, so its channel waits without a
-  re-search until software restarts it. This was found by reasoning and has
-  no test.
 * The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
   0.05 ms updates of the short-code suites, a linear model of the
   third-order loop is unstable and diverges within about 0.1 s. This was
