@@ -517,15 +517,18 @@ void AcqQueue::step(Cycle &cycle, const std::vector<int> &chan_gen) {
   cycle.duplicate = cycle.research_valid && pending_[size_t(channel)] == cycle.research.gen;
   cycle.research_ready = cycle.duplicate || (cycle.research_valid && !cycle.submit && occupied < DEPTH);
 
-  // head, to run or to be dropped as stale
-  cycle.left = cycle.leave && !entries_.empty();
+  // a live head leaves to run when the unit takes it, a stale one leaves at once
+  if (!entries_.empty()) {
+    const AcqQueueEntry &head = entries_.front();
+    cycle.stale = head.research && head.gen != chan_gen[size_t(head.channel)];
+    cycle.left = cycle.stale || cycle.leave;
+  }
   if (cycle.left) {
     cycle.head = entries_.front();
     entries_.pop_front();
+    if (cycle.stale && stales < 0xffff) stales++;
     if (cycle.head.research) {
       int &pending = pending_[size_t(cycle.head.channel)];
-      cycle.stale = cycle.head.gen != chan_gen[size_t(cycle.head.channel)];
-      if (cycle.stale && stales < 0xffff) stales++;
       if (pending == cycle.head.gen) pending = -1;
     }
   }

@@ -219,6 +219,7 @@ class AcqQueue {
     AcqQueueEntry host;
     bool research_valid = false;
     AcqQueueEntry research;
+    // the unit takes the head to run it
     bool leave = false;
     bool flush = false;
     // outcomes of the cycle

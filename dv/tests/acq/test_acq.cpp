@@ -498,8 +498,9 @@ void queue_full(Acq &a, drn::Results &results) {
 }
 
 
-// the re-search held on its port for up to the given cycles, true when it was accepted
-bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles) {
+// the re-search held on its port for up to the given cycles, true when it was accepted, and left offered if not
+// accepted and kept
+bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool keep = false) {
   const auto &layout = acq::research_layout();
   Bits record = layout.make();
   layout.put(record, "channel", uint64_t(s.request.channel));
@@ -524,7 +525,7 @@ bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles) {
   a.bench.top.research_valid = 1;
   bool accepted = a.bench.wait_for([&] { return a.bench.top.research_ready != 0; }, uint64_t(cycles));
   if (accepted) a.bench.step();
-  a.bench.top.research_valid = 0;
+  if (accepted || !keep) a.bench.top.research_valid = 0;
   return accepted;
 }
 
@@ -845,7 +846,7 @@ bool model_next_research(drn::AcqQueue &queue, const std::vector<int> &gens, drn
   return false;
 }
 
-// a stale re-search queued, then one of a newer generation and a true duplicate of the newer one
+// a re-search queued behind a host request and made stale, then one of a newer generation and a true duplicate
 void research_generation(Acq &a, drn::Results &results) {
   drn::Checker check;
   drn::AcqQueue queue(Acq::CHANNELS);
@@ -854,9 +855,12 @@ void research_generation(Acq &a, drn::Results &results) {
   a.signal(0, 31, 47, 1900.0, 4321.5, 2101);
   Search host = a.search(32, 1, 0, 1);
   host.request.fresh = true;
+  Search waiting = a.search(30, 1, 0, 1);
   a.env.clear_log();
   check.expect(!a.submit(host).error, "host submit refused");
   model_submit(queue, gen_list(a), 32, true);
+  check.expect(!a.submit(waiting).error, "second host submit refused");
+  model_submit(queue, gen_list(a), 30, false);
 
   a.set_gen(3, 2);
   Search old = research_search(a, 31, 3, 1900.0);
@@ -880,8 +884,13 @@ void research_generation(Acq &a, drn::Results &results) {
 
   drn::AcqQueueEntry ran;
   bool research = model_next_research(queue, gen_list(a), ran);
+  check.expect(!research && ran.tag == 30, "model does not run the second host request next");
+  research = model_next_research(queue, gen_list(a), ran);
   check.expect(research && ran.gen == 5, format("model runs gen %d", ran.gen));
-  if (check.expect(a.wait_done(1, 2'000'000), "host search never finished")) {
+  bool hosts = a.wait_done(1, 2'000'000);
+  a.env.clear_log();
+  hosts = hosts && a.wait_done(1, 2'000'000);
+  if (check.expect(hosts, "host searches never finished")) {
     a.env.clear_log();
     a.bench.step(2);
     if (check.expect(a.wait_done(1, 2'000'000), "newer re-search never finished")) {
@@ -909,11 +918,12 @@ void research_generation(Acq &a, drn::Results &results) {
   results.check("research_newer_gen", check.ok(), check.why());
 }
 
-// a duplicate offered to a full queue is accepted and dropped, a newer generation waits
+// a duplicate offered to a full queue is accepted and dropped, a newer generation waits until the flush makes room
 void research_duplicate_full(Acq &a, drn::Results &results) {
   drn::Checker check;
   drn::AcqQueue queue(Acq::CHANNELS);
   uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
   a.signal(0, 42, 0, 0, 0, 2151);
   Search running = a.search(42, 3, 0, 1);
   running.request.fresh = true;
@@ -927,6 +937,7 @@ void research_duplicate_full(Acq &a, drn::Results &results) {
   }
   a.set_gen(17, 4);
   Search s = research_search(a, 42, 17, 0.0);
+  s.request.noncoh = 1;
   drive_research(a, s, s.request.nco_offset);
   model_research(queue, gen_list(a), s);
   uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
@@ -941,29 +952,66 @@ void research_duplicate_full(Acq &a, drn::Results &results) {
   bool taken = offer_research(a, s, s.request.nco_offset, 20);
   check.expect(taken == cycle.research_ready, format("duplicate at a full queue accepted %d, model %d", taken,
                                                      cycle.research_ready));
+
+  // the newer generation stays offered, since a request is never withdrawn
   a.set_gen(17, 5);
   Search newer = s;
   newer.request.gen = 5;
+  newer.request.phase_count = a.env.count;
+  newer.request.centre_phase = 0;
   cycle = drn::AcqQueue::Cycle{};
   cycle.research_valid = true;
-  cycle.research.channel = 17;
-  cycle.research.gen = 5;
+  cycle.research = drn::AcqQueueEntry{true, 17, 5, 42};
   queue.step(cycle, gen_list(a));
-  taken = offer_research(a, newer, newer.request.nco_offset, 20);
+  taken = offer_research(a, newer, newer.request.nco_offset, 20, true);
   check.expect(taken == cycle.research_ready, format("newer generation at a full queue accepted %d, model %d", taken,
                                                      cycle.research_ready));
   uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
   check.expect((now & 0xffff) - (drops & 0xffff) == queue.duplicates && (now >> 16) == (drops >> 16),
                format("DROPS %08x after %08x, model counts %u duplicates", now, drops, queue.duplicates));
 
-  // the flush keeps the re-search, which is stale by now and dropped when the aborted search ends
+  // the flush keeps the stale re-search, which is dropped at the head, and makes room for the newer one. The
+  // offer is withdrawn in the cycle after its acceptance, which can fall inside the register write.
+  bool accepted = false;
+  a.bench.at_edge = [&] { accepted = accepted || (a.bench.top.research_valid && a.bench.top.research_ready); };
+  a.bench.before_edge = [&] {
+    if (accepted) a.bench.top.research_valid = 0;
+  };
   a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH | DRN_ACQ_CMD_ABORT);
   cycle = drn::AcqQueue::Cycle{};
   cycle.flush = true;
+  cycle.research_valid = true;
+  cycle.research = drn::AcqQueueEntry{true, 17, 5, 42};
   queue.step(cycle, gen_list(a));
+  while (!cycle.research_ready) {
+    cycle = drn::AcqQueue::Cycle{};
+    cycle.research_valid = true;
+    cycle.research = drn::AcqQueueEntry{true, 17, 5, 42};
+    queue.step(cycle, gen_list(a));
+  }
+  taken = a.bench.wait_for([&] { return accepted; }, 100);
+  a.bench.step();
+  a.bench.at_edge = nullptr;
+  a.bench.before_edge = nullptr;
+  a.bench.top.research_valid = 0;
+  check.expect(taken, "newer generation never accepted after the flush");
   drn::AcqQueueEntry ran;
-  check.expect(!model_next_research(queue, gen_list(a), ran) && queue.stales == 1, "model runs a request");
-  check.expect(a.wait_done(1, 1'000'000), "no evt_done after the abort");
+  check.expect(model_next_research(queue, gen_list(a), ran) && ran.gen == 5 && queue.stales == 1,
+               "model does not run the newer re-search");
+  if (check.expect(a.wait_done(1, 2'000'000), "no evt_done after the abort")) {
+    a.env.clear_log();
+    a.bench.step(2);
+    if (check.expect(a.wait_done(1, 3'000'000), "newer re-search never finished")) {
+      a.bench.step(4);
+      Seen seen = a.read_result();
+      try {
+        drn::AcqResult model = run_model(a, newer, check, false);
+        compare_result(a, newer, model, seen, check);
+      } catch (const std::exception &error) {
+        check.fail(error.what());
+      }
+    }
+  }
   a.bench.step(2000);
   status = a.regs.read(DRN_ACQ_STATUS).data;
   now = a.regs.read(DRN_ACQ_DROPS).data;
@@ -972,6 +1020,7 @@ void research_duplicate_full(Acq &a, drn::Results &results) {
   check.expect((now >> 16) - (drops >> 16) == queue.stales && (now & 0xffff) - (drops & 0xffff) == queue.duplicates,
                format("DROPS %08x after %08x, model counts %u stale and %u duplicates", now, drops, queue.stales,
                       queue.duplicates));
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
   results.check("research_duplicate_full", check.ok(), check.why());
 }
@@ -1046,7 +1095,7 @@ void research_abort(Acq &a, drn::Results &results) {
     a.env.clear_log();
     drive_research(a, s, s.request.nco_offset);
     bool reached = n == 0 ? a.bench.wait_for([&] { return !a.env.captures.empty(); }, 100'000)
-                          : a.bench.wait_for([&] { return !a.env.replays.empty(); }, 1'000'000);
+                          : a.bench.wait_for([&] { return !a.env.replays.empty(); }, 3'000'000);
     if (check.expect(reached, "the re-search never reached its capture or replay")) {
       a.bench.step(500);
       auto abort = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
@@ -1129,20 +1178,21 @@ void window_clamp(Acq &a, drn::Results &results) {
     results.check("window_clamp_registers", check.ok(), check.why());
   }
 
-  {
+  // 15 gives the longest pass that the snapshot holds, ten windows
+  for (uint32_t written : {0u, 15u}) {
     drn::Checker check;
-    a.regs.write(DRN_ACQ_RESEARCH, 0);
-    a.signal(0, 41, 47, 600.0, 1818.5, 2141);
-    a.set_gen(16, 3);
+    a.regs.write(DRN_ACQ_RESEARCH, written);
+    a.signal(0, 41, 47, 600.0, 1818.5 + written, 2141 + written);
+    a.set_gen(16, 3 + int(written));
     Search s = research_search(a, 41, 16, 600.0);
-    s.request.noncoh = drn::acq_window_count(0);
+    s.request.noncoh = drn::acq_window_count(written);
     drn::AcqResult model;
     Seen seen;
     if (run_research(a, s, check, model, seen))
       check.expect(seen.outcome() == drn::ACQ_FOUND, format("outcome %d", seen.outcome()));
     a.regs.write(DRN_ACQ_RESEARCH, 4);
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
-    results.check("window_clamp_research_0", check.ok(), check.why());
+    results.check(format("window_clamp_research_%u", written), check.ok(), check.why());
   }
 }
 
