@@ -230,6 +230,13 @@ Checks not run or not complete
   counts that it checks. Every case of these suites that does not test
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
+* The acquisition tests do not place a re-search in the exact cycle of a
+  ``CMD.FLUSH``. ``acq/research_duplicate_full`` holds one on the port across
+  the flush write and checks only that it is queued after the flush, and the
+  queue model of the tests is stepped per request, not per cycle.
+* ``acq/window_clamp_research_15`` runs a ten-window re-search of about
+  seven million cycles (about 140 s of wall time in a run of its group), to
+  show that a write of 15 replays only captured samples.
 
 Design weaknesses
 -----------------
@@ -347,3 +354,12 @@ Specification gaps found by the tests
 * The snapshot chapter states no minimum spacing of ``snap_valid``. The
   read-back of a capture's last word needs at least three cycles between
   samples, which the front end's 30-cycle spacing meets.
+* The acquisition chapter drops a re-search whose generation differs from
+  ``chan_gen`` "when it reaches the head of the queue", but does not say
+  what happens to one that becomes stale while it waits at the head of a
+  busy unit. The design drops and counts it at once, and the queue model of
+  the tests does the same, so ``acq/research_newer_gen`` keeps its stale
+  re-search behind a host request.
+* The acquisition chapter does not say whether a duplicate re-search is
+  accepted in a cycle in which a host submit is queued, where a re-search
+  otherwise waits. No test covers it.
