@@ -274,10 +274,10 @@ An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 +
 im^2 stays below 13.2 million, and with s_w of 3 or more (the reset value is
 5) ten windows of that bound stay below 2^24. No pass has more than ten
 windows, because a submit with N above 10 is refused and ``RESEARCH.NONCOH``
-and ``EDGE.NONCOH`` are clamped to 1 to 10 when written. No cell can saturate at those
-shifts whatever the signal level, so the floor, the thresholds, the
-peak-to-second-peak test, the refinement and the phase never see a clipped
-value.
+and ``EDGE.NONCOH`` are clamped to 1 to 10 when written. No cell can
+saturate at those shifts whatever the signal level, so the floor, the
+thresholds, the peak-to-second-peak test, the refinement and the phase never
+see a clipped value.
 
 The RAM is four single-port banks selected by address parity and by bit 4 of
 the bin (the parity of the output position). A bank word of 384 bits holds 16
