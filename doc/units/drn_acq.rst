@@ -672,7 +672,10 @@ synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
 that product, and every endpoint outside the product has at least +206.3 ps.
 None of these runs includes the 24-bit noncoherent cells, the comparison
 stage of ``drn_acq_eval`` or the present refinement, which have not been
-synthesized.
+synthesized. The request queue has since become eight registers with the
+oldest entry in the first, so that a flush can keep the re-searches, and the
+pending flags have become pending generations. ``drn_acq_regs`` has not been
+synthesized in that form.
 
 Not built
 ---------
