@@ -244,8 +244,9 @@ the last column come from the make target of the suite named.
        cycle an entry of its channel leaves is tested against the pending
        generation at the start of the cycle, and a queued arrival stays
        pending.
-     - not yet covered (``acq/research_duplicate`` sends one generation
-       twice)
+     - ``acq``: ``research_newer_gen``, ``research_duplicate_full``. An
+       arrival in the cycle an entry of its channel leaves is not yet
+       covered.
    * - R3-2
      - ``CMD.FLUSH`` removes queued re-searches without a record. Channel 3
        loses lock, its re-search is queued, and software flushes the queue to
@@ -261,7 +262,8 @@ the last column come from the make target of the suite named.
        otherwise ordinary, so the head leaves as it would and a re-search
        offered in it is a duplicate, queued behind the kept re-searches or
        refused by the usual rules.
-     - not yet covered
+     - ``acq/research_flush``. A re-search offered in the flush cycle is not
+       yet covered.
    * - R3-3
      - A re-search that ends without a record strands its channel. An
        ``CMD.ABORT`` meant for a host search ends a re-search that happens to
@@ -282,7 +284,9 @@ the last column come from the make target of the suite named.
        record for every outcome against its record rules. drn_trk is to
        treat status 3 like ``HO_NOT_FOUND`` and gain a ``CHAN_STATUS`` bit
        for a re-search sent and not yet answered.
-     - not yet covered
+     - ``acq``: ``research_abort_capture``, ``research_abort_replay``,
+       ``abort_cmd_research``, ``research_max_age``. The tracking part is not
+       yet covered.
    * - R3-4
      - The Handover section of drn_trk applies its age checks to "a
        handover" without limiting them to ``HO_FOUND``. A failed record has
@@ -312,7 +316,7 @@ the last column come from the make target of the suite named.
        and above 10 to 10, and read back clamped, as the register page
        states. ``REQ_CTRL.N`` outside 1 to 10 was already refused at
        ``CMD.SUBMIT``, so no pass has more than ten windows.
-     - not yet covered
+     - ``acq``: ``window_clamp_registers``, ``window_clamp_research_0``
    * - R3-6
      - A re-search rejected for its code length leaves the queue in cycle t,
        its record is offered and accepted in t + 1 and its result is written
