@@ -230,6 +230,11 @@ Checks not run or not complete
   counts that it checks. Every case of these suites that does not test
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
+* Two cases of the request queue have no test in ``acq``: a re-search that
+  arrives in the cycle in which an entry of its channel leaves the queue,
+  and a re-search offered in the cycle of ``CMD.FLUSH``. The request queue
+  of ``drn_acq_regs`` in its present form, eight registers with a flush that
+  keeps the re-searches, has not been synthesized.
 
 Design weaknesses
 -----------------
