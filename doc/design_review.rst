@@ -330,7 +330,7 @@ the last column come from the make target of the suite named.
        acceptance included, which is what the RTL counts. A code-length
        rejection therefore counts 1, as the chapter states.
      - ``acq``: ``research_length_2046`` and ``research_length_10231``
-       expect 1 (read, not run)
+       expect and read ``CYCLES`` = 1
    * - R3-7
      - The chapter says a rejected re-search is retried once at a cost of
        one cycle and the channel is then released. With ``MAX_ATTEMPTS`` 3
