@@ -30,7 +30,15 @@ the staging registers of the acquisition region and submitted with
 ``CMD.SUBMIT``. Re-search requests arrive from drn_trk on the ``research``
 port. Both kinds share the queue and are served in arrival order. When a host
 submit and a re-search arrive in the same cycle, the host request is queued and
-the re-search waits, with ``research_ready`` low in that cycle.
+the re-search waits, with ``research_ready`` low in that cycle. drn_trk
+holds ``research_valid`` and ``research`` unchanged until ``research_ready``
+is high, and an assertion checks this.
+
+The head is the oldest entry. An entry is the head from the cycle after it is
+queued into an empty queue, or from the cycle after the entries ahead of it
+have left or been flushed. A request at the head leaves the queue in the
+first cycle in which the sequencer is idle, or at once when it is a stale
+re-search.
 
 .. list-table:: Request checks
    :header-rows: 1
@@ -52,9 +60,11 @@ the re-search waits, with ``research_ready`` low in that cycle.
        (a duplicate), from the first cycle after reset on
      - Accepted, also with a full queue, and dropped. ``DROPS.DUPLICATE``
        counts it.
-   * - Re-search whose generation differs from ``chan_gen`` when it reaches
-       the head of the queue
-     - Dropped without a search. ``DROPS.STALE`` counts it.
+   * - Re-search at the head of the queue whose generation differs from
+       ``chan_gen`` of its channel, checked in every cycle, also while a
+       search runs
+     - Leaves the queue in that cycle without a search. ``DROPS.STALE``
+       counts it.
    * - Re-search with a code length other than 10,230, when it leaves the
        queue
      - Ends as REJECTED without a code fill or a capture. Its record with
