@@ -37,7 +37,8 @@ is high, and an assertion checks this.
 The head is the oldest entry. An entry is the head from the cycle after it is
 queued into an empty queue, or from the cycle after the entries ahead of it
 have left or been flushed. A request at the head leaves the queue in the
-first cycle in which the sequencer is idle, or at once when it is a stale
+first cycle in which the sequencer is idle (at the earliest the cycle after
+the ``evt_done`` of the running search), or at once when it is a stale
 re-search.
 
 .. list-table:: Request checks
