@@ -30,7 +30,16 @@ the staging registers of the acquisition region and submitted with
 ``CMD.SUBMIT``. Re-search requests arrive from drn_trk on the ``research``
 port. Both kinds share the queue and are served in arrival order. When a host
 submit and a re-search arrive in the same cycle, the host request is queued and
-the re-search waits, with ``research_ready`` low in that cycle.
+the re-search waits, with ``research_ready`` low in that cycle. drn_trk
+holds ``research_valid`` and ``research`` unchanged until ``research_ready``
+is high, and an assertion checks this.
+
+The head is the oldest entry. An entry is the head from the cycle after it is
+queued into an empty queue, or from the cycle after the entries ahead of it
+have left or been flushed. A request at the head leaves the queue in the
+first cycle in which the sequencer is idle (at the earliest the cycle after
+the ``evt_done`` of the running search), or at once when it is a stale
+re-search.
 
 .. list-table:: Request checks
    :header-rows: 1
@@ -52,9 +61,11 @@ the re-search waits, with ``research_ready`` low in that cycle.
        (a duplicate), from the first cycle after reset on
      - Accepted, also with a full queue, and dropped. ``DROPS.DUPLICATE``
        counts it.
-   * - Re-search whose generation differs from ``chan_gen`` when it reaches
-       the head of the queue
-     - Dropped without a search. ``DROPS.STALE`` counts it.
+   * - Re-search at the head of the queue whose generation differs from
+       ``chan_gen`` of its channel, checked in every cycle, also while a
+       search runs
+     - Leaves the queue in that cycle without a search. ``DROPS.STALE``
+       counts it.
    * - Re-search with a code length other than 10,230, when it leaves the
        queue
      - Ends as REJECTED without a code fill or a capture. Its record with
@@ -274,10 +285,10 @@ An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 +
 im^2 stays below 13.2 million, and with s_w of 3 or more (the reset value is
 5) ten windows of that bound stay below 2^24. No pass has more than ten
 windows, because a submit with N above 10 is refused and ``RESEARCH.NONCOH``
-and ``EDGE.NONCOH`` are clamped to 1 to 10 when written. No cell can saturate at those
-shifts whatever the signal level, so the floor, the thresholds, the
-peak-to-second-peak test, the refinement and the phase never see a clipped
-value.
+and ``EDGE.NONCOH`` are clamped to 1 to 10 when written. No cell can
+saturate at those shifts whatever the signal level, so the floor, the
+thresholds, the peak-to-second-peak test, the refinement and the phase never
+see a clipped value.
 
 The RAM is four single-port banks selected by address parity and by bit 4 of
 the bin (the parity of the output position). A bank word of 384 bits holds 16
@@ -672,7 +683,10 @@ synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
 that product, and every endpoint outside the product has at least +206.3 ps.
 None of these runs includes the 24-bit noncoherent cells, the comparison
 stage of ``drn_acq_eval`` or the present refinement, which have not been
-synthesized.
+synthesized. The request queue has since become eight registers with the
+oldest entry in the first, so that a flush can keep the re-searches, and the
+pending flags have become pending generations. ``drn_acq_regs`` has not been
+synthesized in that form.
 
 Not built
 ---------
