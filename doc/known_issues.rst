@@ -40,12 +40,6 @@ Failing tests
   time in five, so this check cannot tell a bias from the placement of four
   satellites. ``top_start/start_accuracy`` measures the bias over 16
   handovers and passes.
-* ``acq/abort_cmd_search`` fails (``make test-acq``). A ``CMD.ABORT``
-  presented two cycles before the search capture's ``cap_done`` gives the
-  ``cap_abort`` pulse in the ``cap_done`` cycle, as the chapter states, and
-  the sequencer's assertion ``a_cap_done_expected`` then reports a capture
-  done without a capture. The outcome, the records and the next request are
-  as the chapter states, and the other seven write cycles of the sweep pass.
 
 Missed targets
 --------------
@@ -264,6 +258,16 @@ Checks not run or not complete
   counts that it checks. Every case of these suites that does not test
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
+* Two cases of the request queue have no test in ``acq``: a re-search that
+  arrives in the cycle in which an entry of its channel leaves the queue,
+  and a re-search offered in the cycle of ``CMD.FLUSH``. The request queue
+  of ``drn_acq_regs`` in its present form, eight registers with a flush that
+  keeps the re-searches, has not been synthesized.
+* The queue model of the ``acq`` tests is stepped once per request and
+  event, not cycle by cycle with the design.
+* ``acq/window_clamp_research_15`` runs a ten-window re-search of about
+  seven million cycles (about 140 s of wall time in a run of its group), to
+  show that a write of 15 replays only captured samples.
 
 Design weaknesses
 -----------------
@@ -288,11 +292,6 @@ Design weaknesses
   chip by the convention. The first-entry checks of ``top_trk``, ``top_dr``
   and ``top_sideband`` still expect the earlier convention, 1/12 chip lower,
   within 0.25 chip.
-* A re-search that drn_acq aborts, or one found on a capture older than
-  ``MAX_AGE``, returns no handover record, so its channel stays inactive
-  with the attempt spent and is neither retried nor released (tracking
-  chapter, Re-search outcomes). This was found by reading the two chapters
-  and has no test.
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
@@ -306,9 +305,6 @@ Design weaknesses
   ``HO_REJECTED``. A short code therefore cannot be re-acquired by the
   hardware, and software has to restart the channel
   (``top_sideband/short_code_research_rejected``).
-* An aborted re-search offers no record, so its channel waits without a
-  re-search until software restarts it. This was found by reasoning and has
-  no test.
 * The reset PLL gains are scaled for 1 ms updates. At the 0.1 ms and
   0.05 ms updates of the short-code suites, a linear model of the
   third-order loop is unstable and diverges within about 0.1 s. This was
@@ -389,3 +385,6 @@ Specification gaps found by the tests
 * The snapshot chapter states no minimum spacing of ``snap_valid``. The
   read-back of a capture's last word needs at least three cycles between
   samples, which the front end's 30-cycle spacing meets.
+* The acquisition chapter does not say whether a duplicate re-search is
+  accepted in a cycle in which a host submit is queued, where a re-search
+  otherwise waits. No test covers it.
