@@ -222,13 +222,15 @@ uses them, so a write during an update can take effect within that update.
      - 31:0
      - RO, write clears
      - 0
-     - Handovers discarded for an old generation or a bad channel.
+     - Handover records discarded for a channel number out of range, an
+       old generation, or a status other than found on an active channel.
    * - 0x0A8
      - HO_TOO_OLD
      - 31:0
      - RO, write clears
      - 0
-     - Handovers discarded because the capture was too old.
+     - Found handover records discarded because the capture was too old
+       or later than the sample count.
    * - 0x0AC
      - LOSSES
      - 31:0
@@ -296,8 +298,12 @@ CHAN_STATUS fields:
    * - 27:26
      - OUTCOME
      - Outcome of the last re-search since the last start: 0 found (or
-       none), 1 not found, 2 rejected (``drn_ho_status_e``).
+       none), 1 not found, 2 rejected, 3 aborted (``drn_ho_status_e``).
    * - 28
      - RELEASED
-     - Channel released with no re-search attempt left. Cleared by a
-       start of the channel.
+     - Channel released, with no re-search attempt left or after a
+       rejected re-search. Cleared by a start of the channel.
+   * - 29
+     - OUTSTANDING
+     - Re-search request of the current generation accepted by
+       ``drn_acq`` and its record not yet taken.

@@ -80,8 +80,8 @@ Channel state
 Each channel has a few bits in reset flops and one word in the loop-state RAM.
 The flops are the generation (8 bits, 0 after reset), the active bit, the code
 lock and phase lock bits, the carrier sense bit, the latest C/N0, the
-re-search attempt count, a re-search pending bit, a loss pending bit, the
-outcome of the last re-search (a ``drn_ho_status_e``), a released bit and a
+re-search attempt count, a re-search pending bit, a re-search outstanding
+bit, a loss pending bit, the outcome of the last re-search (a ``drn_ho_status_e``), a released bit and a
 two-bit count of mailbox words written but not yet acknowledged. All of them
 are 0 after reset. The RAM word is read only while the active bit is set or
 the re-search pending bit is set, and both are set only by a step that has
@@ -398,8 +398,8 @@ Start
 ~~~~~
 
 A host start bumps the channel's generation, sets the active bit, clears the
-lock bits, the carrier sense bit, the cn0, the attempt count and the
-re-search and loss pending bits, and writes the RAM word with the
+lock bits, the carrier sense bit, the cn0, the attempt count, the
+re-search pending and outstanding bits and the loss pending bit, and writes the RAM word with the
 assignment from the command and an initial loop state: ``F`` from the
 command's carrier word as in host update folding, ``A = 0``, every filter
 and counter 0, primed 0, FLL gate bit 0, ``code_word`` from the command and the last epoch
@@ -418,7 +418,8 @@ Stop
 ~~~~
 
 A host stop bumps the generation, clears the active bit, the lock bits, the
-cn0 and the re-search and loss pending bits and writes ``MBOX_STOP`` (channel
+cn0, the re-search pending and outstanding bits and the loss pending bit
+and writes ``MBOX_STOP`` (channel
 and new generation, other fields 0). It completes with ``CMD_OK`` when the slot acknowledges that
 word. A stop of a channel that is not running does the same.
 
@@ -441,17 +442,25 @@ lock or its handover start fails before the update is folded, and with
 Handover
 ~~~~~~~~
 
-A handover record with status ``HO_FOUND`` is a start. Records with other
-status values are failed re-searches (section Re-search outcomes). A
-handover whose channel number is out of range, or whose generation
-differs from the channel's generation when the sequencer executes it, is
-discarded, counted in ``HO_DISCARDED`` and reported on ``cmd_done`` with
-``host = 0`` and ``CMD_STALE``. A handover whose capture is 2^25 samples
-(about 0.55 s) or more older than the latched sample count, or whose
-``capture_count`` is later than it, is discarded the same way and counted in
-``HO_TOO_OLD`` instead.
+A handover record with status ``HO_FOUND`` is a start. Records with any
+other status are failed re-searches (section Re-search outcomes). When the
+sequencer picks a record, it discards it if any of these holds:
 
-Otherwise it becomes a start as above, with these values:
+* the channel number is out of range;
+* the generation differs from the channel's generation;
+* the status is not ``HO_FOUND`` and the channel is active.
+
+A discarded record is counted in ``HO_DISCARDED`` and reported on
+``cmd_done`` with ``host = 0`` and ``CMD_STALE``. A ``HO_FOUND`` record that
+is kept then has its age checked against the latched sample count. If its
+capture is 2^25 samples (about 0.55 s) or more older than that count, or its
+``capture_count`` is later than it, the record is discarded the same way but
+counted in ``HO_TOO_OLD`` instead. The age checks apply to ``HO_FOUND``
+records only. A failed record carries ``capture_count`` 0 and is never
+counted in ``HO_TOO_OLD``.
+
+A ``HO_FOUND`` record that passes both checks becomes a start as above, with
+these values:
 
 * ``code_phase`` and ``capture_count`` name the first sample of the code's
   chip 0, at sample count
@@ -506,9 +515,26 @@ fraction) less ``s x code_word x 2^-32`` chip. A record that names the first
 sample of chip 0 exactly gives a start error within +/-1/12 chip (half an
 input sample), 0 on average over the place of the epoch between two
 samples. A record that names the sample k samples after the first sample
-of chip 0 lowers the start error by k/6 chip. Every check
-of a handover start against the synthesized signal uses this definition and
-expects 0.
+of chip 0 lowers the start error by k/6 chip.
+
+A record's phase lies on the half-chip lane grid, and the lane with the
+largest noise-free correlation names the first sample of chip 0 only to
+within one input sample either way (acquisition chapter, Passes), so k is
+-1, 0 or 1. The start error e of one handover is therefore bounded by:
+
+.. code-block:: text
+
+   |e| <= 1/6 + 1/12 + |df| x r / (118 x 61,380,000)   chip
+
+where df is the record's Doppler minus the signal's carrier Doppler in
+hertz, taken as constant, and r is the offset of the conversion above in
+samples. The first two terms make 1/4 chip. The last term is the code drift
+of the frequency error over r, for example 0.033 chip for a 1/8-bin error
+(78 Hz) over 50 ms. A signal with a Doppler rate adds the drift of that
+rate over r. Every check of a single handover start against the
+synthesized signal uses this definition and this bound. Over many starts
+whose epochs are spread evenly between two samples, and whose records name
+the noise-free lane, the mean start error is 0 apart from the drift term.
 
 Outcomes when requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -556,36 +582,50 @@ the re-search pending bit, so a request is never sent for an older
 assignment. The resulting handover carries the generation of the request and
 therefore matches unless the channel was commanded in between.
 
+The channel's re-search outstanding bit shows that ``drn_acq`` holds a
+request of the channel's current generation and has not yet returned its
+record. It is set in the cycle in which ``drn_acq`` accepts the request
+(``research_valid`` and ``research_ready`` high) if the request's generation
+is still the channel's. It is cleared in the cycle in which the sequencer
+picks a record of that channel whose generation is the channel's, whatever
+its status and whether the record is applied or discarded, and by a start,
+stop or loss of the channel, which all change the generation. When an
+acceptance and such a record meet in one cycle, the bit is set, and when a
+start or stop meets an acceptance, the bit is cleared. Between the pick of
+the re-search job and the acceptance of its request, neither the pending
+nor the outstanding bit is set.
+
 Re-search outcomes
 ~~~~~~~~~~~~~~~~~~
 
-A re-search that ends FOUND, NOT_FOUND or REJECTED in ``drn_acq`` returns
-one handover record with the generation of its request. A record with status
-``HO_FOUND`` starts the channel (section Handover). A record with any other status (``HO_NOT_FOUND`` or
-``HO_REJECTED``) is a failed attempt. It is discarded as a stale handover
-(``HO_DISCARDED``, ``CMD_STALE`` with ``host = 0``) when its channel number
-is out of range, its generation differs from the channel's or the channel
-is active. Otherwise the sequencer applies it in the cycle in which it picks
-it, without a job and without a ``cmd_done`` report:
+Every re-search returns one handover record with the generation of its
+request. A record with status ``HO_FOUND`` starts the channel (section
+Handover). A record with any other status is a failed attempt:
+``HO_NOT_FOUND`` when no candidate passed, ``HO_REJECTED`` when ``drn_acq``
+refused the request, and ``HO_ABORTED`` when ``drn_acq`` aborted the
+search. A failed record that is not discarded (section Handover) is
+applied by the sequencer in the cycle in which it picks it, without a job
+and without a ``cmd_done`` report:
 
 * the channel's outcome takes the record's status;
-* if the attempt count is below ``MAX_ATTEMPTS``, the count is incremented
-  and the re-search pending bit is set, so a new request goes out;
+* with ``HO_NOT_FOUND`` or ``HO_ABORTED``, if the attempt count is below
+  ``MAX_ATTEMPTS``, the count is incremented and the re-search pending bit
+  is set, so a new request goes out;
 * otherwise the channel is released (``evt_released``, ``RELEASES``).
 
-The generation is not changed and no mailbox word is written, because the
-loss already stopped the slot. Both outcomes count as an attempt, so a
-channel that loses lock with an attempt count of 0 is re-searched exactly
-``MAX_ATTEMPTS`` times before it is released, unless a re-search hands over
-and the restarted channel reaches phase lock, which clears the count. A
-rejected re-search is retried like one that found nothing. Its retry is
-rejected again for the same reason, which costs ``drn_acq`` one cycle, and
-the channel is then released with the outcome ``HO_REJECTED``.
+A ``HO_REJECTED`` record therefore releases the channel at once, whatever
+its attempt count. A rejection depends only on the request (its code length,
+or a propagation from ``phase_count`` that ``drn_acq`` cannot reach), and a
+retry would send the same code and the same ``phase_count``, so it would be
+rejected again.
 
-A re-search that ``drn_acq`` aborts, or one that is found on a capture older
-than its ``MAX_AGE``, returns no record. The channel then stays inactive
-with the attempt spent and is neither retried nor released until software
-starts or stops it.
+The generation is not changed and no mailbox word is written, because the
+loss already stopped the slot. The attempt count is not changed by a
+release. A channel that loses lock with an attempt count of 0 is
+re-searched at most ``MAX_ATTEMPTS`` times before it is released, and exactly
+that many times when every attempt ends ``HO_NOT_FOUND`` or ``HO_ABORTED``,
+unless a re-search hands over and the restarted channel reaches phase lock,
+which clears the count.
 
 Slips
 -----
