@@ -170,9 +170,13 @@ bool TrkModel::retry_or_release(Channel &ch) {
     ch.research_pending = true;
     return true;
   }
+  release(ch);
+  return false;
+}
+
+void TrkModel::release(Channel &ch) {
   ch.released = true;
   releases++;
-  return false;
 }
 
 HandoverResult TrkModel::handover(const Handover &ho, uint64_t now, MboxWord &word) {
@@ -181,15 +185,21 @@ HandoverResult TrkModel::handover(const Handover &ho, uint64_t now, MboxWord &wo
     return HO_STALE;
   }
 
+  // any record of the current generation answers the outstanding request, kept or not
+  Channel &ch = chan_[ho.channel];
+  ch.research_outstanding = false;
+
   // failed re-search: no age check, no generation change and no mailbox word
   if (ho.status != HO_FOUND) {
-    Channel &ch = chan_[ho.channel];
     if (ch.active) {
       ho_discarded++;
       return HO_STALE;
     }
     ch.outcome = ho.status;
-    retry_or_release(ch);
+    if (ho.status == HO_REJECTED)
+      release(ch);
+    else
+      retry_or_release(ch);
     return HO_FAILED;
   }
 
@@ -232,6 +242,7 @@ MboxWord TrkModel::stop(int channel) {
   ch.phase_lock = false;
   ch.cn0 = 0;
   ch.research_pending = false;
+  ch.research_outstanding = false;
   ch.loss_pending = false;
   ch.update_pending = false;
   MboxWord word;
@@ -448,6 +459,12 @@ ResearchRequest TrkModel::research(int channel) {
   req.doppler = int32_t(rnd(ch.F, 24));
   req.phase_count = ch.last_epoch - SNAP_GROUP_DELAY;
   return req;
+}
+
+void TrkModel::research_accepted(int channel, int gen) {
+  if (channel >= channels_) return;
+  Channel &ch = chan_[channel];
+  if (gen == ch.gen) ch.research_outstanding = true;
 }
 
 void TrkModel::slip(int channel, int gen) {

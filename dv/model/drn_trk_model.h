@@ -54,7 +54,7 @@ struct ChanCommand {
   int spacing = 0;
 };
 
-enum HandoverStatus { HO_FOUND = 0, HO_NOT_FOUND = 1, HO_REJECTED = 2 };
+enum HandoverStatus { HO_FOUND = 0, HO_NOT_FOUND = 1, HO_REJECTED = 2, HO_ABORTED = 3 };
 
 struct Handover {
   HandoverStatus status = HO_FOUND;
@@ -124,6 +124,8 @@ class TrkModel {
   // loss job: the stop word, and whether a re-search follows
   MboxWord lose(int channel, bool &research);
   ResearchRequest research(int channel);
+  // drn_acq took a request: outstanding while its generation is still the channel's
+  void research_accepted(int channel, int gen);
   void slip(int channel, int gen);
 
   struct Channel {
@@ -138,6 +140,7 @@ class TrkModel {
     HandoverStatus outcome = HO_FOUND;
     bool released = false;
     bool research_pending = false;
+    bool research_outstanding = false;
     bool loss_pending = false;
     bool update_pending = false;
     uint32_t update_word = 0;
@@ -187,6 +190,7 @@ class TrkModel {
   int64_t fold(uint32_t carrier_word, int input) const;
   // a failed attempt: another re-search while attempts remain, otherwise a release
   bool retry_or_release(Channel &ch);
+  void release(Channel &ch);
   MboxWord begin(int channel, int input, int prn, const CodeParams &code, uint32_t carrier_word,
                  uint32_t code_word, uint64_t start_count, uint32_t code_fraction, int spacing, int64_t F,
                  bool keep_attempts);

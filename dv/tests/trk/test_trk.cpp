@@ -226,8 +226,11 @@ class Harness {
       done.push_back(Done{cycle, int(cmd_done_layout().get(bits, "channel")),
                           int(cmd_done_layout().get(bits, "status")), cmd_done_layout().get(bits, "host") != 0});
     }
-    if (top.research_valid && top.research_ready)
-      research.push_back(from_port(top.research, research_layout().width()));
+    if (top.research_valid && top.research_ready) {
+      Bits bits = from_port(top.research, research_layout().width());
+      model.research_accepted(int(research_layout().get(bits, "channel")), int(research_layout().get(bits, "gen")));
+      research.push_back(bits);
+    }
     if (top.slip_valid) {
       model.slip(slips_to_send.front().first, slips_to_send.front().second);
       slips_to_send.pop_front();
@@ -330,6 +333,22 @@ class Harness {
       note(format("%zu dumps, %zu mailbox words and %zu acknowledges outstanding after 50,000 cycles", dumps.size(),
                   expected.size(), acks_due.size()));
     bench.step(cycles);
+  }
+
+  // the re-search fields of CHAN_STATUS against the model, empty when they agree
+  std::string status_against_model(int channel) {
+    uint32_t v = regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data;
+    const auto &c = model.channel(channel);
+    bool same = int(DRN_TRK_STATUS_GEN(v)) == c.gen && bool(v & DRN_TRK_STATUS_ACTIVE) == c.active &&
+                int(DRN_TRK_STATUS_ATTEMPTS(v)) == c.attempts && int(DRN_TRK_STATUS_OUTCOME(v)) == int(c.outcome) &&
+                bool(v & DRN_TRK_STATUS_RELEASED) == c.released &&
+                bool(v & DRN_TRK_STATUS_RESEARCH) == c.research_pending &&
+                bool(v & DRN_TRK_STATUS_OUTSTANDING) == c.research_outstanding;
+    if (same) return "";
+    return format("channel %d: CHAN_STATUS %08x, model gen %d active %d attempts %d outcome %d released %d pending %d "
+                  "outstanding %d",
+                  channel, v, c.gen, c.active, c.attempts, int(c.outcome), c.released, c.research_pending,
+                  c.research_outstanding);
   }
 
   int generation(int channel) {
@@ -1472,8 +1491,9 @@ void test_handover_first_tick(Results &results, Harness &h) {
   results.check("handover_first_tick", check.ok(), check.why());
 }
 
-// re-searches that end without a satellite are failed attempts: each one is retried while attempts remain, the
-// last one releases the channel, and the outcome and the release stay in CHAN_STATUS until the next start
+// re-searches that end without a satellite are failed attempts. One that found nothing is retried while attempts
+// remain and the last one releases the channel, a rejected one releases it at once, and the outcome and the release
+// stay in CHAN_STATUS until the next start
 void test_research_outcomes(Results &results, Harness &h) {
   Checker check;
   h.restart();
@@ -1516,8 +1536,10 @@ void test_research_outcomes(Results &results, Harness &h) {
     const int gen = int(h.model.channel(channel).gen);
 
     // the loss spent the first attempt. Every failed record but the last sends a new request of the same
-    // generation and writes nothing.
-    for (int attempt = 1; attempt <= 2; attempt++) {
+    // generation and writes nothing. A rejected record is the last, and the release keeps the count.
+    const bool rejected = outcomes[n] == HO_REJECTED;
+    const int records = rejected ? 1 : 2;
+    for (int attempt = 1; attempt <= records; attempt++) {
       size_t requests = h.research.size();
       size_t words = h.seen.size();
       size_t reports = h.done.size();
@@ -1526,7 +1548,7 @@ void test_research_outcomes(Results &results, Harness &h) {
         break;
       answer(h.research.back(), outcomes[n]);
       uint32_t status = status_of(channel);
-      bool last = attempt == 2;
+      bool last = attempt == records;
       std::printf("  channel %d attempt %d: CHAN_STATUS %08x\n", channel, attempt, status);
       check.expect(h.research.size() == requests + (last ? 0 : 1),
                    format("channel %d attempt %d: %zu requests after the record, %zu before", channel, attempt,
@@ -1535,7 +1557,7 @@ void test_research_outcomes(Results &results, Harness &h) {
                    format("channel %d attempt %d: a mailbox word or a completion for a failed record", channel,
                           attempt));
       check.expect(!(status & DRN_TRK_STATUS_ACTIVE) && int(DRN_TRK_STATUS_GEN(status)) == gen &&
-                       DRN_TRK_STATUS_ATTEMPTS(status) == uint32_t(std::min(attempt + 1, 2)) &&
+                       DRN_TRK_STATUS_ATTEMPTS(status) == uint32_t(rejected ? 1 : std::min(attempt + 1, 2)) &&
                        DRN_TRK_STATUS_OUTCOME(status) == outcome && bool(status & DRN_TRK_STATUS_RELEASED) == last,
                    format("channel %d attempt %d: CHAN_STATUS %08x", channel, attempt, status));
     }
@@ -1586,6 +1608,229 @@ void test_research_outcomes(Results &results, Harness &h) {
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("research_outcomes", check.ok(), check.why());
+}
+
+// the record drn_acq returns for a re-search that starts nothing: every field not taken from the request is 0
+Handover failed_record(const Bits &request, HandoverStatus status) {
+  const Layout &l = research_layout();
+  Handover ho;
+  ho.status = status;
+  ho.channel = int(l.get(request, "channel"));
+  ho.gen = int(l.get(request, "gen"));
+  ho.input = int(l.get(request, "input_sel"));
+  ho.prn = int(l.get(request, "prn"));
+  ho.code = get_code(l, request);
+  return ho;
+}
+
+// starts a channel on noise and runs it until its loss of lock
+bool run_to_loss(Harness &h, std::map<int, Track> &tracks, int channel, int prn, uint32_t seed) {
+  Track &t = tracks[channel];
+  t.gen = DumpGen(seed);
+  t.gen.cn0_dbhz = 0;
+  h.command(host_start(channel, prn, 400.0, h.now + 10000));
+  h.settle();
+  for (int k = 0; k < 3000 && t.started; k++) run_epochs(h, tracks, 1);
+  h.settle(2000);
+  return !t.started;
+}
+
+// a failed record has capture_count 0, so past 2^25 samples after reset it would look too old if it were aged
+void test_failed_record_late(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.now = std::max<uint64_t>(h.now, (uint64_t(1) << 25) + 1'000'000);
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(DRN_TRK_CL_LIMIT, 4);
+  h.model.regs.cl_limit = 4;
+  const int channel = 44;
+  bool lost = run_to_loss(h, tracks, channel, 9, 171);
+  if (!check.expect(lost && h.research.size() == 1, format("loss %d, %zu re-search requests", lost, h.research.size()))) {
+    results.check("failed_record_late", false, check.why());
+    return;
+  }
+
+  size_t words = h.seen.size();
+  size_t reports = h.done.size();
+  h.hand_over(failed_record(h.research.back(), HO_NOT_FOUND));
+  h.settle();
+  std::printf("  latched count %llu at the record\n", (unsigned long long)h.latched);
+  uint32_t status = h.regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data;
+  check.expect(h.latched >= (uint64_t(1) << 25), format("latched count %llu", (unsigned long long)h.latched));
+  check.expect(h.regs.read(DRN_TRK_HO_TOO_OLD).data == 0 && h.regs.read(DRN_TRK_HO_DISCARDED).data == 0,
+               format("HO_TOO_OLD %u, HO_DISCARDED %u for a failed record", h.regs.read(DRN_TRK_HO_TOO_OLD).data,
+                      h.regs.read(DRN_TRK_HO_DISCARDED).data));
+  check.expect(DRN_TRK_STATUS_ATTEMPTS(status) == 2 && DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_NOT_FOUND &&
+                   !(status & DRN_TRK_STATUS_RELEASED),
+               format("CHAN_STATUS %08x, two attempts and outcome NOT_FOUND expected", status));
+  check.expect(h.research.size() == 2 && h.research_expected.size() == 2,
+               format("%zu re-search requests, %zu expected", h.research.size(), h.research_expected.size()));
+  check.expect(h.seen.size() == words && h.done.size() == reports, "a mailbox word or a completion for the record");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("failed_record_late", check.ok(), check.why());
+}
+
+// an aborted re-search is a failed attempt like one that found nothing, and the outstanding bit follows the request
+// from its acceptance to its record or to the next command of the channel
+void test_research_aborted(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(DRN_TRK_CL_LIMIT, 4);
+  h.model.regs.cl_limit = 4;
+  h.regs.write(DRN_TRK_MAX_ATTEMPTS, 2);
+  h.model.regs.max_attempts = 2;
+  auto status_of = [&](int channel) { return h.regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data; };
+  auto agree = [&](int channel, const char *when) {
+    std::string differs = h.status_against_model(channel);
+    check.expect(differs.empty(), format("%s: %s", when, differs.c_str()));
+  };
+
+  // two aborted records: a retry, then the release
+  const int channel = 52;
+  bool lost = run_to_loss(h, tracks, channel, 17, 181);
+  uint32_t status = status_of(channel);
+  const int gen = int(DRN_TRK_STATUS_GEN(status));
+  check.expect(lost && h.research.size() == 1, format("loss %d, %zu re-search requests", lost, h.research.size()));
+  check.expect((status & DRN_TRK_STATUS_OUTSTANDING) && !(status & DRN_TRK_STATUS_RESEARCH) &&
+                   DRN_TRK_STATUS_ATTEMPTS(status) == 1,
+               format("CHAN_STATUS %08x with the request out", status));
+  agree(channel, "request out");
+  for (int attempt = 1; attempt <= 2 && h.research.size() == size_t(attempt); attempt++) {
+    size_t words = h.seen.size();
+    size_t reports = h.done.size();
+    h.hand_over(failed_record(h.research.back(), HO_ABORTED));
+    h.settle();
+    status = status_of(channel);
+    bool last = attempt == 2;
+    std::printf("  aborted record %d: CHAN_STATUS %08x\n", attempt, status);
+    check.expect(h.research.size() == size_t(attempt + (last ? 0 : 1)),
+                 format("record %d: %zu re-search requests", attempt, h.research.size()));
+    check.expect(h.seen.size() == words && h.done.size() == reports,
+                 format("record %d: a mailbox word or a completion", attempt));
+    check.expect(!(status & DRN_TRK_STATUS_ACTIVE) && int(DRN_TRK_STATUS_GEN(status)) == gen &&
+                     DRN_TRK_STATUS_ATTEMPTS(status) == 2 &&
+                     DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_ABORTED &&
+                     bool(status & DRN_TRK_STATUS_RELEASED) == last &&
+                     bool(status & DRN_TRK_STATUS_OUTSTANDING) == !last,
+                 format("record %d: CHAN_STATUS %08x", attempt, status));
+    agree(channel, last ? "after the release" : "after the retry");
+  }
+  check.expect(h.released == 1 && h.regs.read(DRN_TRK_RELEASES).data == 1,
+               format("%d release events, RELEASES %u", h.released, h.regs.read(DRN_TRK_RELEASES).data));
+
+  // an aborted record of an old generation is stale
+  Bits old = h.research.back();
+  research_layout().put(old, "gen", uint64_t((gen + 255) & 0xff));
+  size_t reports = h.done.size();
+  h.hand_over(failed_record(old, HO_ABORTED));
+  h.settle();
+  check.expect(h.regs.read(DRN_TRK_HO_DISCARDED).data == 1 && h.done.size() == reports + 1 &&
+                   h.done.back().status == CMD_STALE && !h.done.back().host,
+               "aborted record of an old generation not discarded");
+
+  // a stop clears the bit, and the request's late record is stale
+  const int stopped = 53;
+  lost = run_to_loss(h, tracks, stopped, 18, 182);
+  check.expect(lost && (status_of(stopped) & DRN_TRK_STATUS_OUTSTANDING),
+               format("channel %d: loss %d, CHAN_STATUS %08x", stopped, lost, status_of(stopped)));
+  Bits request = h.research.back();
+  h.command(ChanCommand{2, stopped});
+  h.settle();
+  status = status_of(stopped);
+  check.expect(!(status & (DRN_TRK_STATUS_OUTSTANDING | DRN_TRK_STATUS_RESEARCH)),
+               format("channel %d: CHAN_STATUS %08x after a stop", stopped, status));
+  agree(stopped, "after the stop");
+  h.hand_over(failed_record(request, HO_ABORTED));
+  h.settle();
+  check.expect(h.regs.read(DRN_TRK_HO_DISCARDED).data == 2, "record of the stopped request not discarded");
+  agree(stopped, "after the stale record");
+
+  // a found record that is too old is discarded, and it still answers the request
+  const int restarted = 54;
+  lost = run_to_loss(h, tracks, restarted, 19, 183);
+  check.expect(lost && (status_of(restarted) & DRN_TRK_STATUS_OUTSTANDING),
+               format("channel %d: loss %d, CHAN_STATUS %08x", restarted, lost, status_of(restarted)));
+  Handover late = failed_record(h.research.back(), HO_FOUND);
+  late.capture_count = h.now + 100000;
+  late.code_phase = 100;
+  h.hand_over(late);
+  h.settle();
+  status = status_of(restarted);
+  check.expect(h.regs.read(DRN_TRK_HO_TOO_OLD).data == 1 && !(status & DRN_TRK_STATUS_OUTSTANDING),
+               format("channel %d: HO_TOO_OLD %u, CHAN_STATUS %08x after a found record from the future", restarted,
+                      h.regs.read(DRN_TRK_HO_TOO_OLD).data, status));
+  agree(restarted, "after the discarded found record");
+
+  // a start clears the bit
+  lost = run_to_loss(h, tracks, restarted, 19, 184);
+  check.expect(lost && (status_of(restarted) & DRN_TRK_STATUS_OUTSTANDING),
+               format("channel %d: second loss %d, CHAN_STATUS %08x", restarted, lost, status_of(restarted)));
+  tracks[restarted].gen.cn0_dbhz = 45;
+  h.command(host_start(restarted, 19, 400.0, h.now + 10000));
+  h.settle();
+  status = status_of(restarted);
+  check.expect((status & DRN_TRK_STATUS_ACTIVE) && !(status & DRN_TRK_STATUS_OUTSTANDING),
+               format("channel %d: CHAN_STATUS %08x after a start", restarted, status));
+  agree(restarted, "after the start");
+
+  check.expect(h.research.size() == h.research_expected.size(),
+               format("%zu re-search requests, %zu expected", h.research.size(), h.research_expected.size()));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("research_aborted", check.ok(), check.why());
+}
+
+// a rejected re-search releases its channel at once, whatever attempts are left
+void test_research_rejected(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(DRN_TRK_CL_LIMIT, 4);
+  h.model.regs.cl_limit = 4;
+  const int channels[2] = {66, 67};
+  const int limits[2] = {3, 15};
+  for (int n = 0; n < 2; n++) {
+    const int channel = channels[n];
+    h.regs.write(DRN_TRK_MAX_ATTEMPTS, uint32_t(limits[n]));
+    h.model.regs.max_attempts = limits[n];
+    bool lost = run_to_loss(h, tracks, channel, 23 + n, 191 + uint32_t(n));
+    if (!check.expect(lost && h.research.size() == size_t(n + 1),
+                      format("channel %d: loss %d, %zu re-search requests", channel, lost, h.research.size())))
+      break;
+    const int gen = int(DRN_TRK_STATUS_GEN(h.regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data));
+    size_t words = h.seen.size();
+    size_t reports = h.done.size();
+    int released = h.released;
+    h.hand_over(failed_record(h.research.back(), HO_REJECTED));
+    h.settle();
+    uint32_t status = h.regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data;
+    std::printf("  channel %d with MAX_ATTEMPTS %d: CHAN_STATUS %08x after the rejection\n", channel, limits[n],
+                status);
+    check.expect(h.released == released + 1 && h.regs.read(DRN_TRK_RELEASES).data == uint32_t(n + 1),
+                 format("channel %d: %d release events, RELEASES %u", channel, h.released - released,
+                        h.regs.read(DRN_TRK_RELEASES).data));
+    check.expect(h.research.size() == size_t(n + 1), format("channel %d: the rejected request was retried", channel));
+    check.expect(h.seen.size() == words && h.done.size() == reports,
+                 format("channel %d: a mailbox word or a completion for the record", channel));
+    check.expect(!(status & DRN_TRK_STATUS_ACTIVE) && int(DRN_TRK_STATUS_GEN(status)) == gen &&
+                     (status & DRN_TRK_STATUS_RELEASED) && DRN_TRK_STATUS_ATTEMPTS(status) == 1 &&
+                     DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_REJECTED &&
+                     !(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_OUTSTANDING)),
+                 format("channel %d: CHAN_STATUS %08x, released with one attempt and outcome REJECTED expected",
+                        channel, status));
+    std::string differs = h.status_against_model(channel);
+    check.expect(differs.empty(), differs);
+  }
+  check.expect(h.research.size() == h.research_expected.size(),
+               format("%zu re-search requests, %zu expected", h.research.size(), h.research_expected.size()));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("research_rejected", check.ok(), check.why());
 }
 
 // the fll acts on a strong channel only after the c/n0 bound and outside phase lock; a weak one pulls in on the pll
@@ -1996,6 +2241,9 @@ int main(int argc, char **argv) {
     test_start_convention(results, *h);
     test_handover_first_tick(results, *h);
     test_research_outcomes(results, *h);
+    test_failed_record_late(results, *h);
+    test_research_aborted(results, *h);
+    test_research_rejected(results, *h);
     test_fll_gate(results, *h);
     test_weak_costas(results, *h);
     test_false_lock_sideband(results, *h);
