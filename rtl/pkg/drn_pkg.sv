@@ -206,7 +206,8 @@ package drn_pkg;
   typedef enum logic [1:0] {
     HO_FOUND     = 2'd0,
     HO_NOT_FOUND = 2'd1,
-    HO_REJECTED  = 2'd2
+    HO_REJECTED  = 2'd2,
+    HO_ABORTED   = 2'd3
   } drn_ho_status_e;
 
   typedef struct packed {

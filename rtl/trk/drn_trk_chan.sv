@@ -16,6 +16,14 @@ module drn_trk_chan
     input drn_mbox_ack_t mbox_ack,
     input logic slip_valid,
     input drn_slip_t slip,
+    input logic research_valid,
+    input logic research_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the channel and generation of a request or record are used here
+    input drn_research_t research,
+    input logic take_handover,
+    input drn_handover_t ho_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic ack_done_valid,
     output logic cmd_done_valid,
     output drn_cmd_done_t cmd_done,
@@ -149,7 +157,8 @@ module drn_trk_chan
         if (action.research_take && 32'(action.research_channel) == c) begin
           research_pending[c] <= 1'b0;
         end
-        if (action.fail_take && 32'(action.fail_channel) == c && attempts[c] < max_attempts) begin
+        if (action.fail_take && 32'(action.fail_channel) == c && action.fail_status != HO_REJECTED &&
+            attempts[c] < max_attempts) begin
           attempts[c] <= attempts[c] + 1'b1;
           research_pending[c] <= 1'b1;
         end
@@ -174,11 +183,18 @@ module drn_trk_chan
   // re-search outcome and release
   drn_ho_status_e [NUM_CHANNELS-1:0] outcome;
   logic [NUM_CHANNELS-1:0] released;
+  logic [NUM_CHANNELS-1:0] research_waiting;
+  logic research_accept;
+  logic record_take;
+
+  assign research_accept = research_valid && research_ready && 32'(research.channel) < NUM_CHANNELS;
+  assign record_take = take_handover && 32'(ho_q.channel) < NUM_CHANNELS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outcome  <= '{default: HO_FOUND};
+      outcome <= '{default: HO_FOUND};
       released <= '0;
+      research_waiting <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         if (action.bump_start && 32'(action.bump_channel) == c) begin
@@ -190,9 +206,18 @@ module drn_trk_chan
         end
         if (action.fail_take && 32'(action.fail_channel) == c) begin
           outcome[c] <= action.fail_status;
-          if (attempts[c] >= max_attempts) begin
+          if (action.fail_status == HO_REJECTED || attempts[c] >= max_attempts) begin
             released[c] <= 1'b1;
           end
+        end
+
+        // a command or loss changes the generation, so it wins over an acceptance
+        if (action.bump && 32'(action.bump_channel) == c) begin
+          research_waiting[c] <= 1'b0;
+        end else if (research_accept && 32'(research.channel) == c && research.gen == gen[c]) begin
+          research_waiting[c] <= 1'b1;
+        end else if (record_take && 32'(ho_q.channel) == c && ho_q.gen == gen[c]) begin
+          research_waiting[c] <= 1'b0;
         end
       end
     end
@@ -212,7 +237,8 @@ module drn_trk_chan
           research: research_pending[c],
           loss: loss_pending[c],
           outcome: outcome[c],
-          released: released[c]
+          released: released[c],
+          research_waiting: research_waiting[c]
       };
     end
   end
@@ -227,6 +253,9 @@ module drn_trk_chan
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !host_wait.valid || ack_host_done)
   else $error("drn_trk_chan: second host command armed while one is waiting");
+  a_waiting_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) (research_waiting & active) == '0)
+  else $error("drn_trk_chan: re-search outstanding on a running channel");
   // verilator lint_on SYNCASYNCNET
 `endif
 

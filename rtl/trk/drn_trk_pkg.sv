@@ -197,6 +197,7 @@ package drn_trk_pkg;
     logic loss;
     drn_ho_status_e outcome;
     logic released;
+    logic research_waiting;
   } trk_status_t;
 
   // sequencer actions on the channel flops in one cycle

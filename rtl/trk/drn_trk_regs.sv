@@ -84,7 +84,8 @@ module drn_trk_regs
 
   function automatic logic [31:0] status_word(trk_status_t s);
     return {
-      3'd0,
+      2'd0,
+      s.research_waiting,
       s.released,
       s.outcome,
       s.loss,

@@ -446,7 +446,9 @@ module drn_trk_seq
         count_up[CNT_RELEASES] = 1'b1;
       end
     end
-    if (fail_take && attempts[ho_q.channel[ADDR_W-1:0]] >= cfg.max_attempts) begin
+    // a rejection repeats for the same request, so it releases at once
+    if (fail_take &&
+        (ho_q.status == HO_REJECTED || attempts[ho_q.channel[ADDR_W-1:0]] >= cfg.max_attempts)) begin
       count_up[CNT_RELEASES] = 1'b1;
     end
   end
@@ -536,7 +538,8 @@ module drn_trk_seq
         evt_released  <= attempts[loss_channel[ADDR_W-1:0]] >= cfg.max_attempts;
       end
       if (fail_take) begin
-        evt_released <= attempts[ho_q.channel[ADDR_W-1:0]] >= cfg.max_attempts;
+        evt_released <= ho_q.status == HO_REJECTED ||
+            attempts[ho_q.channel[ADDR_W-1:0]] >= cfg.max_attempts;
       end
 
       if (job == J_RESEARCH_HIGH) begin
