@@ -274,8 +274,10 @@ the last column come from the make target of the suite named.
      - Offer a failed record for an aborted re-search, with the free status
        code 3 treated by drn_trk like ``HO_NOT_FOUND``. Exempt re-searches
        from ``MAX_AGE``, because their capture is always fresh and drn_trk
-       checks the age itself. Add a ``CHAN_STATUS`` bit for a re-search sent
-       and not yet answered.
+       checks the age itself. drn_trk takes a ``HO_ABORTED`` record of the
+       current generation on an inactive channel as a failed attempt, like
+       ``HO_NOT_FOUND``, and ``CHAN_STATUS.OUTSTANDING`` (bit 29) shows a
+       re-search accepted by drn_acq whose record has not been taken.
      - not yet covered
    * - R3-4
      - The Handover section of drn_trk applies its age checks to "a
@@ -288,9 +290,10 @@ the last column come from the make target of the suite named.
        old generation or a bad channel, so a testbench cannot tell which
        rules hold.
      - medium
-     - State that the age and future-count checks apply only to records with
-       status ``HO_FOUND``, and name the active-channel discard in the
-       description of ``HO_DISCARDED``.
+     - The age and future-count checks apply only to records with status
+       ``HO_FOUND``, in the chapter and the RTL. The Handover section lists
+       every discard rule once, and ``HO_DISCARDED`` names the
+       active-channel discard.
      - not yet covered
    * - R3-5
      - ``RESEARCH`` and ``EDGE`` are 4-bit fields documented as 1 to 10 with
@@ -326,8 +329,9 @@ the last column come from the make target of the suite named.
        (about 2.5 million cycles at the reset value of ``RESEARCH``), and
        every retry repeats it with the same ``phase_count``.
      - low
-     - Release the channel at once on ``HO_REJECTED``, because a retry with
-       the same request cannot succeed, or correct the count and the cost.
+     - A ``HO_REJECTED`` record releases the channel at once (outcome
+       REJECTED, ``evt_released``, ``RELEASES``), because a retry with the
+       same code and ``phase_count`` is rejected again.
      - not yet covered
    * - R3-8
      - Every handover start check "expects 0" with no tolerance. The record
@@ -336,8 +340,10 @@ the last column come from the make target of the suite named.
        of the frequency error over ``r`` (a 1/8 bin error is 0.66 chip/s, so
        0.033 chip over 50 ms). The outcome of a single check is undefined.
      - low
-     - State the bound for one start (1/4 chip plus the drift term) and, if
-       a mean is checked, the number of starts and its bound.
+     - The Start convention section states the bound of one start, 1/4 chip
+       plus the code drift of the record's frequency error over the
+       conversion offset, and a mean of 0 over starts spread evenly between
+       two samples.
      - not yet covered
    * - R3-9
      - ``RESULT_PEAK``, ``RESULT_SECOND`` and ``RESULT_FLOOR`` widen from 16 to
