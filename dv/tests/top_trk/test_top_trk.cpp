@@ -843,9 +843,9 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
   }
 }
 
-// channel 18 on PRN 19 cut to 1,023 chips loses lock with an attempt left. Its re-search is rejected when it leaves
-// the acquisition queue, without a code fill, capture or handover, and the rejected record spends the last attempt,
-// so the channel is released with the outcome REJECTED in its status.
+// channel 18 on PRN 19 cut to 1,023 chips loses lock. Its re-search is rejected when it leaves the acquisition
+// queue, without a code fill, capture or handover, and the rejected record releases the channel at once with the
+// outcome REJECTED in its status and the attempt count of the loss.
 void short_code_research(TrackBench &b, drn::Results &results) {
   auto &env = b.env;
   auto &s = b.sat(SHORT_SATELLITE);
@@ -896,7 +896,7 @@ void short_code_research(TrackBench &b, drn::Results &results) {
   check.expect(!(status & DRN_TRK_CHAN_ACTIVE) && DRN_TRK_STATUS_ATTEMPTS(status) == 1 &&
                    (status & DRN_TRK_STATUS_RELEASED) &&
                    DRN_TRK_STATUS_OUTCOME(status) == DRN_TRK_STATUS_OUTCOME_REJECTED &&
-                   !(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_LOSS)) &&
+                   !(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_LOSS | DRN_TRK_STATUS_OUTSTANDING)) &&
                    int(DRN_TRK_CHAN_GEN(status)) == ((gen + 1) & 0xff),
                format("status %08x, released with one attempt and outcome REJECTED expected", status));
   check.expect(env.read(DRN_TRK_BASE + DRN_TRK_LOSSES) == losses + 1 &&

@@ -79,6 +79,7 @@ class Harness {
     mismatches = 0;
     first_mismatch.clear();
     late_next.clear();
+    research_hold = false;
     slips_to_send.clear();
     symbols_expected.clear();
     symbols_seen.clear();
@@ -116,7 +117,7 @@ class Harness {
     if (ho_pending) to_port(top.handover, pack_handover(ho));
 
     top.mbox_ready = top.rst_n && (mbox_stall == 0 || rng() % mbox_stall != 0);
-    top.research_ready = top.rst_n;
+    top.research_ready = top.rst_n && !research_hold;
 
     top.mbox_ack_valid = 0;
     if (!acks_due.empty() && acks_due.front().first <= bench.cycle) {
@@ -377,6 +378,7 @@ class Harness {
   bool ho_pending = false;
   Handover ho;
   int mbox_stall = 8;
+  bool research_hold = false;
   uint64_t ack_delay = 6;
   std::deque<std::pair<uint64_t, MboxAck>> acks_due;
   std::deque<Expected> expected;
@@ -1784,6 +1786,47 @@ void test_research_aborted(Results &results, Harness &h) {
   results.check("research_aborted", check.ok(), check.why());
 }
 
+// a request held at the port is neither pending nor outstanding, and a stop before its acceptance leaves the bit
+// clear because the request's generation is no longer the channel's
+void test_research_held(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(DRN_TRK_CL_LIMIT, 4);
+  h.model.regs.cl_limit = 4;
+  auto agree = [&](int channel, const char *when) {
+    std::string differs = h.status_against_model(channel);
+    check.expect(differs.empty(), format("%s: %s", when, differs.c_str()));
+  };
+
+  const int channel = 71;
+  h.research_hold = true;
+  bool lost = run_to_loss(h, tracks, channel, 27, 201);
+  uint32_t status = h.regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data;
+  check.expect(lost && h.bench.top.research_valid && h.research.empty(),
+               format("loss %d, research_valid %d, %zu requests taken", lost, int(h.bench.top.research_valid),
+                      h.research.size()));
+  check.expect(!(status & (DRN_TRK_STATUS_RESEARCH | DRN_TRK_STATUS_OUTSTANDING)) &&
+                   DRN_TRK_STATUS_ATTEMPTS(status) == 1,
+               format("CHAN_STATUS %08x with the request held", status));
+  agree(channel, "request held");
+
+  h.command(ChanCommand{2, channel});
+  h.settle();
+  check.expect(h.bench.top.research_valid, "request withdrawn by the stop");
+  h.research_hold = false;
+  h.settle();
+  status = h.regs.read(uint16_t(DRN_TRK_CHAN_STATUS(channel))).data;
+  check.expect(h.research.size() == 1 && !(status & DRN_TRK_STATUS_OUTSTANDING),
+               format("%zu requests taken, CHAN_STATUS %08x after the stop and the acceptance", h.research.size(),
+                      status));
+  agree(channel, "after the acceptance");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("research_held", check.ok(), check.why());
+}
+
 // a rejected re-search releases its channel at once, whatever attempts are left
 void test_research_rejected(Results &results, Harness &h) {
   Checker check;
@@ -2244,6 +2287,7 @@ int main(int argc, char **argv) {
     test_failed_record_late(results, *h);
     test_research_aborted(results, *h);
     test_research_rejected(results, *h);
+    test_research_held(results, *h);
     test_fll_gate(results, *h);
     test_weak_costas(results, *h);
     test_false_lock_sideband(results, *h);
