@@ -236,6 +236,18 @@ Checks not run or not complete
   counts that it checks. Every case of these suites that does not test
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
+* No start check uses the bound of one handover start that the tracking
+  chapter gives (Start convention: 1/4 chip plus the code drift of the
+  record's frequency error over the conversion offset).
+  ``top_trk/research_start_on_truth`` and ``top_dr/late_start_on_truth``
+  check 0.25 chip, the bound without its drift term, and
+  ``top_start/start_accuracy`` checks 0.35 chip. The start error of
+  -0.265 chip seen in the last run of ``top_start`` has not been compared
+  with the bound.
+* ``CHAN_STATUS.OUTSTANDING`` and ``HO_ABORTED`` records are tested at the
+  unit only (``trk``: ``research_aborted``, ``research_held``). No
+  top-level test aborts a running re-search, and no test makes a request's
+  acceptance meet a record of the same channel in one cycle.
 
 Design weaknesses
 -----------------

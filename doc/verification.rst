@@ -1549,14 +1549,41 @@ channel, fed with the mailbox words of the design.
    * - ``research_outcomes``
      - ``MAX_ATTEMPTS`` at 2. Channel 61 loses lock without signal and each
        re-search request is answered with an ``HO_NOT_FOUND`` record of its
-       generation, channel 35 the same with ``HO_REJECTED``. The first record
-       sends a new request and sets ``ATTEMPTS`` 2 and ``OUTCOME``, the
-       second releases the channel (``RELEASED``, ``evt_released``,
-       ``RELEASES``), neither writes a mailbox word or a completion or
-       changes the generation, and a failed record of an older generation is
-       discarded as stale. A stop keeps ``OUTCOME`` and ``RELEASED``, a host
-       start clears them and ``ATTEMPTS``, and a failed record for the
-       running channel is discarded as stale and changes nothing.
+       generation. The first record sends a new request and sets
+       ``ATTEMPTS`` 2 and ``OUTCOME``, and the second releases the channel
+       (``RELEASED``, ``evt_released``, ``RELEASES``). Channel 35 gets an
+       ``HO_REJECTED`` record, which releases it at once with ``ATTEMPTS``
+       1. No record writes a mailbox word or a completion or changes the
+       generation, and a failed record of an older generation is discarded
+       as stale. A stop keeps ``OUTCOME`` and ``RELEASED``, a host start
+       clears them and ``ATTEMPTS``, and a failed record for the running
+       channel is discarded as stale and changes nothing.
+   * - ``failed_record_late``
+     - The sample count is past 2^25 when channel 44 loses lock, and its
+       request is answered with an ``HO_NOT_FOUND`` record whose
+       ``capture_count`` and other fields not taken from the request are 0.
+       The record counts as an attempt (``ATTEMPTS`` 2, a new request) and
+       neither ``HO_TOO_OLD`` nor ``HO_DISCARDED`` moves.
+   * - ``research_aborted``
+     - ``MAX_ATTEMPTS`` at 2. Channel 52 shows ``OUTSTANDING`` with its
+       request taken. A first ``HO_ABORTED`` record sends a new request with
+       ``OUTCOME`` 3 and ``OUTSTANDING`` still set, the second releases the
+       channel and clears it, and one of an older generation is discarded.
+       ``OUTSTANDING`` is also cleared by a stop (channel 53, whose late
+       record is then stale), by a found record discarded as too old and by
+       a host start (channel 54). ``CHAN_STATUS`` matches the model after
+       every step.
+   * - ``research_rejected``
+     - Channels 66 and 67 lose lock with ``MAX_ATTEMPTS`` at 3 and 15, and
+       each request is answered with ``HO_REJECTED``. Each record releases
+       its channel at once (``evt_released``, ``RELEASES``) with ``ATTEMPTS``
+       1, ``OUTCOME`` 2, no new request, mailbox word or completion.
+   * - ``research_held``
+     - ``research_ready`` is held low. Channel 71 loses lock and its request
+       waits at the port with neither ``RESEARCH`` nor ``OUTSTANDING`` set.
+       A stop is then executed and the request taken, and ``OUTSTANDING``
+       stays clear because the request's generation is no longer the
+       channel's.
 
 Mutants
 ~~~~~~~
@@ -3208,10 +3235,10 @@ after 0 to 24 cycles.
        and the re-search that follows ends REJECTED with ``RESEARCH``, the
        channel and ``CYCLES`` 1, without ``HANDED_OVER``. ``SEARCHES`` is
        one higher, ``CAPTURES`` and ``DROPS`` are unchanged, the unit is
-       idle and no handover interrupt is raised. The rejected record spends
-       the last attempt, so the channel is released: in the 0.2 ms after it
-       the channel stays stopped with ``ATTEMPTS`` 1, ``RELEASED`` set and
-       ``OUTCOME`` REJECTED, one more loss and one more release, and the
+       idle and no handover interrupt is raised. The rejected record releases
+       the channel at once: in the 0.2 ms after it the channel stays stopped
+       with ``ATTEMPTS`` 1, ``RELEASED`` set, ``OUTCOME`` REJECTED and
+       ``OUTSTANDING`` clear, one more loss and one more release, and the
        release interrupt reaches ``irq``. No assertion fires.
      - re-search of a code shorter than 10,230 chips
 
