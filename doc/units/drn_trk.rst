@@ -705,6 +705,7 @@ The RTL checks these properties in simulation:
   and the research output is stable until accepted;
 * ``cmd_done_valid`` is never raised for a host command that is not in
   flight.
+* no channel is active while its re-search outstanding bit is set.
 
 Known issues
 ------------
