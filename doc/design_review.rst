@@ -278,7 +278,7 @@ the last column come from the make target of the suite named.
        current generation on an inactive channel as a failed attempt, like
        ``HO_NOT_FOUND``, and ``CHAN_STATUS.OUTSTANDING`` (bit 29) shows a
        re-search accepted by drn_acq whose record has not been taken.
-     - not yet covered
+     - ``trk``: ``research_aborted`` (the tracking part only)
    * - R3-4
      - The Handover section of drn_trk applies its age checks to "a
        handover" without limiting them to ``HO_FOUND``. A failed record has
@@ -294,7 +294,7 @@ the last column come from the make target of the suite named.
        ``HO_FOUND``, in the chapter and the RTL. The Handover section lists
        every discard rule once, and ``HO_DISCARDED`` names the
        active-channel discard.
-     - not yet covered
+     - ``trk``: ``failed_record_late``
    * - R3-5
      - ``RESEARCH`` and ``EDGE`` are 4-bit fields documented as 1 to 10 with
        no outcome for 0 or 11 to 15. With 11 windows and a power shift of 3 a
@@ -332,7 +332,7 @@ the last column come from the make target of the suite named.
      - A ``HO_REJECTED`` record releases the channel at once (outcome
        REJECTED, ``evt_released``, ``RELEASES``), because a retry with the
        same code and ``phase_count`` is rejected again.
-     - not yet covered
+     - ``trk``: ``research_rejected``, ``research_outcomes``
    * - R3-8
      - Every handover start check "expects 0" with no tolerance. The record
        names chip 0 to within one sample and the conversion adds up to half a
