@@ -281,12 +281,14 @@ the last column come from the make target of the suite named.
        generation, input, PRN and code and every other field 0. Re-searches
        are exempt from ``MAX_AGE``, because their capture is always fresh and
        drn_trk checks the age itself, and the chapter no longer claims a
-       record for every outcome against its record rules. drn_trk is to
-       treat status 3 like ``HO_NOT_FOUND`` and gain a ``CHAN_STATUS`` bit
-       for a re-search sent and not yet answered.
+       record for every outcome against its record rules. drn_trk takes a
+       ``HO_ABORTED`` record of the current generation on an inactive channel
+       as a failed attempt, like ``HO_NOT_FOUND``, and
+       ``CHAN_STATUS.OUTSTANDING`` (bit 29) shows a re-search accepted by
+       drn_acq whose record has not been taken.
      - ``acq``: ``research_abort_capture``, ``research_abort_replay``,
-       ``abort_cmd_research``, ``research_max_age``. The tracking part is not
-       yet covered.
+       ``abort_cmd_research``, ``research_max_age``. ``trk``:
+       ``research_aborted``, ``research_held``.
    * - R3-4
      - The Handover section of drn_trk applies its age checks to "a
        handover" without limiting them to ``HO_FOUND``. A failed record has
@@ -298,10 +300,11 @@ the last column come from the make target of the suite named.
        old generation or a bad channel, so a testbench cannot tell which
        rules hold.
      - medium
-     - State that the age and future-count checks apply only to records with
-       status ``HO_FOUND``, and name the active-channel discard in the
-       description of ``HO_DISCARDED``.
-     - not yet covered
+     - The age and future-count checks apply only to records with status
+       ``HO_FOUND``, in the chapter and the RTL. The Handover section lists
+       every discard rule once, and ``HO_DISCARDED`` names the
+       active-channel discard.
+     - ``trk``: ``failed_record_late``
    * - R3-5
      - ``RESEARCH`` and ``EDGE`` are 4-bit fields documented as 1 to 10 with
        no outcome for 0 or 11 to 15. With 11 windows and a power shift of 3 a
@@ -340,9 +343,10 @@ the last column come from the make target of the suite named.
        (about 2.5 million cycles at the reset value of ``RESEARCH``), and
        every retry repeats it with the same ``phase_count``.
      - low
-     - Release the channel at once on ``HO_REJECTED``, because a retry with
-       the same request cannot succeed, or correct the count and the cost.
-     - not yet covered
+     - A ``HO_REJECTED`` record releases the channel at once (outcome
+       REJECTED, ``evt_released``, ``RELEASES``), because a retry with the
+       same code and ``phase_count`` is rejected again.
+     - ``trk``: ``research_rejected``, ``research_outcomes``
    * - R3-8
      - Every handover start check "expects 0" with no tolerance. The record
        names chip 0 to within one sample and the conversion adds up to half a
@@ -350,8 +354,10 @@ the last column come from the make target of the suite named.
        of the frequency error over ``r`` (a 1/8 bin error is 0.66 chip/s, so
        0.033 chip over 50 ms). The outcome of a single check is undefined.
      - low
-     - State the bound for one start (1/4 chip plus the drift term) and, if
-       a mean is checked, the number of starts and its bound.
+     - The Start convention section states the bound of one start, 1/4 chip
+       plus the code drift of the record's frequency error over the
+       conversion offset, and a mean of 0 over starts spread evenly between
+       two samples.
      - not yet covered
    * - R3-9
      - ``RESULT_PEAK``, ``RESULT_SECOND`` and ``RESULT_FLOOR`` widen from 16 to
