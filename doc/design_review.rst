@@ -278,7 +278,8 @@ the last column come from the make target of the suite named.
        current generation on an inactive channel as a failed attempt, like
        ``HO_NOT_FOUND``, and ``CHAN_STATUS.OUTSTANDING`` (bit 29) shows a
        re-search accepted by drn_acq whose record has not been taken.
-     - ``trk``: ``research_aborted`` (the tracking part only)
+     - ``trk``: ``research_aborted``, ``research_held`` (the tracking part
+       only)
    * - R3-4
      - The Handover section of drn_trk applies its age checks to "a
        handover" without limiting them to ``HO_FOUND``. A failed record has
