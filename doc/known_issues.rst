@@ -49,25 +49,17 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` misses 613.8 MHz. Its path runs from the head of the request
-  queue through the generation check of a re-search against ``chan_gen``
-  (an 80-way select and an 8-bit compare), ``job_valid`` and the pop to the
-  load of the pass counters (``tau0``, ``passes_total``,
-  ``passes_issued``). It missed by 0.1 ps with the queue's read
-  multiplexer on the path and by 5.6 ps after the queue head was given its
-  own register (20 endpoints under +50 ps in the first run). The pass
-  counters now load from the registered job a cycle after the pop, which
-  takes them off the path, but that RTL has not been synthesized, so the
-  miss stands until a run shows otherwise. None of the units has been placed, and placement
-  can take the thin margins (the ``dump`` input of ``drn_trk`` at +134 ps,
-  the other loads of the pop at +183 to +300 ps). Before placement
-  ``repair_design`` inserts no buffers, so a net with a fanout of a hundred
-  or more shows a delay that placement would not leave, which is why every
-  RAM is tiled with at most 24 macros where a macro kind allows it.
-
-Checks not run or not complete
-------------------------------
-
+* ``drn_acq`` as a unit of its own, with its ports budgeted by
+  ``syn/constraints.sdc``, missed 613.8 MHz by 5.6 ps on an earlier state of
+  the RTL (request queue head to the pass counters). In the bottom-up
+  ``make synth-small`` of the RTL before the handover changes of this
+  release it met with +289.5 ps inside the whole small build. The present
+  acquisition RTL (24-bit noncoherent cells, the new refinement, the
+  comparison stage of ``drn_acq_eval`` and the request queue of eight
+  registers) has not been synthesized, and neither has the large build, so
+  whether ``drn_acq`` meets 613.8 MHz at 1,024 lanes is not known. None of
+  the units has been placed, and placement can take thin margins such as the
+  +75.8 ps of the measurement ring in ``drn_host``.
 * CI has not been shown to meet its limits of 30 minutes of wall time on
   8 cores and 3 hours of CPU time. No run of ``.ci/run`` with its six
   targets has reached its closing line. The one run measured, on a clean
@@ -142,9 +134,7 @@ Checks not run or not complete
   extra dump it changes exists only on the large build, so its run lasts
   until the first full search of that build ends. ``make mutants`` took
   42 minutes of processor time, above the 40 minutes it is meant to stay
-  within. The groups of ``acq`` do not all stand alone (``doppler`` run
-  alone failed ``doppler_m10000`` on a copy whose mutant cannot act at 256
-  lanes). M23 left the table with the redundant sticky discard register of
+  within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out only ``drn_cgen`` and ``drn_time``
   (``syn/blocks.txt``), and both pass: every net routed, no router DRC
@@ -197,28 +187,16 @@ Checks not run or not complete
   ``clamp24`` (``drn_acq_prop.sv``), ``tap_value`` and ``saturate``
   (``drn_corr_accum.sv``), ``lo_cos`` (``drn_corr_pkg.sv``) and
   ``is_stale`` (``drn_ldpc.sv``), whose counts have not been read.
-* The ``acq`` suite does not reach these features of the acquisition
-  chapter: ``CMD.ABORT`` while a capture request waits, in the cycle of
-  ``cap_done``, during propagation or dwell setup and while a pass is armed;
-  a dwell or re-search with dt of 2^32 or more; age saturation;
-  ``handover_ready`` or ``replay_req_ready`` held low; passes that wrap past
-  phase 20,459; ``SCALE.PARTIAL_SHIFT`` of 0; writes of ``RESEARCH`` and
-  ``RESEARCH_THRESH``; and, on the large build, lanes 0 and 1,023 closing
-  together.
+* The ``acq`` suite does not run lanes 0 and 1,023 of the large build
+  closing together, a ``CMD.FLUSH`` in the cycle in which a re-search is
+  offered, or a re-search that arrives in the cycle in which an entry of
+  its channel leaves the queue.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
-  one VERIFIED search with handover. A search without handover and a
-  re-search are not tested, so the end of the abort window at the result
-  cycle itself is not exercised. The request submitted in the first cycle
-  after an ended search runs in every eighth branch and in the branches
-  from 12 cycles before the handover offer to 4 after it, not after every
-  aborted search. The chapter does not define the cycle in which a ``CMD``
-  write is seen. The tests found that a write presented on ``reg_req`` in
-  the cycle before the handover offer still aborts and one in the offer
-  cycle does not.
-* ``acq/doppler_m10000`` passes in the whole suite but fails when the suite
-  runs with the argument ``doppler`` alone (no detection at -10 kHz on that
-  noise), so its outcome depends on the tests that run before it.
+  one VERIFIED search with handover, and ``abort_cmd_search``,
+  ``abort_cmd_dwell`` and ``abort_cmd_research`` cover a search without
+  handover, a dwell and a re-search at chosen cycles of their sequence, not
+  at every cycle.
 * ``make formal``: every task passes. The ring ordering tasks (``order``,
   ``once``, ``overwrite``, ``count``) are bounded to depth 12 on rings of four
   entries, not unbounded, and three ring covers lie beyond that depth. The
@@ -301,9 +279,7 @@ Design weaknesses
   removed a bias of -0.083 chip (half an input sample) that the earlier
   convention gave. ``top_trk`` named the sample after the first one, and its
   first entry after the re-search handover read -0.214 chip against -0.217
-  chip by the convention. The first-entry checks of ``top_trk``, ``top_dr``
-  and ``top_sideband`` still expect the earlier convention, 1/12 chip lower,
-  within 0.25 chip.
+  chip by the convention.
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler

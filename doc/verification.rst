@@ -2144,6 +2144,61 @@ loaded host both take more than the default 1,800 s of wall time.
        ``RESULT.RESEARCH`` and the channel, ``CYCLES`` of 1, ``SEARCHES``
        counted, no capture, replay or handover, nothing in ``DROPS``, no
        assertion, and the model's result.
+   * - ``research_length_held``
+     - The rejected re-search's record is held at the port for 20 cycles.
+       ``CYCLES`` stays 1.
+   * - ``research_not_found_record``, ``research_rejected_record_2046``,
+       ``research_rejected_record_10231``
+     - A re-search that finds nothing, and re-searches of other code
+       lengths, each offer one record with status ``HO_NOT_FOUND`` or
+       ``HO_REJECTED``, the request's channel, generation, input, PRN and
+       code and every other field 0, without ``evt_handover`` or
+       ``RESULT.HANDED_OVER``.
+   * - ``research_newer_gen``, ``research_duplicate_full``
+     - A stale re-search waits behind a host request when a re-search of a
+       newer generation for the same channel arrives. The newer one is
+       searched and returns its record, the stale one is dropped
+       (``DROPS.STALE``) and a true duplicate is dropped. A duplicate is
+       accepted at a full queue, and a newer generation waits until an
+       abort and flush make room.
+   * - ``research_flush``
+     - ``CMD.FLUSH`` with host requests and a re-search queued removes the
+       host requests only. The re-search runs and returns its record.
+   * - ``research_abort_capture``, ``research_abort_replay``,
+       ``abort_cmd_research``
+     - A running re-search aborted during its capture, during its replay
+       and at chosen cycles of its sequence offers one record with status
+       ``HO_ABORTED``.
+   * - ``research_max_age``
+     - A re-search with ``MAX_AGE`` at 1,000 still hands over.
+   * - ``window_clamp_registers``, ``window_clamp_research_0``,
+       ``window_clamp_research_15``
+     - Writes of 0, 11, 15, 10 and 1 to ``RESEARCH.NONCOH`` and
+       ``EDGE.NONCOH`` read back clamped to 1 to 10, and re-searches with
+       ``RESEARCH`` written 0 and 15 run one and ten windows on captured
+       samples only.
+   * - ``strong_found``, ``strong_verified``, ``strong_research``
+     - Searches, dwells and re-searches at 55 dB-Hz with the reset
+       ``SCALE``. No decision reads a cell at its limit, the phase is within
+       its limit and the handed-over frequency within 160 Hz, against the
+       model.
+   * - ``pass_wrap``, ``partial_shift_zero``, ``research_registers``
+     - Passes that wrap past phase 20,459, ``SCALE.PARTIAL_SHIFT`` of 0, and
+       ``RESEARCH`` and ``RESEARCH_THRESH`` written after a re-search is
+       queued (the values taken at queueing are used), against the model.
+   * - ``research_old``, ``dwell_old_propagated``, ``dwell_old_rejected``,
+       ``age_saturation``
+     - A re-search and dwells propagated over dt of 2^32 - 1 and 2^32 counts
+       (the second ends REJECTED), and a handover age at its saturation
+       value.
+   * - ``handover_wait``, ``replay_wait``, ``abort_cap_waiting``
+     - ``handover_ready`` and ``replay_req_ready`` held low leave ``CYCLES``
+       and the record unchanged, and an abort while the capture request
+       waits ends with one ``cap_abort`` pulse.
+   * - ``abort_cmd_search``, ``abort_cmd_dwell``
+     - ``CMD.ABORT`` presented in a sweep of cycles around ``cap_done``,
+       propagation and dwell setup and an armed pass, each followed by a
+       request in the first cycle after the search ends.
    * - ``phase_search_0`` to ``phase_search_15``
      - Searches for 50 dB-Hz satellites whose chip 0 starts 0.1 to 2.91
        input samples into a cell, 16 offsets 0.1875 samples apart, at
@@ -2324,19 +2379,16 @@ their addresses. ``CYCLES`` is read, not modelled, so only the target is
 checked. ``acq_cycles`` ignores assertion reports of its first reset, which
 ``acq/reset_quiet`` covers, and fails on any report during its searches.
 
-``research_centre_quarter`` fails in the full ``acq`` run and passes when
-its group runs alone, because the capture's noise depends on the start count
-that the earlier groups leave. In the failing run the refinement took no
-step, in the design and in the model alike, so the re-search was handed over
-at the channel's frequency, 156.25 Hz from the satellite. It stays in the suite as a
-known failure.
+Every group starts from its own reset, with a tick count and noise seeded
+from its own name, so a group run alone gives the same result as in the full
+suite.
 
-Not tested: ``handover_ready`` held low (and the cycles it must leave out of
-``CYCLES``), a re-search too old to propagate, a re-search of another code
-length whose generation is also stale, a re-search whose refinement steps
-down, a host submit and a re-search in the same cycle, ``RESEARCH`` and ``RESEARCH_THRESH`` changed after a
-re-search is queued, a ``cap_done`` in the cycle after an abort write, and
-``DRIFT`` and ``SCALE`` values other than their reset values. The model reads
+Not tested: lanes 0 and 1,023 of the large build closing together, a
+``CMD.FLUSH`` in the cycle in which a re-search is offered, a re-search that
+arrives in the cycle in which an entry of its channel leaves the queue, a
+re-search of another code length whose generation is also stale, a host
+submit and a re-search in the same cycle, and ``DRIFT`` and ``SCALE`` values
+other than their reset values and ``PARTIAL_SHIFT`` of 0. The model reads
 "the pass is centred on" for a re-search as for a dwell, tau0 = (tau' - L/2)
 mod 20,460. The noise-only tests use three seeds and say nothing about the
 false-alarm rate, which only the statistics run measures.
