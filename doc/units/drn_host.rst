@@ -514,40 +514,34 @@ assertions for simulation: ``a_in_order``, ``a_rewound``, ``a_write_step``,
 ``drn_host_ring``, and ``a_aw_stable``, ``a_w_stable``, ``a_no_4k_crossing``
 and ``a_no_stray_b`` in ``drn_host_axi``.
 
-Results of ``sby -f ring.sby <task>``:
+Results of ``make formal``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 68
+   :widths: 16 24 60
 
    * - Task
-     - Depth
+     - Method
      - Result
-   * - ``order``
-     - 16
-     - pass (13 min on a loaded host)
-   * - ``once``
-     - 16
-     - pass (8 min)
-   * - ``overwrite``
-     - 16
-     - pass (5 min)
-   * - ``count``
-     - 16
-     - pass (4 min)
+   * - ``order``, ``once``, ``overwrite``, ``count``
+     - bounded, depth 12
+     - pass
    * - ``bus``
-     - 16
-     - pass (11 s)
+     - k-induction, depth 6
+     - proved
+   * - ``progress``
+     - k-induction, depth 10
+     - proved
    * - ``cover``
-     - 20
-     - all 7 covers reached, the deepest at step 13
+     - cover, depth 20
+     - all 7 covers reached, three of them first at step 13
 
-A depth of 16 cycles from reset is shallow. The cover task shows that the
-scenarios above are reached within 13 cycles at these sizes, but longer
-sequences (for example several wraps of the ring) are not covered by the
-check. No unbounded proof was obtained. An ``abc pdr`` run on an earlier
-version of the harness with all properties in one task was stopped after
-about five minutes without a result.
+The four ordering tasks hold for every input sequence of up to 12 cycles
+from reset and say nothing beyond it, so the three covers first reached at
+step 13 lie outside them. Their k-induction fails from unreachable states
+until invariants tie the harness's own queues to the FIFOs of the design,
+and those invariants are not written. At depth 16 each task took 4 to 13
+minutes, too long for CI.
 
 Not built
 ---------
