@@ -717,6 +717,7 @@ module drn_acq_ctrl
           prn: job_q.req.prn,
           code: job_q.req.code,
           code_phase: record_found ? chosen.hit.phase : '0,
+          code_fine: '0,
           doppler: record_found ? chosen.doppler : '0,
           capture_count: record_found ? chosen.capture_count : '0,
           age: record_found ? age : '0,

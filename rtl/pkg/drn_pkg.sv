@@ -180,6 +180,7 @@ package drn_pkg;
 
   // acquisition
   localparam int unsigned PHASE_W = 15;
+  localparam int unsigned CODE_FINE_W = 3;
   localparam int unsigned PASS_W = 7;
 
   typedef struct packed {
@@ -218,6 +219,7 @@ package drn_pkg;
     logic [PRN_W-1:0] prn;
     drn_code_t code;
     logic [PHASE_W-1:0] code_phase;
+    logic signed [CODE_FINE_W-1:0] code_fine;
     logic signed [31:0] doppler;
     logic [COUNT_W-1:0] capture_count;
     logic [31:0] age;

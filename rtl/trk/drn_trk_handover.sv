@@ -173,7 +173,7 @@ module drn_trk_handover
         if (start) begin
           capture_count <= handover.capture_count;
           epoch_offset <= (32'(handover.code_phase) << 1) + 32'(handover.code_phase) +
-              32'(SNAP_GROUP_DELAY);
+              32'(handover.code_fine) + 32'(SNAP_GROUP_DELAY);
           doppler_in <= handover.doppler;
           doppler <= saturate_doppler(handover.doppler);
           if_word_q <= if_word;

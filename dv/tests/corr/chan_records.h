@@ -40,7 +40,7 @@ inline const Layout &dump_layout() {
 
 inline const Layout &handover_layout() {
   static const Layout layout{{"status", 2},   {"channel", 7},     {"gen", 8},          {"input_sel", 2},
-                             {"prn", 6},      {"code", 112},      {"code_phase", 15},  {"doppler", 32},
+                             {"prn", 6},      {"code", 112},      {"code_phase", 15}, {"code_fine", 3},  {"doppler", 32},
                              {"capture_count", 64}, {"age", 32},  {"peak", 32},        {"second", 32},
                              {"floor", 32}};
   return layout;
