@@ -6,6 +6,8 @@ They worked concrete cases through the plan and recomputed its budgets. Each
 row below is a case that broke the plan, with the change made and the test or
 run that covers it. A second reading of the plan produced rows R2-1 to R2-6, and a review of the
 changed handover between acquisition and tracking produced rows R3-1 to R3-9.
+A review of the code-phase refinement, the per-channel soft scale and the
+lock detector produced rows R4-1 onward.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -366,4 +368,109 @@ the last column come from the make target of the suite named.
      - low
      - Raise the register map version of regions 6 and 8 and state the new
        value where the versions are listed.
+     - not yet covered
+   * - R4-1
+     - The drift shift s(b, w) follows the bin index alone, which is right
+       only for a capture whose ``nco_offset`` is near 0. A verified search
+       at 8,000 Hz dwells at F_v = 7,812.5 Hz with its signal in bin 0,
+       whose shift stays 0 for all ten windows, while the code start moves
+       0.41 input samples per millisecond, 4.1 samples over N = 10. The box
+       peak and q_c then describe the start in the middle of the dwell, and
+       the record misses chip 0 by two input samples for a start on a whole
+       sample and by up to 2.5 for one between samples. That is 1/3 chip
+       against the 1/4 chip bound of the tracking chapter's Start convention,
+       and the refinement cannot remove it because it assumes one start per
+       cell. A re-search at 8,000 Hz with ``RESEARCH.NONCOH`` 3 misses by
+       one sample. A host search shows a smaller form of the fault,
+       because the shift is taken at the start of each window and rounded
+       to whole lanes. At 9,687.5 Hz (bin 15) with N = 10 the mean residual
+       is 0.66 samples, and a start exactly on the winning lane gets a step
+       of one sample, one sample worse than without the refinement. These
+       figures were worked out from the chapter's correlation shape and
+       shift rule, and were not run on the model or the RTL.
+     - medium
+     - Take the shift of bin b from its absolute frequency, F_c + k x 43,733
+       converted with R as in the propagation, and correct q_c by the
+       rounded mean of the remaining drift over the pass's windows, half a
+       window included, so that the record names the start at the capture's
+       reference count. Worked through the same shape, this leaves every
+       case above within half a sample. Not yet applied.
+     - not yet covered. ``acq``: ``code_fine_doppler`` must check verified
+       searches and re-searches at +/-8,000 and +/-9,800 Hz with N = 10
+       against the Start convention's bound, and a host search at bin 15
+       with N = 10.
+   * - R4-2
+     - The tracking chapter still takes the start from ``E0 = capture_count
+       + 3 code_phase + SNAP_GROUP_DELAY``, and its Start convention bounds
+       the record by the lane grid alone. The acquisition chapter now puts
+       chip 0 at that sample plus ``code_fine``. A record with
+       ``code_phase`` 5,000 and ``code_fine`` -2 starts its channel two
+       samples (1/3 chip) later in a model written from drn_trk than in one
+       written from drn_acq, so the two chapters cannot both be met. The
+       verification chapter's handover checks (``research_start_on_truth``
+       and the handover phase accuracy tests) name the old sample, and no
+       chapter gives the width or encoding of ``code_fine``.
+     - medium
+     - The Handover section of drn_trk adds ``code_fine``, a 3-bit two's
+       complement field sign-extended to 64 bits, to E0, and the Start
+       convention and the verification chapter take the refined sample. The
+       record table of drn_acq states the field's width and encoding.
+     - not yet covered. ``trk``: ``handover_code_fine`` must start channels
+       from records with ``code_fine`` of -2 to +2 and check every start
+       against the Start convention.
+   * - R4-3
+     - The tracking chapter states that a phase which still turns slowly
+       clears the declaration count before lock is confirmed. With the
+       shipped values (``PL_K`` 5, ``PL_CONFIRM`` 150, ``PL_THRESH`` 0.3) and
+       a noise-free prompt at 45 dB-Hz whose phase turns at a constant rate,
+       the detector alone declares lock for every one of 72 evenly spread
+       starting phases at every rate from 0.25 to 1.3 Hz. At 1.3 Hz all 72
+       declarations come with a true phase error above 45 degrees (up to
+       48.5), against the lock target of none. Whether the closed loop turns
+       this way at a declaration has not been run.
+     - low
+     - Not fixed. The sentence is withdrawn. On the detector alone a
+       ``PL_THRESH`` of 0.4 (26,214) keeps the error at declaration within
+       44 degrees for every rate from 0.05 to 2 Hz. Its effect at 30 dB-Hz,
+       where the ratio is about 0.5, and on the lock targets must be measured
+       before it is adopted.
+     - not yet covered. ``trk``: ``pl_declare_turning_phase`` must feed
+       dumps of a constant phase rate and check the phase error at every
+       declaration. No make target measures the lock targets yet.
+   * - R4-4
+     - Phase lock can be declared at update 2^(``PL_K`` + 1) +
+       ``PL_CONFIRM`` at the earliest, update 214 with the shipped values
+       and update 510 with ``PL_K`` of 7 or more and ``PL_CONFIRM`` of 255.
+       ``PULL_LIMIT`` accepts 1 to 2,047 with no rule against these. With
+       ``PULL_LIMIT`` 200 every channel loses lock at update 200 before it
+       can lock, every loss spends a re-search attempt because only a
+       declaration clears the count, and every channel is released after
+       ``MAX_ATTEMPTS`` attempts.
+     - low
+     - The pull-in bound compares against the larger of ``PULL_LIMIT`` and
+       2^(``PL_K`` + 1) + ``PL_CONFIRM`` (with 255 for the first term when
+       ``PL_K`` is 7 or more), and the register page states it.
+     - not yet covered. ``trk``: ``pull_limit_below_declaration``.
+   * - R4-5
+     - The decoder chapter tells software that changes ``SOFT_SHIFT`` to
+       scale ``OFFSET`` in proportion to the noise-free soft amplitude (3 at
+       10). ``OFFSET`` is a 4-bit integer, so only ``SOFT_SHIFT`` 8, 9 and
+       10 (``OFFSET`` 12, 6 and 3) have such a value. ``SOFT_SHIFT`` 11 gives
+       an amplitude of 5 and would need 1.5, and ``SOFT_SHIFT`` 7 would need
+       24.
+     - low
+     - The decoder chapter lists the three pairs and states that any other
+       ``SOFT_SHIFT`` runs with the nearest ``OFFSET``, outside the operating
+       point at which the frame error rate is specified.
+     - not yet covered. ``ldpc``: ``offset_scale_pairs``.
+   * - R4-6
+     - Row R3-9 is still open, and these changes alter both maps again.
+       Region 6 gains ``RESULT_FINE`` at 0x0A4. Region 8 gains ``PL_HOLD`` at
+       0x05C and ``PULL_LIMIT`` at 0x08C and changes the reset values of
+       ``PL_THRESH``, ``PL_CONFIRM``, ``FILTER``, ``FLL_W0`` and ``FLL_A0``.
+       ``VERSION`` still reads 0x0001_0000 in both regions, so software
+       cannot tell whether a read of 0x05C will be answered or refused.
+     - low
+     - Raise ``VERSION`` of regions 6 and 8 once for R3-9 and these changes,
+       and state the new values where the versions are listed.
      - not yet covered
