@@ -371,34 +371,38 @@ the last column come from the make target of the suite named.
      - not yet covered
    * - R4-1
      - The drift shift s(b, w) follows the bin index alone, which is right
-       only for a capture whose ``nco_offset`` is near 0. A verified search
-       at 8,000 Hz dwells at F_v = 7,812.5 Hz with its signal in bin 0,
-       whose shift stays 0 for all ten windows, while the code start moves
-       0.41 input samples per millisecond, 4.1 samples over N = 10. The box
-       peak and q_c then describe the start in the middle of the dwell, and
-       the record misses chip 0 by two input samples for a start on a whole
-       sample and by up to 2.5 for one between samples. That is 1/3 chip
-       against the 1/4 chip bound of the tracking chapter's Start convention,
-       and the refinement cannot remove it because it assumes one start per
-       cell. A re-search at 8,000 Hz with ``RESEARCH.NONCOH`` 3 misses by
-       one sample. A host search shows a smaller form of the fault,
+       only for a capture whose ``nco_offset`` is near 0. A dwell or a
+       re-search centres bin 0 on its own frequency, so at 8,000 Hz its
+       shift stays 0 in every window while the code start moves 0.41 input
+       samples per millisecond, 4.1 samples over N = 10. The winning cell
+       and q_c then describe the start in the middle of the integration
+       rather than at the capture's reference count, and the refinement
+       cannot correct this because it assumes one start per cell. On the
+       acquisition model with a 60 dB-Hz signal on the small build, a
+       verified search with N = 10 hands over a start 1.5 to 2.5 input
+       samples early at +8,000 Hz (up to 0.42 chip, against the 1/4 chip
+       bound of the tracking chapter's Start convention) and 2.5 samples
+       late at -8,000 Hz. A re-search at -8,000 Hz with N = 3 is 1.5 to 2
+       samples late. A host search shows a smaller form of the fault,
        because the shift is taken at the start of each window and rounded
-       to whole lanes. At 9,687.5 Hz (bin 15) with N = 10 the mean residual
-       is 0.66 samples, and a start exactly on the winning lane gets a step
-       of one sample, one sample worse than without the refinement. These
-       figures were worked out from the chapter's correlation shape and
-       shift rule, and were not run on the model or the RTL.
+       to whole lanes. At -9,687.5 Hz (bin -16) with N = 10, a start exactly
+       on the winning lane gets ``code_fine`` +1 and is handed over one
+       sample late where the unrefined phase was exact, and a start half a
+       sample to either side of it is handed over 1.5 samples late. These runs used a
+       probe program linked with the model, not a make target, and the RTL
+       was not run.
      - medium
      - Take the shift of bin b from its absolute frequency, F_c + k x 43,733
        converted with R as in the propagation, and correct q_c by the
        rounded mean of the remaining drift over the pass's windows, half a
        window included, so that the record names the start at the capture's
-       reference count. Worked through the same shape, this leaves every
-       case above within half a sample. Not yet applied.
+       reference count. Worked through the chapter's correlation shape (not
+       on the model), this leaves starts at +/-8,000 and +/-9,800 Hz with N
+       = 3 to 10 within half a sample. Not yet applied.
      - not yet covered. ``acq``: ``code_fine_doppler`` must check verified
-       searches and re-searches at +/-8,000 and +/-9,800 Hz with N = 10
-       against the Start convention's bound, and a host search at bin 15
-       with N = 10.
+       searches and re-searches at +/-8,000 and +/-9,800 Hz with N = 10, and
+       host searches at bins 15 and -16 with N = 10, against the Start
+       convention's bound.
    * - R4-2
      - The tracking chapter still takes the start from ``E0 = capture_count
        + 3 code_phase + SNAP_GROUP_DELAY``, and its Start convention bounds
