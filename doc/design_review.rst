@@ -426,14 +426,16 @@ the last column come from the make target of the suite named.
      - The tracking chapter states that a phase which still turns slowly
        clears the declaration count before lock is confirmed. With the
        shipped values (``PL_K`` 5, ``PL_CONFIRM`` 150, ``PL_THRESH`` 0.3) and
-       a noise-free prompt at 45 dB-Hz whose phase turns at a constant rate,
-       the detector alone declares lock for every one of 72 evenly spread
+       a noise-free prompt whose phase turns at a constant rate, the
+       detector alone declares lock for every one of 72 evenly spread
        starting phases at every rate from 0.25 to 1.3 Hz. At 1.3 Hz all 72
        declarations come with a true phase error above 45 degrees (up to
-       48.5), against the lock target of none. Whether the closed loop turns
-       this way at a declaration has not been run.
+       48.5), against the lock target of none. These figures come from a
+       floating-point copy of the chapter's detector rules, not from a make
+       target, and whether the closed loop turns this way at a declaration
+       has not been run.
      - low
-     - Not fixed. The sentence is withdrawn. On the detector alone a
+     - Not fixed. Withdraw the sentence. On the detector alone a
        ``PL_THRESH`` of 0.4 (26,214) keeps the error at declaration within
        44 degrees for every rate from 0.05 to 2 Hz. Its effect at 30 dB-Hz,
        where the ratio is about 0.5, and on the lock targets must be measured
