@@ -480,3 +480,21 @@ the last column come from the make target of the suite named.
      - Raise ``VERSION`` of regions 6 and 8 once for R3-9 and these changes,
        and state the new values where the versions are listed.
      - not yet covered
+   * - R4-7
+     - The pull-in FLL is now held out when the previous update's cn0 reads
+       more than 8 below ``WEAK_CN0`` (below 132, 33 dB-Hz), with no
+       hysteresis. The chapter says that the estimate of a 35 dB-Hz channel
+       reads 32 to 35 dB-Hz and that such a channel still uses the FLL, but
+       by its own rule every reading from 32 to 32.75 dB-Hz switches the FLL
+       off for the next update. A channel near the threshold therefore
+       pulls in with the FLL on some updates and off on others. With a
+       floating-point copy of the chapter's C/N0 rules, 12 % of the updates
+       of a 34 dB-Hz channel after its first 200 read below 132 and the gate
+       changes about 36 times a second (1 % and about 5 times a second at
+       35 dB-Hz). These figures do not come from a make target.
+     - low
+     - Keep a gate bit in the RAM word with a hysteresis, as the former
+       gate did, for example off below ``WEAK_CN0`` - 8 and on again at
+       ``WEAK_CN0`` - 4, and state the reading range of a 35 dB-Hz channel
+       consistently with the threshold.
+     - not yet covered. ``trk``: ``fll_gate_cn0_boundary``.
