@@ -687,7 +687,8 @@ outgoing handshake, one register answer per request, no push into a full
 queue, no overflow of the partial write queue or the block and pass queues,
 no transform block before its word group was written, at most one access per
 noncoherent bank per cycle, FFT lanes in different address parities, no
-replay sample outside a pass, and a sorted peak list.
+replay sample outside a pass, a sorted peak list, and a code-phase step
+that is within -2 to +2 and settled when the refinement ends.
 
 Synthesis
 ---------
@@ -737,7 +738,9 @@ synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
 that product, and every endpoint outside the product has at least +206.3 ps.
 None of these runs includes the 24-bit noncoherent cells, the comparison
 stage of ``drn_acq_eval`` or the present refinement, which have not been
-synthesized. The request queue has since become eight registers with the
+synthesized. The code-phase refinement, which adds two read-back cycles and a
+three-stage comparison to ``drn_acq_refine``, has not been synthesized
+either. The request queue has since become eight registers with the
 oldest entry in the first, so that a flush can keep the re-searches, and the
 pending flags have become pending generations. ``drn_acq_regs`` has not been
 synthesized in that form.

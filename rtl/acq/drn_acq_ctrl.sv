@@ -101,6 +101,7 @@ module drn_acq_ctrl
     logic pass;
     logic [31:0] freq;
     logic [31:0] doppler;
+    logic signed [CODE_FINE_W-1:0] code_fine;
     logic [COUNT_W-1:0] capture_count;
     candidate_t hit;
   } dwell_t;
@@ -176,6 +177,8 @@ module drn_acq_ctrl
   logic refine_busy;
   logic [31:0] refine_doppler;
   logic [31:0] best_doppler;
+  logic signed [CODE_FINE_W-1:0] refine_code_fine;
+  logic signed [CODE_FINE_W-1:0] best_code_fine;
   logic search_refine;
 
   // pass evaluation
@@ -270,7 +273,8 @@ module drn_acq_ctrl
       .product  (mul_p[MUL_W-1:0]),
       .busy     (refine_busy),
       .done     (refine_done),
-      .doppler  (refine_doppler)
+      .doppler  (refine_doppler),
+      .code_fine(refine_code_fine)
   );
 
   // The pass counters load from the registered job in the cycle after the pop, which
@@ -321,6 +325,7 @@ module drn_acq_ctrl
       best <= '0;
       best_freq <= '0;
       best_doppler <= '0;
+      best_code_fine <= '0;
       search_count <= '0;
       capture_count <= '0;
       count_borrow <= 1'b0;
@@ -374,7 +379,8 @@ module drn_acq_ctrl
       end
 
       if (refine_done && search_refine) begin
-        best_doppler <= refine_doppler;
+        best_doppler   <= refine_doppler;
+        best_code_fine <= refine_code_fine;
       end
 
       if (mul_wait != '0) begin
@@ -405,6 +411,7 @@ module drn_acq_ctrl
             dwell[1] <= '0;
             best <= '0;
             best_doppler <= '0;
+            best_code_fine <= '0;
             chosen <= '0;
             chosen_alias <= 1'b0;
             age <= '0;
@@ -512,6 +519,7 @@ module drn_acq_ctrl
                   pass: 1'b1,
                   freq: nco + 32'(product),
                   doppler: best_doppler,
+                  code_fine: best_code_fine,
                   capture_count: search_count,
                   hit: best
               };
@@ -539,6 +547,7 @@ module drn_acq_ctrl
                 pass: 1'b1,
                 freq: nco,
                 doppler: refine_doppler,
+                code_fine: refine_code_fine,
                 capture_count: capture_count,
                 hit: best
             };
@@ -546,6 +555,7 @@ module drn_acq_ctrl
             state <= S_AGE_LOW;
           end else if (refine_done) begin
             dwell[dwell_index].doppler <= refine_doppler;
+            dwell[dwell_index].code_fine <= refine_code_fine;
             dwell[dwell_index].capture_count <= capture_count;
             state <= S_CHOOSE;
           end
@@ -717,7 +727,7 @@ module drn_acq_ctrl
           prn: job_q.req.prn,
           code: job_q.req.code,
           code_phase: record_found ? chosen.hit.phase : '0,
-          code_fine: '0,
+          code_fine: record_found ? chosen.code_fine : '0,
           doppler: record_found ? chosen.doppler : '0,
           capture_count: record_found ? chosen.capture_count : '0,
           age: record_found ? age : '0,
@@ -750,6 +760,7 @@ module drn_acq_ctrl
           prn: job_q.req.prn,
           channel: job_q.req.channel,
           phase: chosen.hit.phase,
+          code_fine: chosen.code_fine,
           doppler: chosen.doppler,
           peak: chosen.hit.peak,
           second: chosen.hit.second,

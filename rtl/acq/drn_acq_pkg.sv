@@ -11,6 +11,10 @@ package drn_acq_pkg;
   localparam int unsigned REFINE_QUARTER = 13;
   localparam int unsigned REFINE_HALF = 44;
 
+  // code-phase refinement thresholds on 64 |T' - E'| in units of P'
+  localparam int unsigned CODE_REFINE_ONE = 14;
+  localparam int unsigned CODE_REFINE_TWO = 57;
+
   // widths
   localparam int unsigned LANE_ACC_W = 13;
   localparam int unsigned PART_W = 8;
@@ -112,6 +116,7 @@ package drn_acq_pkg;
     logic [PRN_W-1:0] prn;
     logic [CHANNEL_W-1:0] channel;
     logic [PHASE_W-1:0] phase;
+    logic signed [CODE_FINE_W-1:0] code_fine;
     logic [31:0] doppler;
     logic [CELL_W-1:0] peak;
     logic [CELL_W-1:0] second;

@@ -6,35 +6,41 @@ module drn_acq_refine
     parameter int unsigned MUL_W = 34,
     localparam int unsigned LANE_W = $clog2(Cfg.num_lanes)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     start,
-    input  logic        [LANE_W-1:0] addr,
-    input  logic        [ BIN_W-1:0] bin,
-    input  logic        [CELL_W-1:0] peak,
-    input  logic        [CELL_W-1:0] floor,
-    input  logic        [      31:0] freq,
-    output logic                     rd_valid,
-    output logic        [LANE_W-1:0] rd_addr,
-    output logic        [ BIN_W-1:0] rd_bin,
-    input  logic        [CELL_W-1:0] rd_value,
-    output logic                     mul_load,
-    output logic signed [ MUL_W-1:0] mul_a,
-    output logic signed [ MUL_W-1:0] mul_b,
-    input  logic                     mul_ready,
-    input  logic        [ MUL_W-1:0] product,
-    output logic                     busy,
-    output logic                     done,
-    output logic        [      31:0] doppler
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          start,
+    input  logic        [     LANE_W-1:0] addr,
+    input  logic        [      BIN_W-1:0] bin,
+    input  logic        [     CELL_W-1:0] peak,
+    input  logic        [     CELL_W-1:0] floor,
+    input  logic        [           31:0] freq,
+    output logic                          rd_valid,
+    output logic        [     LANE_W-1:0] rd_addr,
+    output logic        [      BIN_W-1:0] rd_bin,
+    input  logic        [     CELL_W-1:0] rd_value,
+    output logic                          mul_load,
+    output logic signed [      MUL_W-1:0] mul_a,
+    output logic signed [      MUL_W-1:0] mul_b,
+    input  logic                          mul_ready,
+    input  logic        [      MUL_W-1:0] product,
+    output logic                          busy,
+    output logic                          done,
+    output logic        [           31:0] doppler,
+    output logic signed [CODE_FINE_W-1:0] code_fine
 );
 
   localparam int unsigned COMPARE_W = 32;
   localparam int unsigned DIFF_SHIFT = 6;
+  localparam int unsigned CODE_STAGES = 3;
+  localparam logic signed [CODE_FINE_W-1:0] CODE_ONE = 1;
+  localparam logic signed [CODE_FINE_W-1:0] CODE_TWO = 2;
 
   typedef enum logic [3:0] {
     R_IDLE,
     R_LEFT,
     R_RIGHT,
+    R_EARLY,
+    R_LATE,
     R_WAIT,
     R_FLOOR,
     R_DIFF,
@@ -46,9 +52,13 @@ module drn_acq_refine
   refine_state_e state;
   logic [CELL_W-1:0] left_value;
   logic [CELL_W-1:0] right_value;
+  logic [CELL_W-1:0] early_value;
+  logic [CELL_W-1:0] late_value;
   logic [CELL_W-1:0] peak_clear;
   logic [CELL_W-1:0] left_clear;
   logic [CELL_W-1:0] right_clear;
+  logic [CELL_W-1:0] early_clear;
+  logic [CELL_W-1:0] late_clear;
   logic [CELL_W-1:0] diff_size;
   logic diff_up;
   logic [1:0] wait_count;
@@ -56,6 +66,20 @@ module drn_acq_refine
   logic [31:0] base;
   logic [COMPARE_W-1:0] diff_scaled;
   logic beyond;
+
+  // code-phase step
+  logic early_inside;
+  logic late_inside;
+  logic [CODE_STAGES-1:0] code_stage;
+  logic [CELL_W-1:0] code_diff;
+  logic code_up;
+  logic [COMPARE_W-1:0] code_scaled;
+  logic [COMPARE_W-1:0] near_limit;
+  logic [COMPARE_W-1:0] far_part;
+  logic [COMPARE_W-1:0] far_limit;
+  logic code_one;
+  logic code_two;
+  logic signed [CODE_FINE_W-1:0] code_step;
 
   function automatic logic [CELL_W-1:0] above_floor(logic [CELL_W-1:0] value,
                                                     logic [CELL_W-1:0] level);
@@ -65,14 +89,23 @@ module drn_acq_refine
   assign diff_scaled = COMPARE_W'(diff_size) << DIFF_SHIFT;
   assign beyond = product[MUL_W-1:COMPARE_W] == '0 && diff_scaled > product[COMPARE_W-1:0];
 
+  // neighbours in code phase, a missing one reads as the floor
+  assign early_inside = addr != '0;
+  assign late_inside = addr != '1;
+  assign code_scaled = COMPARE_W'(code_diff) << DIFF_SHIFT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= R_IDLE;
       left_value <= '0;
       right_value <= '0;
+      early_value <= '0;
+      late_value <= '0;
       peak_clear <= '0;
       left_clear <= '0;
       right_clear <= '0;
+      early_clear <= '0;
+      late_clear <= '0;
       diff_size <= '0;
       diff_up <= 1'b0;
       wait_count <= '0;
@@ -88,7 +121,16 @@ module drn_acq_refine
 
         R_LEFT: state <= R_RIGHT;
 
-        R_RIGHT: begin
+        R_RIGHT: state <= R_EARLY;
+
+        // each read returns two cycles after it is issued
+        R_EARLY: begin
+          left_value <= rd_value;
+          state <= R_LATE;
+        end
+
+        R_LATE: begin
+          right_value <= rd_value;
           wait_count <= 2'd2;
           state <= R_WAIT;
         end
@@ -96,10 +138,10 @@ module drn_acq_refine
         R_WAIT: begin
           wait_count <= wait_count - 1'b1;
           if (wait_count == 2'd2) begin
-            left_value <= rd_value;
+            early_value <= early_inside ? rd_value : floor;
           end
           if (wait_count == 2'd1) begin
-            right_value <= rd_value;
+            late_value <= late_inside ? rd_value : floor;
             state <= R_FLOOR;
           end
         end
@@ -109,6 +151,8 @@ module drn_acq_refine
           peak_clear <= above_floor(peak, floor);
           left_clear <= above_floor(left_value, floor);
           right_clear <= above_floor(right_value, floor);
+          early_clear <= above_floor(early_value, floor);
+          late_clear <= above_floor(late_value, floor);
           state <= R_DIFF;
         end
 
@@ -161,6 +205,51 @@ module drn_acq_refine
     end
   end
 
+  // code-phase step, while the frequency waits for the multiplier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_stage <= '0;
+      code_diff <= '0;
+      code_up <= 1'b0;
+      near_limit <= '0;
+      far_part <= '0;
+      far_limit <= '0;
+      code_one <= 1'b0;
+      code_two <= 1'b0;
+      code_step <= '0;
+    end else begin
+      code_stage <= {code_stage[CODE_STAGES-2:0], state == R_DIFF};
+
+      if (state == R_DIFF) begin
+        code_up <= late_clear > early_clear;
+        code_diff <= (late_clear > early_clear) ? late_clear - early_clear :
+            early_clear - late_clear;
+        // 14 P' here, and 57 P' over this stage and the next
+        near_limit <= (COMPARE_W'(peak_clear) << 4) - (COMPARE_W'(peak_clear) << 1);
+        far_part <= (COMPARE_W'(peak_clear) << 6) - (COMPARE_W'(peak_clear) << 3);
+      end
+
+      if (code_stage[0]) begin
+        far_limit <= far_part + COMPARE_W'(peak_clear);
+      end
+
+      if (code_stage[1]) begin
+        code_one <= code_scaled > near_limit;
+        code_two <= code_scaled > far_limit;
+      end
+
+      if (code_stage[2]) begin
+        if (code_two) begin
+          code_step <= code_up ? CODE_TWO : -CODE_TWO;
+        end else if (code_one) begin
+          code_step <= code_up ? CODE_ONE : -CODE_ONE;
+        end else begin
+          code_step <= '0;
+        end
+      end
+    end
+  end
+
   // multiplier operands
   always_comb begin
     mul_load = 1'b0;
@@ -181,14 +270,36 @@ module drn_acq_refine
     end
   end
 
-  // read-back of the neighbours of the winning cell
-  assign rd_valid = state == R_LEFT || state == R_RIGHT;
-  assign rd_addr = addr;
-  assign rd_bin = (state == R_LEFT) ? bin - 1'b1 : bin + 1'b1;
+  // read-back of the neighbours of the winning cell, in frequency and then in code phase
+  always_comb begin
+    rd_valid = 1'b0;
+    rd_addr  = addr;
+    rd_bin   = bin;
+    case (state)
+      R_LEFT: begin
+        rd_valid = 1'b1;
+        rd_bin   = bin - 1'b1;
+      end
+      R_RIGHT: begin
+        rd_valid = 1'b1;
+        rd_bin   = bin + 1'b1;
+      end
+      R_EARLY: begin
+        rd_valid = early_inside;
+        rd_addr  = addr - 1'b1;
+      end
+      R_LATE: begin
+        rd_valid = late_inside;
+        rd_addr  = addr + 1'b1;
+      end
+      default: ;
+    endcase
+  end
 
   assign busy = state != R_IDLE;
   assign done = state == R_FREQ && mul_ready;
   assign doppler = base + 32'(product);
+  assign code_fine = code_step;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -199,6 +310,18 @@ module drn_acq_refine
   a_step_range :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> step != -3'sd4)
   else $error("drn_acq_refine: step out of range");
+  a_code_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> code_stage == '0)
+  else $error("drn_acq_refine: code step not settled at done");
+  a_code_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_stage[1] |-> near_limit == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_ONE) &&
+      far_limit == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_TWO))
+  else $error("drn_acq_refine: code thresholds differ from their constants");
+  a_code_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_step >= -CODE_TWO && code_step <= CODE_TWO)
+  else $error("drn_acq_refine: code step out of range");
   // verilator lint_on SYNCASYNCNET
 `endif
 

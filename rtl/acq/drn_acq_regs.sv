@@ -59,6 +59,7 @@ module drn_acq_regs
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COUNT_LO = 12'h098;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COUNT_HI = 12'h09C;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_AGE = 12'h0A0;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_FINE = 12'h0A4;
 
   // CMD bits
   localparam int unsigned CMD_SUBMIT = 0;
@@ -503,6 +504,10 @@ module drn_acq_regs
       end
       REG_RESULT_AGE: begin
         rdata = result_q.age;
+        error = reg_req.write;
+      end
+      REG_RESULT_FINE: begin
+        rdata = 32'(signed'(result_q.code_fine));
         error = reg_req.write;
       end
       default: error = 1'b1;
