@@ -498,9 +498,7 @@ void queue_full(Acq &a, drn::Results &results) {
 }
 
 
-// the re-search held on its port for up to the given cycles, true when it was accepted, and left offered if not
-// accepted and kept
-bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool keep = false) {
+Bits research_record(const Search &s, uint32_t doppler) {
   const auto &layout = acq::research_layout();
   Bits record = layout.make();
   layout.put(record, "channel", uint64_t(s.request.channel));
@@ -521,7 +519,13 @@ bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool 
   layout.put(record, "centre_phase", uint64_t(s.request.centre_phase));
   layout.put(record, "doppler", doppler);
   layout.put(record, "phase_count", s.request.phase_count);
-  drn::to_port(a.bench.top.research, record);
+  return record;
+}
+
+// the re-search held on its port for up to the given cycles, true when it was accepted, and left offered if not
+// accepted and kept
+bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool keep = false) {
+  drn::to_port(a.bench.top.research, research_record(s, doppler));
   a.bench.top.research_valid = 1;
   bool accepted = a.bench.wait_for([&] { return a.bench.top.research_ready != 0; }, uint64_t(cycles));
   if (accepted) a.bench.step();
@@ -1080,6 +1084,342 @@ void research_flush(Acq &a, drn::Results &results) {
   a.regs.write(DRN_ACQ_RESEARCH, 4);
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
   results.check("research_flush", check.ok(), check.why());
+}
+
+// a re-search of a 2,046-chip code, which ends REJECTED in the cycle it leaves the queue and offers its record in the
+// next, so the cycle in which it leaves can be read from the port
+Search short_research(Acq &a, int channel, int gen) {
+  Search s = a.search(24, 1, 0, 1);
+  s.code.length = 2046;
+  s.code.trunc1 = std::min(s.code.trunc1, 2046);
+  s.request.chips = drn::code_chips(s.code);
+  s.request.code_length = 2046;
+  s.request.research = true;
+  s.request.handover = true;
+  s.request.channel = channel;
+  s.request.gen = gen;
+  return s;
+}
+
+// cycles of the research handshake, of every record offer and of evt_done, with an optional stimulus per cycle
+struct QueueWatch {
+  bool took = false;
+  uint64_t taken = 0;
+  bool release = false;
+  bool offering = false;
+  std::vector<uint64_t> offers;
+  std::vector<uint64_t> dones;
+  std::vector<uint64_t> accepts;
+  std::function<void(uint64_t)> drive;
+
+  void install(Acq &a) {
+    a.bench.before_edge = [this, &a] {
+      if (drive) drive(a.bench.cycle);
+      if (release && took) {
+        a.bench.top.research_valid = 0;
+        release = false;
+      }
+    };
+    a.bench.at_edge = [this, &a] {
+      auto &top = a.bench.top;
+      uint64_t cycle = a.bench.cycle;
+      if (top.research_valid && top.research_ready && !took) {
+        took = true;
+        taken = cycle;
+      }
+      if (top.handover_valid && !offering) {
+        offers.push_back(cycle);
+        offering = true;
+      }
+      if (top.handover_valid && top.handover_ready) {
+        accepts.push_back(cycle);
+        offering = false;
+      }
+      if (top.evt_done) dones.push_back(cycle);
+    };
+  }
+  static void remove(Acq &a) {
+    a.bench.before_edge = nullptr;
+    a.bench.at_edge = nullptr;
+  }
+
+  // offer s from the next cycle on and take it off the port after its acceptance
+  void offer(Acq &a, const Search &s) {
+    took = false;
+    release = true;
+    drn::to_port(a.bench.top.research, research_record(s, 0));
+    a.bench.top.research_valid = 1;
+  }
+};
+
+drn::AcqQueue::Cycle arrival(const Search &s) {
+  drn::AcqQueue::Cycle cycle;
+  cycle.research_valid = true;
+  cycle.research = drn::AcqQueueEntry{true, s.request.channel, s.request.gen, s.request.prn};
+  return cycle;
+}
+
+// stale heads leave one per cycle while the unit is busy
+void model_settle(drn::AcqQueue &queue, const std::vector<int> &gens) {
+  for (size_t n = 0; n <= drn::AcqQueue::DEPTH; n++) {
+    drn::AcqQueue::Cycle idle;
+    queue.step(idle, gens);
+    if (!idle.left) return;
+  }
+}
+
+// records of the rejected re-searches in the order of the model, after the record that was offered first
+void check_records(Acq &a, const std::vector<std::pair<int, int>> &expected, drn::Checker &check) {
+  const auto &h = acq::handover_layout();
+  std::string seen;
+  for (const auto &bits : a.env.handovers)
+    seen += format(" %llu/%llu/%llu", (unsigned long long)h.get(bits, "channel"), (unsigned long long)h.get(bits, "gen"),
+                   (unsigned long long)h.get(bits, "status"));
+  std::string model;
+  for (const auto &entry : expected) model += format(" %d/%d/%d", entry.first, entry.second, int(acq::HO_REJECTED));
+  check.expect(seen == model, format("records (channel/gen/status)%s, model%s", seen.c_str(), model.c_str()));
+  check.expect(a.env.evt_dones == int(expected.size()) && a.env.evt_handovers == 0,
+               format("%d evt_done and %d evt_handover pulses for %zu records", a.env.evt_dones, a.env.evt_handovers,
+                      expected.size()));
+  check.expect(a.env.captures.empty() && a.env.replays.empty(), "a host request ran");
+}
+
+void check_counts(Acq &a, const drn::AcqQueue &queue, uint32_t drops, const char *when, drn::Checker &check) {
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size(),
+               format("%s: STATUS %08x, model queues %zu", when, status, queue.size()));
+  check.expect((now & 0xffff) - (drops & 0xffff) == queue.duplicates && (now >> 16) - (drops >> 16) == queue.stales,
+               format("%s: DROPS %08x after %08x, model counts %u duplicates and %u stale", when, now, drops,
+                      queue.duplicates, queue.stales));
+}
+
+// the unit kept busy by a rejected re-search whose record is held, with the model stepped alike
+void hold_unit(Acq &a, QueueWatch &watch, drn::AcqQueue &queue, const Search &blocker, drn::Checker &check) {
+  a.env.clear_log();
+  a.env.handover_hold = true;
+  a.set_gen(blocker.request.channel, blocker.request.gen);
+  drive_research(a, blocker, 0);
+  drn::AcqQueue::Cycle cycle = arrival(blocker);
+  queue.step(cycle, gen_list(a));
+  check.expect(a.bench.wait_for([&] { return a.bench.top.handover_valid != 0; }, 200), "blocking record not offered");
+  drn::AcqQueue::Cycle leave;
+  leave.leave = true;
+  queue.step(leave, gen_list(a));
+  watch.took = false;
+}
+
+// CMD.FLUSH written in the cycle in which a re-search is offered, first a new one and then a duplicate of a kept one
+void flush_offer(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+
+  // two host requests around a re-search, all behind the held record
+  check.expect(!a.submit(a.search(35, 1, 0, 1)).error, "first host submit refused");
+  model_submit(queue, gen_list(a), 35, false);
+  a.set_gen(8, 6);
+  Search kept = short_research(a, 8, 6);
+  drive_research(a, kept, 0);
+  model_research(queue, gen_list(a), kept);
+  check.expect(!a.submit(a.search(36, 1, 0, 1)).error, "second host submit refused");
+  model_submit(queue, gen_list(a), 36, false);
+  check_counts(a, queue, drops, "before the flush", check);
+
+  a.set_gen(9, 3);
+  Search fresh = short_research(a, 9, 3);
+  for (const Search *offered : {&fresh, &kept}) {
+    watch.offer(a, *offered);
+    uint64_t cycle = a.bench.cycle;
+    auto write = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH);
+    check.expect(write.done && !write.error, "flush refused");
+    drn::AcqQueue::Cycle step = arrival(*offered);
+    step.flush = true;
+    queue.step(step, gen_list(a));
+    check.expect(a.bench.wait_for([&] { return watch.took; }, 100), "offer never accepted");
+    check.expect(watch.taken == cycle && step.research_ready,
+                 format("channel %d gen %d taken %llu cycles after the flush, model ready %d", offered->request.channel,
+                        offered->request.gen, (unsigned long long)(watch.taken - cycle), step.research_ready));
+    check_counts(a, queue, drops, offered == &fresh ? "after a new re-search" : "after a duplicate", check);
+  }
+
+  // the held record goes, then the re-searches that the model keeps, in its order
+  std::vector<std::pair<int, int>> expected{{2, 1}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  check.expect(queue.size() == 0, "model runs a host request");
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_flush_offer", check.ok(), check.why());
+}
+
+// re-searches offered in the cycle in which a stale entry of their channel leaves the queue: one with the leaving
+// generation, then one with a newer generation
+void leave_stale(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+  a.set_gen(5, 2);
+  Search first = short_research(a, 5, 2);
+  drive_research(a, first, 0);
+  model_research(queue, gen_list(a), first);
+  a.set_gen(6, 4);
+  Search second = short_research(a, 6, 4);
+  drive_research(a, second, 0);
+  model_research(queue, gen_list(a), second);
+  check_counts(a, queue, drops, "queued", check);
+
+  // the head goes stale in the cycle of the offer
+  auto offer_as_stale = [&](const Search &offered, int channel, int gen, const char *when) {
+    a.set_gen(channel, gen);
+    watch.offer(a, offered);
+    uint64_t cycle = a.bench.cycle;
+    drn::AcqQueue::Cycle step = arrival(offered);
+    queue.step(step, gen_list(a));
+    check.expect(a.bench.wait_for([&] { return watch.took; }, 100), format("%s: offer never accepted", when));
+    check.expect(watch.taken == cycle && step.research_ready && step.stale,
+                 format("%s: taken %llu cycles after the head went stale, model ready %d, head stale %d", when,
+                        (unsigned long long)(watch.taken - cycle), step.research_ready, step.stale));
+    a.bench.step(4);
+    model_settle(queue, gen_list(a));
+    check_counts(a, queue, drops, when, check);
+  };
+  offer_as_stale(first, 5, 3, "leaving generation offered");
+
+  // the pending generation of the channel is now empty, so the same generation is queued again
+  drive_research(a, first, 0);
+  model_research(queue, gen_list(a), first);
+  check_counts(a, queue, drops, "leaving generation offered again", check);
+
+  Search newer = short_research(a, 6, 5);
+  offer_as_stale(newer, 6, 5, "newer generation offered");
+  drive_research(a, newer, 0);
+  model_research(queue, gen_list(a), newer);
+  check_counts(a, queue, drops, "newer generation offered again", check);
+
+  std::vector<std::pair<int, int>> expected{{2, 1}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_leave_stale", check.ok(), check.why());
+}
+
+// a re-search offered in a chosen cycle after the evt_done of the search ahead of a queued re-search of its channel,
+// which leaves the queue to run when the unit is idle. The cycle in which it leaves is read from its record, and
+// the model is stepped with the offer before, in or after that cycle.
+struct LeaveRun {
+  int leave = -1;
+  int offered = -1;
+};
+
+LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int offset) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+  a.set_gen(5, 2);
+  Search queued = short_research(a, 5, 2);
+  drive_research(a, queued, 0);
+  model_research(queue, gen_list(a), queued);
+  Search late = short_research(a, 5, gen);
+
+  // the blocking record is taken, the queued one is held, and the newer generation becomes current once the queued
+  // entry has left, so that a queued offer is not stale
+  uint64_t done = 0;
+  bool offered = false;
+  watch.drive = [&](uint64_t cycle) {
+    auto &top = a.bench.top;
+    if (watch.accepts.size() == 1) a.env.handover_hold = true;
+    if (top.evt_done && !done) done = cycle;
+    if (done && !offered && cycle == done + uint64_t(offset)) {
+      watch.offer(a, late);
+      offered = true;
+    }
+    if (gen != 2 && watch.accepts.size() == 1 && top.handover_valid && a.gens[5] != gen) a.set_gen(5, gen);
+  };
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return watch.offers.size() >= 2 && watch.took; }, 2000);
+  a.bench.step(20);
+  watch.drive = nullptr;
+  LeaveRun run;
+  if (check.expect(done && watch.took && watch.offers.size() >= 2, "the queued re-search never left")) {
+    uint64_t leave = watch.offers[1] - 1;
+    run.leave = int(leave - done);
+    run.offered = int(watch.taken - done);
+    drn::AcqQueue::Cycle step = arrival(late);
+    drn::AcqQueue::Cycle leaving;
+    leaving.leave = true;
+    std::vector<int> before = gen_list(a);
+    before[5] = 2;
+    if (watch.taken < leave) {
+      queue.step(step, before);
+      queue.step(leaving, before);
+    } else if (watch.taken == leave) {
+      step.leave = true;
+      queue.step(step, before);
+    } else {
+      queue.step(leaving, before);
+      queue.step(step, gen_list(a));
+    }
+    check.expect(run.leave >= 1, format("the head left %d cycles after evt_done", run.leave));
+    check_counts(a, queue, drops, "after the offer", check);
+
+    // the channel's pending generation after that cycle decides whether the same offer is a duplicate
+    drive_research(a, late, 0);
+    model_research(queue, gen_list(a), late);
+    check_counts(a, queue, drops, "offered again", check);
+  }
+
+  std::vector<std::pair<int, int>> expected{{2, 1}, {5, 2}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  std::printf("  %s: head left %d cycles and the offer was taken %d cycles after evt_done\n", name, run.leave,
+              run.offered);
+  results.check(name, check.ok(), check.why());
+  return run;
+}
+
+// the offer in the cycle after evt_done finds where the head leaves, then the same generation in and after that
+// cycle and a newer one in it
+void leave_running(Acq &a, drn::Results &results, const std::function<void(const std::string &)> &begin) {
+  begin("research_leave_run_before");
+  LeaveRun probe = leave_run(a, results, "research_leave_run_before", 2, 0);
+  int at = std::max(probe.leave, 1);
+  begin("research_leave_run_same");
+  LeaveRun same = leave_run(a, results, "research_leave_run_same", 2, at);
+  begin("research_leave_run_after");
+  leave_run(a, results, "research_leave_run_after", 2, at + 1);
+  begin("research_leave_run_newer");
+  LeaveRun newer = leave_run(a, results, "research_leave_run_newer", 3, at);
+  results.check("research_leave_run_cycle", same.offered == same.leave && newer.offered == newer.leave,
+                format("offers taken %d and %d cycles after evt_done, the head left %d and %d cycles after it",
+                       same.offered, newer.offered, same.leave, newer.leave));
 }
 
 // CMD.ABORT while a re-search waits for its capture and while its replay runs
@@ -2360,6 +2700,9 @@ int main(int argc, char **argv) {
     if (group("research_newer_gen")) research_generation(a, results);
     if (group("research_flush")) research_flush(a, results);
     if (group("research_duplicate_full")) research_duplicate_full(a, results);
+    if (group("research_flush_offer")) flush_offer(a, results);
+    if (group("research_leave_stale")) leave_stale(a, results);
+    if (want("research_leave_run")) leave_running(a, results, begin);
     if (group("research_abort")) research_abort(a, results);
     if (group("research_max_age")) research_max_age(a, results);
     if (group("window_clamp")) window_clamp(a, results);
