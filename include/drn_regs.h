@@ -335,6 +335,7 @@
 #define DRN_ACQ_SEARCHES 0x064u
 #define DRN_ACQ_DROPS 0x068u
 #define DRN_ACQ_RESULT_AGE 0x0A0u
+#define DRN_ACQ_RESULT_FINE 0x0A4u
 
 #define DRN_ACQ_CMD_SUBMIT (1u << 0)
 #define DRN_ACQ_CMD_ABORT (1u << 1)

@@ -11,7 +11,7 @@ The staging registers (0x010 to 0x02C) are copied into the queue by
 ``CMD.SUBMIT``, so they can be rewritten while earlier requests wait. The
 configuration registers (0x040 to 0x058) are read by the running search as it
 goes, except where a row says otherwise, and should be changed only while
-``STATUS.BUSY`` is 0. The result registers (0x060 and 0x080 to 0x0A0) are
+``STATUS.BUSY`` is 0. The result registers (0x060 and 0x080 to 0x0A4) are
 written together at the end of every search, in the cycle in which
 ``evt_done`` pulses, and read back from the next cycle. Fields that do not
 apply to the outcome (the phase of NOT_FOUND, for example) read 0.
@@ -374,3 +374,9 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - RO
      - 0
      - Capture age of the result when its record was formed.
+   * - 0x0A4
+     - RESULT_FINE
+     - 31:0
+     - RO
+     - 0
+     - Code-phase step of the result in input samples (q_c of the unit chapter), sign-extended. It belongs to the cell in ``RESULT_PHASE`` and equals ``code_fine`` of the handover record.

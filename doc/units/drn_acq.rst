@@ -16,7 +16,7 @@ dwell on a fresh capture, and the result is handed to drn_trk as a
 The unit is built from these modules: ``drn_acq_regs`` (registers and request
 queue), ``drn_acq_ctrl`` (search sequence) with ``drn_acq_pass`` (pass
 sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
-``drn_acq_refine`` (frequency refinement), ``drn_acq_eval`` (pass tests),
+``drn_acq_refine`` (frequency and code-phase refinement), ``drn_acq_eval`` (pass tests),
 ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
 ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
 ``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM) and
@@ -369,8 +369,9 @@ each with its own capture and ``EDGE.NONCOH`` windows. When both pass, the one
 with the larger box peak wins, and the first on a tie. Any other candidate
 gets one dwell at F_k with the search's N.
 
-The frequency of a passing dwell is refined as described under Frequency
-refinement, from its box peak and with F_c = F_v.
+The frequency and the code phase of a passing dwell are refined as described
+under Frequency refinement and Code-phase refinement, from its box peak and
+with F_c = F_v.
 
 A re-search uses the same propagation with tau_c = ``centre_phase``, C0 =
 ``phase_count`` and F = ``research.doppler``, and C1 the reference count of
@@ -415,6 +416,56 @@ is the quarter-bin step nearest to the signal. The half-bin step covers a
 signal near the edge of the bin whose neighbour came out slightly lower than
 the winning cell. The floor adds the same amount to every cell and is removed
 so that the thresholds do not depend on the noise level.
+
+Code-phase refinement
+---------------------
+
+Every handed-over code phase is refined in the same three cases as the
+frequency, and from the same winning cell (value P, address a, bin b) and
+floor F. The refinement chooses a step q_c of -2 to +2 input samples towards
+the stronger of the two cells beside the winning cell in code phase. The
+cells E at address a - 1 and T at address a + 1, both in bin b, are read back
+from the noncoherent RAM after the pass, together with L and R. A neighbour
+address outside 0 to L - 1 is not read and its value is taken as F. Every
+step below is exact integer arithmetic on unsigned 24-bit cells:
+
+#. P' = max(P - F, 0), E' = max(E - F, 0) and T' = max(T - F, 0).
+#. D_c = |T' - E'|, with the sign s_c = +1 when T' > E' and s_c = -1
+   otherwise.
+#. The step q_c is 2 s_c when 64 D_c > 57 P', s_c when 64 D_c > 14 P' and
+   not 64 D_c > 57 P', and 0 otherwise.
+
+The step goes into the record field ``code_fine`` and into
+``RESULT_FINE``, so the code's chip 0 starts on input sample
+``capture_count + 3 code_phase + code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
+A host search without a dwell reports the step of its best pass, which is
+refined as soon as it becomes the best one. A dwell is centred on the
+unrefined candidate phase, and a verified search reports the step of its
+winning dwell. A re-search reports the step of its own pass.
+
+The neighbours never reach the edge of a pass. A search peak lies at 4 <= a
+<= L - 5 and a dwell box at L/2 - 2 <= a <= L/2 + 2, so E and T lie at 3 <= a
+<= L - 4, where the drift shift of at most two addresses lets every window of
+the pass add its output. The cells near lanes 0 and L - 1 can miss windows,
+which is why the peak list skips them and why consecutive passes overlap by
+eight phases. E and T are always taken from the pass of the winning cell,
+never from the overlapping part of a neighbouring pass.
+
+The thresholds follow from the correlation shape of the replayed samples. A
+chip of the replica covers two snapshot samples, and drn_fe forms each of
+them from five input samples weighted 1, 2, 3, 2 and 1, so the replica weighs
+the input samples from one before a chip to one after it with 1, 2, 3, 3, 3,
+3, 2 and 1. A signal whose chip 0 starts d input samples after the start
+named by a lane therefore gives that lane a correlation amplitude of 16, 15,
+12, 9, 6, 3, 1 and 0 for |d| = 0 to 7, and a cell grows with its square. The
+winning lane sees d and its neighbours see d - 3 and d + 3, so D_c / P' is 0
+at d = 0, 0.48 at |d| = 1 and 1.5 at |d| = 2, the last being a lane that lost
+to noise. Code Doppler moves the start during a window, which interpolates
+the amplitude between whole samples, and D_c / P' is then 0.225 at |d| = 0.5
+and 0.889 at |d| = 1.5. These give the thresholds 14 / 64 and 57 / 64, so
+q_c is the whole-sample step nearest to d and has the sign of d. The 2-bit
+quantizer and the loss of an off-centre bin scale every lane alike and leave
+the ratio unchanged at acquisition signal levels.
 
 Results and handover
 --------------------
@@ -469,8 +520,11 @@ itself. The record holds:
    * - ``input_sel``, ``prn``, ``code``
      - from the request
    * - ``code_phase``
-     - phase of the reported cell. The code's chip 0 starts on input sample
-       ``capture_count + 3 code_phase + SNAP_GROUP_DELAY`` modulo 61,380.
+     - phase of the reported cell
+   * - ``code_fine``
+     - code-phase step q_c of the reported cell, in input samples. The
+       code's chip 0 starts on input sample ``capture_count + 3 code_phase +
+       code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
    * - ``doppler``
      - refined frequency of the winning dwell, of a re-search or of the best
        pass of a search without a dwell
