@@ -123,6 +123,23 @@ int refine_step(const AcqPass &pass, const AcqCell &peak) {
 
 }  // namespace
 
+int acq_code_step(const AcqPass &pass, const AcqCell &cell) {
+  const int lanes = int(pass.cells.size() / ACQ_BINS);
+  auto above = [&](uint32_t value) { return int64_t(value > pass.floor ? value - pass.floor : 0); };
+  auto neighbour = [&](int address) {
+    if (address < 0 || address >= lanes) return pass.floor;
+    return pass.cells[size_t(address) * ACQ_BINS + cell.bin];
+  };
+  int64_t early = above(neighbour(cell.address - 1));
+  int64_t late = above(neighbour(cell.address + 1));
+  int64_t centre = above(cell.value);
+  int64_t difference = std::abs(late - early);
+  int sign = late > early ? 1 : -1;
+  if (64 * difference > 57 * centre) return 2 * sign;
+  if (64 * difference > 14 * centre) return sign;
+  return 0;
+}
+
 int acq_bin_index(int bin) { return bin < 16 ? bin : bin - 32; }
 
 int acq_bitrev5(int value) {
@@ -385,6 +402,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.outcome = ACQ_FOUND;
       result.handover = true;
       result.code_phase = result.candidate_phase;
+      result.code_fine = acq_code_step(pass, pass.peak);
       result.doppler = result.candidate_frequency + uint32_t(refine_step(pass, pass.peak)) * ACQ_QUARTER_BIN_WORD;
       result.capture_count = fresh.start_count - 1;
       result.peak = pass.peak.value;
@@ -434,6 +452,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   // the best pass is refined, and only a search without a dwell hands over the refined frequency
   if (!request.verify) {
     result.code_phase = result.candidate_phase;
+    result.code_fine = acq_code_step(best, best.peak);
     result.doppler = result.candidate_frequency + uint32_t(refine_step(best, best.peak)) * ACQ_QUARTER_BIN_WORD;
     result.capture_count = search.start_count - 1;
     result.peak = best.peak.value;
@@ -473,6 +492,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.saturated += dwell.pass.saturated;
       if (box.valid) {
         dwell.step = refine_step(dwell.pass, box);
+        dwell.fine = acq_code_step(dwell.pass, box);
         dwell.refined = dwell.frequency + uint32_t(acq_bin_index(box.bin)) * ACQ_BIN_WORD +
                         uint32_t(dwell.step) * ACQ_QUARTER_BIN_WORD;
       }
@@ -491,6 +511,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   result.edge_alias = winner == 1;
   result.handover = request.handover;
   result.code_phase = (won.pass.tau0 + won.pass.box.address) % ACQ_PHASES;
+  result.code_fine = won.fine;
   result.doppler = won.refined;
   result.capture_count = won.capture_count;
   result.peak = won.pass.box.value;

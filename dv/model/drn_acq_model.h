@@ -24,8 +24,8 @@ constexpr uint32_t ACQ_HALF_BIN_WORD = 21866;
 constexpr uint32_t ACQ_QUARTER_BIN_WORD = 10933;
 constexpr uint64_t ACQ_SNAP_GROUP_DELAY = 2;
 constexpr int ACQ_CODE_LENGTH = 10230;
-// a record's chip 0 starts on input sample capture_count + 3 code_phase + ACQ_EPOCH_OFFSET, where capture_count is
-// the reference count, one less than the capture's start count
+// a record's chip 0 starts on input sample capture_count + 3 code_phase + code_fine + ACQ_EPOCH_OFFSET, where
+// capture_count is the reference count, one less than the capture's start count
 constexpr int64_t ACQ_EPOCH_OFFSET = int64_t(ACQ_SNAP_GROUP_DELAY);
 
 enum AcqOutcome { ACQ_NONE = 0, ACQ_NOT_FOUND, ACQ_FOUND, ACQ_VERIFIED, ACQ_REJECTED, ACQ_STALE, ACQ_ABORTED };
@@ -148,6 +148,7 @@ struct AcqDwell {
   AcqPass pass;
   bool passed = false;
   int step = 0;
+  int fine = 0;
   uint32_t refined = 0;
 };
 
@@ -158,6 +159,7 @@ struct AcqResult {
   bool handover = false;
   int status = ACQ_HO_FOUND;
   int code_phase = 0;
+  int code_fine = 0;
   uint32_t doppler = 0;
   uint64_t capture_count = 0;
   uint32_t peak = 0;
@@ -190,6 +192,8 @@ struct AcqSearchOptions {
 int acq_pass_count(const AcqRequest &request, const AcqSettings &settings);
 int acq_pass_start(const AcqRequest &request, const AcqSettings &settings, int pass);
 int acq_propagate(int tau_c, uint64_t s0, uint64_t s1, uint32_t frequency, bool *ok);
+// code-phase step in input samples towards the stronger neighbour address of a winning cell of the pass
+int acq_code_step(const AcqPass &pass, const AcqCell &cell);
 AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, const AcqCaptureFn &capture,
                      const AcqRawFn &raw, const AcqSearchOptions &options);
 
@@ -300,8 +304,8 @@ class AcqTrial {
 double acq_true_phase(const AcqSignal &signal, uint64_t reference_count);
 
 // input sample at which a record's code epoch falls
-inline int64_t acq_epoch_sample(uint64_t capture_count, int code_phase) {
-  return int64_t(capture_count) + 3 * int64_t(code_phase) + ACQ_EPOCH_OFFSET;
+inline int64_t acq_epoch_sample(uint64_t capture_count, int code_phase, int code_fine = 0) {
+  return int64_t(capture_count) + 3 * int64_t(code_phase) + code_fine + ACQ_EPOCH_OFFSET;
 }
 
 }  // namespace drn

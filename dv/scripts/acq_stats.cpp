@@ -49,6 +49,8 @@ struct Row {
   int bin = 0;
   int dwells = 0;
   double phase_error = 0;
+  int code_fine = 0;
+  double start_error = 0;
   double frequency_error = 0;
   bool correct = false;
   uint32_t peak = 0;
@@ -63,6 +65,9 @@ struct Refinement {
   int within_160 = 0;
   int saturated = 0;
   int searches = 0;
+  double start_sum = 0;
+  double start_worst = 0;
+  int start_within = 0;
 
   void add(const Row &row) {
     searches++;
@@ -71,6 +76,9 @@ struct Refinement {
     detected++;
     within_250 += std::fabs(row.frequency_error) <= 250.0;
     within_160 += std::fabs(row.frequency_error) <= 160.0;
+    start_sum += row.start_error;
+    start_worst = std::max(start_worst, std::fabs(row.start_error));
+    start_within += std::fabs(row.start_error) <= 0.1;
   }
   // at least 200 detected searches, 99 % of them within 250 Hz and 95 % within 160 Hz, no saturated decision
   bool report(const char *name, double cn0) const {
@@ -79,6 +87,10 @@ struct Refinement {
     std::printf("refinement at %.1f dB-Hz: %d detected of %d searches, %d within 250 Hz (%.1f %%, target 99 %%), "
                 "%d within 160 Hz (%.1f %%, target 95 %%), %d saturated decisions (target 0)\n",
                 cn0, detected, searches, within_250, share_250, within_160, share_160, saturated);
+    std::printf("start error at %.1f dB-Hz over the %d detected searches, with code_fine: mean %+.4f chip, largest "
+                "%.4f chip, %d within 0.1 chip (%.1f %%)\n",
+                cn0, detected, detected ? start_sum / detected : 0.0, start_worst, start_within,
+                detected ? 100.0 * start_within / detected : 0.0);
     bool enough = detected >= 200;
     bool met_250 = enough && within_250 * 100 >= detected * 99;
     bool met_160 = enough && within_160 * 100 >= detected * 95;
@@ -149,6 +161,10 @@ Row run_one(const Options &options, const std::vector<drn::CodeParams> &codes, i
       row.phase_error = std::remainder(double(result.code_phase) - truth, double(drn::ACQ_PHASES));
       row.frequency_error = double(int32_t(result.doppler)) * HZ_PER_WORD - row.doppler;
       row.correct = std::fabs(row.phase_error) <= 2.0 && std::fabs(row.frequency_error) <= 625.0;
+      // the conversion of drn_trk places the epoch half a sample before the named sample, and a positive error is a
+      // replica that leads the signal
+      row.code_fine = result.code_fine;
+      row.start_error = (0.5 - (3.0 * row.phase_error + result.code_fine)) / 6.0;
     }
   }
   return row;
@@ -238,7 +254,8 @@ int main(int argc, char **argv) {
     std::fprintf(stderr, "cannot write %s\n", options.out.c_str());
     return 1;
   }
-  std::fprintf(csv, "index,signal,prn,doppler_hz,outcome,bin,dwells,phase_error,frequency_error_hz,correct,peak,floor\n");
+  std::fprintf(csv, "index,signal,prn,doppler_hz,outcome,bin,dwells,phase_error,code_fine,start_error,"
+               "frequency_error_hz,correct,peak,floor\n");
   int detected = 0;
   int wrong = 0;
   int noise_alarms = 0;
@@ -249,9 +266,9 @@ int main(int argc, char **argv) {
   for (int job = weak_total; job < total; job++) strong.add(rows[job]);
   for (int job = 0; job < weak_total; job++) {
     const Row &row = rows[job];
-    std::fprintf(csv, "%d,%d,%d,%.1f,%d,%d,%d,%.2f,%.1f,%d,%u,%u\n", row.index, row.signal, row.prn, row.doppler,
-                 row.outcome, row.bin, row.dwells, row.phase_error, row.frequency_error, row.correct, row.peak,
-                 row.floor);
+    std::fprintf(csv, "%d,%d,%d,%.1f,%d,%d,%d,%.2f,%d,%.4f,%.1f,%d,%u,%u\n", row.index, row.signal, row.prn,
+                 row.doppler, row.outcome, row.bin, row.dwells, row.phase_error, row.code_fine, row.start_error,
+                 row.frequency_error, row.correct, row.peak, row.floor);
     if (row.signal) {
       weak.add(row);
       int band = int(std::floor((row.doppler + 10000.0) / 2000.0));
@@ -270,11 +287,13 @@ int main(int argc, char **argv) {
   std::fclose(csv);
   FILE *strong_csv = std::fopen((options.out + ".strong").c_str(), "w");
   if (strong_csv) {
-    std::fprintf(strong_csv, "index,prn,doppler_hz,outcome,bin,phase_error,frequency_error_hz,correct,peak,floor,saturated\n");
+    std::fprintf(strong_csv, "index,prn,doppler_hz,outcome,bin,phase_error,code_fine,start_error,frequency_error_hz,"
+                 "correct,peak,floor,saturated\n");
     for (int job = weak_total; job < total; job++) {
       const Row &row = rows[job];
-      std::fprintf(strong_csv, "%d,%d,%.1f,%d,%d,%.2f,%.1f,%d,%u,%u,%d\n", row.index, row.prn, row.doppler, row.outcome,
-                   row.bin, row.phase_error, row.frequency_error, row.correct, row.peak, row.floor, row.saturated);
+      std::fprintf(strong_csv, "%d,%d,%.1f,%d,%d,%.2f,%d,%.4f,%.1f,%d,%u,%u,%d\n", row.index, row.prn, row.doppler,
+                   row.outcome, row.bin, row.phase_error, row.code_fine, row.start_error, row.frequency_error,
+                   row.correct, row.peak, row.floor, row.saturated);
     }
     std::fclose(strong_csv);
   }

@@ -365,8 +365,15 @@ struct Seen {
   uint64_t count = 0;
   uint32_t age = 0;
   uint32_t cycles = 0;
+  uint32_t fine = 0;
   int outcome() const { return int(result & 7); }
 };
+
+// the record's 3-bit code_fine, sign-extended
+inline int code_fine(const Bits &record) {
+  int value = int(handover_layout().get(record, "code_fine"));
+  return value >= 4 ? value - 8 : value;
+}
 
 template <class Top, int Lanes, int Channels>
 class Harness {
@@ -498,6 +505,7 @@ class Harness {
     seen.count = regs.read(DRN_ACQ_RESULT_COUNT_LO).data | uint64_t(regs.read(DRN_ACQ_RESULT_COUNT_HI).data) << 32;
     seen.age = regs.read(DRN_ACQ_RESULT_AGE).data;
     seen.cycles = regs.read(DRN_ACQ_CYCLES).data;
+    seen.fine = regs.read(DRN_ACQ_RESULT_FINE).data;
     return seen;
   }
 
@@ -578,6 +586,8 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
   check.expect(((seen.result >> 16) & 127) == uint32_t(r.channel) || !(r.handover || r.research), "result channel");
   if (model.outcome == drn::ACQ_VERIFIED || model.outcome == drn::ACQ_FOUND || model.outcome == drn::ACQ_STALE) {
     check.expect(seen.phase == uint32_t(model.code_phase), format("phase %u, model %d", seen.phase, model.code_phase));
+    check.expect(seen.fine == uint32_t(model.code_fine),
+                 format("RESULT_FINE %08x, model %d", seen.fine, model.code_fine));
     check.expect(seen.doppler == model.doppler, format("doppler %08x, model %08x", seen.doppler, model.doppler));
     check.expect(seen.peak == model.peak, format("peak %u, model %u", seen.peak, model.peak));
     check.expect(seen.second == model.second, format("second %u, model %u", seen.second, model.second));
@@ -629,13 +639,16 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                  "handover code parameters");
     if (!found) {
       bool zero = true;
-      for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+      for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
         zero = zero && h.get(bits, field) == 0;
       check.expect(zero, "a field of a failed re-search record is not 0");
+      check.expect(seen.fine == 0, format("RESULT_FINE %08x after a failed re-search", seen.fine));
       check.expect(a.env.evt_dones == 1, format("%d evt_done pulses", a.env.evt_dones));
       return;
     }
     check.expect(h.get(bits, "code_phase") == uint64_t(model.code_phase), "handover code phase");
+    check.expect(code_fine(bits) == model.code_fine,
+                 format("handover code_fine %d, model %d", code_fine(bits), model.code_fine));
     check.expect(uint32_t(h.get(bits, "doppler")) == model.doppler, "handover doppler");
     check.expect(h.get(bits, "capture_count") == model.capture_count, "handover capture count");
     check.expect(h.get(bits, "peak") == model.peak && h.get(bits, "second") == model.second &&

@@ -1454,7 +1454,7 @@ void research_abort(Acq &a, drn::Results &results) {
           const auto &h = acq::handover_layout();
           const Bits &bits = a.env.handovers[0];
           bool zero = true;
-          for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+          for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
             zero = zero && h.get(bits, field) == 0;
           check.expect(zero, "a field of the aborted record is not 0");
           Bits code(112);
@@ -1653,8 +1653,8 @@ drn::Satellite place_epoch(const drn::CodeParams &code, double cn0, double doppl
 }
 
 // input samples from the true start of chip 0 to the sample that a record names, positive when the record is late
-double epoch_error(const drn::Satellite &sat, uint64_t capture_count, int code_phase) {
-  double sample = double(drn::acq_epoch_sample(capture_count, code_phase));
+double epoch_error(const drn::Satellite &sat, uint64_t capture_count, int code_phase, int code_fine = 0) {
+  double sample = double(drn::acq_epoch_sample(capture_count, code_phase, code_fine));
   double chips = drn::SignalSynth::code_phase(sat, sample / drn::SignalSynth::SAMPLE_RATE);
   double rate = drn::SignalSynth::CHIP_RATE * (1.0 + sat.doppler_hz / drn::SignalSynth::CARRIER_HZ);
   return std::remainder(chips, double(sat.code.length)) * drn::SignalSynth::SAMPLE_RATE / rate;
@@ -1729,7 +1729,7 @@ void phase_accuracy(Acq &a, drn::Results &results) {
           const auto &h = acq::handover_layout();
           int phase = int(h.get(a.env.handovers[0], "code_phase"));
           uint64_t count = h.get(a.env.handovers[0], "capture_count");
-          double error = epoch_error(c.satellite, count, phase);
+          double error = epoch_error(c.satellite, count, phase, acq::code_fine(a.env.handovers[0]));
           double hz = word_hz(uint32_t(h.get(a.env.handovers[0], "doppler"))) - c.doppler;
           crossing.values.push_back(error / 3.0);
           first_sample.values.push_back(std::floor(error) / 3.0);
@@ -1758,13 +1758,18 @@ void phase_accuracy(Acq &a, drn::Results &results) {
   results.check("phase_bias", check.ok(), check.why());
 }
 
-// first sample of chip 0 in model records, eight satellites a capture and 64 offsets evenly over one half-chip
+// start error of model records as the tracking chapter defines it, eight satellites a capture and 64 offsets evenly
+// over one half-chip. The conversion places the epoch half a sample before the named sample, and the error is
+// positive when the replica leads.
 void handover_start(Acq &a, drn::Results &results) {
   const int captures = 8;
   const int per_capture = 8;
   const int total = captures * per_capture;
   drn::AcqSettings settings = a.settings;
-  ErrorStats chips;
+  ErrorStats start_error;
+  ErrorStats unrefined;
+  std::map<int, int> steps;
+  int outside = 0;
   drn::Checker check;
   for (int set = 0; set < captures; set++) {
     const uint64_t start = 2'000'000 + 500'000 * uint64_t(set);
@@ -1801,17 +1806,77 @@ void handover_start(Acq &a, drn::Results &results) {
       if (!check.expect(model.outcome == drn::ACQ_FOUND && model.handover,
                         format("prn %d offset %.3f: outcome %d", c.prn, c.offset, model.outcome)))
         continue;
-      double error = epoch_error(c.satellite, model.capture_count, model.code_phase);
-      chips.values.push_back(std::floor(error) / 6.0);
+      double error = epoch_error(c.satellite, model.capture_count, model.code_phase, model.code_fine);
+      double plain = epoch_error(c.satellite, model.capture_count, model.code_phase);
+      start_error.values.push_back((0.5 - error) / 6.0);
+      unrefined.values.push_back((0.5 - plain) / 6.0);
+      steps[model.code_fine]++;
+      // the record names the first sample of chip 0 to within one sample
+      if (std::fabs(std::floor(error)) > 1.0) outside++;
     }
   }
-  std::printf("  first sample of chip 0 over %zu model records: mean %+.4f chip, standard deviation %.4f, largest "
-              "%.4f\n",
-              chips.values.size(), chips.mean(), chips.spread(), chips.worst());
-  check.expect(chips.values.size() == size_t(total), format("%zu of %d records", chips.values.size(), total));
-  check.expect(std::fabs(chips.mean()) <= 0.03, format("mean start error %+.4f chip", chips.mean()));
-  check.expect(chips.worst() <= 2.0 / 6.0, format("a start %.3f chip from the truth", chips.worst()));
+  std::string spread;
+  for (const auto &step : steps) spread += format(" %+d: %d", step.first, step.second);
+  std::printf("  start error over %zu model records with code_fine: mean %+.4f chip, standard deviation %.4f, largest "
+              "%.4f; without it: mean %+.4f, standard deviation %.4f, largest %.4f; code_fine%s\n",
+              start_error.values.size(), start_error.mean(), start_error.spread(), start_error.worst(),
+              unrefined.mean(), unrefined.spread(), unrefined.worst(), spread.c_str());
+  check.expect(start_error.values.size() == size_t(total),
+               format("%zu of %d records", start_error.values.size(), total));
+  check.expect(std::fabs(start_error.mean()) <= 0.03, format("mean start error %+.4f chip", start_error.mean()));
+  check.expect(outside == 0, format("%d records more than one sample from the first sample of chip 0", outside));
   results.check("handover_start", check.ok(), check.why());
+}
+
+// chip 0 placed 1.3 samples after and before the start that a cell names, with the cell at address 4 and at L - 5 of
+// its pass, four satellites on one capture
+void code_fine_edges(Acq &a, drn::Results &results) {
+  const uint64_t start = a.env.count + 20000;
+  struct Case {
+    int prn;
+    int phase;
+    int address;
+    double late;
+    const char *name;
+  };
+  const Case cases[] = {{45, 3100, 4, 1.3, "code_fine_low_late"},
+                        {46, 8200, 4, -1.3, "code_fine_low_early"},
+                        {47, 13300, LANES - 5, 1.3, "code_fine_high_late"},
+                        {48, 18400, LANES - 5, -1.3, "code_fine_high_early"}};
+  std::vector<drn::Satellite> satellites;
+  auto &source = a.env.signals[0];
+  source.present = false;
+  source.noise_seed = 1401;
+  source.others.clear();
+  for (const auto &c : cases) {
+    // phase p names input sample capture_count + 3 p + 2 as the first sample of chip 0, so its epoch lies half a
+    // sample before that sample, at start + 3 p + 1/2
+    double epoch = double(start) + 3.0 * c.phase + 0.5 + c.late;
+    satellites.push_back(place_epoch(a.code(c.prn), 55.0, 700.0 - 350.0 * double(&c - cases), epoch));
+    source.others.push_back(satellites.back());
+  }
+  a.env.plan_start = [start](int) { return start; };
+  for (const auto &c : cases) {
+    drn::Checker check;
+    Search s = a.search(c.prn, 1, (c.phase - c.address + drn::ACQ_PHASES) % drn::ACQ_PHASES, 1);
+    s.request.fresh = &c == cases;
+    s.request.handover = true;
+    s.request.channel = 11;
+    s.request.gen = a.gens[11];
+    drn::AcqResult model;
+    Seen seen;
+    if (run_search(a, s, check, model, seen)) {
+      int expected = c.late > 0 ? 1 : -1;
+      check.expect(&c == cases || model.reused, "search did not reuse the capture");
+      check.expect(model.outcome == drn::ACQ_FOUND && model.code_phase == c.phase && model.code_fine == expected,
+                   format("model: outcome %d, phase %d, code_fine %d, expected FOUND at %d with %+d", model.outcome,
+                          model.code_phase, model.code_fine, c.phase, expected));
+      std::printf("  %s: phase %d, code_fine %d (model %d)\n", c.name, seen.phase, int32_t(seen.fine), model.code_fine);
+    }
+    results.check(c.name, check.ok(), check.why());
+  }
+  a.env.plan_start = nullptr;
+  source.others.clear();
 }
 
 // abort written in every cycle near the end of a search, and once while the handover record waits
@@ -2527,7 +2592,7 @@ void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::fun
         const auto &h = acq::handover_layout();
         const Bits &bits = a.env.handovers[0];
         slot.status = int(h.get(bits, "status"));
-        for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+        for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
           slot.zero = slot.zero && h.get(bits, field) == 0;
       }
       for (const auto &replay : a.env.replays) slot.replays_whole = slot.replays_whole && replay.samples == uint64_t(replay.length);
@@ -2717,6 +2782,7 @@ int main(int argc, char **argv) {
     if (group("reset")) reset_mid_search(a, results);
     if (group("phase")) phase_accuracy(a, results);
     if (group("handover_start")) handover_start(a, results);
+    if (group("code_fine_edges")) code_fine_edges(a, results);
     if (group("pass_wrap")) pass_wrap(a, results);
     if (group("partial_shift_zero")) partial_shift_zero(a, results);
     if (group("research_registers")) research_registers(a, results);

@@ -63,7 +63,7 @@ void match_one(Acq &a, drn::Results &results, const drn::AcqTrialOptions &option
   // the served streams must be the measurement's own, so the model gives the same result on both
   drn::AcqResult measured = model_trial(options, a.codes, index);
   check.expect(!ran || (served.outcome == measured.outcome && served.code_phase == measured.code_phase &&
-                        served.doppler == measured.doppler && served.peak == measured.peak &&
+                        served.code_fine == measured.code_fine && served.doppler == measured.doppler && served.peak == measured.peak &&
                         served.floor == measured.floor && served.capture_count == measured.capture_count),
                format("model on the served captures: outcome %d phase %d doppler %08x, measurement run: %d %d %08x",
                       served.outcome, served.code_phase, served.doppler, measured.outcome, measured.code_phase,

@@ -56,6 +56,7 @@ struct Handover {
   bool done = false;
   uint32_t result = 0;
   uint32_t phase = 0;
+  int fine = 0;
   uint32_t doppler = 0;
   uint64_t capture = 0;
   uint64_t finished = 0;
@@ -95,6 +96,7 @@ struct StartBench {
     h.finished = env.count();
     h.result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
     h.phase = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_PHASE) & 0x7fff;
+    h.fine = int32_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_FINE));
     h.doppler = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_DOPPLER);
     h.capture = uint64_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_HI)) << 32 |
                 env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_LO);
@@ -182,8 +184,10 @@ void handovers(StartBench &b, drn::Results &results) {
     int bin = int(std::floor(s.doppler_hz / 625.0));
     uint32_t word = HALF_BIN + uint32_t(bin) * BIN;
     int32_t step = int32_t(h.doppler - word);
-    std::printf("  prn %d channel %d: result %08x phase %u (%.2f half-chips off) doppler %u capture %llu\n",
-                s.code.prn, h.channel, h.result, h.phase, error, h.doppler, (unsigned long long)h.capture);
+    std::printf("  prn %d channel %d: result %08x phase %u (%.2f half-chips off) code_fine %+d doppler %u capture "
+                "%llu\n",
+                s.code.prn, h.channel, h.result, h.phase, error, h.fine, h.doppler, (unsigned long long)h.capture);
+    check.expect(h.fine >= -2 && h.fine <= 2, format("prn %d: RESULT_FINE %d", s.code.prn, h.fine));
     check.expect(h.done, format("prn %d: no search-done interrupt", s.code.prn));
     check.expect(DRN_ACQ_OUTCOME(h.result) == DRN_ACQ_OUTCOME_FOUND && (h.result & DRN_ACQ_RESULT_HANDED_OVER) &&
                      DRN_ACQ_RESULT_CHANNEL(h.result) == uint32_t(h.channel),
@@ -228,7 +232,7 @@ void start_checks(StartBench &b, drn::Results &results) {
       return entry.channel == h.channel && entry.gen == h.gen;
     });
     if (!accuracy.expect(first != list.end(), format("no entry of channel %d", h.channel))) continue;
-    int64_t e0 = int64_t(h.capture) + 3 * int64_t(h.phase) + SNAP_GROUP_DELAY;
+    int64_t e0 = int64_t(h.capture) + 3 * int64_t(h.phase) + h.fine + SNAP_GROUP_DELAY;
     double error = drn::replica_error(s, first->chip, first->fraction, first->count, HO_SPACING);
     double expected = drn::record_start_error(s, e0);
     std::printf("  channel %d: first entry at %llu, replica %+.3f chip from the satellite, %+.3f from the record\n",
