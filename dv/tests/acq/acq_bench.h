@@ -664,6 +664,86 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
   check.expect(a.env.evt_dones == 1, format("%d evt_done pulses", a.env.evt_dones));
 }
 
+inline std::array<uint32_t, 12> partial_word(const drn::AcqPass &pass, int partial, int group) {
+  std::array<uint32_t, 12> word{};
+  for (int n = 0; n < 16; n++) word[n / 2] |= uint32_t(pass.partials[16 * group + n][partial]) << (16 * (n % 2));
+  return word;
+}
+
+// every partial word written to the partial buffer during the search, as a multiset
+inline void compare_partials(const drn::AcqResult &model, int lanes, drn::Checker &check) {
+  std::map<std::array<uint32_t, 12>, int> expected;
+  size_t total = 0;
+  auto add = [&](const drn::AcqPass &pass) {
+    for (int m = 0; m < 20 * pass.noncoh; m++)
+      for (int g = 0; g < lanes / 16; g++) {
+        expected[partial_word(pass, m, g)]++;
+        total++;
+      }
+  };
+  for (const auto &pass : model.passes) add(pass);
+  for (const auto &dwell : model.dwells)
+    if (dwell.propagated) add(dwell.pass);
+  auto rams = probe().find("pbuf");
+  if (!check.expect(!rams.empty(), "no partial buffer RAM found under drn_acq")) return;
+  size_t seen = 0;
+  size_t unexpected = 0;
+  for (int index : rams) {
+    for (const auto &word : probe().rams[index].log) {
+      seen++;
+      auto found = expected.find(word);
+      if (found == expected.end() || found->second == 0) {
+        unexpected++;
+      } else {
+        found->second--;
+      }
+    }
+  }
+  size_t missing = 0;
+  for (const auto &entry : expected) missing += entry.second;
+  check.expect(missing == 0 && unexpected == 0,
+               format("%zu partial words written, %zu expected, %zu missing, %zu unexpected", seen, total, missing,
+                      unexpected));
+}
+
+// the four noncoherent banks after the last pass, each matched to one address parity and bin half
+inline void compare_cells(const drn::AcqPass &pass, int lanes, drn::Checker &check) {
+  auto rams = probe().find("ncoh");
+  if (!check.expect(rams.size() == 4, format("%zu noncoherent RAMs found, expected 4 banks", rams.size()))) return;
+  std::vector<bool> used(4, false);
+  int words = lanes / 2;
+  for (int index : rams) {
+    const auto &image = probe().rams[index].words;
+    int matched = -1;
+    int best_errors = 1 << 30;
+    for (int bank = 0; bank < 4 && matched < 0; bank++) {
+      int parity = bank & 1;
+      int half = bank >> 1;
+      int errors = 0;
+      for (int address = parity; address < lanes; address += 2) {
+        for (int bin = 16 * half; bin < 16 * half + 16; bin++) {
+          int word = (bin % 16) * lanes / 32 + (address >> 5);
+          int slot = (address >> 1) % 16;
+          auto found = image.find(word);
+          uint32_t value = 0xffffffffu;
+          if (found != image.end()) {
+            uint64_t pair = found->second[24 * slot / 32] | uint64_t(found->second[(24 * slot / 32 + 1) % 12]) << 32;
+            value = uint32_t(pair >> (24 * slot % 32)) & drn::ACQ_CELL_MAX;
+          }
+          if (value != pass.cells[size_t(address) * 32 + bin]) errors++;
+        }
+      }
+      if (errors == 0 && !used[bank]) {
+        matched = bank;
+        used[bank] = true;
+      }
+      best_errors = std::min(best_errors, errors);
+    }
+    check.expect(matched >= 0, format("bank %s matches no parity and bin half (%d of %d cells differ at best)",
+                                      probe().rams[index].path.c_str(), best_errors, words * 16));
+  }
+}
+
 template <class A>
 bool run_search(A &a, const Search &s, drn::Checker &check, drn::AcqResult &model, Seen &seen, bool keep = false,
                 uint64_t limit = 40'000'000, bool fast = false) {

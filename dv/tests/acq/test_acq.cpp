@@ -28,86 +28,6 @@ using drn::Bits;
 
 constexpr int LANES = Acq::LANES;
 
-std::array<uint32_t, 12> partial_word(const drn::AcqPass &pass, int partial, int group) {
-  std::array<uint32_t, 12> word{};
-  for (int n = 0; n < 16; n++) word[n / 2] |= uint32_t(pass.partials[16 * group + n][partial]) << (16 * (n % 2));
-  return word;
-}
-
-// every partial word written to the partial buffer during the search, as a multiset
-void compare_partials(const drn::AcqResult &model, drn::Checker &check) {
-  std::map<std::array<uint32_t, 12>, int> expected;
-  size_t total = 0;
-  auto add = [&](const drn::AcqPass &pass) {
-    for (int m = 0; m < 20 * pass.noncoh; m++)
-      for (int g = 0; g < LANES / 16; g++) {
-        expected[partial_word(pass, m, g)]++;
-        total++;
-      }
-  };
-  for (const auto &pass : model.passes) add(pass);
-  for (const auto &dwell : model.dwells)
-    if (dwell.propagated) add(dwell.pass);
-  auto rams = acq::probe().find("pbuf");
-  if (!check.expect(!rams.empty(), "no partial buffer RAM found under drn_acq")) return;
-  size_t seen = 0;
-  size_t unexpected = 0;
-  for (int index : rams) {
-    for (const auto &word : acq::probe().rams[index].log) {
-      seen++;
-      auto found = expected.find(word);
-      if (found == expected.end() || found->second == 0) {
-        unexpected++;
-      } else {
-        found->second--;
-      }
-    }
-  }
-  size_t missing = 0;
-  for (const auto &entry : expected) missing += entry.second;
-  check.expect(missing == 0 && unexpected == 0,
-               format("%zu partial words written, %zu expected, %zu missing, %zu unexpected", seen, total, missing,
-                      unexpected));
-}
-
-// the four noncoherent banks after the last pass, each matched to one address parity and bin half
-void compare_cells(const drn::AcqPass &pass, drn::Checker &check) {
-  auto rams = acq::probe().find("ncoh");
-  if (!check.expect(rams.size() == 4, format("%zu noncoherent RAMs found, expected 4 banks", rams.size()))) return;
-  std::vector<bool> used(4, false);
-  int words = LANES / 2;
-  for (int index : rams) {
-    const auto &image = acq::probe().rams[index].words;
-    int matched = -1;
-    int best_errors = 1 << 30;
-    for (int bank = 0; bank < 4 && matched < 0; bank++) {
-      int parity = bank & 1;
-      int half = bank >> 1;
-      int errors = 0;
-      for (int address = parity; address < LANES; address += 2) {
-        for (int bin = 16 * half; bin < 16 * half + 16; bin++) {
-          int word = (bin % 16) * LANES / 32 + (address >> 5);
-          int slot = (address >> 1) % 16;
-          auto found = image.find(word);
-          uint32_t value = 0xffffffffu;
-          if (found != image.end()) {
-            uint64_t pair = found->second[24 * slot / 32] | uint64_t(found->second[(24 * slot / 32 + 1) % 12]) << 32;
-            value = uint32_t(pair >> (24 * slot % 32)) & drn::ACQ_CELL_MAX;
-          }
-          if (value != pass.cells[size_t(address) * 32 + bin]) errors++;
-        }
-      }
-      if (errors == 0 && !used[bank]) {
-        matched = bank;
-        used[bank] = true;
-      }
-      best_errors = std::min(best_errors, errors);
-    }
-    check.expect(matched >= 0, format("bank %s matches no parity and bin half (%d of %d cells differ at best)",
-                                      acq::probe().rams[index].path.c_str(), best_errors, words * 16));
-  }
-}
-
 void setup_settings(Acq &a) {
   a.regs.write(DRN_ACQ_SCALE, DRN_ACQ_SCALE_WORD(uint32_t(a.settings.partial_shift), uint32_t(a.settings.power_shift)));
   a.regs.write(DRN_ACQ_DRIFT, uint32_t(uint16_t(a.settings.drift)));
@@ -178,10 +98,10 @@ void bit_exact(Acq &a, drn::Results &results) {
   }
   if (ran) {
     drn::Checker partials;
-    compare_partials(model, partials);
+    acq::compare_partials(model, LANES, partials);
     results.check("bit_exact_partials", partials.ok(), partials.why());
     drn::Checker cells;
-    compare_cells(model.passes.back(), cells);
+    acq::compare_cells(model.passes.back(), LANES, cells);
     results.check("bit_exact_cells", cells.ok(), cells.why());
     compare_result(a, s, model, seen, check);
     check.expect(model.outcome == drn::ACQ_FOUND, format("model outcome %d, a found signal expected", model.outcome));
@@ -2158,8 +2078,8 @@ void partial_shift_zero(Acq &a, drn::Results &results) {
   drn::AcqResult model;
   Seen seen;
   if (run_search(a, s, check, model, seen, true)) {
-    compare_partials(model, check);
-    compare_cells(model.passes.back(), check);
+    acq::compare_partials(model, LANES, check);
+    acq::compare_cells(model.passes.back(), LANES, check);
   }
   for (auto &ram : acq::probe().rams) ram.logging = false;
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");

@@ -13,7 +13,8 @@ using acq::format;
 
 constexpr uint32_t CYCLE_TARGET = 4'600'000;
 
-// full search with verification on the large build: the cycle count and the model's result
+// full search with verification on the large build: the cycle count, the model's result, and every partial word
+// of every pass, in which lanes 0 and 1,023 close together
 void full_search(Acq &a, drn::Results &results, const char *name, int prn, double hz, uint32_t seed) {
   drn::Checker check;
   a.signal(0, prn, 45, hz, 2000.0 + 977.0 * seed, seed);
@@ -28,11 +29,25 @@ void full_search(Acq &a, drn::Results &results, const char *name, int prn, doubl
   s.request.beta = 0x0100;
   drn::AcqResult model;
   acq::Seen seen;
-  bool ran = acq::run_search(a, s, check, model, seen, false, 60'000'000, true);
+  for (int index : acq::probe().find("pbuf")) acq::probe().rams[size_t(index)].logging = true;
+  bool ran = acq::run_search(a, s, check, model, seen, true, 60'000'000, true);
+  for (auto &ram : acq::probe().rams) ram.logging = false;
   bool edge = model.candidate_bin == 15 || model.candidate_bin == 16;
   std::printf("  %s: outcome %d, bin %d, CYCLES %u (target %u)\n", name, seen.outcome(),
               drn::acq_bin_index(model.candidate_bin), seen.cycles, CYCLE_TARGET);
   results.check(format("%s_model", name), ran && check.ok(), check.why());
+  drn::Checker partials;
+  drn::Checker cells;
+  if (ran && !model.dwells.empty() && model.dwells.back().propagated) {
+    acq::compare_partials(model, Acq::LANES, partials);
+    acq::compare_cells(model.dwells.back().pass, Acq::LANES, cells);
+  } else {
+    partials.fail("no verification dwell to compare");
+    cells.fail("no verification dwell to compare");
+  }
+  acq::probe().clear_logs();
+  results.check(format("%s_partials", name), partials.ok(), partials.why());
+  results.check(format("%s_cells", name), cells.ok(), cells.why());
   drn::Checker cycles;
   cycles.expect(ran && seen.outcome() == drn::ACQ_VERIFIED, format("outcome %d, a verified search expected", seen.outcome()));
   cycles.expect(ran && seen.cycles <= CYCLE_TARGET, format("CYCLES %u above %u", seen.cycles, CYCLE_TARGET));
