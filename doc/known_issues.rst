@@ -187,10 +187,6 @@ Missed targets
   ``clamp24`` (``drn_acq_prop.sv``), ``tap_value`` and ``saturate``
   (``drn_corr_accum.sv``), ``lo_cos`` (``drn_corr_pkg.sv``) and
   ``is_stale`` (``drn_ldpc.sv``), whose counts have not been read.
-* The ``acq`` suite does not run lanes 0 and 1,023 of the large build
-  closing together, a ``CMD.FLUSH`` in the cycle in which a re-search is
-  offered, or a re-search that arrives in the cycle in which an entry of
-  its channel leaves the queue.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
   one VERIFIED search with handover, and ``abort_cmd_search``,
@@ -236,13 +232,12 @@ Missed targets
   counts that it checks. Every case of these suites that does not test
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
-* Two cases of the request queue have no test in ``acq``: a re-search that
-  arrives in the cycle in which an entry of its channel leaves the queue,
-  and a re-search offered in the cycle of ``CMD.FLUSH``. The request queue
-  of ``drn_acq_regs`` in its present form, eight registers with a flush that
-  keeps the re-searches, has not been synthesized.
 * The queue model of the ``acq`` tests is stepped once per request and
-  event, not cycle by cycle with the design.
+  event, not cycle by cycle with the design. Only ``research_flush_offer``
+  and the ``research_leave_*`` tests step it once for two events that meet
+  in one cycle. Those tests keep the unit busy with a re-search of a
+  2,046-chip code whose record is held, so the entry that leaves to run in
+  ``research_leave_run_*`` is one that ends at once, not a search.
 * ``acq/window_clamp_research_15`` runs a ten-window re-search of about
   seven million cycles (about 140 s of wall time in a run of its group), to
   show that a write of 15 replays only captured samples.
@@ -284,6 +279,18 @@ Design weaknesses
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
   aliases into the lowest bins. This was found by reasoning and has no test.
+* The drift shift of the noncoherent accumulation takes the bin relative to
+  the capture's ``nco_offset``, which matches the code drift only on a
+  search capture, whose bins lie near their true frequency. A dwell or a
+  re-search captures at the candidate's frequency, so the satellite lies in
+  bin 0 or -1 and the shift stays 0 whatever its Doppler. The code then
+  drifts by 0.17 half-chip per window at 10 kHz, and the cells peak near the
+  middle of the pass instead of at the capture's start, about
+  (N - 1) / 2 windows of drift away. At N = 10 that is 0.76 half-chip
+  (0.38 chip) at 10 kHz, against the Doppler's sign. ``code_fine`` is read
+  from the same cells and does not remove it. This was found by reasoning
+  and seen in a short run of the ``acq_stats`` program (STATS_PLACEHOLDER).
+  No test checks the start error of a dwell or a re-search at high Doppler.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps. The refinement decides on noisy cells, so on some draws of noise a

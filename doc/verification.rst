@@ -1967,7 +1967,8 @@ channels and three inputs, so that reuse across inputs can be tested.
        cell values, accumulation with the per-bin drift shift, the floor,
        the peak list and second peak, the alpha and beta tests, the
        verification dwells with phase propagation and edge aliases, the
-       quarter-bin refinement, re-searches (centred on the channel's
+       quarter-bin refinement, the code-phase step ``code_fine``,
+       re-searches (centred on the channel's
        frequency, refined, and rejected for code lengths other than 10,230)
        and the result and handover record with its reference count. Lane
        sums are taken either from the definition or, for full
@@ -1999,8 +2000,8 @@ rule gives for the model's last pass.
 Every search of the suites that runs to its end is run again on the model and
 compared field by field: the capture requests (NCO word, N, fresh, input,
 PRN), each replay request and its sample count, ``RESULT`` and its flags,
-the result phase, frequency, peak, second, floor and capture count, the
-handover record with its generation and age, and the number of ``evt_done``
+the result phase, ``RESULT_FINE``, frequency, peak, second, floor and capture
+count, the handover record with its ``code_fine``, generation and age, and the number of ``evt_done``
 and ``evt_handover`` pulses. The reuse decision of drn_snap is predicted by
 the testbench from the snapshot chapter.
 
@@ -2164,6 +2165,38 @@ loaded host both take more than the default 1,800 s of wall time.
    * - ``research_flush``
      - ``CMD.FLUSH`` with host requests and a re-search queued removes the
        host requests only. The re-search runs and returns its record.
+   * - ``research_flush_offer``
+     - A re-search of a 2,046-chip code ends REJECTED and its record is held
+       at the port, so the unit stays busy while two host requests and a
+       re-search wait. ``CMD.FLUSH`` is then written twice, each in a cycle
+       in which a re-search is offered. A new one is accepted in that cycle
+       and queued behind the kept re-search, and a duplicate of the kept one
+       is accepted and dropped. ``STATUS``, ``DROPS``, the order of the
+       records and the absence of any capture match the queue model.
+   * - ``research_leave_stale``
+     - Two re-searches wait behind a held record. In one cycle the head's
+       channel gets a new generation and a re-search of that channel with
+       the head's generation is offered. It is dropped as a duplicate while
+       the head leaves as stale, and the same re-search offered later is
+       queued, because the channel's pending generation is now empty. The
+       second head is then made stale in the cycle of an offer with the
+       newer generation, which is queued, and a repeat of it is a duplicate.
+       ``STATUS`` and ``DROPS`` after every step and the records match the
+       queue model.
+   * - ``research_leave_run_before``, ``research_leave_run_same``,
+       ``research_leave_run_after``, ``research_leave_run_newer``,
+       ``research_leave_run_cycle``
+     - A rejected re-search waits behind a held record and leaves the queue
+       to run after that record is taken. The cycle in which it leaves is
+       read from its record, which is offered in the next cycle. A re-search
+       of its channel with its generation is offered in the cycle of the
+       ``evt_done`` ahead of it, in the cycle in which it leaves and in the
+       cycle after, and one with a newer generation in the cycle in which it
+       leaves, each in its own run. The queue model is stepped with the offer
+       before, in or after the leave as seen, and ``STATUS``, ``DROPS`` and
+       the records match it, also after a second offer of the same request.
+       ``research_leave_run_cycle`` checks that two offers fell in the cycle
+       of the leave.
    * - ``research_abort_capture``, ``research_abort_replay``,
        ``abort_cmd_research``
      - A running re-search aborted during its capture, during its replay
@@ -2207,11 +2240,29 @@ loaded host both take more than the default 1,800 s of wall time.
        start count the testbench sets, and the searches after the first on
        each capture reuse it. The last search is verified, so its record
        comes from the dwell's capture. Each search is FOUND or VERIFIED
-       with a handover, matches the model, and its record names an input
-       sample within 2 samples of the first sample of chip 0.
+       with a handover, matches the model, and its record (with
+       ``code_fine``) names an input sample within 2 samples of the first
+       sample of chip 0.
    * - ``phase_bias``
      - The mean error of the 16 records of ``phase_search_*`` against the
        first sample of chip 0 is at most 0.1 half-chip either way.
+   * - ``code_fine_low_late``, ``code_fine_low_early``,
+       ``code_fine_high_late``, ``code_fine_high_early``
+     - Four 55 dB-Hz satellites share one capture of N = 1. Chip 0 of each
+       lies 1.3 input samples after or before the epoch of a cell, half a
+       sample before the sample that the cell names, and the cell lies at
+       address 4 or L - 5 of its one-pass search. Each search is FOUND on
+       that cell with ``code_fine`` of +1 or -1 in the model, and the design
+       matches the model. A design without the code-phase refinement fails
+       all four.
+   * - ``handover_start``
+     - Model only. 64 one-pass searches of 50 dB-Hz satellites, eight to a
+       capture, whose chip 0 lies at 64 offsets spread evenly over one
+       half-chip around a cell. The mean start error of the records, as the
+       tracking chapter defines it and with ``code_fine``, is within 0.03
+       chip, and every record names the first sample of chip 0 to within
+       one sample. The mean, standard deviation and largest error are printed
+       with and without ``code_fine``.
    * - ``old_capture_stale``, ``old_capture_verified``
      - With ``MAX_AGE`` at 100,000 samples, a PRN found on a reused capture
        older than that ends STALE without a handover, and with verification
@@ -2269,7 +2320,13 @@ build, at 45 dB-Hz, and reads ``CYCLES``. ``settings`` first checks that
 default settings after reset, and then writes ``VERIFY`` and ``EDGE`` from
 them, so the design and the model run the dwells with the same thresholds.
 Each search is also compared with the model (``full_search_model``,
-``full_search_edge_model``).
+``full_search_edge_model``). Lanes 0 and 1,023 of the large build close
+their partials together, so ``full_search_partials`` and
+``full_search_edge_partials`` compare every partial word written during
+each search, its 21 passes and its dwells, with the model as a multiset, and
+``full_search_cells`` and ``full_search_edge_cells`` compare the four
+noncoherent banks after the last dwell. These checks add no simulated
+cycles.
 
 .. list-table:: Measured by ``make test-acq_cycles``
    :header-rows: 1
@@ -2368,6 +2425,12 @@ the truth by a third of a half-chip. The model part of the run (the
 repeated after the change and gave the same figures, 468 of 500 detected
 and 2 false alarms, with the same counts in every Doppler band.
 
+For the detected searches at 40 dB-Hz and at 55 dB-Hz the program also
+prints the start error of the record as the tracking chapter defines it
+(Start convention), with ``code_fine``: its mean, its largest magnitude and
+the number within 0.1 chip. No target is set for it. ``make measure`` has not
+been run since the statistic was added (see the known issues chapter).
+
 Limits
 ~~~~~~
 
@@ -2383,10 +2446,9 @@ Every group starts from its own reset, with a tick count and noise seeded
 from its own name, so a group run alone gives the same result as in the full
 suite.
 
-Not tested: lanes 0 and 1,023 of the large build closing together, a
-``CMD.FLUSH`` in the cycle in which a re-search is offered, a re-search that
-arrives in the cycle in which an entry of its channel leaves the queue, a
-re-search of another code length whose generation is also stale, a host
+Not tested: a re-search of another code length whose generation is also
+stale, a host request with handover that leaves the queue in the cycle in
+which a re-search of its channel arrives, a host
 submit and a re-search in the same cycle, and ``DRIFT`` and ``SCALE`` values
 other than their reset values and ``PARTIAL_SHIFT`` of 0. The model reads
 "the pass is centred on" for a re-search as for a dwell, tau0 = (tau' - L/2)

@@ -596,6 +596,8 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                  format("capture count %llu, model %llu", (unsigned long long)seen.count,
                         (unsigned long long)model.capture_count));
     check.expect(((seen.result >> 4) & 1) == uint32_t(model.edge_alias), "EDGE_ALIAS bit");
+  } else {
+    check.expect(seen.fine == 0, format("RESULT_FINE %08x with outcome %d", seen.fine, model.outcome));
   }
 
   // one replay per pass of the model, each of N x 20,460 + L - 1 samples
@@ -642,7 +644,6 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
       for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
         zero = zero && h.get(bits, field) == 0;
       check.expect(zero, "a field of a failed re-search record is not 0");
-      check.expect(seen.fine == 0, format("RESULT_FINE %08x after a failed re-search", seen.fine));
       check.expect(a.env.evt_dones == 1, format("%d evt_done pulses", a.env.evt_dones));
       return;
     }
