@@ -1831,7 +1831,7 @@ void watch_end(Acq &a, EndMarks &marks) {
 
 bool same_result(const Seen &x, const Seen &y) {
   return x.result == y.result && x.phase == y.phase && x.doppler == y.doppler && x.peak == y.peak &&
-         x.second == y.second && x.floor == y.floor && x.count == y.count && x.age == y.age;
+         x.second == y.second && x.floor == y.floor && x.count == y.count && x.age == y.age && x.fine == y.fine;
 }
 
 // the result of the ended search, and the next request submitted in the first cycle after its evt_done
