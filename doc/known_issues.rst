@@ -274,7 +274,11 @@ Design weaknesses
   removed a bias of -0.083 chip (half an input sample) that the earlier
   convention gave. ``top_trk`` named the sample after the first one, and its
   first entry after the re-search handover read -0.214 chip against -0.217
-  chip by the convention.
+  chip by the convention. With ``code_fine`` the 64 model records of
+  ``acq/handover_start`` (one pass, N = 1, 50 dB-Hz) have a start error of
+  -0.008 chip on average with a standard deviation of 0.079 chip and at most
+  0.231 chip, against 0.146 chip and 0.254 chip without it. The dwell and
+  re-search records are weaker (see the drift shift below).
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
@@ -289,8 +293,13 @@ Design weaknesses
   (N - 1) / 2 windows of drift away. At N = 10 that is 0.76 half-chip
   (0.38 chip) at 10 kHz, against the Doppler's sign. ``code_fine`` is read
   from the same cells and does not remove it. This was found by reasoning
-  and seen in a short run of the ``acq_stats`` program (STATS_PLACEHOLDER).
-  No test checks the start error of a dwell or a re-search at high Doppler.
+  and seen in one run of the ``acq_stats`` program with 12 searches at 40
+  dB-Hz and 12 at 55 dB-Hz, not ``make measure``. At 55 dB-Hz the verified
+  phases lay -0.74 and -0.51 half-chip from the truth at +9,151 Hz and
+  +9,370 Hz and +0.83 half-chip at -9,157 Hz, and 3 of the 12 start errors
+  were within 0.1 chip, the largest 0.45 chip. At 40 dB-Hz 5 of 11 were
+  within 0.1 chip, the largest 0.43 chip. No test checks the start error of
+  a dwell or a re-search at high Doppler.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps. The refinement decides on noisy cells, so on some draws of noise a

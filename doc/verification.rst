@@ -2337,17 +2337,19 @@ cycles.
      - Plan budget
      - Requirement
    * - PRN 9 at +3,100 Hz (bin 4, one dwell)
-     - 4,565,160
+     - 4,565,170
      - 4,566,704
      - 4,600,000
    * - PRN 10 at -9,900 Hz (bin -16, two edge dwells)
-     - 4,581,702
+     - 4,581,695
      - 4,584,111
      - 4,600,000
 
-Both searches also match the model. The suite runs for about 11 minutes of
-processor time after a build of about 2 to 4 minutes, so it is kept apart
-from ``acq``.
+Both searches also match the model. The figures are from a run with the
+code-phase refinement, which adds two cycles to each search (4,565,168 and
+4,581,693 without it). That run took 752 s of processor time, 112 s of them
+for the build, against 738 s for the same suite before its partial and cell
+checks were added, so it is kept apart from ``acq``.
 
 Detection statistics
 ~~~~~~~~~~~~~~~~~~~~

@@ -1325,7 +1325,7 @@ LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int
   return run;
 }
 
-// the offer in the cycle after evt_done finds where the head leaves, then the same generation in and after that
+// an offer in the cycle of evt_done finds where the head leaves, then the same generation in and after that
 // cycle and a newer one in it
 void leave_running(Acq &a, drn::Results &results, const std::function<void(const std::string &)> &begin) {
   begin("research_leave_run_before");
