@@ -23,10 +23,11 @@ Failing tests
   chip against the test's limit of 0.25 chip. The path from record to
   correlator adds no offset of its own (first entry under Design
   weaknesses), so the failure stays until the record is one lane
-  closer. The test has not been run to its end with this release. Measured
-  directly on the first entries after 16 handovers, the start error
-  averaged -0.025 chip and stayed within 0.27 chip
-  (``top_start/start_accuracy``).
+  closer. The test has not been run to its end with this release, nor with
+  the records' ``code_fine``, which can move the named sample by up to two
+  samples. Measured directly on the first entries after 16 handovers with
+  ``code_fine``, the start error averaged -0.004 chip and stayed within
+  0.081 chip (``top_start/start_accuracy``).
 * ``top_dr/search_phases_centred`` passed before this release and fails
   now (``make test-top_dr``): the records of the four found searches name
   input samples -1, -1, 0 and -1 from the first sample of chip 0, a mean of
@@ -246,9 +247,9 @@ Missed targets
   record's frequency error over the conversion offset).
   ``top_trk/research_start_on_truth`` and ``top_dr/late_start_on_truth``
   check 0.25 chip, the bound without its drift term, and
-  ``top_start/start_accuracy`` checks 0.35 chip. The start error of
-  -0.265 chip seen in the last run of ``top_start`` has not been compared
-  with the bound.
+  ``top_start/start_accuracy`` checks 0.35 chip. The start errors of the
+  last run of ``top_start``, with ``code_fine``, lay within 0.081 chip, so
+  they meet the bound whatever its drift term.
 * ``CHAN_STATUS.OUTSTANDING`` and ``HO_ABORTED`` records are tested at the
   unit only (``trk``: ``research_aborted``, ``research_held``). No
   top-level test aborts a running re-search, and no test makes a request's

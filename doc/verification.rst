@@ -3807,20 +3807,22 @@ so the DLL plays no part.
      - 16 handover starts on one capture
    * - ``start_on_record``
      - Each start error is within 0.02 chip of the error that its record
-       gives, the record's sample less half a sample against the
-       synthesizer's epoch, so the conversion of drn_trk is checked apart
-       from the search.
+       gives, the record's sample (with ``code_fine`` from ``RESULT_FINE``)
+       less half a sample against the synthesizer's epoch, so the conversion
+       of drn_trk is checked apart from the search.
      - start convention at the top level
    * - ``start_accuracy``
      - The mean start error of the 16 handovers is within 0.08 chip of 0,
        and every start error within 0.35 chip, the specification's limits.
      - start accuracy against the signal
 
-In one run of the suite's binary (4 passed, 0 failed, 4.49 ms of samples,
-219 s of processor time on a host at a load average of about 40), the 16
-searches ended by 2.99 ms of samples. The start errors ran from -0.265 to
-+0.259 chip, with a mean of -0.025 chip, and each was within 0.004 chip of
-the error that its record gives.
+In a run of ``make test-top_start`` on the RTL with the code-phase
+refinement (4 passed, 0 failed, 4.49 ms of samples, 73 s of processor time
+after a build of 231 s), the 16 searches ended by 2.99 ms of samples with
+``code_fine`` from -2 to +2. The start errors ran from -0.079 to +0.081
+chip, with a mean of -0.004 chip, and each was within 0.005 chip of the
+error that its record gives. Before the refinement an earlier run gave
+-0.265 to +0.259 chip with a mean of -0.025 chip.
 
 Top-level results
 -----------------
