@@ -294,12 +294,13 @@ Design weaknesses
   (N - 1) / 2 windows of drift away. At N = 10 that is 0.76 half-chip
   (0.38 chip) at 10 kHz, against the Doppler's sign. ``code_fine`` is read
   from the same cells and does not remove it. This was found by reasoning
-  and seen in one run of the ``acq_stats`` program with 12 searches at 40
-  dB-Hz and 12 at 55 dB-Hz, not ``make measure``. At 55 dB-Hz the verified
-  phases lay -0.74 and -0.51 half-chip from the truth at +9,151 Hz and
-  +9,370 Hz and +0.83 half-chip at -9,157 Hz, and 3 of the 12 start errors
-  were within 0.1 chip, the largest 0.45 chip. At 40 dB-Hz 5 of 11 were
-  within 0.1 chip, the largest 0.43 chip. No test checks the start error of
+  and seen in one run of the ``acq_stats`` program with 40 searches at 40
+  dB-Hz and 40 at 55 dB-Hz, not ``make measure``. At 55 dB-Hz 8 of the 40
+  verified records had a start error within 0.1 chip and the largest was
+  0.45 chip. The errors grew with the Doppler by 0.039 chip per kHz (fitted
+  by least squares, against 0.038 chip per kHz by the reasoning above), and
+  with that term removed 36 of the 40 were within 0.1 chip. At 40 dB-Hz 9 of 37 were
+  within 0.1 chip, the largest 0.47 chip. No test checks the start error of
   a dwell or a re-search at high Doppler.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
