@@ -2279,7 +2279,7 @@ Handover phase accuracy
 
 ``phase_search_*`` and ``phase_bias`` compare each record with the
 synthesized signal. The record names input sample ``capture_count + 3
-code_phase + SNAP_GROUP_DELAY``, and the truth is the first input sample that
+code_phase + code_fine + SNAP_GROUP_DELAY``, and the truth is the first input sample that
 the synthesizer draws from chip 0. The error against the instant at which
 chip 0 starts is given as well. Because the synthesizer samples the code at
 whole input samples, that instant lies on average half an input sample
@@ -2295,21 +2295,20 @@ whole input samples, that instant lies on average half an input sample
      - Largest error
    * - First input sample of chip 0
      - -0.042
-     - 0.269
+     - 0.114
      - 0.333
    * - Start of chip 0
      - +0.121
-     - 0.272
-     - 0.550
+     - 0.107
+     - 0.300
 
-Each of the 15 records taken from the planned captures named the first
-sample of chip 0 when chip 0 started in the first third of a cell, the
-sample before it in the second third and the sample after it in the last
-third, as the chapter predicts for a signal without noise. The verified
-record comes from a dwell capture whose start the testbench does not set,
-and it named the first sample. The mean against the first sample is not
-zero because the offsets do not fall evenly in the thirds (5, 6 and 4 of the
-15).
+These figures come from a run on the RTL with the code-phase refinement.
+Of the 15 records taken from the planned captures, 14 named the first
+sample of chip 0 and one named the sample before it. The verified record
+comes from a dwell capture whose start the testbench does not set, and it
+named the sample before the first. An earlier run without ``code_fine``
+gave standard deviations of 0.269 and 0.272 half-chip and a largest error
+of 0.550 half-chip against the start of chip 0.
 
 acq_cycles
 ~~~~~~~~~~
