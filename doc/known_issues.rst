@@ -83,7 +83,11 @@ Missed targets
   40 dB-Hz 219 searches were detected, all within 250 Hz and 214 (97.7 %)
   within 160 Hz. At 55 dB-Hz all 210 were detected and within 160 Hz. No
   decision read a cell at its limit in either run. No run was made at
-  35 dB-Hz.
+  35 dB-Hz. The start-error statistic that ``make measure`` now prints has
+  not been measured by the target either. One run of the program with 40
+  searches at each level gave a mean start error of -0.002 chip at 40
+  dB-Hz and -0.018 chip at 55 dB-Hz, with the largest 0.47 chip and 0.45
+  chip (see the drift shift under Design weaknesses).
 * The 24-bit noncoherent cells (each bank now six ``fakeram_256x128``
   macros instead of two ``fakeram7_256x256``), the comparison stage of
   ``drn_acq_eval``, the split floor sum of ``drn_acq_detect`` and the
@@ -299,9 +303,9 @@ Design weaknesses
   verified records had a start error within 0.1 chip and the largest was
   0.45 chip. The errors grew with the Doppler by 0.039 chip per kHz (fitted
   by least squares, against 0.038 chip per kHz by the reasoning above), and
-  with that term removed 36 of the 40 were within 0.1 chip. At 40 dB-Hz 9 of 37 were
-  within 0.1 chip, the largest 0.47 chip. No test checks the start error of
-  a dwell or a re-search at high Doppler.
+  with that term removed 36 of the 40 were within 0.1 chip. At 40 dB-Hz 9
+  of 37 were within 0.1 chip, the largest 0.47 chip. No test checks the
+  start error of a dwell or a re-search at high Doppler.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps. The refinement decides on noisy cells, so on some draws of noise a

@@ -2000,9 +2000,9 @@ rule gives for the model's last pass.
 Every search of the suites that runs to its end is run again on the model and
 compared field by field: the capture requests (NCO word, N, fresh, input,
 PRN), each replay request and its sample count, ``RESULT`` and its flags,
-the result phase, ``RESULT_FINE``, frequency, peak, second, floor and capture
-count, the handover record with its ``code_fine``, generation and age, and the number of ``evt_done``
-and ``evt_handover`` pulses. The reuse decision of drn_snap is predicted by
+the result phase, ``RESULT_FINE``, frequency, peak, second, floor and
+capture count, the handover record with its ``code_fine``, generation and
+age, and the number of ``evt_done`` and ``evt_handover`` pulses. The reuse decision of drn_snap is predicted by
 the testbench from the snapshot chapter.
 
 Tests and model searches use these settings unless a test states otherwise.
@@ -2279,8 +2279,8 @@ Handover phase accuracy
 
 ``phase_search_*`` and ``phase_bias`` compare each record with the
 synthesized signal. The record names input sample ``capture_count + 3
-code_phase + code_fine + SNAP_GROUP_DELAY``, and the truth is the first input sample that
-the synthesizer draws from chip 0. The error against the instant at which
+code_phase + code_fine + SNAP_GROUP_DELAY``, and the truth is the first
+input sample that the synthesizer draws from chip 0. The error against the instant at which
 chip 0 starts is given as well. Because the synthesizer samples the code at
 whole input samples, that instant lies on average half an input sample
 (0.17 half-chip) before the first sample of chip 0.
@@ -2347,8 +2347,9 @@ cycles.
 Both searches also match the model. The figures are from a run with the
 code-phase refinement, which adds two cycles to each search (4,565,168 and
 4,581,693 without it). That run took 752 s of processor time, 112 s of them
-for the build, against 738 s for the same suite before its partial and cell
-checks were added, so it is kept apart from ``acq``.
+for the build, against 738 s for the suite and the RTL before the partial
+and cell checks and the refinement were added. The suite is kept apart from
+``acq``.
 
 Detection statistics
 ~~~~~~~~~~~~~~~~~~~~
@@ -2429,8 +2430,8 @@ and 2 false alarms, with the same counts in every Doppler band.
 For the detected searches at 40 dB-Hz and at 55 dB-Hz the program also
 prints the start error of the record as the tracking chapter defines it
 (Start convention), with ``code_fine``: its mean, its largest magnitude and
-the number within 0.1 chip. No target is set for it. ``make measure`` has not
-been run since the statistic was added (see the known issues chapter).
+the number within 0.1 chip. No target is set for it. ``make measure`` has
+not been run since the statistic was added (see the known issues chapter).
 
 Limits
 ~~~~~~
