@@ -2037,10 +2037,10 @@ with the code-phase refinement) took 2,176 s of processor time, 104 s of them
 for the build, and 46 minutes of wall time on a host at a load average of
 about 17. The run before the code-phase and queue tests were added took
 2,400 s (78 s for the build) and 68 minutes at a load average of about 19,
-so the difference lies within the variation of the shared host. Run alone,
-``code_fine_edges`` takes about 11 s of processor time and the flush and
-leave groups under 1 s. Most of the suite's time goes to captures at the
-front end's rate. Its time-out is
+so the difference lies within the variation of the shared host. Run alone
+through the suite's binary, ``code_fine_edges`` takes about 11 s of
+processor time and the flush and leave groups under 1 s. Most of the suite's
+time goes to captures at the front end's rate. Its time-out is
 5,400 s (``SUITE_TIMEOUT``), as is that of ``acq_cycles``, because on a
 loaded host both take more than the default 1,800 s of wall time.
 
