@@ -23,10 +23,11 @@ Failing tests
   chip against the test's limit of 0.25 chip. The path from record to
   correlator adds no offset of its own (first entry under Design
   weaknesses), so the failure stays until the record is one lane
-  closer. The test has not been run to its end with this release. Measured
-  directly on the first entries after 16 handovers, the start error
-  averaged -0.025 chip and stayed within 0.27 chip
-  (``top_start/start_accuracy``).
+  closer. The test has not been run to its end with this release, nor with
+  the records' ``code_fine``, which can move the named sample by up to two
+  samples. Measured directly on the first entries after 16 handovers with
+  ``code_fine``, the start error averaged -0.004 chip and stayed within
+  0.081 chip (``top_start/start_accuracy``).
 * ``top_dr/search_phases_centred`` passed before this release and fails
   now (``make test-top_dr``): the records of the four found searches name
   input samples -1, -1, 0 and -1 from the first sample of chip 0, a mean of
@@ -82,7 +83,11 @@ Missed targets
   40 dB-Hz 219 searches were detected, all within 250 Hz and 214 (97.7 %)
   within 160 Hz. At 55 dB-Hz all 210 were detected and within 160 Hz. No
   decision read a cell at its limit in either run. No run was made at
-  35 dB-Hz.
+  35 dB-Hz. The start-error statistic that ``make measure`` now prints has
+  not been measured by the target either. One run of the program with 40
+  searches at each level gave a mean start error of -0.002 chip at 40
+  dB-Hz and -0.018 chip at 55 dB-Hz, with the largest 0.47 chip and 0.45
+  chip (see the drift shift under Design weaknesses).
 * The 24-bit noncoherent cells (each bank now six ``fakeram_256x128``
   macros instead of two ``fakeram7_256x256``), the comparison stage of
   ``drn_acq_eval``, the split floor sum of ``drn_acq_detect`` and the
@@ -187,10 +192,6 @@ Missed targets
   ``clamp24`` (``drn_acq_prop.sv``), ``tap_value`` and ``saturate``
   (``drn_corr_accum.sv``), ``lo_cos`` (``drn_corr_pkg.sv``) and
   ``is_stale`` (``drn_ldpc.sv``), whose counts have not been read.
-* The ``acq`` suite does not run lanes 0 and 1,023 of the large build
-  closing together, a ``CMD.FLUSH`` in the cycle in which a re-search is
-  offered, or a re-search that arrives in the cycle in which an entry of
-  its channel leaves the queue.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
   one VERIFIED search with handover, and ``abort_cmd_search``,
@@ -236,13 +237,12 @@ Missed targets
   counts that it checks. Every case of these suites that does not test
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
-* Two cases of the request queue have no test in ``acq``: a re-search that
-  arrives in the cycle in which an entry of its channel leaves the queue,
-  and a re-search offered in the cycle of ``CMD.FLUSH``. The request queue
-  of ``drn_acq_regs`` in its present form, eight registers with a flush that
-  keeps the re-searches, has not been synthesized.
 * The queue model of the ``acq`` tests is stepped once per request and
-  event, not cycle by cycle with the design.
+  event, not cycle by cycle with the design. Only ``research_flush_offer``
+  and the ``research_leave_*`` tests step it once for two events that meet
+  in one cycle. Those tests keep the unit busy with a re-search of a
+  2,046-chip code whose record is held, so the entry that leaves to run in
+  ``research_leave_run_*`` is one that ends at once, not a search.
 * ``acq/window_clamp_research_15`` runs a ten-window re-search of about
   seven million cycles (about 140 s of wall time in a run of its group), to
   show that a write of 15 replays only captured samples.
@@ -251,9 +251,9 @@ Missed targets
   record's frequency error over the conversion offset).
   ``top_trk/research_start_on_truth`` and ``top_dr/late_start_on_truth``
   check 0.25 chip, the bound without its drift term, and
-  ``top_start/start_accuracy`` checks 0.35 chip. The start error of
-  -0.265 chip seen in the last run of ``top_start`` has not been compared
-  with the bound.
+  ``top_start/start_accuracy`` checks 0.35 chip. The start errors of the
+  last run of ``top_start``, with ``code_fine``, lay within 0.081 chip, so
+  they meet the bound whatever its drift term.
 * ``CHAN_STATUS.OUTSTANDING`` and ``HO_ABORTED`` records are tested at the
   unit only (``trk``: ``research_aborted``, ``research_held``). No
   top-level test aborts a running re-search, and no test makes a request's
@@ -279,11 +279,33 @@ Design weaknesses
   removed a bias of -0.083 chip (half an input sample) that the earlier
   convention gave. ``top_trk`` named the sample after the first one, and its
   first entry after the re-search handover read -0.214 chip against -0.217
-  chip by the convention.
+  chip by the convention. With ``code_fine`` the 64 model records of
+  ``acq/handover_start`` (one pass, N = 1, 50 dB-Hz) have a start error of
+  -0.008 chip on average with a standard deviation of 0.079 chip and at most
+  0.231 chip, against 0.146 chip and 0.254 chip without it. The dwell and
+  re-search records are weaker (see the drift shift below).
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
   aliases into the lowest bins. This was found by reasoning and has no test.
+* The drift shift of the noncoherent accumulation takes the bin relative to
+  the capture's ``nco_offset``, which matches the code drift only on a
+  search capture, whose bins lie near their true frequency. A dwell or a
+  re-search captures at the candidate's frequency, so the satellite lies in
+  bin 0 or -1 and the shift stays 0 whatever its Doppler. The code then
+  drifts by 0.17 half-chip per window at 10 kHz, and the cells peak near the
+  middle of the pass instead of at the capture's start, about
+  (N - 1) / 2 windows of drift away. At N = 10 that is 0.76 half-chip
+  (0.38 chip) at 10 kHz, against the Doppler's sign. ``code_fine`` is read
+  from the same cells and does not remove it. This was found by reasoning
+  and seen in one run of the ``acq_stats`` program with 40 searches at 40
+  dB-Hz and 40 at 55 dB-Hz, not ``make measure``. At 55 dB-Hz 8 of the 40
+  verified records had a start error within 0.1 chip and the largest was
+  0.45 chip. The errors grew with the Doppler by 0.039 chip per kHz (fitted
+  by least squares, against 0.038 chip per kHz by the reasoning above), and
+  with that term removed 36 of the 40 were within 0.1 chip. At 40 dB-Hz 9
+  of 37 were within 0.1 chip, the largest 0.47 chip. No test checks the
+  start error of a dwell or a re-search at high Doppler.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps. The refinement decides on noisy cells, so on some draws of noise a

@@ -365,8 +365,15 @@ struct Seen {
   uint64_t count = 0;
   uint32_t age = 0;
   uint32_t cycles = 0;
+  uint32_t fine = 0;
   int outcome() const { return int(result & 7); }
 };
+
+// the record's 3-bit code_fine, sign-extended
+inline int code_fine(const Bits &record) {
+  int value = int(handover_layout().get(record, "code_fine"));
+  return value >= 4 ? value - 8 : value;
+}
 
 template <class Top, int Lanes, int Channels>
 class Harness {
@@ -498,6 +505,7 @@ class Harness {
     seen.count = regs.read(DRN_ACQ_RESULT_COUNT_LO).data | uint64_t(regs.read(DRN_ACQ_RESULT_COUNT_HI).data) << 32;
     seen.age = regs.read(DRN_ACQ_RESULT_AGE).data;
     seen.cycles = regs.read(DRN_ACQ_CYCLES).data;
+    seen.fine = regs.read(DRN_ACQ_RESULT_FINE).data;
     return seen;
   }
 
@@ -578,6 +586,8 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
   check.expect(((seen.result >> 16) & 127) == uint32_t(r.channel) || !(r.handover || r.research), "result channel");
   if (model.outcome == drn::ACQ_VERIFIED || model.outcome == drn::ACQ_FOUND || model.outcome == drn::ACQ_STALE) {
     check.expect(seen.phase == uint32_t(model.code_phase), format("phase %u, model %d", seen.phase, model.code_phase));
+    check.expect(seen.fine == uint32_t(model.code_fine),
+                 format("RESULT_FINE %08x, model %d", seen.fine, model.code_fine));
     check.expect(seen.doppler == model.doppler, format("doppler %08x, model %08x", seen.doppler, model.doppler));
     check.expect(seen.peak == model.peak, format("peak %u, model %u", seen.peak, model.peak));
     check.expect(seen.second == model.second, format("second %u, model %u", seen.second, model.second));
@@ -586,6 +596,8 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                  format("capture count %llu, model %llu", (unsigned long long)seen.count,
                         (unsigned long long)model.capture_count));
     check.expect(((seen.result >> 4) & 1) == uint32_t(model.edge_alias), "EDGE_ALIAS bit");
+  } else {
+    check.expect(seen.fine == 0, format("RESULT_FINE %08x with outcome %d", seen.fine, model.outcome));
   }
 
   // one replay per pass of the model, each of N x 20,460 + L - 1 samples
@@ -629,13 +641,15 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                  "handover code parameters");
     if (!found) {
       bool zero = true;
-      for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+      for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
         zero = zero && h.get(bits, field) == 0;
       check.expect(zero, "a field of a failed re-search record is not 0");
       check.expect(a.env.evt_dones == 1, format("%d evt_done pulses", a.env.evt_dones));
       return;
     }
     check.expect(h.get(bits, "code_phase") == uint64_t(model.code_phase), "handover code phase");
+    check.expect(code_fine(bits) == model.code_fine,
+                 format("handover code_fine %d, model %d", code_fine(bits), model.code_fine));
     check.expect(uint32_t(h.get(bits, "doppler")) == model.doppler, "handover doppler");
     check.expect(h.get(bits, "capture_count") == model.capture_count, "handover capture count");
     check.expect(h.get(bits, "peak") == model.peak && h.get(bits, "second") == model.second &&
@@ -649,6 +663,86 @@ void compare_result(A &a, const Search &s, const drn::AcqResult &model, const Se
                         (unsigned long long)age));
   }
   check.expect(a.env.evt_dones == 1, format("%d evt_done pulses", a.env.evt_dones));
+}
+
+inline std::array<uint32_t, 12> partial_word(const drn::AcqPass &pass, int partial, int group) {
+  std::array<uint32_t, 12> word{};
+  for (int n = 0; n < 16; n++) word[n / 2] |= uint32_t(pass.partials[16 * group + n][partial]) << (16 * (n % 2));
+  return word;
+}
+
+// every partial word written to the partial buffer during the search, as a multiset
+inline void compare_partials(const drn::AcqResult &model, int lanes, drn::Checker &check) {
+  std::map<std::array<uint32_t, 12>, int> expected;
+  size_t total = 0;
+  auto add = [&](const drn::AcqPass &pass) {
+    for (int m = 0; m < 20 * pass.noncoh; m++)
+      for (int g = 0; g < lanes / 16; g++) {
+        expected[partial_word(pass, m, g)]++;
+        total++;
+      }
+  };
+  for (const auto &pass : model.passes) add(pass);
+  for (const auto &dwell : model.dwells)
+    if (dwell.propagated) add(dwell.pass);
+  auto rams = probe().find("pbuf");
+  if (!check.expect(!rams.empty(), "no partial buffer RAM found under drn_acq")) return;
+  size_t seen = 0;
+  size_t unexpected = 0;
+  for (int index : rams) {
+    for (const auto &word : probe().rams[index].log) {
+      seen++;
+      auto found = expected.find(word);
+      if (found == expected.end() || found->second == 0) {
+        unexpected++;
+      } else {
+        found->second--;
+      }
+    }
+  }
+  size_t missing = 0;
+  for (const auto &entry : expected) missing += entry.second;
+  check.expect(missing == 0 && unexpected == 0,
+               format("%zu partial words written, %zu expected, %zu missing, %zu unexpected", seen, total, missing,
+                      unexpected));
+}
+
+// the four noncoherent banks after the last pass, each matched to one address parity and bin half
+inline void compare_cells(const drn::AcqPass &pass, int lanes, drn::Checker &check) {
+  auto rams = probe().find("ncoh");
+  if (!check.expect(rams.size() == 4, format("%zu noncoherent RAMs found, expected 4 banks", rams.size()))) return;
+  std::vector<bool> used(4, false);
+  int words = lanes / 2;
+  for (int index : rams) {
+    const auto &image = probe().rams[index].words;
+    int matched = -1;
+    int best_errors = 1 << 30;
+    for (int bank = 0; bank < 4 && matched < 0; bank++) {
+      int parity = bank & 1;
+      int half = bank >> 1;
+      int errors = 0;
+      for (int address = parity; address < lanes; address += 2) {
+        for (int bin = 16 * half; bin < 16 * half + 16; bin++) {
+          int word = (bin % 16) * lanes / 32 + (address >> 5);
+          int slot = (address >> 1) % 16;
+          auto found = image.find(word);
+          uint32_t value = 0xffffffffu;
+          if (found != image.end()) {
+            uint64_t pair = found->second[24 * slot / 32] | uint64_t(found->second[(24 * slot / 32 + 1) % 12]) << 32;
+            value = uint32_t(pair >> (24 * slot % 32)) & drn::ACQ_CELL_MAX;
+          }
+          if (value != pass.cells[size_t(address) * 32 + bin]) errors++;
+        }
+      }
+      if (errors == 0 && !used[bank]) {
+        matched = bank;
+        used[bank] = true;
+      }
+      best_errors = std::min(best_errors, errors);
+    }
+    check.expect(matched >= 0, format("bank %s matches no parity and bin half (%d of %d cells differ at best)",
+                                      probe().rams[index].path.c_str(), best_errors, words * 16));
+  }
 }
 
 template <class A>

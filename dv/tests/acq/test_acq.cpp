@@ -28,86 +28,6 @@ using drn::Bits;
 
 constexpr int LANES = Acq::LANES;
 
-std::array<uint32_t, 12> partial_word(const drn::AcqPass &pass, int partial, int group) {
-  std::array<uint32_t, 12> word{};
-  for (int n = 0; n < 16; n++) word[n / 2] |= uint32_t(pass.partials[16 * group + n][partial]) << (16 * (n % 2));
-  return word;
-}
-
-// every partial word written to the partial buffer during the search, as a multiset
-void compare_partials(const drn::AcqResult &model, drn::Checker &check) {
-  std::map<std::array<uint32_t, 12>, int> expected;
-  size_t total = 0;
-  auto add = [&](const drn::AcqPass &pass) {
-    for (int m = 0; m < 20 * pass.noncoh; m++)
-      for (int g = 0; g < LANES / 16; g++) {
-        expected[partial_word(pass, m, g)]++;
-        total++;
-      }
-  };
-  for (const auto &pass : model.passes) add(pass);
-  for (const auto &dwell : model.dwells)
-    if (dwell.propagated) add(dwell.pass);
-  auto rams = acq::probe().find("pbuf");
-  if (!check.expect(!rams.empty(), "no partial buffer RAM found under drn_acq")) return;
-  size_t seen = 0;
-  size_t unexpected = 0;
-  for (int index : rams) {
-    for (const auto &word : acq::probe().rams[index].log) {
-      seen++;
-      auto found = expected.find(word);
-      if (found == expected.end() || found->second == 0) {
-        unexpected++;
-      } else {
-        found->second--;
-      }
-    }
-  }
-  size_t missing = 0;
-  for (const auto &entry : expected) missing += entry.second;
-  check.expect(missing == 0 && unexpected == 0,
-               format("%zu partial words written, %zu expected, %zu missing, %zu unexpected", seen, total, missing,
-                      unexpected));
-}
-
-// the four noncoherent banks after the last pass, each matched to one address parity and bin half
-void compare_cells(const drn::AcqPass &pass, drn::Checker &check) {
-  auto rams = acq::probe().find("ncoh");
-  if (!check.expect(rams.size() == 4, format("%zu noncoherent RAMs found, expected 4 banks", rams.size()))) return;
-  std::vector<bool> used(4, false);
-  int words = LANES / 2;
-  for (int index : rams) {
-    const auto &image = acq::probe().rams[index].words;
-    int matched = -1;
-    int best_errors = 1 << 30;
-    for (int bank = 0; bank < 4 && matched < 0; bank++) {
-      int parity = bank & 1;
-      int half = bank >> 1;
-      int errors = 0;
-      for (int address = parity; address < LANES; address += 2) {
-        for (int bin = 16 * half; bin < 16 * half + 16; bin++) {
-          int word = (bin % 16) * LANES / 32 + (address >> 5);
-          int slot = (address >> 1) % 16;
-          auto found = image.find(word);
-          uint32_t value = 0xffffffffu;
-          if (found != image.end()) {
-            uint64_t pair = found->second[24 * slot / 32] | uint64_t(found->second[(24 * slot / 32 + 1) % 12]) << 32;
-            value = uint32_t(pair >> (24 * slot % 32)) & drn::ACQ_CELL_MAX;
-          }
-          if (value != pass.cells[size_t(address) * 32 + bin]) errors++;
-        }
-      }
-      if (errors == 0 && !used[bank]) {
-        matched = bank;
-        used[bank] = true;
-      }
-      best_errors = std::min(best_errors, errors);
-    }
-    check.expect(matched >= 0, format("bank %s matches no parity and bin half (%d of %d cells differ at best)",
-                                      acq::probe().rams[index].path.c_str(), best_errors, words * 16));
-  }
-}
-
 void setup_settings(Acq &a) {
   a.regs.write(DRN_ACQ_SCALE, DRN_ACQ_SCALE_WORD(uint32_t(a.settings.partial_shift), uint32_t(a.settings.power_shift)));
   a.regs.write(DRN_ACQ_DRIFT, uint32_t(uint16_t(a.settings.drift)));
@@ -178,10 +98,10 @@ void bit_exact(Acq &a, drn::Results &results) {
   }
   if (ran) {
     drn::Checker partials;
-    compare_partials(model, partials);
+    acq::compare_partials(model, LANES, partials);
     results.check("bit_exact_partials", partials.ok(), partials.why());
     drn::Checker cells;
-    compare_cells(model.passes.back(), cells);
+    acq::compare_cells(model.passes.back(), LANES, cells);
     results.check("bit_exact_cells", cells.ok(), cells.why());
     compare_result(a, s, model, seen, check);
     check.expect(model.outcome == drn::ACQ_FOUND, format("model outcome %d, a found signal expected", model.outcome));
@@ -498,9 +418,7 @@ void queue_full(Acq &a, drn::Results &results) {
 }
 
 
-// the re-search held on its port for up to the given cycles, true when it was accepted, and left offered if not
-// accepted and kept
-bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool keep = false) {
+Bits research_record(const Search &s, uint32_t doppler) {
   const auto &layout = acq::research_layout();
   Bits record = layout.make();
   layout.put(record, "channel", uint64_t(s.request.channel));
@@ -521,7 +439,13 @@ bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool 
   layout.put(record, "centre_phase", uint64_t(s.request.centre_phase));
   layout.put(record, "doppler", doppler);
   layout.put(record, "phase_count", s.request.phase_count);
-  drn::to_port(a.bench.top.research, record);
+  return record;
+}
+
+// the re-search held on its port for up to the given cycles, true when it was accepted, and left offered if not
+// accepted and kept
+bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool keep = false) {
+  drn::to_port(a.bench.top.research, research_record(s, doppler));
   a.bench.top.research_valid = 1;
   bool accepted = a.bench.wait_for([&] { return a.bench.top.research_ready != 0; }, uint64_t(cycles));
   if (accepted) a.bench.step();
@@ -1082,6 +1006,342 @@ void research_flush(Acq &a, drn::Results &results) {
   results.check("research_flush", check.ok(), check.why());
 }
 
+// a re-search of a 2,046-chip code, which ends REJECTED in the cycle it leaves the queue and offers its record in the
+// next, so the cycle in which it leaves can be read from the port
+Search short_research(Acq &a, int channel, int gen) {
+  Search s = a.search(24, 1, 0, 1);
+  s.code.length = 2046;
+  s.code.trunc1 = std::min(s.code.trunc1, 2046);
+  s.request.chips = drn::code_chips(s.code);
+  s.request.code_length = 2046;
+  s.request.research = true;
+  s.request.handover = true;
+  s.request.channel = channel;
+  s.request.gen = gen;
+  return s;
+}
+
+// cycles of the research handshake, of every record offer and of evt_done, with an optional stimulus per cycle
+struct QueueWatch {
+  bool took = false;
+  uint64_t taken = 0;
+  bool release = false;
+  bool offering = false;
+  std::vector<uint64_t> offers;
+  std::vector<uint64_t> dones;
+  std::vector<uint64_t> accepts;
+  std::function<void(uint64_t)> drive;
+
+  void install(Acq &a) {
+    a.bench.before_edge = [this, &a] {
+      if (drive) drive(a.bench.cycle);
+      if (release && took) {
+        a.bench.top.research_valid = 0;
+        release = false;
+      }
+    };
+    a.bench.at_edge = [this, &a] {
+      auto &top = a.bench.top;
+      uint64_t cycle = a.bench.cycle;
+      if (top.research_valid && top.research_ready && !took) {
+        took = true;
+        taken = cycle;
+      }
+      if (top.handover_valid && !offering) {
+        offers.push_back(cycle);
+        offering = true;
+      }
+      if (top.handover_valid && top.handover_ready) {
+        accepts.push_back(cycle);
+        offering = false;
+      }
+      if (top.evt_done) dones.push_back(cycle);
+    };
+  }
+  static void remove(Acq &a) {
+    a.bench.before_edge = nullptr;
+    a.bench.at_edge = nullptr;
+  }
+
+  // offer s from the next cycle on and take it off the port after its acceptance
+  void offer(Acq &a, const Search &s) {
+    took = false;
+    release = true;
+    drn::to_port(a.bench.top.research, research_record(s, 0));
+    a.bench.top.research_valid = 1;
+  }
+};
+
+drn::AcqQueue::Cycle arrival(const Search &s) {
+  drn::AcqQueue::Cycle cycle;
+  cycle.research_valid = true;
+  cycle.research = drn::AcqQueueEntry{true, s.request.channel, s.request.gen, s.request.prn};
+  return cycle;
+}
+
+// stale heads leave one per cycle while the unit is busy
+void model_settle(drn::AcqQueue &queue, const std::vector<int> &gens) {
+  for (size_t n = 0; n <= drn::AcqQueue::DEPTH; n++) {
+    drn::AcqQueue::Cycle idle;
+    queue.step(idle, gens);
+    if (!idle.left) return;
+  }
+}
+
+// records of the rejected re-searches in the order of the model, after the record that was offered first
+void check_records(Acq &a, const std::vector<std::pair<int, int>> &expected, drn::Checker &check) {
+  const auto &h = acq::handover_layout();
+  std::string seen;
+  for (const auto &bits : a.env.handovers)
+    seen += format(" %llu/%llu/%llu", (unsigned long long)h.get(bits, "channel"), (unsigned long long)h.get(bits, "gen"),
+                   (unsigned long long)h.get(bits, "status"));
+  std::string model;
+  for (const auto &entry : expected) model += format(" %d/%d/%d", entry.first, entry.second, int(acq::HO_REJECTED));
+  check.expect(seen == model, format("records (channel/gen/status)%s, model%s", seen.c_str(), model.c_str()));
+  check.expect(a.env.evt_dones == int(expected.size()) && a.env.evt_handovers == 0,
+               format("%d evt_done and %d evt_handover pulses for %zu records", a.env.evt_dones, a.env.evt_handovers,
+                      expected.size()));
+  check.expect(a.env.captures.empty() && a.env.replays.empty(), "a host request ran");
+}
+
+void check_counts(Acq &a, const drn::AcqQueue &queue, uint32_t drops, const char *when, drn::Checker &check) {
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size(),
+               format("%s: STATUS %08x, model queues %zu", when, status, queue.size()));
+  check.expect((now & 0xffff) - (drops & 0xffff) == queue.duplicates && (now >> 16) - (drops >> 16) == queue.stales,
+               format("%s: DROPS %08x after %08x, model counts %u duplicates and %u stale", when, now, drops,
+                      queue.duplicates, queue.stales));
+}
+
+// the unit kept busy by a rejected re-search whose record is held, with the model stepped alike
+void hold_unit(Acq &a, QueueWatch &watch, drn::AcqQueue &queue, const Search &blocker, drn::Checker &check) {
+  a.env.clear_log();
+  a.env.handover_hold = true;
+  a.set_gen(blocker.request.channel, blocker.request.gen);
+  drive_research(a, blocker, 0);
+  drn::AcqQueue::Cycle cycle = arrival(blocker);
+  queue.step(cycle, gen_list(a));
+  check.expect(a.bench.wait_for([&] { return a.bench.top.handover_valid != 0; }, 200), "blocking record not offered");
+  drn::AcqQueue::Cycle leave;
+  leave.leave = true;
+  queue.step(leave, gen_list(a));
+  watch.took = false;
+}
+
+// CMD.FLUSH written in the cycle in which a re-search is offered, first a new one and then a duplicate of a kept one
+void flush_offer(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+
+  // two host requests around a re-search, all behind the held record
+  check.expect(!a.submit(a.search(35, 1, 0, 1)).error, "first host submit refused");
+  model_submit(queue, gen_list(a), 35, false);
+  a.set_gen(8, 6);
+  Search kept = short_research(a, 8, 6);
+  drive_research(a, kept, 0);
+  model_research(queue, gen_list(a), kept);
+  check.expect(!a.submit(a.search(36, 1, 0, 1)).error, "second host submit refused");
+  model_submit(queue, gen_list(a), 36, false);
+  check_counts(a, queue, drops, "before the flush", check);
+
+  a.set_gen(9, 3);
+  Search fresh = short_research(a, 9, 3);
+  for (const Search *offered : {&fresh, &kept}) {
+    watch.offer(a, *offered);
+    uint64_t cycle = a.bench.cycle;
+    auto write = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH);
+    check.expect(write.done && !write.error, "flush refused");
+    drn::AcqQueue::Cycle step = arrival(*offered);
+    step.flush = true;
+    queue.step(step, gen_list(a));
+    check.expect(a.bench.wait_for([&] { return watch.took; }, 100), "offer never accepted");
+    check.expect(watch.taken == cycle && step.research_ready,
+                 format("channel %d gen %d taken %llu cycles after the flush, model ready %d", offered->request.channel,
+                        offered->request.gen, (unsigned long long)(watch.taken - cycle), step.research_ready));
+    check_counts(a, queue, drops, offered == &fresh ? "after a new re-search" : "after a duplicate", check);
+  }
+
+  // the held record goes, then the re-searches that the model keeps, in its order
+  std::vector<std::pair<int, int>> expected{{2, 1}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  check.expect(queue.size() == 0, "model runs a host request");
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_flush_offer", check.ok(), check.why());
+}
+
+// re-searches offered in the cycle in which a stale entry of their channel leaves the queue: one with the leaving
+// generation, then one with a newer generation
+void leave_stale(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+  a.set_gen(5, 2);
+  Search first = short_research(a, 5, 2);
+  drive_research(a, first, 0);
+  model_research(queue, gen_list(a), first);
+  a.set_gen(6, 4);
+  Search second = short_research(a, 6, 4);
+  drive_research(a, second, 0);
+  model_research(queue, gen_list(a), second);
+  check_counts(a, queue, drops, "queued", check);
+
+  // the head goes stale in the cycle of the offer
+  auto offer_as_stale = [&](const Search &offered, int channel, int gen, const char *when) {
+    a.set_gen(channel, gen);
+    watch.offer(a, offered);
+    uint64_t cycle = a.bench.cycle;
+    drn::AcqQueue::Cycle step = arrival(offered);
+    queue.step(step, gen_list(a));
+    check.expect(a.bench.wait_for([&] { return watch.took; }, 100), format("%s: offer never accepted", when));
+    check.expect(watch.taken == cycle && step.research_ready && step.stale,
+                 format("%s: taken %llu cycles after the head went stale, model ready %d, head stale %d", when,
+                        (unsigned long long)(watch.taken - cycle), step.research_ready, step.stale));
+    a.bench.step(4);
+    model_settle(queue, gen_list(a));
+    check_counts(a, queue, drops, when, check);
+  };
+  offer_as_stale(first, 5, 3, "leaving generation offered");
+
+  // the pending generation of the channel is now empty, so the same generation is queued again
+  drive_research(a, first, 0);
+  model_research(queue, gen_list(a), first);
+  check_counts(a, queue, drops, "leaving generation offered again", check);
+
+  Search newer = short_research(a, 6, 5);
+  offer_as_stale(newer, 6, 5, "newer generation offered");
+  drive_research(a, newer, 0);
+  model_research(queue, gen_list(a), newer);
+  check_counts(a, queue, drops, "newer generation offered again", check);
+
+  std::vector<std::pair<int, int>> expected{{2, 1}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_leave_stale", check.ok(), check.why());
+}
+
+// a re-search offered in a chosen cycle after the evt_done of the search ahead of a queued re-search of its channel,
+// which leaves the queue to run when the unit is idle. The cycle in which it leaves is read from its record, and
+// the model is stepped with the offer before, in or after that cycle.
+struct LeaveRun {
+  int leave = -1;
+  int offered = -1;
+};
+
+LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int offset) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+  a.set_gen(5, 2);
+  Search queued = short_research(a, 5, 2);
+  drive_research(a, queued, 0);
+  model_research(queue, gen_list(a), queued);
+  Search late = short_research(a, 5, gen);
+
+  // the blocking record is taken, the queued one is held, and the newer generation becomes current once the queued
+  // entry has left, so that a queued offer is not stale
+  uint64_t done = 0;
+  bool offered = false;
+  watch.drive = [&](uint64_t cycle) {
+    auto &top = a.bench.top;
+    if (watch.accepts.size() == 1) a.env.handover_hold = true;
+    if (top.evt_done && !done) done = cycle;
+    if (done && !offered && cycle == done + uint64_t(offset)) {
+      watch.offer(a, late);
+      offered = true;
+    }
+    if (gen != 2 && watch.accepts.size() == 1 && top.handover_valid && a.gens[5] != gen) a.set_gen(5, gen);
+  };
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return watch.offers.size() >= 2 && watch.took; }, 2000);
+  a.bench.step(20);
+  watch.drive = nullptr;
+  LeaveRun run;
+  if (check.expect(done && watch.took && watch.offers.size() >= 2, "the queued re-search never left")) {
+    uint64_t leave = watch.offers[1] - 1;
+    run.leave = int(leave - done);
+    run.offered = int(watch.taken - done);
+    drn::AcqQueue::Cycle step = arrival(late);
+    drn::AcqQueue::Cycle leaving;
+    leaving.leave = true;
+    std::vector<int> before = gen_list(a);
+    before[5] = 2;
+    if (watch.taken < leave) {
+      queue.step(step, before);
+      queue.step(leaving, before);
+    } else if (watch.taken == leave) {
+      step.leave = true;
+      queue.step(step, before);
+    } else {
+      queue.step(leaving, before);
+      queue.step(step, gen_list(a));
+    }
+    check.expect(run.leave >= 1, format("the head left %d cycles after evt_done", run.leave));
+    check_counts(a, queue, drops, "after the offer", check);
+
+    // the channel's pending generation after that cycle decides whether the same offer is a duplicate
+    drive_research(a, late, 0);
+    model_research(queue, gen_list(a), late);
+    check_counts(a, queue, drops, "offered again", check);
+  }
+
+  std::vector<std::pair<int, int>> expected{{2, 1}, {5, 2}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  std::printf("  %s: head left %d cycles and the offer was taken %d cycles after evt_done\n", name, run.leave,
+              run.offered);
+  results.check(name, check.ok(), check.why());
+  return run;
+}
+
+// an offer in the cycle of evt_done finds where the head leaves, then the same generation in and after that
+// cycle and a newer one in it
+void leave_running(Acq &a, drn::Results &results, const std::function<void(const std::string &)> &begin) {
+  begin("research_leave_run_before");
+  LeaveRun probe = leave_run(a, results, "research_leave_run_before", 2, 0);
+  int at = std::max(probe.leave, 1);
+  begin("research_leave_run_same");
+  LeaveRun same = leave_run(a, results, "research_leave_run_same", 2, at);
+  begin("research_leave_run_after");
+  leave_run(a, results, "research_leave_run_after", 2, at + 1);
+  begin("research_leave_run_newer");
+  LeaveRun newer = leave_run(a, results, "research_leave_run_newer", 3, at);
+  results.check("research_leave_run_cycle", same.offered == same.leave && newer.offered == newer.leave,
+                format("offers taken %d and %d cycles after evt_done, the head left %d and %d cycles after it",
+                       same.offered, newer.offered, same.leave, newer.leave));
+}
+
 // CMD.ABORT while a re-search waits for its capture and while its replay runs
 void research_abort(Acq &a, drn::Results &results) {
   const char *names[] = {"research_abort_capture", "research_abort_replay"};
@@ -1114,7 +1374,7 @@ void research_abort(Acq &a, drn::Results &results) {
           const auto &h = acq::handover_layout();
           const Bits &bits = a.env.handovers[0];
           bool zero = true;
-          for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+          for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
             zero = zero && h.get(bits, field) == 0;
           check.expect(zero, "a field of the aborted record is not 0");
           Bits code(112);
@@ -1313,8 +1573,8 @@ drn::Satellite place_epoch(const drn::CodeParams &code, double cn0, double doppl
 }
 
 // input samples from the true start of chip 0 to the sample that a record names, positive when the record is late
-double epoch_error(const drn::Satellite &sat, uint64_t capture_count, int code_phase) {
-  double sample = double(drn::acq_epoch_sample(capture_count, code_phase));
+double epoch_error(const drn::Satellite &sat, uint64_t capture_count, int code_phase, int code_fine = 0) {
+  double sample = double(drn::acq_epoch_sample(capture_count, code_phase, code_fine));
   double chips = drn::SignalSynth::code_phase(sat, sample / drn::SignalSynth::SAMPLE_RATE);
   double rate = drn::SignalSynth::CHIP_RATE * (1.0 + sat.doppler_hz / drn::SignalSynth::CARRIER_HZ);
   return std::remainder(chips, double(sat.code.length)) * drn::SignalSynth::SAMPLE_RATE / rate;
@@ -1389,7 +1649,7 @@ void phase_accuracy(Acq &a, drn::Results &results) {
           const auto &h = acq::handover_layout();
           int phase = int(h.get(a.env.handovers[0], "code_phase"));
           uint64_t count = h.get(a.env.handovers[0], "capture_count");
-          double error = epoch_error(c.satellite, count, phase);
+          double error = epoch_error(c.satellite, count, phase, acq::code_fine(a.env.handovers[0]));
           double hz = word_hz(uint32_t(h.get(a.env.handovers[0], "doppler"))) - c.doppler;
           crossing.values.push_back(error / 3.0);
           first_sample.values.push_back(std::floor(error) / 3.0);
@@ -1418,13 +1678,18 @@ void phase_accuracy(Acq &a, drn::Results &results) {
   results.check("phase_bias", check.ok(), check.why());
 }
 
-// first sample of chip 0 in model records, eight satellites a capture and 64 offsets evenly over one half-chip
+// start error of model records as the tracking chapter defines it, eight satellites a capture and 64 offsets evenly
+// over one half-chip. The conversion places the epoch half a sample before the named sample, and the error is
+// positive when the replica leads.
 void handover_start(Acq &a, drn::Results &results) {
   const int captures = 8;
   const int per_capture = 8;
   const int total = captures * per_capture;
   drn::AcqSettings settings = a.settings;
-  ErrorStats chips;
+  ErrorStats start_error;
+  ErrorStats unrefined;
+  std::map<int, int> steps;
+  int outside = 0;
   drn::Checker check;
   for (int set = 0; set < captures; set++) {
     const uint64_t start = 2'000'000 + 500'000 * uint64_t(set);
@@ -1461,17 +1726,77 @@ void handover_start(Acq &a, drn::Results &results) {
       if (!check.expect(model.outcome == drn::ACQ_FOUND && model.handover,
                         format("prn %d offset %.3f: outcome %d", c.prn, c.offset, model.outcome)))
         continue;
-      double error = epoch_error(c.satellite, model.capture_count, model.code_phase);
-      chips.values.push_back(std::floor(error) / 6.0);
+      double error = epoch_error(c.satellite, model.capture_count, model.code_phase, model.code_fine);
+      double plain = epoch_error(c.satellite, model.capture_count, model.code_phase);
+      start_error.values.push_back((0.5 - error) / 6.0);
+      unrefined.values.push_back((0.5 - plain) / 6.0);
+      steps[model.code_fine]++;
+      // the record names the first sample of chip 0 to within one sample
+      if (std::fabs(std::floor(error)) > 1.0) outside++;
     }
   }
-  std::printf("  first sample of chip 0 over %zu model records: mean %+.4f chip, standard deviation %.4f, largest "
-              "%.4f\n",
-              chips.values.size(), chips.mean(), chips.spread(), chips.worst());
-  check.expect(chips.values.size() == size_t(total), format("%zu of %d records", chips.values.size(), total));
-  check.expect(std::fabs(chips.mean()) <= 0.03, format("mean start error %+.4f chip", chips.mean()));
-  check.expect(chips.worst() <= 2.0 / 6.0, format("a start %.3f chip from the truth", chips.worst()));
+  std::string spread;
+  for (const auto &step : steps) spread += format(" %+d: %d", step.first, step.second);
+  std::printf("  start error over %zu model records with code_fine: mean %+.4f chip, standard deviation %.4f, largest "
+              "%.4f; without it: mean %+.4f, standard deviation %.4f, largest %.4f; code_fine%s\n",
+              start_error.values.size(), start_error.mean(), start_error.spread(), start_error.worst(),
+              unrefined.mean(), unrefined.spread(), unrefined.worst(), spread.c_str());
+  check.expect(start_error.values.size() == size_t(total),
+               format("%zu of %d records", start_error.values.size(), total));
+  check.expect(std::fabs(start_error.mean()) <= 0.03, format("mean start error %+.4f chip", start_error.mean()));
+  check.expect(outside == 0, format("%d records more than one sample from the first sample of chip 0", outside));
   results.check("handover_start", check.ok(), check.why());
+}
+
+// chip 0 placed 1.3 samples after and before the start that a cell names, with the cell at address 4 and at L - 5 of
+// its pass, four satellites on one capture
+void code_fine_edges(Acq &a, drn::Results &results) {
+  const uint64_t start = a.env.count + 20000;
+  struct Case {
+    int prn;
+    int phase;
+    int address;
+    double late;
+    const char *name;
+  };
+  const Case cases[] = {{45, 3100, 4, 1.3, "code_fine_low_late"},
+                        {46, 8200, 4, -1.3, "code_fine_low_early"},
+                        {47, 13300, LANES - 5, 1.3, "code_fine_high_late"},
+                        {48, 18400, LANES - 5, -1.3, "code_fine_high_early"}};
+  std::vector<drn::Satellite> satellites;
+  auto &source = a.env.signals[0];
+  source.present = false;
+  source.noise_seed = 1401;
+  source.others.clear();
+  for (const auto &c : cases) {
+    // phase p names input sample capture_count + 3 p + 2 as the first sample of chip 0, so its epoch lies half a
+    // sample before that sample, at start + 3 p + 1/2
+    double epoch = double(start) + 3.0 * c.phase + 0.5 + c.late;
+    satellites.push_back(place_epoch(a.code(c.prn), 55.0, 700.0 - 350.0 * double(&c - cases), epoch));
+    source.others.push_back(satellites.back());
+  }
+  a.env.plan_start = [start](int) { return start; };
+  for (const auto &c : cases) {
+    drn::Checker check;
+    Search s = a.search(c.prn, 1, (c.phase - c.address + drn::ACQ_PHASES) % drn::ACQ_PHASES, 1);
+    s.request.fresh = &c == cases;
+    s.request.handover = true;
+    s.request.channel = 11;
+    s.request.gen = a.gens[11];
+    drn::AcqResult model;
+    Seen seen;
+    if (run_search(a, s, check, model, seen)) {
+      int expected = c.late > 0 ? 1 : -1;
+      check.expect(&c == cases || model.reused, "search did not reuse the capture");
+      check.expect(model.outcome == drn::ACQ_FOUND && model.code_phase == c.phase && model.code_fine == expected,
+                   format("model: outcome %d, phase %d, code_fine %d, expected FOUND at %d with %+d", model.outcome,
+                          model.code_phase, model.code_fine, c.phase, expected));
+      std::printf("  %s: phase %d, code_fine %d (model %d)\n", c.name, seen.phase, int32_t(seen.fine), model.code_fine);
+    }
+    results.check(c.name, check.ok(), check.why());
+  }
+  a.env.plan_start = nullptr;
+  source.others.clear();
 }
 
 // abort written in every cycle near the end of a search, and once while the handover record waits
@@ -1506,7 +1831,7 @@ void watch_end(Acq &a, EndMarks &marks) {
 
 bool same_result(const Seen &x, const Seen &y) {
   return x.result == y.result && x.phase == y.phase && x.doppler == y.doppler && x.peak == y.peak &&
-         x.second == y.second && x.floor == y.floor && x.count == y.count && x.age == y.age;
+         x.second == y.second && x.floor == y.floor && x.count == y.count && x.age == y.age && x.fine == y.fine;
 }
 
 // the result of the ended search, and the next request submitted in the first cycle after its evt_done
@@ -1753,8 +2078,8 @@ void partial_shift_zero(Acq &a, drn::Results &results) {
   drn::AcqResult model;
   Seen seen;
   if (run_search(a, s, check, model, seen, true)) {
-    compare_partials(model, check);
-    compare_cells(model.passes.back(), check);
+    acq::compare_partials(model, LANES, check);
+    acq::compare_cells(model.passes.back(), LANES, check);
   }
   for (auto &ram : acq::probe().rams) ram.logging = false;
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
@@ -2187,7 +2512,7 @@ void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::fun
         const auto &h = acq::handover_layout();
         const Bits &bits = a.env.handovers[0];
         slot.status = int(h.get(bits, "status"));
-        for (const char *field : {"code_phase", "doppler", "capture_count", "age", "peak", "second", "floor"})
+        for (const char *field : {"code_phase", "code_fine", "doppler", "capture_count", "age", "peak", "second", "floor"})
           slot.zero = slot.zero && h.get(bits, field) == 0;
       }
       for (const auto &replay : a.env.replays) slot.replays_whole = slot.replays_whole && replay.samples == uint64_t(replay.length);
@@ -2360,6 +2685,9 @@ int main(int argc, char **argv) {
     if (group("research_newer_gen")) research_generation(a, results);
     if (group("research_flush")) research_flush(a, results);
     if (group("research_duplicate_full")) research_duplicate_full(a, results);
+    if (group("research_flush_offer")) flush_offer(a, results);
+    if (group("research_leave_stale")) leave_stale(a, results);
+    if (want("research_leave_run")) leave_running(a, results, begin);
     if (group("research_abort")) research_abort(a, results);
     if (group("research_max_age")) research_max_age(a, results);
     if (group("window_clamp")) window_clamp(a, results);
@@ -2374,6 +2702,7 @@ int main(int argc, char **argv) {
     if (group("reset")) reset_mid_search(a, results);
     if (group("phase")) phase_accuracy(a, results);
     if (group("handover_start")) handover_start(a, results);
+    if (group("code_fine_edges")) code_fine_edges(a, results);
     if (group("pass_wrap")) pass_wrap(a, results);
     if (group("partial_shift_zero")) partial_shift_zero(a, results);
     if (group("research_registers")) research_registers(a, results);
