@@ -209,7 +209,7 @@ HandoverResult TrkModel::handover(const Handover &ho, uint64_t now, MboxWord &wo
   }
 
   // first code epoch of the capture and the rates
-  uint64_t e0 = ho.capture_count + 3 * uint64_t(ho.code_phase) + SNAP_GROUP_DELAY;
+  uint64_t e0 = ho.capture_count + 3 * uint64_t(ho.code_phase) + uint64_t(int64_t(ho.code_fine)) + SNAP_GROUP_DELAY;
   int64_t d = sat(ho.doppler, 24);
   uint32_t carrier_word = regs.if_word[ho.input < 3 ? ho.input : 0] + uint32_t(ho.doppler);
   uint32_t code_word = regs.code_nominal + uint32_t(rnd(d * 35545, 22));

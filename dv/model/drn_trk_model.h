@@ -64,6 +64,7 @@ struct Handover {
   int prn = 0;
   CodeParams code;
   int code_phase = 0;
+  int code_fine = 0;
   int32_t doppler = 0;
   uint64_t capture_count = 0;
 };

@@ -312,6 +312,7 @@ class Harness {
     l.put(b, "prn", h.prn);
     put_code(l, b, h.code);
     l.put(b, "code_phase", h.code_phase);
+    l.put(b, "code_fine", uint64_t(h.code_fine) & 7);
     l.put(b, "doppler", uint32_t(h.doppler));
     l.put(b, "capture_count", h.capture_count);
     return b;
