@@ -145,6 +145,7 @@
 #define DRN_TRK_DLL_GAIN 0x050u
 #define DRN_TRK_DLL_GAIN1 0x054u
 #define DRN_TRK_WEAK_CN0 0x058u
+#define DRN_TRK_PL_HOLD 0x05Cu
 #define DRN_TRK_FILTER 0x060u
 #define DRN_TRK_PL_THRESH 0x064u
 #define DRN_TRK_PL_CONFIRM 0x068u
@@ -156,6 +157,7 @@
 #define DRN_TRK_HO_MARGIN 0x080u
 #define DRN_TRK_HO_SPACING 0x084u
 #define DRN_TRK_CODE_NOMINAL 0x088u
+#define DRN_TRK_PULL_LIMIT 0x08Cu
 #define DRN_TRK_IF(input) (0x090u + 4u * (input))
 #define DRN_TRK_STALE_DUMPS 0x0A0u
 #define DRN_TRK_HO_DISCARDED 0x0A4u

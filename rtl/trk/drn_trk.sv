@@ -88,6 +88,7 @@ module drn_trk
   logic [CN0_W-1:0] loop_cn0;
   logic loop_code_lock;
   logic loop_phase_lock;
+  logic signed [ACC_W-1:0] loop_soft_prompt;
   logic loop_loss;
 
   // handover converter
@@ -202,6 +203,7 @@ module drn_trk
       .loop_cn0         (loop_cn0),
       .loop_code_lock   (loop_code_lock),
       .loop_phase_lock  (loop_phase_lock),
+      .loop_soft_prompt (loop_soft_prompt),
       .ho_start         (ho_start),
       .ho_done          (ho_done),
       .ho_too_old       (ho_too_old),
@@ -235,6 +237,7 @@ module drn_trk
       .cn0          (loop_cn0),
       .code_lock    (loop_code_lock),
       .phase_lock   (loop_phase_lock),
+      .soft_prompt  (loop_soft_prompt),
       .loss         (loop_loss),
       .done         (loop_done)
   );

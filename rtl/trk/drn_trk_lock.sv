@@ -10,6 +10,7 @@ module drn_trk_lock
     /* verilator lint_on UNUSEDSIGNAL */
     input logic phase_lock_q,
     input logic pl_ok,
+    input logic pl_hold,
     input logic signed [FLL_AVG_W+1:0] fl_avg,
     input logic [CN0_W-1:0] cn0,
     output logic [PL_COUNT_W-1:0] pl_count_next,
@@ -17,6 +18,8 @@ module drn_trk_lock
     output logic [CL_COUNT_W-1:0] cl_count_next,
     output logic [CL_COUNT_W-1:0] cl_limit,
     output logic phase_lock_next,
+    output logic [PULL_COUNT_W-1:0] pull_count_next,
+    output logic held_next,
     output logic false_lock,
     output logic cn0_high
 );
@@ -25,15 +28,16 @@ module drn_trk_lock
     logic bias;
     logic signed [FLL_AVG_W+1:0] fl_magnitude;
     logic settled;
+    logic [PL_COUNT_W-1:0] pl_count;
 
-    if (pl_ok) begin
-      pl_count_next = (st.pl_count >= cfg.pl_confirm) ? cfg.pl_confirm : st.pl_count + 1'b1;
-    end else if (st.pl_count == '0) begin
+    // declared after a run of pl_ok, kept while pl_hold wins on balance
+    pl_count = (st.pl_count > cfg.pl_confirm) ? cfg.pl_confirm : st.pl_count;
+    if (phase_lock_q ? pl_hold : pl_ok) begin
+      pl_count_next = (pl_count == cfg.pl_confirm) ? pl_count : pl_count + 1'b1;
+    end else if (!phase_lock_q || pl_count == '0) begin
       pl_count_next = '0;
-    end else if (st.pl_count > cfg.pl_confirm) begin
-      pl_count_next = cfg.pl_confirm;
     end else begin
-      pl_count_next = st.pl_count - 1'b1;
+      pl_count_next = pl_count - 1'b1;
     end
 
     fl_magnitude = (fl_avg < 0) ? -fl_avg : fl_avg;
@@ -57,6 +61,13 @@ module drn_trk_lock
       phase_lock_next = 1'b0;
     end else begin
       phase_lock_next = phase_lock_q;
+    end
+
+    held_next = st.held || phase_lock_next;
+    if (st.held || st.pull_count == '1) begin
+      pull_count_next = st.pull_count;
+    end else begin
+      pull_count_next = st.pull_count + 1'b1;
     end
 
     // averages primed from one dump need 2^(CN0_K+1) updates before they are trusted

@@ -2,29 +2,30 @@ module drn_trk_loop
   import drn_pkg::*;
   import drn_trk_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // handover, attempt and code settings are used elsewhere
-    input  trk_cfg_t               cfg,
+    input  trk_cfg_t                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // dump update
-    input  logic                   update_start,
-    input  drn_dump_t              dump,
-    input  trk_state_t             state_in,
-    input  logic                   code_lock_in,
-    input  logic                   phase_lock_in,
-    input  logic       [CN0_W-1:0] cn0_in,
-    input  logic                   fold,
-    input  logic       [     31:0] fold_carrier,
-    output trk_state_t             state_out,
-    output logic       [     31:0] carrier_word,
-    output logic       [     31:0] code_word,
-    output logic       [CN0_W-1:0] cn0,
-    output logic                   code_lock,
-    output logic                   phase_lock,
-    output logic                   loss,
-    output logic                   done
+    input  logic                    update_start,
+    input  drn_dump_t               dump,
+    input  trk_state_t              state_in,
+    input  logic                    code_lock_in,
+    input  logic                    phase_lock_in,
+    input  logic        [CN0_W-1:0] cn0_in,
+    input  logic                    fold,
+    input  logic        [     31:0] fold_carrier,
+    output trk_state_t              state_out,
+    output logic        [     31:0] carrier_word,
+    output logic        [     31:0] code_word,
+    output logic        [CN0_W-1:0] cn0,
+    output logic                    code_lock,
+    output logic                    phase_lock,
+    output logic signed [ACC_W-1:0] soft_prompt,
+    output logic                    loss,
+    output logic                    done
 );
 
   localparam int unsigned LOCK_SCALE_MSB = 22;
@@ -120,7 +121,17 @@ module drn_trk_loop
   logic cn0_high;
   wide_t cn0_sum;
   logic pl_ok;
+  logic pl_hold;
+  logic [PULL_COUNT_W-1:0] pull_count_next;
+  logic held_next;
   logic settled_lock;
+
+  // soft prompt scale
+  logic [5:0] soft_exp;
+  logic soft_zero;
+  logic [SOFT_FACTOR_W-1:0] soft_factor;
+  logic [OPERAND_W+SOFT_FACTOR_W-1:0] soft_product;
+  wide_t soft_round;
 
   // loop filter
   wide_t rate_acc;
@@ -184,6 +195,17 @@ module drn_trk_loop
     return 8'(bits << (6'd8 - exponent));
   endfunction
 
+  function automatic logic [SOFT_MANT_W-1:0] soft_mantissa(logic [ROOT_W-1:0] bits,
+                                                           logic [5:0] exponent);
+    logic [SOFT_MANT_W-1:0] fraction;
+    if (exponent >= 6'(SOFT_MANT_W)) begin
+      fraction = SOFT_MANT_W'(bits >> (exponent - 6'(SOFT_MANT_W)));
+    end else begin
+      fraction = SOFT_MANT_W'(bits << (6'(SOFT_MANT_W) - exponent));
+    end
+    return fraction;
+  endfunction
+
   function automatic logic [LOG_W-1:0] log_value(logic [7:0] fraction, logic [5:0] exponent);
     return {exponent, 8'd0} + LOG_W'(fraction) + LOG_W'(LOG_CORR[fraction[7:4]]);
   endfunction
@@ -232,6 +254,17 @@ module drn_trk_loop
       .radicand(signal_power > 0 ? POWER_W'(signal_power) : '0),
       .root    (root),
       .done    (root_done)
+  );
+
+  drn_mult #(
+      .A_W   (OPERAND_W),
+      .B_W   (SOFT_FACTOR_W),
+      .SIGNED(1'b1)
+  ) u_soft_mult (
+      .clk(clk),
+      .a  (dump_q.ip),
+      .b  (soft_factor),
+      .p  (soft_product)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,8 +407,18 @@ module drn_trk_loop
 
       S_WAIT_ROOT: norm_use <= phase_lock_q && signal_power > 0 && cn0_q < cfg.weak_cn0;
 
+      // soft prompt scale from the amplitude's leading one
+      S_NORM_ISSUE: begin
+        soft_exp  <= leading_one(POWER_W'(root));
+        soft_zero <= root == '0;
+      end
+      S_NORM_WAIT: soft_factor <= SOFT_NORM[soft_mantissa(root, soft_exp)];
+
       // powers and discriminators
       S_SUMS: begin
+        soft_round <= wide_t'($signed(
+            soft_product
+        )) + (wide_t'(1) <<< (soft_exp + 6'(SOFT_SHIFT_BIAS - 1)));
         power_p <= term[M_IP2] + term[M_QP2];
         power_d <= term[M_IP2] - term[M_QP2];
         power_n <= term[M_IN2] + term[M_QN2];
@@ -385,10 +428,13 @@ module drn_trk_loop
 
       // filter errors
       S_GAIN_P: begin
-        avg_p  <= power_p - wide_t'(st.avg_p);
-        avg_n  <= power_n - wide_t'(st.avg_n);
-        lp_d   <= power_d - wide_t'(st.lp_d);
-        lp_p   <= power_p - wide_t'(st.lp_p);
+        soft_prompt <= soft_zero ? '0 : ACC_W'(saturate(
+            soft_round >>> (soft_exp + 6'(SOFT_SHIFT_BIAS)), ACC_W
+        ));
+        avg_p <= power_p - wide_t'(st.avg_p);
+        avg_n <= power_n - wide_t'(st.avg_n);
+        lp_d <= power_d - wide_t'(st.lp_d);
+        lp_p <= power_p - wide_t'(st.lp_p);
         fl_avg <= (FLL_AVG_W + 2)'(freq_error) - (FLL_AVG_W + 2)'(st.fl_avg);
       end
 
@@ -460,15 +506,18 @@ module drn_trk_loop
       S_FREQ_RATE: begin
         freq_acc <= wide_t'(st.freq) + rate_acc;
         pl_ok <= settled_lock && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > term[M_PL];
+        pl_hold <= settled_lock && lp_p != '0 && (wide_t'(lock_diff_scaled) <<< 16) > term[M_HOLD];
         cn0_sum <= term[M_CN0] + wide_t'(CN0_OFFSET);
       end
 
       // lock detectors
       S_LOCKS: begin
-        phase_lock  <= phase_lock_next;
+        phase_lock <= phase_lock_next;
         st.pl_count <= pl_count_next;
         st.fl_count <= fl_count_next;
-        freq_step   <= '0;
+        st.pull_count <= pull_count_next;
+        st.held <= held_next;
+        freq_step <= '0;
         if (false_lock) begin
           freq_step <= (fl_avg > 0) ? wide_t'(FL_STEP) : -wide_t'(FL_STEP);
           fl_avg <= '0;
@@ -486,7 +535,9 @@ module drn_trk_loop
         freq_acc <= freq_acc + freq_step;
         code_lock <= code_lock_q || cn0_high;
         st.updates <= (st.updates == '1) ? st.updates : st.updates + 1'b1;
-        loss <= cl_count_next >= cl_limit;
+        // the pull-in bound holds only until phase lock is first declared
+        loss <= cl_count_next >= cl_limit ||
+            (!st.held && cfg.pull_limit != '0 && st.pull_count >= cfg.pull_limit);
         st.cl_count <= cl_count_next;
       end
 
@@ -532,6 +583,7 @@ module drn_trk_loop
       .st             (st),
       .phase_lock_q   (phase_lock_q),
       .pl_ok          (pl_ok),
+      .pl_hold        (pl_hold),
       .fl_avg         (fl_avg),
       .cn0            (cn0),
       .pl_count_next  (pl_count_next),
@@ -539,6 +591,8 @@ module drn_trk_loop
       .cl_count_next  (cl_count_next),
       .cl_limit       (cl_limit),
       .phase_lock_next(phase_lock_next),
+      .pull_count_next(pull_count_next),
+      .held_next      (held_next),
       .false_lock     (false_lock),
       .cn0_high       (cn0_high)
   );

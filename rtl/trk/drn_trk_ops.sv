@@ -226,6 +226,12 @@ module drn_trk_ops
         mult_b = OPERAND_W'(cfg.pl_thresh);
         mult_tag = M_PL;
       end
+      S_RATE_PLL: begin
+        mult_issue = 1'b1;
+        mult_a = lock_power_scaled;
+        mult_b = OPERAND_W'(cfg.pl_hold);
+        mult_tag = M_HOLD;
+      end
       S_CN0_MULT: begin
         mult_issue = 1'b1;
         mult_a = OPERAND_W'(log_ratio);

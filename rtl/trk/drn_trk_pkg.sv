@@ -21,6 +21,7 @@ package drn_trk_pkg;
   localparam int unsigned CL_COUNT_W = 10;
   localparam int unsigned FL_COUNT_W = 8;
   localparam int unsigned UPDATE_COUNT_W = 8;
+  localparam int unsigned PULL_COUNT_W = 11;
   localparam int unsigned ATTEMPT_W = 4;
   localparam int unsigned FREQ_FRAC = 24;
   localparam int unsigned DOPPLER_W = 24;
@@ -45,6 +46,45 @@ package drn_trk_pkg;
   localparam logic [SHIFT_W-1:0] NORM_SHIFT = 5'd14;
   localparam int unsigned ROOT_W = POWER_W / 2;
 
+  // soft prompt scale, 10,240 x 2^12 / (65 + 2m) for the 5 bits m below the amplitude's leading one
+  localparam int unsigned SOFT_MANT_W = 5;
+  localparam int unsigned SOFT_FACTOR_W = 21;
+  localparam int unsigned SOFT_SHIFT_BIAS = 6;
+  localparam logic [SOFT_FACTOR_W-1:0] SOFT_NORM[32] = '{
+      21'd645278,
+      21'd626016,
+      21'd607870,
+      21'd590747,
+      21'd574562,
+      21'd559241,
+      21'd544715,
+      21'd530925,
+      21'd517815,
+      21'd505338,
+      21'd493448,
+      21'd482104,
+      21'd471270,
+      21'd460913,
+      21'd451000,
+      21'd441506,
+      21'd432402,
+      21'd423667,
+      21'd415278,
+      21'd407214,
+      21'd399458,
+      21'd391991,
+      21'd384799,
+      21'd377865,
+      21'd371177,
+      21'd364722,
+      21'd358488,
+      21'd352463,
+      21'd346637,
+      21'd341000,
+      21'd335544,
+      21'd330260
+  };
+
   typedef struct packed {
     logic [SHIFT_W-1:0] shift;
     logic [MANT_W-1:0]  mant;
@@ -66,9 +106,11 @@ package drn_trk_pkg;
     logic [FILTER_SHIFT_W-1:0] pl_k;
     logic [FILTER_SHIFT_W-1:0] fl_k;
     logic [15:0] pl_thresh;
+    logic [15:0] pl_hold;
     logic [PL_COUNT_W-1:0] pl_confirm;
     logic [CN0_W-1:0] cl_thresh;
     logic [CL_COUNT_W-1:0] cl_limit;
+    logic [PULL_COUNT_W-1:0] pull_limit;
     logic [ANGLE_W-1:0] fl_thresh;
     logic [FL_COUNT_W-1:0] fl_confirm;
     logic [ATTEMPT_W-1:0] max_attempts;
@@ -147,9 +189,10 @@ package drn_trk_pkg;
     M_DLL   = 4'd10,
     M_PL    = 4'd11,
     M_CN0   = 4'd12,
-    M_NORM  = 4'd13
+    M_NORM  = 4'd13,
+    M_HOLD  = 4'd14
   } trk_mult_tag_e;
-  localparam int unsigned NUM_MULT_TAGS = 14;
+  localparam int unsigned NUM_MULT_TAGS = 15;
 
   // one loop-state RAM word per channel
   typedef struct packed {
@@ -168,6 +211,8 @@ package drn_trk_pkg;
     logic [CL_COUNT_W-1:0] cl_count;
     logic [FL_COUNT_W-1:0] fl_count;
     logic [UPDATE_COUNT_W-1:0] updates;
+    logic [PULL_COUNT_W-1:0] pull_count;
+    logic held;
     logic primed;
     logic fll_gate;
     logic [31:0] code_word;

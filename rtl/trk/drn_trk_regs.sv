@@ -24,6 +24,7 @@ module drn_trk_regs
   localparam logic [REG_ADDR_W-1:0] ADDR_DLL0 = 12'h050;
   localparam logic [REG_ADDR_W-1:0] ADDR_DLL1 = 12'h054;
   localparam logic [REG_ADDR_W-1:0] ADDR_WEAK_CN0 = 12'h058;
+  localparam logic [REG_ADDR_W-1:0] ADDR_PL_HOLD = 12'h05C;
   localparam logic [REG_ADDR_W-1:0] ADDR_FILTER = 12'h060;
   localparam logic [REG_ADDR_W-1:0] ADDR_PL_THRESH = 12'h064;
   localparam logic [REG_ADDR_W-1:0] ADDR_PL_CONFIRM = 12'h068;
@@ -35,6 +36,7 @@ module drn_trk_regs
   localparam logic [REG_ADDR_W-1:0] ADDR_HO_MARGIN = 12'h080;
   localparam logic [REG_ADDR_W-1:0] ADDR_HO_SPACING = 12'h084;
   localparam logic [REG_ADDR_W-1:0] ADDR_CODE_NOMINAL = 12'h088;
+  localparam logic [REG_ADDR_W-1:0] ADDR_PULL_LIMIT = 12'h08C;
   localparam logic [REG_ADDR_W-1:0] ADDR_IF = 12'h090;
   localparam logic [REG_ADDR_W-1:0] ADDR_COUNTERS = 12'h0A0;
   localparam logic [REG_ADDR_W-1:0] ADDR_STATUS = 12'h400;
@@ -152,6 +154,7 @@ module drn_trk_regs
         ADDR_WEAK_CN0: rdata = 32'(cfg.weak_cn0);
         ADDR_FILTER: rdata = 32'({cfg.fl_k, cfg.pl_k, cfg.cn0_k});
         ADDR_PL_THRESH: rdata = 32'(cfg.pl_thresh);
+        ADDR_PL_HOLD: rdata = 32'(cfg.pl_hold);
         ADDR_PL_CONFIRM: rdata = 32'(cfg.pl_confirm);
         ADDR_CL_THRESH: rdata = 32'(cfg.cl_thresh);
         ADDR_CL_LIMIT: rdata = 32'(cfg.cl_limit);
@@ -161,6 +164,7 @@ module drn_trk_regs
         ADDR_HO_MARGIN: rdata = 32'(cfg.ho_margin);
         ADDR_HO_SPACING: rdata = 32'(cfg.ho_spacing);
         ADDR_CODE_NOMINAL: rdata = cfg.code_nominal;
+        ADDR_PULL_LIMIT: rdata = 32'(cfg.pull_limit);
         default: begin
           error = 1'b1;
           for (int unsigned k = 0; k < GAIN_REGS; k++) begin
@@ -205,10 +209,12 @@ module drn_trk_regs
       cfg.cn0_k <= 4'd5;
       cfg.pl_k <= 4'd6;
       cfg.fl_k <= 4'd6;
-      cfg.pl_thresh <= 16'd8192;
+      cfg.pl_thresh <= 16'd19661;
+      cfg.pl_hold <= 16'd8192;
       cfg.pl_confirm <= 8'd50;
       cfg.cl_thresh <= 8'd104;
       cfg.cl_limit <= 10'd200;
+      cfg.pull_limit <= 11'd2000;
       cfg.fl_thresh <= 20'd131072;
       cfg.fl_confirm <= 8'd50;
       cfg.max_attempts <= 4'd3;
@@ -227,6 +233,7 @@ module drn_trk_regs
           cfg.fl_k  <= wdata[11:8];
         end
         ADDR_PL_THRESH: cfg.pl_thresh <= wdata[15:0];
+        ADDR_PL_HOLD: cfg.pl_hold <= wdata[15:0];
         ADDR_PL_CONFIRM: cfg.pl_confirm <= wdata[PL_COUNT_W-1:0];
         ADDR_CL_THRESH: cfg.cl_thresh <= wdata[CN0_W-1:0];
         ADDR_CL_LIMIT: cfg.cl_limit <= wdata[CL_COUNT_W-1:0];
@@ -236,6 +243,7 @@ module drn_trk_regs
         ADDR_HO_MARGIN: cfg.ho_margin <= wdata[MARGIN_W-1:0];
         ADDR_HO_SPACING: cfg.ho_spacing <= wdata[1:0];
         ADDR_CODE_NOMINAL: cfg.code_nominal <= wdata;
+        ADDR_PULL_LIMIT: cfg.pull_limit <= wdata[PULL_COUNT_W-1:0];
         default: begin
           for (int unsigned k = 0; k < GAIN_REGS; k++) begin
             if (addr == ADDR_GAIN0 + REG_ADDR_W'(4 * k)) begin

@@ -65,6 +65,7 @@ module drn_trk_seq
     input logic [CN0_W-1:0] loop_cn0,
     input logic loop_code_lock,
     input logic loop_phase_lock,
+    input logic signed [ACC_W-1:0] loop_soft_prompt,
     // handover converter
     output logic ho_start,
     input logic ho_done,
@@ -409,6 +410,8 @@ module drn_trk_seq
             cl_count: '0,
             fl_count: '0,
             updates: '0,
+            pull_count: '0,
+            held: 1'b0,
             primed: 1'b0,
             fll_gate: 1'b0,
             code_word: start_q.code_word,
@@ -644,7 +647,7 @@ module drn_trk_seq
       sym <= '{
           channel: job_channel,
           gen: gen[job_channel[ADDR_W-1:0]],
-          prompt: dump_q.ip,
+          prompt: loop_soft_prompt,
           lock: {loop_phase_lock, loop_code_lock},
           epoch_count: dump_q.epoch_count
       };
