@@ -67,7 +67,7 @@ module drn_trk_loop
   // normalized costas error and fll engagement
   logic signed [POWER_W:0] signal_power;
   logic norm_use;
-  logic fll_gate_next;
+  logic pulling;
   logic fll_on;
   logic root_start;
   logic root_done;
@@ -235,6 +235,7 @@ module drn_trk_loop
       .doppler          (doppler),
       .dll_gain         (cfg.dll[phase_lock_q]),
       .fll_on           (fll_on),
+      .pulling          (pulling),
       .norm_use         (norm_use),
       .root             (root),
       .term             (term),
@@ -395,10 +396,9 @@ module drn_trk_loop
         i_second <= (ACC_W + 1)'(dump_q.ip) - (ACC_W + 1)'(dump_q.ip_half);
         q_second <= (ACC_W + 1)'(dump_q.qp) - (ACC_W + 1)'(dump_q.qp_half);
         signal_power <= $signed({1'b0, st.avg_p}) - $signed({1'b0, st.avg_n});
-        st.fll_gate <= fll_gate_next;
-        fll_on <= phase_lock_q || ((UPDATE_COUNT_W + 1)'(st.updates) >= gate_limit(
-            cfg.cn0_k
-        ) && fll_gate_next && st.pl_count == '0);
+        // the fll pulls in until a confirmation run starts, the pll rate term waits for it
+        pulling <= !phase_lock_q && st.pl_count == '0;
+        fll_on <= phase_lock_q || st.pl_count == '0;
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
@@ -596,16 +596,6 @@ module drn_trk_loop
       .false_lock     (false_lock),
       .cn0_high       (cn0_high)
   );
-
-  // fll gate with hysteresis on the previous c/n0
-  always_comb begin
-    fll_gate_next = st.fll_gate;
-    if ((CN0_W + 1)'(cn0_q) >= (CN0_W + 1)'(cfg.weak_cn0) + (CN0_W + 1)'(FLL_HYSTERESIS)) begin
-      fll_gate_next = 1'b1;
-    end else if (cn0_q < cfg.weak_cn0) begin
-      fll_gate_next = 1'b0;
-    end
-  end
 
   // the lock filters are primed from one dump as well
   assign settled_lock = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);

@@ -25,6 +25,7 @@ module drn_trk_ops
     input logic signed [DOPPLER_W-1:0] doppler,
     input trk_gain_t dll_gain,
     input logic fll_on,
+    input logic pulling,
     input logic norm_use,
     input logic [ROOT_W-1:0] root,
     output logic signed [WIDE_W-1:0] term[NUM_MULT_TAGS],
@@ -201,7 +202,7 @@ module drn_trk_ops
       end
       S_GAIN_A: begin
         mult_issue = 1'b1;
-        mult_a = OPERAND_W'(phi);
+        mult_a = pulling ? '0 : OPERAND_W'(phi);
         mult_b = OPERAND_W'(gains.pll_a.mant);
         mult_tag = M_PLL_A;
         mult_shift = gains.pll_a.shift;

@@ -38,8 +38,6 @@ package drn_trk_pkg;
   localparam logic [OPERAND_W-1:0] PERIOD_DOPPLER = 24'd798980;
   localparam logic [MANT_W-1:0] CN0_SCALE = 16'd3083;
   localparam int unsigned CN0_OFFSET = 120;
-  // fll gate hysteresis, 2 dB in units of 0.25 dB-Hz
-  localparam int unsigned FLL_HYSTERESIS = 8;
   localparam logic signed [FREQ_W-1:0] FL_STEP = 48'sd586979423574;
   // 2^14 x 16 / (2 pi): 2^-16 rad to 2^-20 cycle
   localparam logic [MANT_W-1:0] NORM_SCALE = 16'd41722;
@@ -214,7 +212,6 @@ package drn_trk_pkg;
     logic [PULL_COUNT_W-1:0] pull_count;
     logic held;
     logic primed;
-    logic fll_gate;
     logic [31:0] code_word;
     logic [COUNT_W-1:0] last_epoch;
   } trk_state_t;
@@ -297,11 +294,6 @@ package drn_trk_pkg;
   // update count from which a filter primed from one dump is trusted
   function automatic logic [UPDATE_COUNT_W:0] settle_limit(logic [FILTER_SHIFT_W-1:0] shift);
     return (shift >= 4'd7) ? (UPDATE_COUNT_W + 1)'(255) : (UPDATE_COUNT_W + 1)'(2) << shift;
-  endfunction
-
-  // update count from which the fll gate may engage, four c/n0 filter time constants
-  function automatic logic [UPDATE_COUNT_W:0] gate_limit(logic [FILTER_SHIFT_W-1:0] shift);
-    return (shift >= 4'd6) ? (UPDATE_COUNT_W + 1)'(255) : (UPDATE_COUNT_W + 1)'(4) << shift;
   endfunction
 
   // rnd(freq, 24) as a signed carrier word offset

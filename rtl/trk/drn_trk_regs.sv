@@ -44,13 +44,13 @@ module drn_trk_regs
   localparam int unsigned GAIN_REGS = 5;
   localparam int unsigned GAIN_REG_W = SHIFT_W + MANT_W;
 
-  // shipped gains: 10 Hz PLL, FLL 1 Hz before phase lock and none after
+  // shipped gains: 10 Hz PLL, FLL of about 2.7 Hz while pulling in and none in lock
   localparam trk_gain_set_t GAINS_UNLOCKED = '{
       pll_p: '{shift: 5'd0, mant: 16'd34251},
       pll_w: '{shift: 5'd8, mant: 16'd51227},
       pll_a: '{shift: 5'd14, mant: 16'd37992},
-      fll_w: '{shift: 5'd3, mant: 16'd47791},
-      fll_a: '{shift: 5'd13, mant: 16'd65301}
+      fll_w: '{shift: 5'd1, mant: 16'd47791},
+      fll_a: '{shift: 5'd15, mant: 16'd65301}
   };
   localparam trk_gain_set_t GAINS_LOCKED = '{
       pll_p: '{shift: 5'd0, mant: 16'd34251},
@@ -207,11 +207,11 @@ module drn_trk_regs
       cfg.dll[1] <= '{shift: 5'd24, mant: 16'd35826};
       cfg.weak_cn0 <= 8'd140;
       cfg.cn0_k <= 4'd5;
-      cfg.pl_k <= 4'd6;
+      cfg.pl_k <= 4'd5;
       cfg.fl_k <= 4'd6;
       cfg.pl_thresh <= 16'd19661;
       cfg.pl_hold <= 16'd8192;
-      cfg.pl_confirm <= 8'd50;
+      cfg.pl_confirm <= 8'd150;
       cfg.cl_thresh <= 8'd104;
       cfg.cl_limit <= 10'd200;
       cfg.pull_limit <= 11'd2000;
