@@ -398,7 +398,8 @@ module drn_trk_loop
         signal_power <= $signed({1'b0, st.avg_p}) - $signed({1'b0, st.avg_n});
         // the fll pulls in until a confirmation run starts, the pll rate term waits for it
         pulling <= !phase_lock_q && st.pl_count == '0;
-        fll_on <= phase_lock_q || st.pl_count == '0;
+        fll_on <= phase_lock_q || (st.pl_count == '0 &&
+            (CN0_W + 1)'(cn0_q) + (CN0_W + 1)'(WEAK_MARGIN) >= (CN0_W + 1)'(cfg.weak_cn0));
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
