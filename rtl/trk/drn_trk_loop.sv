@@ -399,7 +399,9 @@ module drn_trk_loop
         // the fll pulls in until a confirmation run starts, the pll rate term waits for it
         pulling <= !phase_lock_q && st.pl_count == '0;
         fll_on <= phase_lock_q || (st.pl_count == '0 &&
-            (CN0_W + 1)'(cn0_q) + (CN0_W + 1)'(WEAK_MARGIN) >= (CN0_W + 1)'(cfg.weak_cn0));
+            (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(
+            cfg.cn0_k
+        ) && (CN0_W + 1)'(cn0_q) + (CN0_W + 1)'(WEAK_MARGIN) >= (CN0_W + 1)'(cfg.weak_cn0));
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
