@@ -828,10 +828,10 @@ Known issues
 The lock targets are not met. The present detector, FLL gate and reset
 values were chosen on scratch runs of a model written to this chapter (a
 copy of the model with the rules above, driven as section Lock targets
-describes), not by a make target. Over 200 handover starts
-per case, with carrier errors within +/-160 Hz for 95 % of the starts and
-160 to 250 Hz for the rest, each run 5 s long, the runs that declared phase
-lock within 1 s and then held it with no slip were:
+describes), not by a make target. Over 200 handover starts per case, with
+carrier errors within +/-160 Hz for 95 % of the starts and 160 to 250 Hz
+for the rest, each run 5 s long, the runs that declared phase lock within
+1 s and then held it with no slip were:
 
 .. list-table::
    :header-rows: 1
@@ -841,24 +841,26 @@ lock within 1 s and then held it with no slip were:
      - Constant Doppler
      - 1 g along the line of sight
    * - 45 dB-Hz
-     - 195 (97.5 %)
-     - 147 (73.5 %)
+     - 193 (96.5 %)
+     - 139 (69.5 %)
    * - 40 dB-Hz
-     - 185 (92.5 %)
-     - 118 (59.0 %)
+     - 178 (89.0 %)
+     - 107 (53.5 %)
    * - 35 dB-Hz
-     - 95 (47.5 %)
-     - 18 (9.0 %)
+     - 63 (31.5 %)
+     - 24 (12.0 %)
 
-With constant Doppler no run declared lock, or held the bit, beyond
-45 degrees, and none dropped lock without a slip. With 1 g, 2 to 4 runs
-per case declared lock beyond 45 degrees and 55 to 74 held the bit beyond
-it, because the rate state carries no rate when the PLL takes over from the
-FLL and the third-order loop then has to acquire 39.5 Hz/s. At 35 dB-Hz
-the noise of the FLL moves the frequency by tens of hertz, so half of the
-static starts do not lock within 1 s and 45 lose lock before they lock.
-These figures have not been run on the committed model, and the RTL has
-not run them.
+With constant Doppler no run declared lock beyond 45 degrees, one run at
+45 dB-Hz held the bit beyond it, and none dropped lock without a slip.
+With 1 g, 2 to 4 runs per case declared lock beyond 45 degrees, 60 to 74
+held the bit beyond it, and up to 23 dropped it without a slip. The rate
+state carries no rate when the PLL takes over from the FLL, so the
+third-order loop has to acquire 39.5 Hz/s during and after the
+confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens
+of hertz, so most static starts do not lock within 1 s, and 75 of them
+lost lock before they locked. Started on frequency at 31 dB-Hz, 177 of 200
+runs locked within 1 s and held. These figures have not been run on the
+committed model, and the RTL has not run them.
 
 ``drn_trk`` has been synthesized flat and timed at the slow corner before
 placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
