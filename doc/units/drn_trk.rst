@@ -634,12 +634,12 @@ Outcomes when requests meet
 Loss of lock and re-search
 --------------------------
 
-A dump update that reaches ``CL_LIMIT`` writes its RAM word back (including
-the last epoch and F), clears the active bit and sets the channel's loss
-pending bit instead of writing a mailbox word or a symbol. The loss job then
-bumps the generation, clears the lock bits and the cn0, writes
-``MBOX_STOP``, pulses ``evt_lock_lost``, counts
-the loss (``LOSSES``) and retires a pending update of the channel. If the
+A dump update that loses lock (``CL_LIMIT`` or ``PULL_LIMIT``) writes its
+RAM word back (including the last epoch and F), clears the active bit and
+sets the channel's loss pending bit instead of writing a mailbox word or a
+symbol. The loss job then bumps the generation, clears the lock bits and
+the cn0, writes ``MBOX_STOP``, pulses ``evt_lock_lost``, counts the loss
+(``LOSSES``) and retires a pending update of the channel. If the
 attempt count is below ``MAX_ATTEMPTS`` the count is incremented and the
 re-search pending bit is set, otherwise the channel is released.
 
