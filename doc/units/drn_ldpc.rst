@@ -144,6 +144,21 @@ job is started until the table is fixed and ``CTRL.ENABLE`` is written 0 and
 then 1 again. Jobs still queue while the table is not ready, and a full
 queue drops them.
 
+The check starts in the first cycle in which the decoder is idle, at the
+earliest two cycles after the write, and ``STATUS.CHECKING`` reads 1 for the
+324 cycles in which it reads the entries. Until it starts, ``TABLE_ERROR``
+keeps the outcome of the previous check. The start clears ``TABLE_ERROR``,
+and the check sets it as soon as it reads an entry that has not been written
+or a third entry of one column, so ``TABLE_ERROR`` can read 1 while
+``CHECKING`` is still 1. It is never cleared again before the next check, so
+a check that has set it always ends rejected. A column with only one entry
+is found after the last entry has been read. Both bits are final from the
+third cycle after the first cycle in which ``CHECKING`` reads 0: from then
+exactly one of ``TABLE_READY`` and ``TABLE_ERROR`` is set, unless
+``CTRL.ENABLE`` was written 0 during the check, which leaves
+``TABLE_READY`` at 0. Software waits for one of the two bits rather than for
+``CHECKING`` to fall.
+
 Arithmetic
 ----------
 
@@ -348,11 +363,19 @@ Operating point
 
 The decoder is tuned for soft values in which a noise-free bit of amplitude
 1 is scaled to 10 (before rounding and clipping to 31), with ``OFFSET`` at
-its reset value of 3. A smaller offset suits a smaller scale and a larger
-one a larger scale. The frame error rate target (within 0.3 dB of the
+its reset value of 3. The frame error rate target (within 0.3 dB of the
 floating-point belief-propagation decoder at a frame error rate of 10^-2 on
-AWGN) is judged at this operating point. drn_fsync sets the scale with
-``SOFT_SHIFT``, one power-of-two shift for every channel.
+AWGN) is judged at this operating point only. drn_trk scales the prompt of
+every channel from that channel's own amplitude, and the reset
+``SOFT_SHIFT`` of drn_fsync puts the result at 10 (tracking chapter, Soft
+prompt), so ``OFFSET`` is left at 3 in operation.
+
+``OFFSET`` and the scale are chosen together, because the offset stands
+for the metric of a symbol missing from a list, in the units of the soft
+values. Software that changes ``SOFT_SHIFT`` scales ``OFFSET`` in
+proportion to the noise-free soft amplitude (3 at 10). Every combination
+decodes exactly as described under Arithmetic, but the frame error rate is
+specified for the operating point alone.
 
 Synthesis
 ---------
@@ -374,6 +397,3 @@ All functions above are built. The following are open:
 * No make target of the repository measures the frame error rate with at
   least 100 frame errors at the two points that bracket 10^-2, so the target
   above is not yet shown to be met.
-* The scale of the soft values is not set per channel from the channel's
-  own amplitude. Channels whose prompt amplitude after ``SOFT_SHIFT`` falls
-  far from 10 decode with a loss against the operating point.

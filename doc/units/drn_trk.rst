@@ -53,7 +53,8 @@ Ports
      - One acknowledge per mailbox word read by the slot.
    * - ``sym_valid``, ``sym``
      - out
-     - Prompt of every completed update to ``drn_fsync``, one-cycle pulse.
+     - Soft prompt of every completed update to ``drn_fsync`` (section Soft
+       prompt), one-cycle pulse.
    * - ``slip_valid``, ``slip``
      - in
      - Half-cycle slip reported by ``drn_fsync``.
@@ -90,8 +91,9 @@ assignment is ever used.
 
 The RAM word holds the input, PRN, code parameters and spacing of the
 assignment, the loop filter state, the C/N0 and lock filters, the lock
-counters, the update count, a primed bit, the FLL gate bit, the last code
-word and the sample count of the last dump's epoch.
+counters, the update count, the pull-in count and the held bit (section
+Lock detectors), a primed bit, the last code word and the sample count of
+the last dump's epoch.
 
 Sequencer
 ---------
@@ -216,30 +218,34 @@ come from set 0 while the channel's phase lock bit is 0 and from set 1 while
 it is 1. The phase lock bit used is the one from before this update.
 
 The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
-engaged. Each update first sets the channel's FLL gate bit g, which is kept
-in the RAM word and is 0 after a start. With c the channel's cn0 flop (the
-C/N0 of its previous update):
+engaged, and the PLL rate term ``PLL_A(phi)`` is 0 while the channel pulls
+in. With the phase lock bit and the phase lock counter ``pl_count`` from
+before this update, u the update count from before this update, and c the
+channel's cn0 flop (the C/N0 of its previous update, 0 at the first update
+after a start). The sum ``c + 8`` is taken at 9 bits.
 
 .. code-block:: text
 
-   g' = 1                     if c >= WEAK_CN0 + 8   (9-bit compare)
-        0                     if c < WEAK_CN0
-        g                     otherwise
-   engaged = phase lock bit or (u >= B and g' = 1 and pl_count = 0)
-   B = 2^(CN0_K + 2), or 255 when CN0_K is 6 or more
+   pulling = (phase lock bit = 0) and (pl_count = 0)
+   engaged = phase lock bit or (pulling and u >= B and c + 8 >= WEAK_CN0)
+   B = 2^(CN0_K + 1), or 255 when CN0_K is 7 or more
 
-u is the update count and ``pl_count`` the phase lock counter, both from
-before this update, and g' is written back with the RAM word. The gate
-switches on 2 dB above ``WEAK_CN0`` and off below it, so the noise of the
-C/N0 estimate of a channel close to ``WEAK_CN0`` does not switch the FLL on
-and off. A weak channel does not use the FLL because the 0.5 ms FLL
-discriminator is noisy enough to pull a phase-locked loop off, so the PLL
-pulls in alone. B is four time constants of the C/N0 filter, so the estimate
-has settled before it can engage the FLL. The FLL also stays out while the
-phase lock counter is above 0, because a PLL that is already close to lock
-pulls in faster alone and the FLL noise only disturbs it. The set-1 FLL
-gains are 0 at reset, so no FLL acts while phase lock holds, and the
-hysteresis of the phase lock counter decides when the set-0 FLL comes back.
+A channel pulls in from its first update until the phase lock detector
+starts a confirmation run, and again whenever a run fails before lock is
+declared. While it pulls in, the set-0 FLL draws the frequency in, and the
+PLL acts with its proportional and frequency terms only, so it cannot wind
+the rate state up while it still slips cycles. During a confirmation run
+the FLL is out and the full third-order PLL settles alone, because the
+noise of the 0.5 ms FLL discriminator would disturb a loop that is close to
+lock. The set-1 FLL gains are 0 at reset, so no FLL acts while phase lock
+holds. A channel whose C/N0 reads more than 2 dB below ``WEAK_CN0`` pulls
+in with the PLL alone, because near 30 dB-Hz the FLL noise moves the
+frequency by tens of hertz and keeps the PLL from locking even when the
+start is on frequency. The estimate of a 35 dB-Hz channel reads 32 to
+35 dB-Hz, so such a channel still uses the FLL. The FLL waits for B
+updates, the bound from which code lock trusts the C/N0 averages, because
+an estimate primed from a few dumps can read high on a weak channel and
+let the FLL kick its frequency by tens of hertz.
 
 Loop filter
 ~~~~~~~~~~~
@@ -311,22 +317,43 @@ C/N0 is kept in units of 0.25 dB-Hz (8 bits):
 Lock detectors
 ~~~~~~~~~~~~~~
 
-Phase lock compares the filtered ``lp_d`` with ``PL_THRESH`` (unsigned,
-units of 2^-16) times ``lp_p``. With e the index of the most significant one
-of ``lp_p`` and ``sh = max(e - 22, 0)``:
+Phase lock compares the filtered ``lp_d`` (this update's value) with two
+fractions of the filtered ``lp_p``, ``PL_THRESH`` to declare lock and the
+lower ``PL_HOLD`` to keep it (both unsigned, units of 2^-16). With e the
+index of the most significant one of ``lp_p`` and ``sh = max(e - 22, 0)``:
 
 .. code-block:: text
 
-   pl_ok = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_THRESH)
+   pl_ok   = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_THRESH)
+   pl_hold = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_HOLD)
 
-``pl_ok`` is 0 when ``lp_p`` is 0, and also while the update count u (see
-code lock below) is below ``2^(PL_K + 1)`` (255 when ``PL_K`` is 7 or more),
-because the filters are primed from a single dump. The phase lock counter (8 bits) moves up by
-one when ``pl_ok`` is 1 and down by one when it is 0, held within 0 and
-``PL_CONFIRM`` (a counter above ``PL_CONFIRM`` after a register write is first
-brought down to it). The phase lock bit is set when the new counter equals
-``PL_CONFIRM`` and otherwise cleared when it is 0 and kept when it is not, so
-a ``PL_CONFIRM`` of 0 keeps the bit set.
+Both are 0 when ``lp_p`` is 0, and also while the update count u (see code
+lock below) is below ``2^(PL_K + 1)`` (255 when ``PL_K`` is 7 or more),
+because the filters are primed from a single dump. The ratio ``lp_d /
+lp_p`` estimates cos(2 phi) times S / (S + noise power), so it is about 0.9
+for a channel locked at 40 dB-Hz and 0.5 at 30 dB-Hz, and near 0 while the
+phase still turns.
+
+The phase lock counter (8 bits) is first brought down to C =
+``PL_CONFIRM`` if it is above it (after a register write). With the phase
+lock bit from before this update:
+
+.. code-block:: text
+
+   if phase lock bit == 0:
+     count' = min(count + 1, C) if pl_ok   else 0
+   else:
+     count' = min(count + 1, C) if pl_hold else max(count - 1, 0)
+   phase lock bit' = 1              if count' == C
+                     0              if count' == 0 (and C != 0)
+                     unchanged      otherwise
+
+Lock is therefore declared only after C updates in a row with ``pl_ok``, so
+a phase that still turns slowly through the filter clears the count before
+it is confirmed. Once declared, lock is dropped only after the ratio has
+stayed below ``PL_HOLD`` for C more updates than it has been above it. A
+``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
+confirmation is under way, which the FLL gate uses (section Gains).
 
 Code lock uses the cn0 of this update and the update count u (8 bits, the
 number of earlier updates of this assignment, saturating at 255). Because the
@@ -338,12 +365,24 @@ bound. Otherwise the counter is incremented (saturating at 1,023), and when
 it is at or above ``CL_LIMIT`` the channel has lost lock (section Loss of
 lock). A channel is therefore stopped by the first run of ``CL_LIMIT``
 updates in a row whose cn0 counts as low, and one whose cn0 never counts as
-high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates. On noise alone
-the estimate reaches ``CL_THRESH`` now and then, and each such update clears
-the counter, so the stop of a channel without a signal has no fixed bound.
+high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates.
 A ``CL_LIMIT`` of 0 is treated as 1. The
 code lock bit stays set until the channel stops. u is incremented at the end
 of every update.
+
+On noise alone the C/N0 estimate reaches ``CL_THRESH`` now and then and
+clears the low C/N0 counter, so that rule alone gives no fixed bound. A
+second bound applies until the channel first declares phase lock. The RAM
+word holds a pull-in count (11 bits) and a held bit, both 0 after a start.
+Every update of a channel whose held bit is 0 increments the pull-in count
+(saturating at 2,047), and an update whose new phase lock bit is 1 sets the
+held bit. With ``PULL_LIMIT`` not 0, an update that leaves the held bit at 0
+and the pull-in count at or above ``PULL_LIMIT`` has lost lock, exactly as
+one that reaches ``CL_LIMIT``. A channel that never declares phase lock is
+therefore stopped by its update number ``PULL_LIMIT`` (counting from 1) at
+the latest, or earlier by the low C/N0 rule. A ``PULL_LIMIT`` of 0 turns the
+bound off. Once the held bit is set, only the low C/N0 rule stops the
+channel, whatever happens to the phase lock bit later.
 
 The channel's re-search attempt count is cleared by an update that sets the
 phase lock bit. Code lock alone does not clear it, because noise alone
@@ -373,6 +412,41 @@ so the frequency moves up. The phase lock counter and bit cleared by a step
 are the new values of this update and also take effect for the gain set of
 the next update.
 
+Soft prompt
+~~~~~~~~~~~
+
+The prompt sent to ``drn_fsync`` is ``ip`` scaled by the channel's own
+amplitude, so that a noise-free prompt of any C/N0 reaches the decoder at the
+same scale. The amplitude is ``a = isqrt(S)``, the value that the normalized
+Costas error uses (S from the stored averages before this update, a = 0 when
+S is 0 or less). It is computed on every update, whatever the lock state.
+With e the index of the most significant one of a and m the 5 bits of a just
+below it (zero-filled when e < 5):
+
+.. code-block:: text
+
+   if a == 0:
+     soft_prompt = 0
+   else:
+     soft_prompt = sat(rnd(ip * SOFT_NORM[m], e + 6), 24)
+
+   SOFT_NORM[m] = round(10,240 x 2^12 / (65 + 2 m)),  m = 0 to 31
+               = {645278, 626016, 607870, 590747, 574562, 559241, 544715,
+                  530925, 517815, 505338, 493448, 482104, 471270, 460913,
+                  451000, 441506, 432402, 423667, 415278, 407214, 399458,
+                  391991, 384799, 377865, 371177, 364722, 358488, 352463,
+                  346637, 341000, 335544, 330260}
+
+The product is exact (45 bits signed). The factor divides by the middle of
+the interval of amplitudes that share e and m, so a noise-free prompt of
+amplitude a comes out at 10,240 within 1.6 %, and at 10 after the reset
+``SOFT_SHIFT`` of 10 in ``drn_fsync``, which is the scale at which the
+decoder's frame error rate is specified (``drn_ldpc`` chapter, Operating
+point). The estimate S follows the 2^CN0_K-dump C/N0 averages, so the scale
+settles with them after a start. Until S is above 0, which needs the
+averages primed by one update, every soft prompt is 0, a symbol that
+carries no decision.
+
 Outputs of an update
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -380,8 +454,8 @@ An update that does not end in a loss of lock writes one mailbox word
 (``MBOX_UPDATE`` with channel, generation, input, code, ``carrier_word``,
 ``code_word``, spacing, cn0 and lock, with ``start_count`` and
 ``code_fraction`` 0), and in the cycle that the mailbox accepts it the RAM
-word is written back and ``sym_valid`` pulses with ``prompt = ip``, the new
-lock state and ``epoch_count`` of the dump. The lock field is bit 0 code lock,
+word is written back and ``sym_valid`` pulses with ``prompt =
+soft_prompt``, the new lock state and ``epoch_count`` of the dump. The lock field is bit 0 code lock,
 bit 1 phase lock. The status flops (cn0, lock bits) take the new values in
 the same cycle.
 
@@ -391,8 +465,10 @@ Channel commands
 Host commands come one at a time through ``cmd``. Handovers come one at a
 time through ``handover``. Both are held in their own input register and
 executed by the sequencer between dump updates in the order of the
-sequencer's list. A command with a channel number at or above the build's
-channel count completes at once with ``CMD_BAD_CHANNEL``.
+sequencer's list. A start, stop or update with a channel number at or above
+the build's channel count completes at once with ``CMD_BAD_CHANNEL``. A
+command with op ``CMD_NONE`` acts on no channel and completes at once with
+``CMD_OK``, whatever its channel number.
 
 Start
 ~~~~~
@@ -402,7 +478,7 @@ lock bits, the carrier sense bit, the cn0, the attempt count, the
 re-search pending and outstanding bits and the loss pending bit, and writes the RAM word with the
 assignment from the command and an initial loop state: ``F`` from the
 command's carrier word as in host update folding, ``A = 0``, every filter
-and counter 0, primed 0, FLL gate bit 0, ``code_word`` from the command and the last epoch
+and counter 0, held bit 0, primed 0, ``code_word`` from the command and the last epoch
 equal to ``start_count``. It then pulses ``init_valid`` (channel, new
 generation, PRN) and writes an ``MBOX_START`` word with the command's
 carrier word, code word, start count, code fraction, code and spacing. The
@@ -437,7 +513,11 @@ is used. The other fields are ignored.
 
 A pending update is retired with ``CMD_NOT_RUNNING`` when its channel loses
 lock or its handover start fails before the update is folded, and with
-``CMD_STALE`` when a handover restarts the channel.
+``CMD_STALE`` when a handover restarts the channel. An update that is folded
+into the dump update that loses lock also completes with
+``CMD_NOT_RUNNING``, because that dump update writes no mailbox word. The
+loss job retires it, and the folded frequency stays in the RAM word, so the
+re-search request of the loss carries it as its doppler.
 
 Handover
 ~~~~~~~~
@@ -554,12 +634,12 @@ Outcomes when requests meet
 Loss of lock and re-search
 --------------------------
 
-A dump update that reaches ``CL_LIMIT`` writes its RAM word back (including
-the last epoch and F), clears the active bit and sets the channel's loss
-pending bit instead of writing a mailbox word or a symbol. The loss job then
-bumps the generation, clears the lock bits and the cn0, writes
-``MBOX_STOP``, pulses ``evt_lock_lost``, counts
-the loss (``LOSSES``) and retires a pending update of the channel. If the
+A dump update that loses lock (``CL_LIMIT`` or ``PULL_LIMIT``) writes its
+RAM word back (including the last epoch and F), clears the active bit and
+sets the channel's loss pending bit instead of writing a mailbox word or a
+symbol. The loss job then bumps the generation, clears the lock bits and
+the cn0, writes ``MBOX_STOP``, pulses ``evt_lock_lost``, counts the loss
+(``LOSSES``) and retires a pending update of the channel. If the
 attempt count is below ``MAX_ATTEMPTS`` the count is incremented and the
 re-search pending bit is set, otherwise the channel is released.
 
@@ -688,7 +768,11 @@ clock edge that follows its release, so that edge accepts nothing. The
 latched sample count is 0 after reset, and ``handover_ready`` also stays low
 until the first ``tick.valid`` after reset has been latched, because the age
 and the start of a handover are taken against that count. A handover
-offered earlier therefore waits at the port and is executed normally. A register
+offered earlier waits at the port, is taken in the cycle after that tick at
+the earliest and is then executed like any other, so it either starts its
+channel or completes with one of the outcomes of section Handover. It is
+never dropped and never checked against the count of 0. Host commands and
+dumps do not wait for a tick. A register
 request is answered in the cycle after it is first seen, also right after
 reset.
 
@@ -707,32 +791,85 @@ The RTL checks these properties in simulation:
   flight.
 * no channel is active while its re-search outstanding bit is set.
 
+Lock targets
+------------
+
+The lock detectors and the shipped register values must meet these targets.
+They are judged on the model of this chapter over 100 handover starts at
+each of 35, 40 and 45 dB-Hz, once with a constant Doppler and once with an
+acceleration of 1 g along the line of sight, each run lasting 5 s. The
+true phase error is the carrier phase of the replica minus that of the
+signal, taken modulo half a cycle, because the Costas loop cannot tell the
+two data signs apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Requirement
+     - Target
+   * - Runs at 40 and 45 dB-Hz that declare phase lock within 1 s of the
+       start and keep it, with no slip, to the end of the run
+     - at least 99 %
+   * - The same at 35 dB-Hz
+     - at least 95 %
+   * - Updates that set the phase lock bit while the true phase error
+       exceeds 45 degrees
+     - none
+   * - Declared locks dropped in a run with no slip and no change of the
+       signal
+     - none
+
+A slip here is a change of the true phase error by half a cycle or more.
+
 Known issues
 ------------
 
-The loop behaviour below was seen in scratch runs of the loop-statistics
-program on a model written to this chapter, with extra modes for a start at
-low C/N0 and for pull-in. Those modes are not committed tests, and the
-figures of this chapter have not yet been measured by ``make measure``.
+The lock targets are not met. The present detector, FLL gate and reset
+values were chosen on scratch runs of a model written to this chapter (a
+copy of the model with the rules above, driven as section Lock targets
+describes), not by a make target. Over 200 handover starts per case, with
+carrier errors within +/-160 Hz for 95 % of the starts and 160 to 250 Hz
+for the rest, each run 5 s long, the runs that declared phase lock within
+1 s and then held it with no slip were:
 
-* Below ``WEAK_CN0`` the PLL pulls in alone, so a channel started at low
-  C/N0 holds only when the carrier error of its start is within the pull-in
-  range of the 10 Hz PLL. Starts at 30 and 32 dB-Hz held with no carrier
-  error and lost lock or slipped with 20 Hz and more.
-* The FLL gate rule was chosen on scratch runs that started channels at the
-  right frequency at 30 to 42 dB-Hz and pulled in from 50 to 300 Hz at
-  45 dB-Hz. Only the 30 and 35 dB-Hz starts are part of ``make measure``.
-* In a pull-in from a few hundred hertz at 45 dB-Hz the set-0 FLL
-  overshoots by tens of hertz, phase lock can take 2 to 3 s, and the phase
-  error stays well above the thermal figure for about a second after it.
-  The same was seen with the gains and discriminator that this design
-  replaced.
-* ``drn_trk`` has been synthesized flat and timed at the slow corner before
-  placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
-  delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
-  +134 ps, on the path from the ``dump`` port to the state RAM enable, and
-  every path inside the unit had more than +180 ps. The loop processor keeps
-  single-cycle additions of up to 50 bits. It has not been placed or routed.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - C/N0
+     - Constant Doppler
+     - 1 g along the line of sight
+   * - 45 dB-Hz
+     - 193 (96.5 %)
+     - 139 (69.5 %)
+   * - 40 dB-Hz
+     - 178 (89.0 %)
+     - 107 (53.5 %)
+   * - 35 dB-Hz
+     - 63 (31.5 %)
+     - 24 (12.0 %)
+
+With constant Doppler no run declared lock beyond 45 degrees, one run at
+45 dB-Hz held the bit beyond it, and none dropped lock without a slip.
+With 1 g, 2 to 4 runs per case declared lock beyond 45 degrees, 60 to 74
+held the bit beyond it, and up to 23 dropped it without a slip. The rate
+state carries no rate when the PLL takes over from the FLL, so the
+third-order loop has to acquire 39.5 Hz/s during and after the
+confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens
+of hertz, so most static starts do not lock within 1 s, and 75 of them
+lost lock before they locked. Started on frequency at 31 dB-Hz, 177 of 200
+runs locked within 1 s and held. These figures have not been run on the
+committed model, and the RTL has not run them.
+
+``drn_trk`` has been synthesized flat and timed at the slow corner before
+placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
+delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
++134 ps, on the path from the ``dump`` port to the state RAM enable, and
+every path inside the unit had more than +180 ps. The loop processor keeps
+single-cycle additions of up to 50 bits. It has not been placed or routed.
+That run predates the soft prompt multiplier, the hold threshold, the
+pull-in bound and the present FLL gate, which have not been synthesized.
 
 Not built
 ---------
