@@ -30,7 +30,9 @@ the staging registers of the acquisition region and submitted with
 ``CMD.SUBMIT``. Re-search requests arrive from drn_trk on the ``research``
 port. Both kinds share the queue and are served in arrival order. When a host
 submit and a re-search arrive in the same cycle, the host request is queued and
-the re-search waits, with ``research_ready`` low in that cycle. drn_trk
+the re-search waits, with ``research_ready`` low in that cycle. A duplicate
+re-search (see below) takes no place in the queue, so it is accepted and
+dropped even in a cycle in which a host submit is queued. drn_trk
 holds ``research_valid`` and ``research`` unchanged until ``research_ready``
 is high, and an assertion checks this.
 
