@@ -3432,7 +3432,7 @@ after 0 to 24 cycles.
      - tracking after the re-search
    * - ``research_start_on_truth``
      - The input sample that the re-search's record names (``capture_count
-       + 3 code_phase + SNAP_GROUP_DELAY``) is within one sample of the
+       + 3 code_phase + code_fine + SNAP_GROUP_DELAY``) is within one sample of the
        first sample of chip 0 in the synthesizer. The start error of
        channel 3's first entry after the handover start, in the tracking
        chapter's definition, is within a quarter chip of 0.
@@ -3657,7 +3657,7 @@ the expected values.
 
 The true phase of a search is taken in the convention of the handover
 record: the code epoch at sample count ``capture_count + 3 code_phase +
-SNAP_GROUP_DELAY``. The handover places the late channel's code epoch half a
+code_fine + SNAP_GROUP_DELAY``. The handover places the late channel's code epoch half a
 sample before that sample, so the record's own error moves the start, and
 the 1 Hz DLL removes little of that within the run. That placement is
 computed from the record and the synthesizer and is the expected code error

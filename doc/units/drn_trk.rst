@@ -542,9 +542,11 @@ counted in ``HO_TOO_OLD``.
 A ``HO_FOUND`` record that passes both checks becomes a start as above, with
 these values:
 
-* ``code_phase`` and ``capture_count`` name the first sample of the code's
-  chip 0, at sample count
-  ``E0 = capture_count + 3 code_phase + SNAP_GROUP_DELAY`` (64 bits).
+* ``code_phase``, ``code_fine`` and ``capture_count`` name the first sample
+  of the code's chip 0, at sample count
+  ``E0 = capture_count + 3 code_phase + code_fine + SNAP_GROUP_DELAY``
+  (64 bits). ``code_fine`` is a 3-bit two's complement step of -2 to +2
+  input samples, sign-extended.
   ``capture_count`` is one less than the capture's start count (drn_acq,
   Passes). The code epoch is taken half a sample before it (section Start
   convention).
@@ -597,10 +599,10 @@ input sample), 0 on average over the place of the epoch between two
 samples. A record that names the sample k samples after the first sample
 of chip 0 lowers the start error by k/6 chip.
 
-A record's phase lies on the half-chip lane grid, and the lane with the
-largest noise-free correlation names the first sample of chip 0 only to
-within one input sample either way (acquisition chapter, Passes), so k is
--1, 0 or 1. The start error e of one handover is therefore bounded by:
+A record's phase lies on the half-chip lane grid, and its code-phase step
+moves the named sample to the whole input sample nearest to the first sample
+of chip 0 (acquisition chapter, Code-phase refinement). Noise and the code
+drift within a pass leave k at -1, 0 or 1. The start error e of one handover is therefore bounded by:
 
 .. code-block:: text
 
