@@ -196,12 +196,12 @@ double capture_phase(const drn::Satellite &s, uint64_t count) {
 }
 
 // start sample of a handover start, from the conversion rules of the tracking chapter
-uint64_t handover_start(uint64_t capture, uint32_t code_phase, uint32_t doppler, uint64_t now) {
+uint64_t handover_start(uint64_t capture, uint32_t code_phase, int code_fine, uint32_t doppler, uint64_t now) {
   int64_t d = std::clamp<int64_t>(int32_t(doppler), -(1 << 23), (1 << 23) - 1);
   int64_t shortening = d * 798980;
   shortening = shortening >= 0 ? (shortening + 128) >> 8 : -((-shortening + 127) >> 8);
   uint64_t period = (61380ull << 32) - uint64_t(shortening);
-  uint64_t e0 = capture + 3 * uint64_t(code_phase) + SNAP_GROUP_DELAY;
+  uint64_t e0 = capture + 3 * uint64_t(code_phase) + uint64_t(int64_t(code_fine)) + SNAP_GROUP_DELAY;
   int64_t r = int32_t(uint32_t(now + HO_MARGIN - e0));
   uint64_t n = 0;
   while (__int128(n) * period < __int128(r) << 32) n++;
@@ -211,9 +211,9 @@ uint64_t handover_start(uint64_t capture, uint32_t code_phase, uint32_t doppler,
 
 // a record names the first input sample of chip 0 within one sample either way, and the first entry after the
 // handover start has a start error within a quarter chip of 0
-void start_on_truth(drn::Checker &check, const drn::Satellite &s, uint64_t capture, uint32_t phase, uint64_t start,
+void start_on_truth(drn::Checker &check, const drn::Satellite &s, uint64_t capture, uint32_t phase, int fine, uint64_t start,
                     const std::vector<MeasEntry> &entries) {
-  int64_t sample = int64_t(capture) + 3 * int64_t(phase) + SNAP_GROUP_DELAY;
+  int64_t sample = int64_t(capture) + 3 * int64_t(phase) + fine + SNAP_GROUP_DELAY;
   int64_t offset = sample - drn::epoch_near(s, sample).first;
   std::printf("  record %lld samples from the first sample of chip 0\n", (long long)offset);
   check.expect(std::llabs(offset) <= 1,
@@ -477,6 +477,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
   }
 
   uint32_t result = 0, phase = 0, doppler = 0;
+  int fine = 0;
   uint64_t capture = 0, age = 0, start = 0;
   double placement = 0.0;
   {
@@ -485,6 +486,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
     env.progress("re-search done");
     result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
     phase = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_PHASE) & 0x7fff;
+    fine = int32_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_FINE));
     doppler = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_DOPPLER);
     capture = uint64_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_HI)) << 32 |
               env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_LO);
@@ -492,8 +494,8 @@ void research_cases(TrackBench &b, drn::Results &results) {
 
     // the replica of the handover start begins on the returning carrier, because the 10 Hz loop takes tens of
     // milliseconds to pull in an arbitrary phase
-    start = handover_start(capture, phase, doppler, capture + age);
-    bool ambiguous = handover_start(capture, phase, doppler, capture + age + 16) != start;
+    start = handover_start(capture, phase, fine, doppler, capture + age);
+    bool ambiguous = handover_start(capture, phase, fine, doppler, capture + age + 16) != start;
     auto &s = b.sat(returning);
     s.carrier_phase_cycles = 1.0 / 32.0 - s.doppler_hz * double(start) / SAMPLE_RATE;
 
@@ -501,7 +503,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
     double truth = capture_phase(s, capture);
     double error = drn::wrap(double(phase) - truth, period);
     // the prompt starts on the record's sample, so it is off the signal by the record's own error
-    placement = drn::record_start_error(s, int64_t(capture) + 3 * int64_t(phase) + SNAP_GROUP_DELAY);
+    placement = drn::record_start_error(s, int64_t(capture) + 3 * int64_t(phase) + fine + SNAP_GROUP_DELAY);
     double offset_hz = double(int32_t(doppler - QUARTER_BIN)) * NCO_HZ;
     std::printf("  re-search: result %08x phase %u (truth %.1f mod %d) doppler %u (%.2f Hz from the old one) capture "
                 "%llu age %llu, start expected at %llu\n",
@@ -656,7 +658,7 @@ void research_cases(TrackBench &b, drn::Results &results) {
     std::vector<MeasEntry> entries;
     for (const auto &entry : b.meas_entries())
       if (entry.channel == RETURN_CHANNEL && entry.gen == gen) entries.push_back(entry);
-    start_on_truth(check, b.sat(returning), capture, phase, start, entries);
+    start_on_truth(check, b.sat(returning), capture, phase, fine, start, entries);
     env.finish(check, results, "research_start_on_truth");
   }
 }
@@ -744,6 +746,7 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
   }
 
   uint32_t phase = 0;
+  int fine = 0;
   uint64_t capture = 0, start = 0;
   {
     drn::Checker check;
@@ -752,14 +755,15 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
     env.progress("re-search at the old Doppler done");
     uint32_t result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
     phase = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_PHASE) & 0x7fff;
+    fine = int32_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_FINE));
     uint32_t doppler = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_DOPPLER);
     capture = uint64_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_HI)) << 32 |
               env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_COUNT_LO);
     uint64_t age = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_AGE);
 
     // carrier placed on the replica at the start sample, and epochs from just after it
-    start = handover_start(capture, phase, doppler, capture + age);
-    bool ambiguous = handover_start(capture, phase, doppler, capture + age + 16) != start;
+    start = handover_start(capture, phase, fine, doppler, capture + age);
+    bool ambiguous = handover_start(capture, phase, fine, doppler, capture + age + 16) != start;
     s.carrier_phase_cycles = 1.0 / 32.0 - s.doppler_hz * double(start) / SAMPLE_RATE;
     b.epochs(std::max(start + 600, env.count() + 1000), OLD_DOPPLER_EPOCH_PERIOD);
 
@@ -821,7 +825,7 @@ void old_doppler_cases(TrackBench &b, drn::Results &results, int gen) {
 
   {
     drn::Checker check;
-    start_on_truth(check, s, capture, phase, start, entries);
+    start_on_truth(check, s, capture, phase, fine, start, entries);
     env.finish(check, results, "old_doppler_start_on_truth");
   }
 
