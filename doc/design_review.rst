@@ -366,9 +366,9 @@ the last column come from the make target of the suite named.
        24 bits and ``CHAN_STATUS`` gains bits 28:26, while ``VERSION`` stays
        0x0001_0000 in both regions, so software cannot tell the maps apart.
      - low
-     - Raise the register map version of regions 6 and 8 and state the new
-       value where the versions are listed.
-     - not yet covered
+     - ``VERSION`` of regions 6 and 8 reads 0x0001_0001, stated in the
+       interface chapter and the register pages.
+     - ``acq/registers``, ``trk/registers`` and ``top_large/id_registers``
    * - R4-1
      - The drift shift s(b, w) follows the bin index alone, which is right
        only for a capture whose ``nco_offset`` is near 0. A dwell or a
@@ -477,9 +477,9 @@ the last column come from the make target of the suite named.
        ``VERSION`` still reads 0x0001_0000 in both regions, so software
        cannot tell whether a read of 0x05C will be answered or refused.
      - low
-     - Raise ``VERSION`` of regions 6 and 8 once for R3-9 and these changes,
-       and state the new values where the versions are listed.
-     - not yet covered
+     - ``VERSION`` of regions 6 and 8 reads 0x0001_0001 from this map on,
+       once for R3-9 and these changes.
+     - ``acq/registers``, ``trk/registers`` and ``top_large/id_registers``
    * - R4-7
      - The pull-in FLL is now held out when the previous update's cn0 reads
        more than 8 below ``WEAK_CN0`` (below 132, 33 dB-Hz), with no

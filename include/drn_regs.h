@@ -26,6 +26,13 @@
 #define DRN_VERSION 0x004u
 #define DRN_ID_VALUE(region) (0xD7A00000u | (region))
 #define DRN_VERSION_VALUE 0x00010000u
+/* acquisition and tracking maps, revised */
+#define DRN_ACQ_VERSION_VALUE 0x00010001u
+#define DRN_TRK_VERSION_VALUE 0x00010001u
+#define DRN_REGION_VERSION(region) \
+  ((region) == DRN_REGION_ACQ   ? DRN_ACQ_VERSION_VALUE \
+   : (region) == DRN_REGION_TRK ? DRN_TRK_VERSION_VALUE \
+                                : DRN_VERSION_VALUE)
 
 /* interrupt sources, bit numbers in DRN_HOST_IRQ_* */
 #define DRN_IRQ_ACQ_DONE 0u

@@ -36,7 +36,7 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - VERSION
      - 31:0
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Register map version.
    * - 0x008
      - CMD

@@ -41,7 +41,7 @@ uses them, so a write during an update can take effect within that update.
      - VERSION
      - 31:0
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Register map version.
    * - 0x010
      - PLL_P0

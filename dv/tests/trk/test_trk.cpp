@@ -830,7 +830,7 @@ void test_registers(Results &results, Harness &h) {
     uint16_t offset;
     uint32_t value;
   };
-  const Expect values[] = {{0x000, 0xD7A00008}, {0x004, 0x00010000}, {0x010, 34251},
+  const Expect values[] = {{0x000, 0xD7A00008}, {0x004, DRN_TRK_VERSION_VALUE}, {0x010, 34251},
                            {0x014, (8u << 16) | 51227}, {0x018, (14u << 16) | 37992}, {0x01C, (3u << 16) | 47791},
                            {0x020, (13u << 16) | 65301}, {0x03C, 0}, {0x040, 0}, {0x050, (24u << 16) | 35826},
                            {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
