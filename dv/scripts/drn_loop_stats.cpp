@@ -206,6 +206,108 @@ Run run(const Case &c) {
   return result;
 }
 
+// a handover start with drawn code and frequency errors, optionally with a constant doppler rate
+struct Pullin {
+  double freq_error = 0.0;
+  double code_error = 0.0;
+  double rate = 0.0;
+  int lock_at = -1;
+  int slips = 0;
+  int drops = 0;
+  int first_drop = -1;
+  int bad_declares = 0;
+  int bad_locked = 0;
+  int first_bad = -1;
+  double worst_locked = 0.0;
+  bool lost = false;
+  int lost_at = -1;
+  int fll_off_at = -1;
+};
+
+// 95 % uniform within the 160 Hz bound, the rest uniform between it and 250 Hz, either sign
+double draw_frequency(std::mt19937_64 &rng) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  double magnitude = uniform(rng) < 0.95 ? 160.0 * uniform(rng) : 160.0 + 90.0 * uniform(rng);
+  return uniform(rng) < 0.5 ? -magnitude : magnitude;
+}
+
+Pullin run_handover(double cn0, double rate, double seconds, uint32_t seed) {
+  std::mt19937_64 rng(uint64_t(seed) * 7919 + 17);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  Pullin p;
+  p.freq_error = draw_frequency(rng);
+  p.code_error = -0.25 + 0.5 * uniform(rng);
+  p.rate = uniform(rng) < 0.5 ? -rate : rate;
+
+  TrkModel model(1);
+  DumpGen gen(seed);
+  gen.cn0_dbhz = cn0;
+  gen.doppler_hz = -4000.0 + 8000.0 * uniform(rng);
+  gen.rate_hz_s = p.rate;
+  gen.carrier_phase_cycles = uniform(rng);
+  gen.code_offset_chips = p.code_error;
+
+  // the loop state of a handover start is that of a host start with the same words
+  ChanCommand cmd;
+  cmd.op = 1;
+  cmd.channel = 0;
+  cmd.prn = 1;
+  cmd.spacing = model.regs.ho_spacing;
+  double start_hz = gen.doppler_hz + p.freq_error;
+  cmd.carrier_word = uint32_t(int32_t(std::lround(start_hz / DumpGen::SAMPLE_RATE * 4294967296.0)));
+  cmd.code_word = uint32_t(model.regs.code_nominal + trk::rnd(int64_t(int32_t(cmd.carrier_word)) * 35545, 22));
+  cmd.start_count = 1000;
+  MboxWord word = model.start(cmd);
+  gen.start(word, cmd.start_count + 61380);
+
+  bool locked = false;
+  long reference = 0;
+  int total = int(seconds * 1000);
+  for (int k = 0; k < total; k++) {
+    CorrDump dump = gen.next();
+    SymbolOut symbol;
+    bool loss = false;
+    model.update(dump, word, symbol, loss);
+    if (loss) {
+      p.lost = true;
+      p.lost_at = k;
+      break;
+    }
+    gen.apply(word);
+
+    double error = gen.phase_error_cycles;
+    long branch = std::lround(error * 2.0);
+    double residual = std::fabs(error - branch / 2.0);
+    bool now = model.channel(0).phase_lock;
+    if (now && !locked) {
+      if (p.lock_at < 0) {
+        p.lock_at = k;
+        reference = branch;
+      }
+      if (residual > 0.125) p.bad_declares++;
+    }
+    if (!now && locked) {
+      p.drops++;
+      if (p.first_drop < 0) p.first_drop = k;
+    }
+    if (now) {
+      p.worst_locked = std::max(p.worst_locked, residual);
+      if (residual > 0.125) {
+        p.bad_locked++;
+        if (p.first_bad < 0) p.first_bad = k;
+      }
+    }
+
+    // slips count from the first declared lock, against the branch the loop held then
+    if (p.lock_at >= 0 && branch != reference) {
+      p.slips += int(std::labs(branch - reference));
+      reference = branch;
+    }
+    locked = now;
+  }
+  return p;
+}
+
 double rms(const Run &r) {
   if (r.samples == 0) return NAN;
   double mean = r.sum / r.samples;
@@ -251,21 +353,26 @@ int main(int argc, char **argv) {
                 c.cn0, c.seconds, c.seed, r.slips, r.lost, r.lost_at, r.lock_at, r.locked_updates, rms(r));
     return 0;
   }
-  if (mode == "pullin" && argc >= 5) {
-    c.cn0 = std::atof(argv[2]);
-    c.freq_error = std::atof(argv[3]);
-    c.code_error = std::atof(argv[4]);
-    c.seconds = 2.0;
-    c.settle = 2.0;
-    c.seed = argc > 5 ? uint32_t(std::atoi(argv[5])) : 1;
-    Run r = run(c);
-    std::printf("pullin cn0 %.1f freq %.1f chips %.3f lock_ms %d lost %d rms_cycles %.6f\n", c.cn0, c.freq_error,
-                c.code_error, r.lock_at, r.lost, rms(r));
+  if (mode == "handover" && argc >= 7) {
+    double cn0 = std::atof(argv[2]);
+    double rate = std::atof(argv[3]);
+    double seconds = std::atof(argv[4]);
+    uint32_t first = uint32_t(std::atoi(argv[5]));
+    int count = std::atoi(argv[6]);
+    for (int n = 0; n < count; n++) {
+      uint32_t seed = first + uint32_t(n);
+      Pullin p = run_handover(cn0, rate, seconds, seed);
+      std::printf("handover cn0 %.1f rate %.2f seed %u freq %.2f chips %.4f lock_ms %d slips %d drops %d "
+                  "first_drop_ms %d bad_declares %d bad_locked %d first_bad_ms %d worst_locked %.4f lost %d "
+                  "lost_ms %d\n",
+                  cn0, p.rate, seed, p.freq_error, p.code_error, p.lock_at, p.slips, p.drops, p.first_drop,
+                  p.bad_declares, p.bad_locked, p.first_bad, p.worst_locked, p.lost, p.lost_at);
+    }
     return 0;
   }
   std::fprintf(stderr,
                "usage: %s jitter CN0 SECONDS [SEED] | slips CN0 SECONDS DUTY [SEED] | settle CN0 SECONDS [SEED] | "
-               "pullin CN0 HZ CHIPS [SEED]\n",
+               "handover CN0 RATE SECONDS FIRST_SEED COUNT\n",
                argv[0]);
   return 2;
 }

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
+import os
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 import numpy as np
 from scipy import stats
@@ -13,6 +15,15 @@ SECONDS = 10.0
 SLIP_SEEDS = [1, 2, 3]
 SETTLE_LEVELS = [30.0, 35.0]
 SETTLE_SEEDS = [1, 2, 3]
+
+# handover pull-in: 1 g along the line of sight is 9.80665 / (299,792,458 / 1,207.14 MHz) Hz/s at the carrier
+PULLIN_LEVELS = [35.0, 40.0, 45.0]
+PULLIN_RATES = [0.0, 9.80665 * 1207.14e6 / 299792458.0]
+PULLIN_RUNS = 200
+PULLIN_SECONDS = 5.0
+PULLIN_CHUNK = 25
+LOCK_LIMIT_MS = 1000
+PULLIN_SHARE = {35.0: 0.95, 40.0: 0.99, 45.0: 0.99}
 
 
 # reset values of PLL_P1, PLL_W1 and PLL_A1 (mantissa, shift), which act in phase lock
@@ -51,6 +62,102 @@ def run(program, *args):
     if len(words) < 3 or words[0] != args[0]:
         raise RuntimeError(f"unparsed output of {args}: {out.stdout!r}")
     return {words[k]: words[k + 1] for k in range(1, len(words) - 1, 2)}
+
+
+def pullin_runs(program):
+    jobs = int(os.environ.get("DRN_MEASURE_THREADS", os.cpu_count() or 1))
+    tasks = [(level, rate, first)
+             for level in PULLIN_LEVELS for rate in PULLIN_RATES for first in range(1, PULLIN_RUNS + 1, PULLIN_CHUNK)]
+
+    def chunk(task):
+        level, rate, first = task
+        args = ["handover", level, f"{rate:.3f}", PULLIN_SECONDS, first, min(PULLIN_CHUNK, PULLIN_RUNS + 1 - first)]
+        out = subprocess.run([program, *[str(a) for a in args]], check=True, capture_output=True, text=True)
+        rows = []
+        for line in out.stdout.splitlines():
+            words = line.split()
+            if len(words) < 3 or words[0] != "handover":
+                raise RuntimeError(f"unparsed output of {args}: {line!r}")
+            rows.append({words[k]: words[k + 1] for k in range(1, len(words) - 1, 2)})
+        if len(rows) != args[-1]:
+            raise RuntimeError(f"{len(rows)} runs reported by {args}")
+        return level, rate, rows
+
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        results = list(pool.map(chunk, tasks))
+    cells = {}
+    for level, rate, rows in results:
+        cells.setdefault((level, rate), []).extend(rows)
+    return cells
+
+
+def pullin_verdict(row):
+    lock = int(row["lock_ms"])
+    held = int(row["slips"]) == 0 and int(row["drops"]) == 0 and row["lost"] == "0"
+    return 0 <= lock < LOCK_LIMIT_MS and held
+
+
+def pullin_failure(row):
+    lock = int(row["lock_ms"])
+    what = []
+    if row["lost"] == "1":
+        what.append(f"lost code lock at {int(row['lost_ms']) / 1000:.2f} s")
+    if lock < 0:
+        what.append("no phase lock")
+    elif lock >= LOCK_LIMIT_MS:
+        what.append(f"phase lock first at {lock / 1000:.2f} s")
+    else:
+        what.append(f"phase lock at {lock / 1000:.2f} s")
+    if int(row["drops"]):
+        what.append(f"dropped {row['drops']} times, first at {int(row['first_drop_ms']) / 1000:.2f} s")
+    if int(row["bad_locked"]):
+        what.append(f"{row['bad_locked']} locked updates beyond 45 degrees from {int(row['first_bad_ms']) / 1000:.2f} s, "
+                    f"worst {360 * float(row['worst_locked']):.0f} degrees")
+    if int(row["bad_declares"]):
+        what.append(f"{row['bad_declares']} declarations beyond 45 degrees")
+    if int(row["slips"]):
+        what.append(f"{row['slips']} half-cycle slips after lock")
+    return ", ".join(what)
+
+
+def pullin(program, report):
+    print(f"handover pull-in, {PULLIN_RUNS} runs of {PULLIN_SECONDS:.0f} s per case. Start errors: carrier uniform "
+          "within +/-160 Hz for 95 % of runs and 160 to 250 Hz either way for the rest (a stand-in for the "
+          "acquisition's handed-over distribution), code uniform within +/-0.25 chip, carrier phase uniform.")
+    print("targets: at 40 and 45 dB-Hz at least 99 % of runs reach phase lock within 1 s and then hold it with no "
+          "slip to the end, at 35 dB-Hz at least 95 %. In every run phase lock is never declared while the true "
+          "phase error exceeds 45 degrees, and a declared lock is never dropped in a run with no slip.")
+    print("C/N0 dB-Hz  rate Hz/s  runs  locked<1s  held  share  median lock s  declared>45deg  locked>45deg  "
+          "dropped w/o slip  slipped  lost  verdict")
+    cells = pullin_runs(program)
+    passed = failed = 0
+    for level in PULLIN_LEVELS:
+        for rate in PULLIN_RATES:
+            rows = cells[(level, rate)]
+            n = len(rows)
+            locks = sorted(int(r["lock_ms"]) for r in rows if int(r["lock_ms"]) >= 0)
+            early = sum(0 <= int(r["lock_ms"]) < LOCK_LIMIT_MS for r in rows)
+            good = sum(pullin_verdict(r) for r in rows)
+            declared = sum(int(r["bad_declares"]) > 0 for r in rows)
+            locked_bad = sum(int(r["bad_locked"]) > 0 for r in rows)
+            dropped = sum(int(r["drops"]) > 0 and int(r["slips"]) == 0 for r in rows)
+            slipped = sum(int(r["slips"]) > 0 for r in rows)
+            lost = sum(r["lost"] == "1" for r in rows)
+            median = f"{locks[len(locks) // 2] / 1000:.2f}" if locks else "none"
+            share = good / n
+            ok = share >= PULLIN_SHARE[level] and locked_bad == 0 and dropped == 0
+            passed += ok
+            failed += not ok
+            print(f"{level:10.1f}  {rate:9.2f}  {n:4d}  {early:9d}  {good:4d}  {100 * share:4.1f}%  {median:>13}  "
+                  f"{declared:14d}  {locked_bad:12d}  {dropped:16d}  {slipped:7d}  {lost:4d}  "
+                  f"{'met' if ok else 'missed'}")
+            for row in rows:
+                if not pullin_verdict(row) or int(row["bad_locked"]):
+                    report.append(f"{level:.0f} dB-Hz, {abs(float(row['rate'])):.1f} Hz/s"
+                                  f"{'' if float(row['rate']) >= 0 else ' falling'}, seed {row['seed']}, start "
+                                  f"{float(row['freq']):+.1f} Hz {float(row['chips']):+.3f} chip: "
+                                  f"{pullin_failure(row)}")
+    return passed, failed
 
 
 def main():
@@ -98,6 +205,16 @@ def main():
         print(f"settling at {level:.0f} dB-Hz, {SECONDS:.0f} s, seed {seed}: {f['slips']} half-cycle slips, {lost}, "
               f"phase lock first at {first}, {int(f['locked_ms']) / 1000:.2f} s in phase lock "
               f"({'met' if ok else 'missed'})")
+
+    report = []
+    good, bad = pullin(program, report)
+    passed += good
+    failed += bad
+    for line in report:
+        print(f"  {line}")
+    if len(sys.argv) > 2:
+        with open(sys.argv[2], "w") as out:
+            out.write("\n".join(report) + "\n")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
