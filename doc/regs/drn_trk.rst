@@ -193,6 +193,13 @@ uses them, so a write during an update can take effect within that update.
      - RW
      - 715,827,883
      - Code NCO word at zero Doppler (2^32 / 6, 10.23 Mcps).
+   * - 0x08C
+     - PULL_LIMIT
+     - 10:0
+     - RW
+     - 2,000
+     - Updates after a start by which a channel that has not yet declared
+       phase lock has lost lock. 0 turns the bound off.
    * - 0x090
      - IF0
      - 31:0

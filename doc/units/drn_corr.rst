@@ -357,8 +357,10 @@ The entry is applied before the sample of the visit in which it is read.
        generation and acknowledges with ``late`` = 1. Otherwise the slot
        becomes armed with the entry's generation, input, spacing (0 is taken
        as 1), carrier word, code word, C/N0 and lock, and with theta = 0,
-       K = 0, phi = ``code_fraction``, E = 0, empty history, no pending words
-       and cleared accumulators. The code generator is loaded with the
+       K = 0, phi = ``code_fraction``, E = 0, F = 0, adv = 0, empty
+       history, no pending words and cleared accumulators. Because adv is
+       0, chip 0 at sample S is not marked as an epoch, so the first dump
+       of the assignment carries E = 1. The code generator is loaded with the
        entry's code and stands at chip 0. The armed slot does not process
        samples. When it visits sample S it processes that sample as its
        first and becomes running.

@@ -144,6 +144,21 @@ job is started until the table is fixed and ``CTRL.ENABLE`` is written 0 and
 then 1 again. Jobs still queue while the table is not ready, and a full
 queue drops them.
 
+The check starts in the first cycle in which the decoder is idle, at the
+earliest two cycles after the write, and ``STATUS.CHECKING`` reads 1 for the
+324 cycles in which it reads the entries. Until it starts, ``TABLE_ERROR``
+keeps the outcome of the previous check. The start clears ``TABLE_ERROR``,
+and the check sets it as soon as it reads an entry that has not been written
+or a third entry of one column, so ``TABLE_ERROR`` can read 1 while
+``CHECKING`` is still 1. It is never cleared again before the next check, so
+a check that has set it always ends rejected. A column with only one entry
+is found after the last entry has been read. Both bits are final from the
+third cycle after the first cycle in which ``CHECKING`` reads 0: from then
+exactly one of ``TABLE_READY`` and ``TABLE_ERROR`` is set, unless
+``CTRL.ENABLE`` was written 0 during the check, which leaves
+``TABLE_READY`` at 0. Software waits for one of the two bits rather than for
+``CHECKING`` to fall.
+
 Arithmetic
 ----------
 

@@ -97,6 +97,12 @@ of the last word keep old contents. Three cycles after the last sample's
 ``snap_valid`` the description becomes valid and ``cap_done`` pulses with
 ``reused`` = 0 and S0. A capture of N = 10 takes 226,083 samples, 11.05 ms.
 
+Two ``snap_valid`` pulses of the selected input must be at least three cycles
+apart, because the capture's last word is read back and written in the two
+cycles after a sample. The front end's spacing of 30 cycles meets this.
+Closer samples are outside this specification. The assertion on the last
+word's read-back then fires, and the stored capture is undefined.
+
 IF changes
 ----------
 

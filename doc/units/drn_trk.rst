@@ -338,12 +338,24 @@ bound. Otherwise the counter is incremented (saturating at 1,023), and when
 it is at or above ``CL_LIMIT`` the channel has lost lock (section Loss of
 lock). A channel is therefore stopped by the first run of ``CL_LIMIT``
 updates in a row whose cn0 counts as low, and one whose cn0 never counts as
-high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates. On noise alone
-the estimate reaches ``CL_THRESH`` now and then, and each such update clears
-the counter, so the stop of a channel without a signal has no fixed bound.
+high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates.
 A ``CL_LIMIT`` of 0 is treated as 1. The
 code lock bit stays set until the channel stops. u is incremented at the end
 of every update.
+
+On noise alone the C/N0 estimate reaches ``CL_THRESH`` now and then and
+clears the low C/N0 counter, so that rule alone gives no fixed bound. A
+second bound applies until the channel first declares phase lock. The RAM
+word holds a pull-in count (11 bits) and a held bit, both 0 after a start.
+Every update of a channel whose held bit is 0 increments the pull-in count
+(saturating at 2,047), and an update whose new phase lock bit is 1 sets the
+held bit. With ``PULL_LIMIT`` not 0, an update that leaves the held bit at 0
+and the pull-in count at or above ``PULL_LIMIT`` has lost lock, exactly as
+one that reaches ``CL_LIMIT``. A channel that never declares phase lock is
+therefore stopped by its update number ``PULL_LIMIT`` (counting from 1) at
+the latest, or earlier by the low C/N0 rule. A ``PULL_LIMIT`` of 0 turns the
+bound off. Once the held bit is set, only the low C/N0 rule stops the
+channel, whatever happens to the phase lock bit later.
 
 The channel's re-search attempt count is cleared by an update that sets the
 phase lock bit. Code lock alone does not clear it, because noise alone
@@ -391,8 +403,10 @@ Channel commands
 Host commands come one at a time through ``cmd``. Handovers come one at a
 time through ``handover``. Both are held in their own input register and
 executed by the sequencer between dump updates in the order of the
-sequencer's list. A command with a channel number at or above the build's
-channel count completes at once with ``CMD_BAD_CHANNEL``.
+sequencer's list. A start, stop or update with a channel number at or above
+the build's channel count completes at once with ``CMD_BAD_CHANNEL``. A
+command with op ``CMD_NONE`` acts on no channel and completes at once with
+``CMD_OK``, whatever its channel number.
 
 Start
 ~~~~~
@@ -437,7 +451,11 @@ is used. The other fields are ignored.
 
 A pending update is retired with ``CMD_NOT_RUNNING`` when its channel loses
 lock or its handover start fails before the update is folded, and with
-``CMD_STALE`` when a handover restarts the channel.
+``CMD_STALE`` when a handover restarts the channel. An update that is folded
+into the dump update that loses lock also completes with
+``CMD_NOT_RUNNING``, because that dump update writes no mailbox word. The
+loss job retires it, and the folded frequency stays in the RAM word, so the
+re-search request of the loss carries it as its doppler.
 
 Handover
 ~~~~~~~~
@@ -688,7 +706,11 @@ clock edge that follows its release, so that edge accepts nothing. The
 latched sample count is 0 after reset, and ``handover_ready`` also stays low
 until the first ``tick.valid`` after reset has been latched, because the age
 and the start of a handover are taken against that count. A handover
-offered earlier therefore waits at the port and is executed normally. A register
+offered earlier waits at the port, is taken in the cycle after that tick at
+the earliest and is then executed like any other, so it either starts its
+channel or completes with one of the outcomes of section Handover. It is
+never dropped and never checked against the count of 0. Host commands and
+dumps do not wait for a tick. A register
 request is answered in the cycle after it is first seen, also right after
 reset.
 
