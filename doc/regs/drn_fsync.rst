@@ -32,8 +32,10 @@ counter reads zero afterwards.
      - 4:0
      - RW
      - 10
-     - Right shift s from prompt to soft symbol. A write of a value above 23
-       is refused with an error and changes nothing. Bits 31:5 read 0 and
+     - Right shift s from the scaled prompt to the soft symbol, one value
+       for every channel. The reset value puts a noise-free prompt at 10. A
+       write of a value above 23 is refused with an error and changes
+       nothing. Bits 31:5 read 0 and
        must be written 0.
    * - 0x00C
      - ``LIMITS``

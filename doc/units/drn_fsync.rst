@@ -1,8 +1,8 @@
 drn_fsync: frame sync
 =====================
 
-drn_fsync turns the prompt values that drn_trk sends once per channel per
-millisecond into 6-bit soft symbols, stores them in a 1,000-symbol ring per
+drn_fsync turns the scaled prompt values that drn_trk sends once per channel
+per millisecond into 6-bit soft symbols, stores them in a 1,000-symbol ring per
 channel, finds the 16-symbol sync pattern, resolves the polarity of the
 Costas loop, and hands each complete frame to drn_ldpc as a job. The decoder
 then reads the codeword out of the ring. Per-channel state (ring index, hard
@@ -66,9 +66,11 @@ channel that has not been started, are dropped and counted in
 Soft symbols
 ------------
 
-The prompt p (24-bit two's complement) is scaled by the shift s in
-``SOFT_SHIFT`` (0 to 23) with rounding half away from zero and saturation to
-the symmetric range of -31 to +31:
+The prompt p (24-bit two's complement) arrives already scaled by drn_trk from
+its channel's own amplitude, so that a noise-free prompt has the magnitude
+10,240 on every channel (tracking chapter, Soft prompt). It is scaled by the
+shift s in ``SOFT_SHIFT`` (0 to 23) with rounding half away from zero and
+saturation to the symmetric range of -31 to +31:
 
 * m = \|p\| (exact, so p = -2^23 gives m = 2^23);
 * r = m for s = 0, otherwise r = floor((m + 2^(s-1)) / 2^s);
@@ -77,7 +79,10 @@ the symmetric range of -31 to +31:
 
 The code -32 is never produced. The hard decision is 1 when soft is negative
 and 0 otherwise, so a prompt that rounds to zero gives 0. The shift in force
-in the cycle the symbol arrives is used.
+in the cycle the symbol arrives is used. The reset shift of 10 turns 10,240
+into 10, the decoder's operating point. The shift is the same for every
+channel and is only a common trim, because the per-channel scale is set by
+drn_trk.
 
 Sync search
 -----------
@@ -327,10 +332,6 @@ index starts at 0.
 A decoder that issues reads in consecutive cycles holds back ring writes, as
 described under Codeword reads. Symbols are lost only if more than eight of
 them arrive while writes are held back and the ring queue is full.
-
-One ``SOFT_SHIFT`` serves every channel, and prompt amplitudes differ from
-channel to channel with C/N0. drn_ldpc is tuned for a noise-free amplitude of
-10 after scaling, so channels far from that decode with some loss.
 
 The ring address of a bank fans out to every macro of that bank. A
 synthesis of the unit before the output register was added failed timing at

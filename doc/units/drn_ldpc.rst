@@ -363,11 +363,19 @@ Operating point
 
 The decoder is tuned for soft values in which a noise-free bit of amplitude
 1 is scaled to 10 (before rounding and clipping to 31), with ``OFFSET`` at
-its reset value of 3. A smaller offset suits a smaller scale and a larger
-one a larger scale. The frame error rate target (within 0.3 dB of the
+its reset value of 3. The frame error rate target (within 0.3 dB of the
 floating-point belief-propagation decoder at a frame error rate of 10^-2 on
-AWGN) is judged at this operating point. drn_fsync sets the scale with
-``SOFT_SHIFT``, one power-of-two shift for every channel.
+AWGN) is judged at this operating point only. drn_trk scales the prompt of
+every channel from that channel's own amplitude, and the reset
+``SOFT_SHIFT`` of drn_fsync puts the result at 10 (tracking chapter, Soft
+prompt), so ``OFFSET`` is left at 3 in operation.
+
+``OFFSET`` and the scale are chosen together, because the offset stands
+for the metric of a symbol missing from a list, in the units of the soft
+values. Software that changes ``SOFT_SHIFT`` scales ``OFFSET`` in
+proportion to the noise-free soft amplitude (3 at 10). Every combination
+decodes exactly as described under Arithmetic, but the frame error rate is
+specified for the operating point alone.
 
 Synthesis
 ---------
@@ -389,6 +397,3 @@ All functions above are built. The following are open:
 * No make target of the repository measures the frame error rate with at
   least 100 frame errors at the two points that bracket 10^-2, so the target
   above is not yet shown to be met.
-* The scale of the soft values is not set per channel from the channel's
-  own amplitude. Channels whose prompt amplitude after ``SOFT_SHIFT`` falls
-  far from 10 decode with a loss against the operating point.

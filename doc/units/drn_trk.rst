@@ -53,7 +53,8 @@ Ports
      - One acknowledge per mailbox word read by the slot.
    * - ``sym_valid``, ``sym``
      - out
-     - Prompt of every completed update to ``drn_fsync``, one-cycle pulse.
+     - Soft prompt of every completed update to ``drn_fsync`` (section Soft
+       prompt), one-cycle pulse.
    * - ``slip_valid``, ``slip``
      - in
      - Half-cycle slip reported by ``drn_fsync``.
@@ -385,6 +386,41 @@ so the frequency moves up. The phase lock counter and bit cleared by a step
 are the new values of this update and also take effect for the gain set of
 the next update.
 
+Soft prompt
+~~~~~~~~~~~
+
+The prompt sent to ``drn_fsync`` is ``ip`` scaled by the channel's own
+amplitude, so that a noise-free prompt of any C/N0 reaches the decoder at the
+same scale. The amplitude is ``a = isqrt(S)``, the value that the normalized
+Costas error uses (S from the stored averages before this update, a = 0 when
+S is 0 or less). It is computed on every update, whatever the lock state.
+With e the index of the most significant one of a and m the 5 bits of a just
+below it (zero-filled when e < 5):
+
+.. code-block:: text
+
+   if a == 0:
+     soft_prompt = 0
+   else:
+     soft_prompt = sat(rnd(ip * SOFT_NORM[m], e + 6), 24)
+
+   SOFT_NORM[m] = round(10,240 x 2^12 / (65 + 2 m)),  m = 0 to 31
+               = {645278, 626016, 607870, 590747, 574562, 559241, 544715,
+                  530925, 517815, 505338, 493448, 482104, 471270, 460913,
+                  451000, 441506, 432402, 423667, 415278, 407214, 399458,
+                  391991, 384799, 377865, 371177, 364722, 358488, 352463,
+                  346637, 341000, 335544, 330260}
+
+The product is exact (45 bits signed). The factor divides by the middle of
+the interval of amplitudes that share e and m, so a noise-free prompt of
+amplitude a comes out at 10,240 within 1.6 %, and at 10 after the reset
+``SOFT_SHIFT`` of 10 in ``drn_fsync``, which is the scale at which the
+decoder's frame error rate is specified (``drn_ldpc`` chapter, Operating
+point). The estimate S follows the 2^CN0_K-dump C/N0 averages, so the scale
+settles with them after a start. Until S is above 0, which needs the
+averages primed by one update, every soft prompt is 0, a symbol that
+carries no decision.
+
 Outputs of an update
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -392,8 +428,8 @@ An update that does not end in a loss of lock writes one mailbox word
 (``MBOX_UPDATE`` with channel, generation, input, code, ``carrier_word``,
 ``code_word``, spacing, cn0 and lock, with ``start_count`` and
 ``code_fraction`` 0), and in the cycle that the mailbox accepts it the RAM
-word is written back and ``sym_valid`` pulses with ``prompt = ip``, the new
-lock state and ``epoch_count`` of the dump. The lock field is bit 0 code lock,
+word is written back and ``sym_valid`` pulses with ``prompt =
+soft_prompt``, the new lock state and ``epoch_count`` of the dump. The lock field is bit 0 code lock,
 bit 1 phase lock. The status flops (cn0, lock bits) take the new values in
 the same cycle.
 
