@@ -124,6 +124,14 @@ uses them, so a write during an update can take effect within that update.
        set-0 FLL is switched off, and it is switched on again at this
        value plus 8. Below it the normalized Costas error is used in
        phase lock.
+   * - 0x05C
+     - PL_HOLD
+     - 15:0
+     - RW
+     - 8,192
+     - Phase lock hold threshold on lp_d / lp_p, units of 2^-16 (0.125).
+       While phase lock is declared, an update above it counts up and one
+       at or below it counts down.
    * - 0x060
      - FILTER
      - 3:0 CN0_K, 7:4 PL_K, 11:8 FL_K
@@ -135,14 +143,16 @@ uses them, so a write during an update can take effect within that update.
      - PL_THRESH
      - 15:0
      - RW
-     - 8,192
-     - Phase lock threshold on lp_d / lp_p, units of 2^-16 (0.125).
+     - 19,661
+     - Phase lock declaration threshold on lp_d / lp_p, units of 2^-16
+       (0.3).
    * - 0x068
      - PL_CONFIRM
      - 7:0
      - RW
      - 50
-     - Phase lock counter limit.
+     - Updates in a row above PL_THRESH that declare phase lock, and the
+       limit of the phase lock counter.
    * - 0x06C
      - CL_THRESH
      - 7:0

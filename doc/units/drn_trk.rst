@@ -312,22 +312,43 @@ C/N0 is kept in units of 0.25 dB-Hz (8 bits):
 Lock detectors
 ~~~~~~~~~~~~~~
 
-Phase lock compares the filtered ``lp_d`` with ``PL_THRESH`` (unsigned,
-units of 2^-16) times ``lp_p``. With e the index of the most significant one
-of ``lp_p`` and ``sh = max(e - 22, 0)``:
+Phase lock compares the filtered ``lp_d`` (this update's value) with two
+fractions of the filtered ``lp_p``, ``PL_THRESH`` to declare lock and the
+lower ``PL_HOLD`` to keep it (both unsigned, units of 2^-16). With e the
+index of the most significant one of ``lp_p`` and ``sh = max(e - 22, 0)``:
 
 .. code-block:: text
 
-   pl_ok = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_THRESH)
+   pl_ok   = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_THRESH)
+   pl_hold = ((lp_d >>> sh) << 16) > ((lp_p >> sh) * PL_HOLD)
 
-``pl_ok`` is 0 when ``lp_p`` is 0, and also while the update count u (see
-code lock below) is below ``2^(PL_K + 1)`` (255 when ``PL_K`` is 7 or more),
-because the filters are primed from a single dump. The phase lock counter (8 bits) moves up by
-one when ``pl_ok`` is 1 and down by one when it is 0, held within 0 and
-``PL_CONFIRM`` (a counter above ``PL_CONFIRM`` after a register write is first
-brought down to it). The phase lock bit is set when the new counter equals
-``PL_CONFIRM`` and otherwise cleared when it is 0 and kept when it is not, so
-a ``PL_CONFIRM`` of 0 keeps the bit set.
+Both are 0 when ``lp_p`` is 0, and also while the update count u (see code
+lock below) is below ``2^(PL_K + 1)`` (255 when ``PL_K`` is 7 or more),
+because the filters are primed from a single dump. The ratio ``lp_d /
+lp_p`` estimates cos(2 phi) times S / (S + noise power), so it is about 0.9
+for a channel locked at 40 dB-Hz and 0.5 at 30 dB-Hz, and near 0 while the
+phase still turns.
+
+The phase lock counter (8 bits) is first brought down to C =
+``PL_CONFIRM`` if it is above it (after a register write). With the phase
+lock bit from before this update:
+
+.. code-block:: text
+
+   if phase lock bit == 0:
+     count' = min(count + 1, C) if pl_ok   else 0
+   else:
+     count' = min(count + 1, C) if pl_hold else max(count - 1, 0)
+   phase lock bit' = 1              if count' == C
+                     0              if count' == 0 (and C != 0)
+                     unchanged      otherwise
+
+Lock is therefore declared only after C updates in a row with ``pl_ok``, so
+a phase that still turns slowly through the filter clears the count before
+it is confirmed. Once declared, lock is dropped only after the ratio has
+stayed below ``PL_HOLD`` for C more updates than it has been above it. A
+``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
+confirmation is under way, which the FLL gate uses (section Gains).
 
 Code lock uses the cn0 of this update and the update count u (8 bits, the
 number of earlier updates of this assignment, saturating at 255). Because the
@@ -765,13 +786,47 @@ The RTL checks these properties in simulation:
   flight.
 * no channel is active while its re-search outstanding bit is set.
 
+Lock targets
+------------
+
+The lock detectors and the shipped register values must meet these targets.
+They are judged on the model of this chapter over 100 handover starts at
+each of 35, 40 and 45 dB-Hz, once with a constant Doppler and once with an
+acceleration of 1 g along the line of sight, each run lasting 5 s. The
+true phase error is the carrier phase of the replica minus that of the
+signal, taken modulo half a cycle, because the Costas loop cannot tell the
+two data signs apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Requirement
+     - Target
+   * - Runs at 40 and 45 dB-Hz that declare phase lock within 1 s of the
+       start and keep it, with no slip, to the end of the run
+     - at least 99 %
+   * - The same at 35 dB-Hz
+     - at least 95 %
+   * - Updates that set the phase lock bit while the true phase error
+       exceeds 45 degrees
+     - none
+   * - Declared locks dropped in a run with no slip and no change of the
+       signal
+     - none
+
+A slip here is a change of the true phase error by half a cycle or more.
+
 Known issues
 ------------
 
 The loop behaviour below was seen in scratch runs of the loop-statistics
-program on a model written to this chapter, with extra modes for a start at
-low C/N0 and for pull-in. Those modes are not committed tests, and the
-figures of this chapter have not yet been measured by ``make measure``.
+program on a model written to this chapter before its present phase lock
+detector, with extra modes for a start at low C/N0 and for pull-in. Those
+modes are not committed tests, and the figures of this chapter have not yet
+been measured by ``make measure``. The lock targets above have not yet been
+measured for the present detector and register values, so they are not
+shown to be met.
 
 * Below ``WEAK_CN0`` the PLL pulls in alone, so a channel started at low
   C/N0 holds only when the carrier error of its start is within the pull-in
@@ -791,6 +846,8 @@ figures of this chapter have not yet been measured by ``make measure``.
   +134 ps, on the path from the ``dump`` port to the state RAM enable, and
   every path inside the unit had more than +180 ps. The loop processor keeps
   single-cycle additions of up to 50 bits. It has not been placed or routed.
+  That run predates the soft prompt multiplier, the hold threshold and the
+  pull-in bound, which have not been synthesized.
 
 Not built
 ---------
