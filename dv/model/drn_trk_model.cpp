@@ -10,6 +10,10 @@ namespace {
 
 const int ATAN[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5};
 const int LOG_CORR[16] = {3, 9, 14, 17, 20, 21, 22, 22, 21, 20, 18, 16, 13, 10, 6, 2};
+const int64_t SOFT_NORM[32] = {645278, 626016, 607870, 590747, 574562, 559241, 544715, 530925,
+                               517815, 505338, 493448, 482104, 471270, 460913, 451000, 441506,
+                               432402, 423667, 415278, 407214, 399458, 391991, 384799, 377865,
+                               371177, 364722, 358488, 352463, 346637, 341000, 335544, 330260};
 constexpr int CORDIC_W = 30;
 constexpr int ANGLE_W = 20;
 
@@ -117,6 +121,13 @@ int cn0(uint64_t avg_p, uint64_t avg_n) {
   int64_t x = log2q(avg_p - avg_n) - log2q(avg_n);
   int64_t value = rnd(x * 3083, 16) + 120;
   return int(std::min<int64_t>(255, std::max<int64_t>(0, value)));
+}
+
+int32_t soft_prompt(int32_t ip, int64_t amplitude) {
+  if (amplitude <= 0) return 0;
+  int e = msb(uint64_t(amplitude));
+  int m = e >= 5 ? int((amplitude >> (e - 5)) & 31) : int((amplitude << (5 - e)) & 31);
+  return int32_t(sat(rnd(int64_t(ip) * SOFT_NORM[m], e + 6), 24));
 }
 
 }  // namespace trk
@@ -303,11 +314,11 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   int set = was_locked ? 1 : 0;
   bool weak = ch.cn0 < regs.weak_cn0;
   int64_t signal = int64_t(ch.avg_p) - int64_t(ch.avg_n);
+  ch.amplitude = signal > 0 ? int64_t(isqrt(uint64_t(signal))) : 0;
   ch.normalized = was_locked && weak && signal > 0;
   if (ch.normalized) {
-    int64_t amplitude = int64_t(isqrt(uint64_t(signal)));
     int64_t y = dump.ip >= 0 ? int64_t(dump.qp) : -int64_t(dump.qp);
-    int64_t r = ratio(y, amplitude);
+    int64_t r = ratio(y, ch.amplitude);
     phi = int32_t(sat(rnd(r * 41722, 14), 20));
   }
 
@@ -373,19 +384,25 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   }
   int cn0 = trk::cn0(ch.avg_p, ch.avg_n);
 
-  // phase lock
+  // phase lock: declared after a run above PL_THRESH, held while above PL_HOLD
   int pl_bound = regs.pl_k >= 7 ? 255 : (1 << (regs.pl_k + 1));
   bool pl_ok = false;
+  bool pl_hold = false;
   if (ch.lp_p != 0 && u >= pl_bound) {
     int e = 63 - __builtin_clzll(ch.lp_p);
     int sh = std::max(e - 22, 0);
     __int128 left = (__int128)(ch.lp_d >> sh) << 16;
-    __int128 right = (__int128)(ch.lp_p >> sh) * regs.pl_thresh;
-    pl_ok = left > right;
+    __int128 base = (__int128)(ch.lp_p >> sh);
+    pl_ok = left > base * regs.pl_thresh;
+    pl_hold = left > base * regs.pl_hold;
   }
-  ch.pl_count = std::min(ch.pl_count, regs.pl_confirm);
-  ch.pl_count = pl_ok ? std::min(ch.pl_count + 1, regs.pl_confirm) : std::max(ch.pl_count - 1, 0);
-  if (ch.pl_count == regs.pl_confirm)
+  int confirm = regs.pl_confirm;
+  ch.pl_count = std::min(ch.pl_count, confirm);
+  if (!was_locked)
+    ch.pl_count = pl_ok ? std::min(ch.pl_count + 1, confirm) : 0;
+  else
+    ch.pl_count = pl_hold ? std::min(ch.pl_count + 1, confirm) : std::max(ch.pl_count - 1, 0);
+  if (ch.pl_count == confirm)
     ch.phase_lock = true;
   else if (ch.pl_count == 0)
     ch.phase_lock = false;
@@ -394,6 +411,11 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     ch.phase_lock = false;
   }
   if (ch.phase_lock) ch.attempts = 0;
+
+  // pull-in bound until the first declared lock
+  if (!ch.held) ch.pull_count = std::min(ch.pull_count + 1, 2047);
+  if (ch.phase_lock) ch.held = true;
+  if (!ch.held && regs.pull_limit != 0 && ch.pull_count >= regs.pull_limit) loss = true;
 
   // code lock
   int limit = regs.cl_limit ? regs.cl_limit : 1;
@@ -432,7 +454,7 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   word.spacing = ch.spacing;
   word.cn0 = cn0;
   word.lock = lock;
-  symbol = SymbolOut{dump.channel, ch.gen, dump.ip, lock, dump.epoch_count};
+  symbol = SymbolOut{dump.channel, ch.gen, soft_prompt(dump.ip, ch.amplitude), lock, dump.epoch_count};
   return true;
 }
 

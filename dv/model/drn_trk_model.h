@@ -26,7 +26,8 @@ struct TrkRegs {
   int cn0_k = 5;
   int pl_k = 6;
   int fl_k = 6;
-  uint32_t pl_thresh = 8192;
+  uint32_t pl_thresh = 19661;
+  uint32_t pl_hold = 8192;
   int pl_confirm = 50;
   int cl_thresh = 104;
   int cl_limit = 200;
@@ -36,6 +37,7 @@ struct TrkRegs {
   uint32_t ho_margin = 122760;
   int ho_spacing = 3;
   uint32_t code_nominal = 715827883;
+  int pull_limit = 2000;
   std::array<uint32_t, 3> if_word{{0, 0, 0}};
 };
 
@@ -101,6 +103,7 @@ int32_t ratio(int64_t num, int64_t den);
 uint64_t isqrt(uint64_t v);
 int log2q(uint64_t v);
 int cn0(uint64_t avg_p, uint64_t avg_n);
+int32_t soft_prompt(int32_t ip, int64_t amplitude);
 }  // namespace trk
 
 class TrkModel {
@@ -162,6 +165,8 @@ class TrkModel {
     int fl_count = 0;
     int pl_count = 0;
     int low_count = 0;
+    int pull_count = 0;
+    bool held = false;
     int updates = 0;
     uint32_t code_word = 0;
     uint64_t last_epoch = 0;
@@ -172,6 +177,7 @@ class TrkModel {
     int32_t dll = 0;
     bool normalized = false;
     bool fll_engaged = false;
+    int64_t amplitude = 0;
     uint32_t carrier_word = 0;
   };
 

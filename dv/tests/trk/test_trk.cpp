@@ -439,6 +439,14 @@ struct Track {
   int dumps = 0;
 };
 
+// declaration and hold thresholds of phase lock, in the design and the model
+void lock_thresholds(Harness &h, uint32_t declare, uint32_t hold) {
+  h.regs.write(0x064, declare);
+  h.regs.write(0x05C, hold);
+  h.model.regs.pl_thresh = declare;
+  h.model.regs.pl_hold = hold;
+}
+
 // runs the channels' dump streams for a number of epochs, one dump per channel per epoch
 void run_epochs(Harness &h, std::map<int, Track> &tracks, int epochs) {
   for (int k = 0; k < epochs; k++) {
@@ -781,6 +789,13 @@ void test_loss(Results &results, Harness &h) {
   for (size_t k = done_before; k < h.done.size(); k++)
     answered |= h.done[k].channel == channel && h.done[k].host && h.done[k].status == CMD_NOT_RUNNING;
   check.expect(answered, "host update pending at the loss not answered with CMD_NOT_RUNNING");
+
+  // the folded frequency stays in the loop state, so the re-search carries it within the loop's own step
+  if (h.research.size() == 1) {
+    int32_t doppler = int32_t(research_layout().get(h.research[0], "doppler"));
+    check.expect(std::abs(doppler - int32_t(u.carrier_word)) < 100,
+                 format("re-search doppler %d, folded word %u", doppler, u.carrier_word));
+  }
   RegResult status = h.regs.read(0x400 + 4 * channel);
   check.expect(status.done && ((status.data >> 8) & 1) == 0 && ((status.data >> 12) & 15) == 1,
                format("CHAN_STATUS %08x after the loss", status.data));
@@ -832,9 +847,9 @@ void test_registers(Results &results, Harness &h) {
   const Expect values[] = {{0x000, 0xD7A00008}, {0x004, 0x00010000}, {0x010, 34251},
                            {0x014, (8u << 16) | 51227}, {0x018, (14u << 16) | 37992}, {0x01C, (3u << 16) | 47791},
                            {0x020, (13u << 16) | 65301}, {0x03C, 0}, {0x040, 0}, {0x050, (24u << 16) | 35826},
-                           {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x060, 0x665}, {0x064, 8192}, {0x068, 50}, {0x06C, 104},
+                           {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x05C, 8192}, {0x060, 0x665}, {0x064, 19661}, {0x068, 50}, {0x06C, 104},
                            {0x070, 200}, {0x074, 131072}, {0x078, 50}, {0x07C, 3}, {0x080, 122760}, {0x084, 3},
-                           {0x088, 715827883}, {0x090, 0}, {0x0A0, 0}, {0x400, 0}, {0x400 + 4 * 79, 0}};
+                           {0x088, 715827883}, {0x08C, 2000}, {0x090, 0}, {0x0A0, 0}, {0x400, 0}, {0x400 + 4 * 79, 0}};
   for (const auto &v : values) {
     RegResult r = h.regs.read(v.offset);
     check.expect(r.done && !r.error && r.data == v.value,
@@ -1316,15 +1331,13 @@ void test_gain_sets(Results &results, Harness &h) {
   check.expect(t.locked, format("no phase lock on set 1 gains (first lock after %d updates)", t.lock_at));
 
   // a threshold that no signal meets drops the phase lock bit, and the reset value brings it back
-  h.regs.write(0x064, 0xFFFF);
-  h.model.regs.pl_thresh = 0xFFFF;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
   run_epochs(h, tracks, 120);
-  check.expect(!t.locked, "phase lock bit held with PL_THRESH at 0xFFFF");
-  h.regs.write(0x064, 8192);
-  h.model.regs.pl_thresh = 8192;
+  check.expect(!t.locked, "phase lock bit held with PL_THRESH and PL_HOLD at 0xFFFF");
+  lock_thresholds(h, 19661, 8192);
   run_epochs(h, tracks, 400);
   h.settle();
-  check.expect(t.locked, "no phase lock after PL_THRESH returned to its reset value");
+  check.expect(t.locked, "no phase lock after PL_THRESH and PL_HOLD returned to their reset values");
 
   int rises = 0;
   int falls = 0;
@@ -1488,6 +1501,11 @@ void test_handover_first_tick(Results &results, Harness &h) {
   check.expect(taken, "handover not taken after the first tick");
   check.expect(h.seen.size() == 1 && h.seen[0].word.op == MBOX_START && h.seen[0].word.channel == 7,
                format("%zu mailbox words, one start of channel 7 expected", h.seen.size()));
+  RegResult too_old = h.regs.read(0x0A8);
+  RegResult discarded = h.regs.read(0x0A4);
+  check.expect(too_old.data == 0 && discarded.data == 0,
+               format("HO_TOO_OLD %u and HO_DISCARDED %u, the record was checked before the tick", too_old.data,
+                      discarded.data));
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("handover_first_tick", check.ok(), check.why());
@@ -1897,12 +1915,10 @@ void test_fll_gate(Results &results, Harness &h) {
   Harness::Modes first = h.modes;
 
   // a threshold no signal meets drops both locks, so the strong channel's set-0 fll comes back
-  h.regs.write(0x064, 0xFFFF);
-  h.model.regs.pl_thresh = 0xFFFF;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
   run_epochs(h, tracks, 150);
-  check.expect(!tracks[14].locked && !tracks[15].locked, "phase lock held with PL_THRESH at 0xFFFF");
-  h.regs.write(0x064, 8192);
-  h.model.regs.pl_thresh = 8192;
+  check.expect(!tracks[14].locked && !tracks[15].locked, "phase lock held with PL_THRESH and PL_HOLD at 0xFFFF");
+  lock_thresholds(h, 19661, 8192);
   run_epochs(h, tracks, 300);
   h.settle();
 
@@ -2089,8 +2105,9 @@ void test_fll_hysteresis(Results &results, Harness &h) {
   // no phase lock, so the gate decides every update; a slow c/n0 filter keeps the estimate's noise inside the band
   h.regs.write(0x060, 8 | (6 << 4) | (6 << 8));
   h.model.regs.cn0_k = 8;
-  h.regs.write(0x064, 0xFFFF);
-  h.model.regs.pl_thresh = 0xFFFF;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  h.regs.write(0x08C, 0);
+  h.model.regs.pull_limit = 0;
   h.regs.write(0x058, 100);
   h.model.regs.weak_cn0 = 100;
 
@@ -2216,16 +2233,14 @@ void test_fll_gate_in_lock(Results &results, Harness &h) {
                       h.gate_falls[channel]));
   int engaged = h.modes.fll_unlocked;
   int held_off = h.modes.fll_weak;
-  h.regs.write(0x064, 0xFFFF);
-  h.model.regs.pl_thresh = 0xFFFF;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
   run_epochs(h, tracks, 200);
   check.expect(!t.locked && h.modes.fll_unlocked == engaged && h.modes.fll_weak - held_off > 100,
                format("lock dropped at 31 dB-Hz: FLL engaged in %d updates, held off in %d",
                       h.modes.fll_unlocked - engaged, h.modes.fll_weak - held_off));
 
   // a weak locked channel strengthens: the gate rises in lock, and the fll acts as soon as the lock is dropped
-  h.regs.write(0x064, 8192);
-  h.model.regs.pl_thresh = 8192;
+  lock_thresholds(h, 19661, 8192);
   run_epochs(h, tracks, 1500);
   check.expect(t.locked && !h.model.channel(channel).fll_gate, "no phase lock again at 31 dB-Hz");
   from = h.seen.size();
@@ -2238,8 +2253,7 @@ void test_fll_gate_in_lock(Results &results, Harness &h) {
                format("at 45 dB-Hz: phase lock %s, gate rose %d times", held ? "held" : "dropped",
                       h.gate_rises[channel]));
   engaged = h.modes.fll_unlocked;
-  h.regs.write(0x064, 0xFFFF);
-  h.model.regs.pl_thresh = 0xFFFF;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
   run_epochs(h, tracks, 200);
   h.settle();
   check.expect(!t.locked && h.modes.fll_unlocked - engaged > 100,
@@ -2248,6 +2262,277 @@ void test_fll_gate_in_lock(Results &results, Harness &h) {
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("fll_gate_in_lock", check.ok(), check.why());
+}
+// lock field of one channel's update words from a given mailbox word on
+std::vector<int> lock_bits(const Harness &h, int channel, size_t from) {
+  std::vector<int> bits;
+  for (size_t k = from; k < h.seen.size(); k++)
+    if (h.seen[k].word.channel == channel && h.seen[k].word.op == MBOX_UPDATE)
+      bits.push_back((h.seen[k].word.lock >> 1) & 1);
+  return bits;
+}
+
+// position (from 1) of the first update word whose phase lock bit differs from `from_bit`, 0 if none
+int first_change(const std::vector<int> &bits, int from_bit) {
+  for (size_t k = 0; k < bits.size(); k++)
+    if (bits[k] != from_bit) return int(k) + 1;
+  return 0;
+}
+
+// lock is declared by PL_CONFIRM updates in a row above PL_THRESH and kept while above PL_HOLD
+void test_phase_lock_run(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 23;
+  const int confirm = h.model.regs.pl_confirm;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(171);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = -1234;
+  h.command(host_start(channel, 35, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked, "no phase lock at 45 dB-Hz after 600 epochs");
+
+  // declaration threshold out of reach: the hold threshold keeps the lock
+  size_t from = h.seen.size();
+  lock_thresholds(h, 0xFFFF, 8192);
+  run_epochs(h, tracks, 200);
+  check.expect(first_change(lock_bits(h, channel, from), 1) == 0, "lock dropped with PL_HOLD at its reset value");
+
+  // hold threshold out of reach: the counter runs down from PL_CONFIRM
+  from = h.seen.size();
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  run_epochs(h, tracks, confirm + 20);
+  int dropped = first_change(lock_bits(h, channel, from), 1);
+  check.expect(dropped == confirm, format("lock dropped on update %d after PL_HOLD 0xFFFF, %d expected", dropped,
+                                          confirm));
+
+  // below the declaration threshold the bit stays clear whatever the hold threshold
+  from = h.seen.size();
+  lock_thresholds(h, 0xFFFF, 8192);
+  run_epochs(h, tracks, 2 * confirm);
+  check.expect(first_change(lock_bits(h, channel, from), 0) == 0, "lock declared with PL_THRESH at 0xFFFF");
+
+  // a single update below the declaration threshold restarts the run
+  lock_thresholds(h, 19661, 8192);
+  run_epochs(h, tracks, confirm - 10);
+  lock_thresholds(h, 0xFFFF, 8192);
+  run_epochs(h, tracks, 1);
+  from = h.seen.size();
+  lock_thresholds(h, 19661, 8192);
+  run_epochs(h, tracks, confirm + 20);
+  h.settle();
+  int declared = first_change(lock_bits(h, channel, from), 0);
+  check.expect(declared == confirm, format("lock declared on update %d of the new run, %d expected", declared,
+                                           confirm));
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("phase_lock_run", check.ok(), check.why());
+}
+
+// a channel that never declares phase lock is stopped on its update PULL_LIMIT, one that has declared it is not
+void test_pull_limit(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int limit = 400;
+  const int empty = 12;
+  const int held = 13;
+
+  // c/n0 always counts as high, so only the pull-in bound can stop the empty channel
+  h.regs.write(0x06C, 0);
+  h.model.regs.cl_thresh = 0;
+  h.regs.write(0x08C, limit);
+  h.model.regs.pull_limit = limit;
+  h.regs.write(0x07C, 0);
+  h.model.regs.max_attempts = 0;
+
+  Track &e = tracks[empty];
+  e.gen = DumpGen(181);
+  e.gen.cn0_dbhz = -100;
+  Track &l = tracks[held];
+  l.gen = DumpGen(182);
+  l.gen.cn0_dbhz = 45;
+  l.gen.doppler_hz = 321;
+  h.command(host_start(empty, 36, 0, h.now + 10000));
+  h.command(host_start(held, 37, l.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 300);
+  check.expect(l.locked, "strong channel not in phase lock after 300 epochs");
+
+  // the strong channel's lock is dropped before the bound and stays dropped past it
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  run_epochs(h, tracks, 250);
+  h.settle();
+
+  int updates = 0;
+  int stops = 0;
+  for (const auto &w : h.seen) {
+    if (w.word.channel != empty) continue;
+    updates += w.word.op == MBOX_UPDATE;
+    stops += w.word.op == MBOX_STOP;
+  }
+  check.expect(updates == limit - 1 && stops == 1,
+               format("empty channel: %d update words and %d stops, %d and 1 expected", updates, stops, limit - 1));
+  check.expect(h.lock_lost == 1 && h.released == 1, format("%d losses and %d releases, 1 and 1 expected", h.lock_lost,
+                                                           h.released));
+  check.expect(!l.locked && h.model.channel(held).active, "strong channel stopped or still locked");
+
+  // with the bound off the empty channel runs on
+  h.regs.write(0x08C, 0);
+  h.model.regs.pull_limit = 0;
+  size_t from = h.seen.size();
+  h.command(host_start(empty, 36, 0, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, limit + 50);
+  h.settle();
+  updates = 0;
+  for (size_t k = from; k < h.seen.size(); k++) updates += h.seen[k].word.channel == empty && h.seen[k].word.op == MBOX_UPDATE;
+  check.expect(updates == limit + 50 && h.lock_lost == 1,
+               format("with PULL_LIMIT 0: %d update words, %d losses", updates, h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("pull_limit", check.ok(), check.why());
+}
+
+// op CMD_NONE completes with CMD_OK on any channel number and touches no channel
+void test_command_none(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  for (int channel : {3, 79, 80, 127}) {
+    ChanCommand none;
+    none.op = 0;
+    none.channel = channel;
+    size_t before = h.done.size();
+    h.command(none);
+    h.bench.step(20);
+    bool ok = h.done.size() == before + 1 && h.done.back().status == CMD_OK && h.done.back().host;
+    check.expect(ok, format("op 0 on channel %d: %s", channel,
+                            h.done.size() == before + 1 ? format("status %d", h.done.back().status).c_str()
+                                                        : "no completion"));
+  }
+  h.settle();
+  RegResult status = h.regs.read(0x400 + 4 * 3);
+  check.expect(status.done && status.data == 0, format("CHAN_STATUS[3] %08x after op 0", status.data));
+  check.expect(h.seen.empty(), format("%zu mailbox words", h.seen.size()));
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("command_none", check.ok(), check.why());
+}
+
+// a noise-free prompt reaches drn_fsync at 10,240 on every channel, whatever its c/n0
+void test_soft_prompt(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channels[3] = {40, 41, 42};
+  const double cn0[3] = {31, 38, 48};
+  for (int k = 0; k < 3; k++) {
+    Track &t = tracks[channels[k]];
+    t.gen = DumpGen(191 + k);
+    t.gen.cn0_dbhz = cn0[k];
+    t.gen.doppler_hz = 400.0 * k;
+    h.command(host_start(channels[k], 38 + k, t.gen.doppler_hz, h.now + 10000));
+  }
+  h.settle();
+  size_t first = h.symbols_seen.size();
+  run_epochs(h, tracks, 1500);
+  h.settle();
+
+  // data-stripped prompt over the last second, either sign because the costas loop may hold either branch
+  for (int k = 0; k < 3; k++) {
+    Track &t = tracks[channels[k]];
+    std::vector<double> stripped;
+    bool first_zero = false;
+    for (size_t n = first; n < h.symbols_seen.size(); n++) {
+      const SymbolOut &s = h.symbols_seen[n];
+      if (s.channel != channels[k]) continue;
+      if (stripped.empty() && !first_zero) first_zero = s.prompt == 0;
+      auto data = t.data.find(s.epoch_count);
+      stripped.push_back(data == t.data.end() ? NAN : double(s.prompt) * data->second);
+    }
+    double sum = 0.0;
+    int count = 0;
+    for (size_t n = stripped.size() > 1000 ? stripped.size() - 1000 : 0; n < stripped.size(); n++) {
+      if (std::isnan(stripped[n])) continue;
+      sum += stripped[n];
+      count++;
+    }
+    double mean = count ? std::fabs(sum / count) : 0.0;
+    check.expect(first_zero, format("channel %d: first soft prompt not 0", channels[k]));
+    check.expect(t.locked && count >= 900 && std::fabs(mean / 10240.0 - 1.0) < 0.05,
+                 format("%.0f dB-Hz: mean data-stripped soft prompt %.0f over %d symbols, 10,240 expected within 5 %%",
+                        cn0[k], mean, count));
+    std::printf("  soft prompt at %.0f dB-Hz: mean %.0f over %d symbols\n", cn0[k], mean, count);
+  }
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("soft_prompt", check.ok(), check.why());
+}
+
+// a start on the right frequency with a costas error of 0.2 cycle, under the top_dr lock settings: the loop closes
+// the phase by running its carrier several hertz off the truth, and lock waits for the error to fall below the
+// declaration angle
+void test_start_phase_error(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x060, 1 | (1 << 4) | (6 << 8));
+  h.model.regs.cn0_k = 1;
+  h.model.regs.pl_k = 1;
+  h.model.regs.fl_k = 6;
+  h.regs.write(0x068, 2);
+  h.model.regs.pl_confirm = 2;
+  const int channels[2] = {14, 15};
+  const double phase[2] = {0.3, 0.0};
+  for (int k = 0; k < 2; k++) {
+    Track &t = tracks[channels[k]];
+    t.gen = DumpGen(201);
+    t.gen.cn0_dbhz = 50;
+    t.gen.doppler_hz = -1562.5;
+    t.gen.carrier_phase_cycles = phase[k];
+    h.command(host_start(channels[k], 5, t.gen.doppler_hz, h.now + 10000));
+  }
+  h.settle();
+
+  std::vector<double> error[2];
+  for (int n = 0; n < 40; n++) {
+    run_epochs(h, tracks, 1);
+    for (int k = 0; k < 2; k++) {
+      double e = tracks[channels[k]].gen.phase_error_cycles;
+      error[k].push_back(std::fabs(e - std::nearbyint(e * 2) / 2));
+    }
+  }
+  h.settle();
+  std::vector<double> offset[2];
+  for (int k = 0; k < 2; k++)
+    for (double hz : carrier_hz(h, channels[k], 0)) offset[k].push_back(hz - tracks[channels[k]].gen.doppler_hz);
+  int lock[2] = {tracks[channels[0]].lock_at, tracks[channels[1]].lock_at};
+
+  // the offset channel: no lock in 16 updates, carrier below the truth while the error closes
+  double low = 1e9;
+  double high = -1e9;
+  for (size_t n = 1; n < 16 && n < offset[0].size(); n++) {
+    low = std::min(low, offset[0][n]);
+    high = std::max(high, offset[0][n]);
+  }
+  std::printf("  start 0.2 cycle off: carrier %.1f to %.1f Hz off the truth in updates 2 to 16, error %.3f cycle at "
+              "update 16, lock after %d updates; start on phase: lock after %d updates\n",
+              low, high, error[0].size() > 15 ? error[0][15] : -1.0, lock[0], lock[1]);
+  check.expect(lock[0] < 0 || lock[0] >= 16, format("lock after %d updates with a 0.2 cycle start error", lock[0]));
+  check.expect(low >= -8.0 && high <= -3.0, format("carrier %.1f to %.1f Hz off the truth", low, high));
+  check.expect(error[0].size() > 15 && error[0][15] > 0.1, "error below 0.1 cycle at update 16");
+  check.expect(lock[0] >= 16 && lock[0] < 40, format("no lock within 40 updates (lock after %d)", lock[0]));
+  check.expect(lock[1] >= 0 && lock[1] < 8, format("start on phase: lock after %d updates", lock[1]));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("start_phase_error", check.ok(), check.why());
 }
 }  // namespace
 
@@ -2294,6 +2579,11 @@ int main(int argc, char **argv) {
     test_half_cycle_slip(results, *h);
     test_fll_hysteresis(results, *h);
     test_fll_gate_in_lock(results, *h);
+    test_phase_lock_run(results, *h);
+    test_pull_limit(results, *h);
+    test_command_none(results, *h);
+    test_soft_prompt(results, *h);
+    test_start_phase_error(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
