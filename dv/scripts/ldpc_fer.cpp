@@ -10,14 +10,21 @@
 #include <vector>
 
 #include "drn_frame.h"
+#include "drn_fsync_model.h"
 #include "drn_ldpc_code.h"
 #include "drn_ldpc_model.h"
+#include "drn_trk_model.h"
 
 namespace {
 
 constexpr double TARGET_FER = 1e-2;
 constexpr double GAP_LIMIT_DB = 0.3;
 constexpr int BLOCK_FRAMES = 250;
+constexpr double SHIFT_LIMIT_DB = 0.1;
+// reset values of CN0_K in drn_trk and SOFT_SHIFT in drn_fsync, and the symbols a channel tracks before a frame
+constexpr int CN0_K = 5;
+constexpr int SOFT_SHIFT = 10;
+constexpr int WARM_SYMBOLS = 256;
 
 struct Options {
   double from = 1.2;
@@ -32,6 +39,7 @@ struct Options {
   double scale = 10.0;
   int resamples = 4000;
   std::string table = "dv/tests/cases/ldpc_h.txt";
+  std::vector<double> amplitudes;
 };
 
 // frames of one point, split by which decoder failed
@@ -149,6 +157,164 @@ double percentile(std::vector<double> values, double q) {
   return values[at];
 }
 
+// prompts of a channel tracking the frame at the given noise-free amplitude, scaled from the loop's own amplitude
+// estimate as drn_trk does and shifted into soft symbols as drn_fsync does. `draws` holds four unit normals per
+// symbol (prompt i and q, noise tap i and q), the warm-up symbols first, and `data` their signs.
+std::vector<std::array<int, 6>> soft_from_prompts(const std::vector<double> &draws, const std::vector<int> &data,
+                                                  double sigma, double amplitude) {
+  size_t symbols = data.size();
+  std::vector<int> soft(symbols);
+  uint64_t avg_p = 0;
+  uint64_t avg_n = 0;
+  bool primed = false;
+  for (size_t n = 0; n < symbols; n++) {
+    int64_t ip = std::llround(amplitude * (data[n] + sigma * draws[4 * n]));
+    int64_t qp = std::llround(amplitude * sigma * draws[4 * n + 1]);
+    int64_t in = std::llround(amplitude * sigma * draws[4 * n + 2]);
+    int64_t qn = std::llround(amplitude * sigma * draws[4 * n + 3]);
+    int64_t signal = int64_t(avg_p) - int64_t(avg_n);
+    int64_t estimate = signal > 0 ? int64_t(drn::trk::isqrt(uint64_t(signal))) : 0;
+    int32_t prompt = drn::trk::soft_prompt(int32_t(drn::trk::sat(ip, 24)), estimate);
+    soft[n] = drn::FsyncModel::soft_symbol(prompt, SOFT_SHIFT);
+    int64_t P = ip * ip + qp * qp;
+    int64_t N = in * in + qn * qn;
+    if (!primed) {
+      avg_p = uint64_t(P);
+      avg_n = uint64_t(N);
+      primed = true;
+    } else {
+      avg_p = uint64_t(int64_t(avg_p) + ((P - int64_t(avg_p)) >> CN0_K));
+      avg_n = uint64_t(int64_t(avg_n) + ((N - int64_t(avg_n)) >> CN0_K));
+    }
+  }
+  std::vector<std::array<int, 6>> values((symbols - WARM_SYMBOLS) / 6);
+  for (size_t v = 0; v < values.size(); v++)
+    for (int b = 0; b < 6; b++) values[v][size_t(b)] = soft[WARM_SYMBOLS + 6 * v + (5 - b)];
+  return values;
+}
+
+// frame errors of the decoder model behind the per-channel scale, one count per amplitude, on shared noise
+int run_scales(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options) {
+  const size_t count = options.amplitudes.size();
+  std::printf("decoder model behind the per-channel soft prompt scale (CN0_K %d, SOFT_SHIFT %d, %d symbols tracked "
+              "before each frame), the same noise at every amplitude\n",
+              CN0_K, SOFT_SHIFT, WARM_SYMBOLS);
+  std::printf("%7s %9s %17s", "Eb/N0", "frames", "errors scaled x10");
+  for (double a : options.amplitudes) std::printf(" %9s%-8.0f", "errors at ", a);
+  std::printf(" %s\n", "frames decided differently from the first amplitude");
+  std::vector<double> ebn0;
+  std::vector<std::vector<double>> fer(count);
+  std::vector<std::vector<long>> errors(count);
+  std::vector<double> ideal_fer;
+  std::vector<long> ideal_errors;
+  long differing = 0;
+  int steps = int(std::lround((options.to - options.from) / options.step)) + 1;
+  for (int k = 0; k < steps; k++) {
+    double point = options.from + k * options.step;
+    double sigma = std::sqrt(1.0 / (2.0 * 0.5 * std::pow(10.0, point / 10.0)));
+    std::mutex lock;
+    long next = 0;
+    long frames = 0;
+    std::vector<long> found(count, 0);
+    long ideal = 0;
+    long differ = 0;
+    bool done = false;
+    auto worker = [&] {
+      for (;;) {
+        long block;
+        {
+          std::lock_guard<std::mutex> guard(lock);
+          if (done) return;
+          block = next++;
+        }
+        std::mt19937 rng(options.seed * 7919u + uint32_t(k) * 1000003u + uint32_t(block) * 104729u);
+        std::normal_distribution<double> normal(0.0, 1.0);
+        std::vector<long> partial(count, 0);
+        long partial_ideal = 0;
+        long partial_differ = 0;
+        for (int f = 0; f < BLOCK_FRAMES / 5; f++) {
+          drn::Symbols message(drn::LDPC_K);
+          for (auto &symbol : message) symbol = rng() & 63;
+          auto codeword = code.encode(message);
+          auto bits = drn::symbols_to_bits(codeword);
+          std::vector<int> data(WARM_SYMBOLS + bits.size());
+          for (size_t n = 0; n < data.size(); n++)
+            data[n] = n < WARM_SYMBOLS ? ((rng() & 1) ? -1 : 1) : (bits[n - WARM_SYMBOLS] ? -1 : 1);
+          std::vector<double> draws(4 * data.size());
+          for (auto &d : draws) d = normal(rng);
+
+          // the same noise scaled straight to the operating point, as the other measurement does
+          std::vector<double> received(bits.size());
+          for (size_t n = 0; n < bits.size(); n++)
+            received[n] = data[WARM_SYMBOLS + n] + sigma * draws[4 * (WARM_SYMBOLS + n)];
+          partial_ideal += fixed.decode(drn::soft_from_received(received, options.scale), false).decisions != codeword;
+
+          bool first_error = false;
+          for (size_t a = 0; a < count; a++) {
+            auto soft = soft_from_prompts(draws, data, sigma, options.amplitudes[a]);
+            bool error = fixed.decode(soft, false).decisions != codeword;
+            partial[a] += error;
+            if (a == 0) first_error = error;
+            else partial_differ += error != first_error;
+          }
+        }
+        std::lock_guard<std::mutex> guard(lock);
+        frames += BLOCK_FRAMES / 5;
+        for (size_t a = 0; a < count; a++) found[a] += partial[a];
+        ideal += partial_ideal;
+        differ += partial_differ;
+        done = frames >= options.max_frames || *std::min_element(found.begin(), found.end()) >= options.errors;
+      }
+    };
+    std::vector<std::thread> pool;
+    for (int t = 0; t < options.threads; t++) pool.emplace_back(worker);
+    for (auto &thread : pool) thread.join();
+    ebn0.push_back(point);
+    std::printf("%7.2f %9ld %8ld %8.2e", point, frames, ideal, double(ideal) / frames);
+    ideal_fer.push_back(double(ideal) / frames);
+    ideal_errors.push_back(ideal);
+    for (size_t a = 0; a < count; a++) {
+      fer[a].push_back(double(found[a]) / frames);
+      errors[a].push_back(found[a]);
+      std::printf(" %8ld %8.2e", found[a], fer[a].back());
+    }
+    std::printf(" %ld\n", differ);
+    std::fflush(stdout);
+    differing += differ;
+    bool below = true;
+    for (size_t a = 0; a < count; a++) below = below && found[a] >= options.errors && fer[a].back() < TARGET_FER;
+    if (below) break;
+  }
+
+  int failed = 0;
+  int passed = 0;
+  int bracket = -1;
+  double nominal = crossing(ebn0, fer[0], &bracket);
+  if (std::isnan(nominal)) {
+    std::printf("FAIL: a frame error rate of 1e-2 is not bracketed at amplitude %.0f\n", options.amplitudes[0]);
+    failed++;
+  }
+  for (size_t a = 1; a < count && !std::isnan(nominal); a++) {
+    int at = -1;
+    double x = crossing(ebn0, fer[a], &at);
+    bool enough = at >= 0 && errors[a][size_t(at)] >= options.errors && errors[a][size_t(at) + 1] >= options.errors;
+    bool met = !std::isnan(x) && enough && std::fabs(x - nominal) <= SHIFT_LIMIT_DB;
+    std::printf("%s: amplitude %.0f crosses 1e-2 at %.3f dB, %+.3f dB from amplitude %.0f (%.3f dB), limit %.1f dB%s\n",
+                met ? "met" : "missed", options.amplitudes[a], x, x - nominal, options.amplitudes[0], nominal,
+                SHIFT_LIMIT_DB, enough ? "" : ", fewer errors than asked at a bracketing point");
+    passed += met;
+    failed += !met;
+  }
+  std::printf("%ld frames decided differently from amplitude %.0f over all points\n", differing,
+              options.amplitudes[0]);
+  double direct = crossing(ebn0, ideal_fer);
+  std::printf("the same noise scaled by %.0f without the tracking scale crosses 1e-2 at %.3f dB, so the scale costs "
+              "%.3f dB at amplitude %.0f (not a target)\n",
+              options.scale, direct, nominal - direct, options.amplitudes[0]);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
 bool parse(int argc, char **argv, Options &options) {
   for (int a = 1; a + 1 < argc; a += 2) {
     std::string key = argv[a];
@@ -165,6 +331,15 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--scale") options.scale = value;
     else if (key == "--resamples") options.resamples = std::max(1, int(value));
     else if (key == "--table") options.table = argv[a + 1];
+    else if (key == "--amplitudes") {
+      options.amplitudes.clear();
+      for (const char *p = argv[a + 1]; *p;) {
+        char *end = nullptr;
+        options.amplitudes.push_back(std::strtod(p, &end));
+        if (end == p) return false;
+        p = *end == ',' ? end + 1 : end;
+      }
+    }
     else return false;
   }
   return argc % 2 == 1;
@@ -176,13 +351,15 @@ int main(int argc, char **argv) {
   Options options;
   if (!parse(argc, argv, options)) {
     std::fprintf(stderr, "usage: ldpc_fer [--from dB] [--to dB] [--step dB] [--errors N] [--max-frames N] "
-                         "[--threads N] [--seed N] [--offset N] [--limit N] [--scale X] [--resamples N] [--table file]\n");
+                         "[--threads N] [--seed N] [--offset N] [--limit N] [--scale X] [--resamples N] [--table file] "
+                         "[--amplitudes A,B,...]\n");
     return 2;
   }
   auto code = drn::LdpcCode::load(options.table);
   drn::EmsDecoder fixed(code);
   fixed.offset = options.offset;
   fixed.limit = options.limit;
+  if (!options.amplitudes.empty()) return run_scales(code, fixed, options);
 
   std::printf("fixed-point model: offset %d, soft scale %.2f, limit %d; floating-point reference: limit %d\n",
               options.offset, options.scale, options.limit, options.limit);

@@ -101,7 +101,7 @@ def pullin_failure(row):
     lock = int(row["lock_ms"])
     what = []
     if row["lost"] == "1":
-        what.append(f"lost code lock at {int(row['lost_ms']) / 1000:.2f} s")
+        what.append(f"lost lock at {int(row['lost_ms']) / 1000:.2f} s")
     if lock < 0:
         what.append("no phase lock")
     elif lock >= LOCK_LIMIT_MS:
@@ -124,9 +124,10 @@ def pullin(program, report):
     print(f"handover pull-in, {PULLIN_RUNS} runs of {PULLIN_SECONDS:.0f} s per case. Start errors: carrier uniform "
           "within +/-160 Hz for 95 % of runs and 160 to 250 Hz either way for the rest (a stand-in for the "
           "acquisition's handed-over distribution), code uniform within +/-0.25 chip, carrier phase uniform.")
-    print("targets: at 40 and 45 dB-Hz at least 99 % of runs reach phase lock within 1 s and then hold it with no "
-          "slip to the end, at 35 dB-Hz at least 95 %. In every run phase lock is never declared while the true "
-          "phase error exceeds 45 degrees, and a declared lock is never dropped in a run with no slip.")
+    print("targets (tracking chapter, Lock targets): at 40 and 45 dB-Hz at least 99 % of runs declare phase lock "
+          "within 1 s of the start and keep it, with no slip, to the end of the run, at 35 dB-Hz at least 95 %. No "
+          "update sets the phase lock bit while the true phase error exceeds 45 degrees, and no declared lock is "
+          "dropped in a run with no slip.")
     print("C/N0 dB-Hz  rate Hz/s  runs  locked<1s  held  share  median lock s  declared>45deg  locked>45deg  "
           "dropped w/o slip  slipped  lost  verdict")
     cells = pullin_runs(program)
@@ -145,14 +146,14 @@ def pullin(program, report):
             lost = sum(r["lost"] == "1" for r in rows)
             median = f"{locks[len(locks) // 2] / 1000:.2f}" if locks else "none"
             share = good / n
-            ok = share >= PULLIN_SHARE[level] and locked_bad == 0 and dropped == 0
+            ok = share >= PULLIN_SHARE[level] and declared == 0 and dropped == 0
             passed += ok
             failed += not ok
             print(f"{level:10.1f}  {rate:9.2f}  {n:4d}  {early:9d}  {good:4d}  {100 * share:4.1f}%  {median:>13}  "
                   f"{declared:14d}  {locked_bad:12d}  {dropped:16d}  {slipped:7d}  {lost:4d}  "
                   f"{'met' if ok else 'missed'}")
             for row in rows:
-                if not pullin_verdict(row) or int(row["bad_locked"]):
+                if not pullin_verdict(row) or int(row["bad_declares"]):
                     report.append(f"{level:.0f} dB-Hz, {abs(float(row['rate'])):.1f} Hz/s"
                                   f"{'' if float(row['rate']) >= 0 else ' falling'}, seed {row['seed']}, start "
                                   f"{float(row['freq']):+.1f} Hz {float(row['chips']):+.3f} chip: "

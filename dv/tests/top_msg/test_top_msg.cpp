@@ -28,6 +28,10 @@ constexpr uint64_t SYMBOL_SAMPLES = 6 * CODE_LENGTH;
 constexpr int SPACING = 3;
 constexpr int STREAM_SYMBOLS = 4096;
 
+// noise of the soft symbols of the noisy frame, in soft units around an amplitude of 10 (about 3 dB Eb/N0)
+constexpr double NOISY_SIGMA = 7.0;
+constexpr int NOISY_INDEX = 49;
+
 constexpr uint64_t MSG_BASE = 0x200000;
 constexpr int MSG_SIZE_LOG2 = 2;
 
@@ -62,6 +66,8 @@ struct MessageBench {
   std::mt19937 rng{21};
   std::vector<Expected> released;
   std::map<int, Channel> channels;
+  int iterations = 0;
+  bool converged = false;
 
   drn::FsyncBackdoor fsync{env.bench.top};
 
@@ -83,7 +89,12 @@ struct MessageBench {
 
   // expected decoder and message outcome of a preloaded frame
   drn::MsgDecision expect(int channel, int gen, uint16_t seq, const Frame &frame, uint64_t rx_count) {
-    auto result = decoder.decode(drn::stored_codeword(frame, 0), false);
+    return expect_values(channel, gen, seq, frame, rx_count, drn::stored_codeword(frame, 0));
+  }
+
+  drn::MsgDecision expect_values(int channel, int gen, uint16_t seq, const Frame &frame, uint64_t rx_count,
+                                 const std::vector<std::array<int, 6>> &values) {
+    auto result = decoder.decode(values, false);
     drn::DecodedFrame decoded;
     decoded.channel = channel;
     decoded.gen = gen;
@@ -94,9 +105,37 @@ struct MessageBench {
     decoded.iterations = result.iterations;
     decoded.converged = result.converged;
     decoded.bits = result.bits;
+    iterations = result.iterations;
+    converged = result.converged;
     auto decision = model.decide(decoded);
     if (decision.outcome == drn::MsgOutcome::Released) released.push_back({decision.entry, released.size()});
     return decision;
+  }
+
+  // the ring of a preloaded frame rewritten with the given soft value per frame symbol wherever the frame's codeword
+  // is already stored, and the codeword as the decoder will read it: the staged symbol and the arriving ones keep
+  // the full-scale values that the tracked signal gives
+  std::vector<std::array<int, 6>> overwrite_soft(int channel, int index, const Frame &frame,
+                                                 const std::vector<int> &soft) {
+    const int position = index + drn::ARRIVING;
+    const int staged = drn::FRAME_SYMBOLS - drn::ARRIVING - 1;
+    auto value_of = [&](int symbol) {
+      return symbol >= drn::CODEWORD_OFFSET && symbol < staged ? soft[size_t(symbol)]
+                                                               : drn::soft_symbol(frame.bits[size_t(symbol)]);
+    };
+    for (int word = 0; word < 125; word++) {
+      if (word == index / 8) continue;
+      uint64_t value = 0;
+      for (int k = 0; k < 8; k++) {
+        int symbol = (8 * word + k - position + 2000) % 1000;
+        value |= uint64_t(value_of(symbol) & 63) << (6 * k);
+      }
+      fsync.write_ring_word(channel, word, value);
+    }
+    std::vector<std::array<int, 6>> values(drn::LDPC_N);
+    for (int m = 0; m < drn::LDPC_N; m++)
+      for (int b = 0; b < 6; b++) values[size_t(m)][size_t(5 - b)] = value_of(drn::CODEWORD_OFFSET + 6 * m + b);
+    return values;
   }
 
   uint32_t read(uint16_t addr) { return env.read(addr); }
@@ -156,7 +195,11 @@ int main(int argc, char **argv) {
   axi.seed = 4;
   env.axi.configure(axi);
 
-  Frame good, bad_crc, fill, old_task, new_task;
+  Frame good, bad_crc, fill, old_task, new_task, noisy;
+  std::vector<uint8_t> noisy_next;
+  std::vector<int> noisy_soft(drn::FRAME_SYMBOLS, 0);
+  int noisy_iterations = 0;
+  bool noisy_converged = false;
   std::vector<Frame> week(6);
   std::vector<uint8_t> good_next, bad_next, fill_next, old_next, new_next;
   std::vector<std::vector<uint8_t>> week_next(6);
@@ -188,6 +231,13 @@ int main(int argc, char **argv) {
         continue;
       load.rx = env.count();
       b.preload(load.channel, load.index, load.seq, *load.frame, load.rx, load.candidate);
+      if (load.frame == &noisy) {
+        auto values = b.overwrite_soft(load.channel, load.index, noisy, noisy_soft);
+        b.expect_values(load.channel, b.channels[load.channel].gen, load.seq, noisy, load.rx, values);
+        noisy_iterations = b.iterations;
+        noisy_converged = b.converged;
+        continue;
+      }
       if (load.frame == &old_task || load.frame == &week[4]) continue;
       auto decision = b.expect(load.channel, b.channels[load.channel].gen, load.seq, *load.frame, load.rx);
       if (load.channel == CRC_CHANNEL) crc_decision = decision;
@@ -269,6 +319,14 @@ int main(int argc, char **argv) {
       for (auto &next : week_next) next = b.next_frame_bits();
       old_next = b.next_frame_bits();
       new_next = b.next_frame_bits();
+      noisy = b.make_frame(4, 23, true);
+      noisy_next = b.next_frame_bits();
+      std::mt19937 noise(49);
+      std::normal_distribution<double> normal(0.0, NOISY_SIGMA);
+      for (size_t k = 0; k < noisy_soft.size(); k++) {
+        double value = (noisy.bits[k] ? -10.0 : 10.0) + normal(noise);
+        noisy_soft[k] = int(std::max(-31.0, std::min(31.0, std::nearbyint(value))));
+      }
 
       // the sync pattern inside the following frame's status and codeword, at positions 17 to 32
       for (int k = 0; k < 16; k++) good_next[size_t(17 + k)] = (drn::SYNC_PATTERN >> (15 - k)) & 1;
@@ -283,6 +341,7 @@ int main(int argc, char **argv) {
       b.plan_stream(mask_ch, 1, fill, fill_next);
       sow_ch = b.start_channel(SOW_CHANNEL, 3);
       for (int k = 0; k < 6; k++) b.plan_stream(sow_ch, 1 + 8 * k, week[size_t(k)], week_next[size_t(k)]);
+      b.plan_stream(sow_ch, NOISY_INDEX, noisy, noisy_next);
       retask_ch = b.start_channel(RETASK_CHANNEL, 4);
       b.plan_stream(retask_ch, 1, old_task, old_next);
       retask_old_gen = uint32_t(retask_ch.gen);
@@ -486,6 +545,37 @@ int main(int argc, char **argv) {
       bool running = run_until([&] { return b.read(ring + DRN_RING_STATUS) & DRN_RING_STATUS_RUNNING; }, 20000);
       check.expect(running, "message ring not running after the resume");
       env.finish(check, results, "message_ring_bus_error");
+    }
+
+    // a frame of noisy soft symbols, which the decoder needs several iterations for
+    {
+      drn::Checker check;
+      uint32_t released_before = b.read(DRN_MSG_BASE + DRN_MSG_RELEASE_COUNT);
+      preloads.push_back({SOW_CHANNEL, NOISY_INDEX, 49, &noisy, false, false, 0});
+      bool released = run_until([&] { return b.read(DRN_MSG_BASE + DRN_MSG_RELEASE_COUNT) > released_before; },
+                                12 * 10 * SYMBOL_SAMPLES);
+      env.bench.step(3000);
+      uint32_t written = b.read(DRN_HOST_MSG_RING + DRN_RING_WRITE) & DRN_RING_INDEX_MASK;
+      bool tails = true;
+      read_ring(written - 1, written, tails);
+      std::printf("  noisy frame: model decodes in %d iterations (converged %d)\n", noisy_iterations, noisy_converged);
+      check.expect(released, "the noisy frame was not released");
+      check.expect(noisy_converged && noisy_iterations > 1,
+                   format("model: %d iterations, converged %d; more than one expected", noisy_iterations,
+                          noisy_converged));
+      const drn::MsgEntry *want = model_entry(SOW_CHANNEL, 49);
+      if (check.expect(want != nullptr, "the model released no entry for the noisy frame")) {
+        compare(check, *want);
+        check.expect(want->bits == noisy.message, "the model's entry does not carry the sent message");
+      }
+      for (const auto &entry : seen)
+        check.expect(entry.channel == SOW_CHANNEL && entry.seq == 49 && entry.iterations > 1,
+                     format("entry of channel %d seq %u with %d iterations", entry.channel, entry.seq,
+                            entry.iterations));
+      check.expect(tails, "the noisy frame's entry has a bad marker or nonzero reserved bits");
+      for (const auto &why : preload_check.reasons) check.fail(why);
+      preload_check = drn::Checker();
+      env.finish(check, results, "noisy_soft_symbols");
     }
 
     // the sync pattern inside the good channel's data has passed, the slipped channel's inverted sync too
