@@ -319,6 +319,14 @@ void setup(DrBench &b, drn::Results &results) {
   b.host = env.host_start(HOST_CHANNEL, 0, b.sat(SAT_HOST), SPACING, env.count() + 2000);
   check.expect(DRN_HOST_CMD_STATUS_CODE(b.host.status) == DRN_CMD_OK, format("host start status %08x", b.host.status));
 
+  // costas error of the host channel's first sample, from the synthesizer's carrier against the replica's first
+  // oscillator entry at 1/32 cycle. A start a fifth of a cycle off keeps phase lock back for more than 16 updates at
+  // these settings (trk/start_phase_error).
+  double offset = drn::SignalSynth::carrier_cycles(b.sat(SAT_HOST), double(b.host.start) / drn::SignalSynth::SAMPLE_RATE) -
+                  1.0 / 32.0;
+  std::printf("  host channel %d starts %.3f cycle off in carrier phase, modulo half a cycle\n", HOST_CHANNEL,
+              offset - std::nearbyint(offset * 2.0) / 2.0);
+
   b.epoch_first = b.host.start + 1000;
   env.write(DRN_TIME_BASE + DRN_TIME_EPOCH_PERIOD, uint32_t(EPOCH_PERIOD));
   env.write(DRN_TIME_BASE + DRN_TIME_EPOCH_NEXT_LO, uint32_t(b.epoch_first));
