@@ -12,12 +12,12 @@ read as 0 and ignore writes.
 A gain register holds a mantissa in bits 15:0 and a shift in bits 20:16 and
 is applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is
 used while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
-values give a 10 Hz third-order PLL in both sets, a second-order FLL of 1 Hz
-in set 0 and no FLL in set 1. The set-0 FLL is switched on when a channel's
-C/N0 reaches ``WEAK_CN0`` plus 2 dB and off when it falls below
-``WEAK_CN0``. The FLL discriminator works on half an integration (0.5 ms), so
-its noise is high, and any FLL gain in lock raises the PLL phase jitter above
-the thermal-noise figure. Registers are read by the loop processor when it
+values give a 10 Hz third-order PLL in both sets, a heavily damped
+second-order FLL of about 2.7 Hz in set 0 and no FLL in set 1. The set-0
+FLL acts only while a channel pulls in (unit chapter, Gains). The FLL
+discriminator works on half an integration (0.5 ms), so its noise is high,
+and any FLL gain in lock raises the PLL phase jitter above the
+thermal-noise figure. Registers are read by the loop processor when it
 uses them, so a write during an update can take effect within that update.
 
 .. list-table::
@@ -64,13 +64,13 @@ uses them, so a write during an update can take effect within that update.
      - FLL_W0
      - 20:0
      - RW
-     - 47,791, shift 3
+     - 47,791, shift 1
      - FLL gain into the frequency state, set 0.
    * - 0x020
      - FLL_A0
      - 20:0
      - RW
-     - 65,301, shift 13
+     - 65,301, shift 15
      - FLL gain into the rate state, set 0.
    * - 0x030
      - PLL_P1
@@ -121,9 +121,7 @@ uses them, so a write during an update can take effect within that update.
      - RW
      - 140
      - Weak-signal threshold, units of 0.25 dB-Hz (35 dB-Hz). Below it the
-       set-0 FLL is switched off, and it is switched on again at this
-       value plus 8. Below it the normalized Costas error is used in
-       phase lock.
+       normalized Costas error is used in phase lock.
    * - 0x05C
      - PL_HOLD
      - 15:0
@@ -136,7 +134,7 @@ uses them, so a write during an update can take effect within that update.
      - FILTER
      - 3:0 CN0_K, 7:4 PL_K, 11:8 FL_K
      - RW
-     - 5, 6, 6
+     - 5, 5, 6
      - Filter shifts of the C/N0 averages, the phase lock filters and the
        false-lock filter.
    * - 0x064
@@ -150,7 +148,7 @@ uses them, so a write during an update can take effect within that update.
      - PL_CONFIRM
      - 7:0
      - RW
-     - 50
+     - 150
      - Updates in a row above PL_THRESH that declare phase lock, and the
        limit of the phase lock counter.
    * - 0x06C

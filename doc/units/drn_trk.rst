@@ -91,8 +91,9 @@ assignment is ever used.
 
 The RAM word holds the input, PRN, code parameters and spacing of the
 assignment, the loop filter state, the C/N0 and lock filters, the lock
-counters, the update count, a primed bit, the FLL gate bit, the last code
-word and the sample count of the last dump's epoch.
+counters, the update count, the pull-in count and the held bit (section
+Lock detectors), a primed bit, the last code word and the sample count of
+the last dump's epoch.
 
 Sequencer
 ---------
@@ -217,30 +218,25 @@ come from set 0 while the channel's phase lock bit is 0 and from set 1 while
 it is 1. The phase lock bit used is the one from before this update.
 
 The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
-engaged. Each update first sets the channel's FLL gate bit g, which is kept
-in the RAM word and is 0 after a start. With c the channel's cn0 flop (the
-C/N0 of its previous update):
+engaged, and the PLL rate term ``PLL_A(phi)`` is 0 while the channel pulls
+in. With the phase lock bit and the phase lock counter ``pl_count`` from
+before this update:
 
 .. code-block:: text
 
-   g' = 1                     if c >= WEAK_CN0 + 8   (9-bit compare)
-        0                     if c < WEAK_CN0
-        g                     otherwise
-   engaged = phase lock bit or (u >= B and g' = 1 and pl_count = 0)
-   B = 2^(CN0_K + 2), or 255 when CN0_K is 6 or more
+   pulling = (phase lock bit = 0) and (pl_count = 0)
+   engaged = phase lock bit or pulling
 
-u is the update count and ``pl_count`` the phase lock counter, both from
-before this update, and g' is written back with the RAM word. The gate
-switches on 2 dB above ``WEAK_CN0`` and off below it, so the noise of the
-C/N0 estimate of a channel close to ``WEAK_CN0`` does not switch the FLL on
-and off. A weak channel does not use the FLL because the 0.5 ms FLL
-discriminator is noisy enough to pull a phase-locked loop off, so the PLL
-pulls in alone. B is four time constants of the C/N0 filter, so the estimate
-has settled before it can engage the FLL. The FLL also stays out while the
-phase lock counter is above 0, because a PLL that is already close to lock
-pulls in faster alone and the FLL noise only disturbs it. The set-1 FLL
-gains are 0 at reset, so no FLL acts while phase lock holds, and the
-hysteresis of the phase lock counter decides when the set-0 FLL comes back.
+A channel pulls in from its first update until the phase lock detector
+starts a confirmation run, and again whenever a run fails before lock is
+declared. While it pulls in, the set-0 FLL draws the frequency in, and the
+PLL acts with its proportional and frequency terms only, so it cannot wind
+the rate state up while it still slips cycles. During a confirmation run
+the FLL is out and the full third-order PLL settles alone, because the
+noise of the 0.5 ms FLL discriminator would disturb a loop that is close to
+lock. The set-1 FLL gains are 0 at reset, so no FLL acts while phase lock
+holds. The gate does not depend on C/N0, so a weak channel is pulled in
+by the FLL as well.
 
 Loop filter
 ~~~~~~~~~~~
@@ -473,7 +469,7 @@ lock bits, the carrier sense bit, the cn0, the attempt count, the
 re-search pending and outstanding bits and the loss pending bit, and writes the RAM word with the
 assignment from the command and an initial loop state: ``F`` from the
 command's carrier word as in host update folding, ``A = 0``, every filter
-and counter 0, primed 0, FLL gate bit 0, ``code_word`` from the command and the last epoch
+and counter 0, held bit 0, primed 0, ``code_word`` from the command and the last epoch
 equal to ``start_count``. It then pulses ``init_valid`` (channel, new
 generation, PRN) and writes an ``MBOX_START`` word with the command's
 carrier word, code word, start count, code fraction, code and spacing. The
@@ -820,34 +816,49 @@ A slip here is a change of the true phase error by half a cycle or more.
 Known issues
 ------------
 
-The loop behaviour below was seen in scratch runs of the loop-statistics
-program on a model written to this chapter before its present phase lock
-detector, with extra modes for a start at low C/N0 and for pull-in. Those
-modes are not committed tests, and the figures of this chapter have not yet
-been measured by ``make measure``. The lock targets above have not yet been
-measured for the present detector and register values, so they are not
-shown to be met.
+The lock targets are not met. The present detector, FLL gate and reset
+values were chosen on scratch runs of a model written to this chapter (a
+copy of the model with the rules above, driven as section Lock targets
+describes), not by a make target. Over 200 handover starts
+per case, with carrier errors within +/-160 Hz for 95 % of the starts and
+160 to 250 Hz for the rest, each run 5 s long, the runs that declared phase
+lock within 1 s and then held it with no slip were:
 
-* Below ``WEAK_CN0`` the PLL pulls in alone, so a channel started at low
-  C/N0 holds only when the carrier error of its start is within the pull-in
-  range of the 10 Hz PLL. Starts at 30 and 32 dB-Hz held with no carrier
-  error and lost lock or slipped with 20 Hz and more.
-* The FLL gate rule was chosen on scratch runs that started channels at the
-  right frequency at 30 to 42 dB-Hz and pulled in from 50 to 300 Hz at
-  45 dB-Hz. Only the 30 and 35 dB-Hz starts are part of ``make measure``.
-* In a pull-in from a few hundred hertz at 45 dB-Hz the set-0 FLL
-  overshoots by tens of hertz, phase lock can take 2 to 3 s, and the phase
-  error stays well above the thermal figure for about a second after it.
-  The same was seen with the gains and discriminator that this design
-  replaced.
-* ``drn_trk`` has been synthesized flat and timed at the slow corner before
-  placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
-  delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
-  +134 ps, on the path from the ``dump`` port to the state RAM enable, and
-  every path inside the unit had more than +180 ps. The loop processor keeps
-  single-cycle additions of up to 50 bits. It has not been placed or routed.
-  That run predates the soft prompt multiplier, the hold threshold and the
-  pull-in bound, which have not been synthesized.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - C/N0
+     - Constant Doppler
+     - 1 g along the line of sight
+   * - 45 dB-Hz
+     - 195 (97.5 %)
+     - 147 (73.5 %)
+   * - 40 dB-Hz
+     - 185 (92.5 %)
+     - 118 (59.0 %)
+   * - 35 dB-Hz
+     - 95 (47.5 %)
+     - 18 (9.0 %)
+
+With constant Doppler no run declared lock, or held the bit, beyond
+45 degrees, and none dropped lock without a slip. With 1 g, 2 to 4 runs
+per case declared lock beyond 45 degrees and 55 to 74 held the bit beyond
+it, because the rate state carries no rate when the PLL takes over from the
+FLL and the third-order loop then has to acquire 39.5 Hz/s. At 35 dB-Hz
+the noise of the FLL moves the frequency by tens of hertz, so half of the
+static starts do not lock within 1 s and 45 lose lock before they lock.
+These figures have not been run on the committed model, and the RTL has
+not run them.
+
+``drn_trk`` has been synthesized flat and timed at the slow corner before
+placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
+delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
++134 ps, on the path from the ``dump`` port to the state RAM enable, and
+every path inside the unit had more than +180 ps. The loop processor keeps
+single-cycle additions of up to 50 bits. It has not been placed or routed.
+That run predates the soft prompt multiplier, the hold threshold, the
+pull-in bound and the present FLL gate, which have not been synthesized.
 
 Not built
 ---------
