@@ -220,12 +220,13 @@ it is 1. The phase lock bit used is the one from before this update.
 The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
 engaged, and the PLL rate term ``PLL_A(phi)`` is 0 while the channel pulls
 in. With the phase lock bit and the phase lock counter ``pl_count`` from
-before this update:
+before this update, and c the channel's cn0 flop (the C/N0 of its previous
+update, 0 at the first update after a start):
 
 .. code-block:: text
 
    pulling = (phase lock bit = 0) and (pl_count = 0)
-   engaged = phase lock bit or pulling
+   engaged = phase lock bit or (pulling and c + 8 >= WEAK_CN0)   (9-bit sum)
 
 A channel pulls in from its first update until the phase lock detector
 starts a confirmation run, and again whenever a run fails before lock is
@@ -235,8 +236,12 @@ the rate state up while it still slips cycles. During a confirmation run
 the FLL is out and the full third-order PLL settles alone, because the
 noise of the 0.5 ms FLL discriminator would disturb a loop that is close to
 lock. The set-1 FLL gains are 0 at reset, so no FLL acts while phase lock
-holds. The gate does not depend on C/N0, so a weak channel is pulled in
-by the FLL as well.
+holds. A channel whose C/N0 reads more than 2 dB below ``WEAK_CN0`` pulls
+in with the PLL alone, because near 30 dB-Hz the FLL noise moves the
+frequency by tens of hertz and keeps the PLL from locking even when the
+start is on frequency. The estimate of a 35 dB-Hz channel reads 32 to
+35 dB-Hz, so such a channel still uses the FLL. The first update after a
+start has c = 0 and no FLL.
 
 Loop filter
 ~~~~~~~~~~~
