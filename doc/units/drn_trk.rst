@@ -220,13 +220,15 @@ it is 1. The phase lock bit used is the one from before this update.
 The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
 engaged, and the PLL rate term ``PLL_A(phi)`` is 0 while the channel pulls
 in. With the phase lock bit and the phase lock counter ``pl_count`` from
-before this update, and c the channel's cn0 flop (the C/N0 of its previous
-update, 0 at the first update after a start):
+before this update, u the update count from before this update, and c the
+channel's cn0 flop (the C/N0 of its previous update, 0 at the first update
+after a start). The sum ``c + 8`` is taken at 9 bits.
 
 .. code-block:: text
 
    pulling = (phase lock bit = 0) and (pl_count = 0)
-   engaged = phase lock bit or (pulling and c + 8 >= WEAK_CN0)   (9-bit sum)
+   engaged = phase lock bit or (pulling and u >= B and c + 8 >= WEAK_CN0)
+   B = 2^(CN0_K + 1), or 255 when CN0_K is 7 or more
 
 A channel pulls in from its first update until the phase lock detector
 starts a confirmation run, and again whenever a run fails before lock is
@@ -240,8 +242,10 @@ holds. A channel whose C/N0 reads more than 2 dB below ``WEAK_CN0`` pulls
 in with the PLL alone, because near 30 dB-Hz the FLL noise moves the
 frequency by tens of hertz and keeps the PLL from locking even when the
 start is on frequency. The estimate of a 35 dB-Hz channel reads 32 to
-35 dB-Hz, so such a channel still uses the FLL. The first update after a
-start has c = 0 and no FLL.
+35 dB-Hz, so such a channel still uses the FLL. The FLL waits for B
+updates, the bound from which code lock trusts the C/N0 averages, because
+an estimate primed from a few dumps can read high on a weak channel and
+let the FLL kick its frequency by tens of hertz.
 
 Loop filter
 ~~~~~~~~~~~
