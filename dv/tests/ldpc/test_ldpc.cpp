@@ -463,6 +463,96 @@ void table_load(Ldpc &l, drn::Results &results) {
   l.finish(results, "table_load");
 }
 
+// STATUS while a check runs: an unwritten entry sets TABLE_ERROR during CHECKING, a good check clears it at its
+// start, and three cycles after CHECKING falls exactly one of TABLE_READY and TABLE_ERROR is set
+void table_check_status(Ldpc &l, drn::Results &results) {
+  l.begin(false);
+  auto &check = l.check;
+  const uint32_t checking = DRN_LDPC_STATUS_CHECKING;
+  const uint32_t ready = DRN_LDPC_STATUS_TABLE_READY;
+  const uint32_t error = DRN_LDPC_STATUS_TABLE_ERROR;
+
+  // STATUS read back to back from the enable until CHECKING has been 0 for a while
+  struct Sample {
+    uint64_t cycle;
+    uint32_t status;
+  };
+  auto watch = [&l] {
+    std::vector<Sample> samples;
+    l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
+    uint64_t low_since = 0;
+    for (int n = 0; n < 2000; n++) {
+      uint32_t status = l.reg(DRN_LDPC_STATUS);
+      samples.push_back({l.bench.cycle, status});
+      if (status & DRN_LDPC_STATUS_CHECKING) {
+        low_since = 0;
+      } else if (samples.size() > 4 && !low_since) {
+        low_since = l.bench.cycle;
+      }
+      if (low_since && l.bench.cycle >= low_since + 10) break;
+    }
+    return samples;
+  };
+  // cycles from the first to the last sample with CHECKING, the first sample without it after them, and the
+  // status three cycles after that
+  auto summary = [&](const std::vector<Sample> &samples, uint64_t &span, uint32_t &after, bool &error_during) {
+    uint64_t first = 0;
+    uint64_t last = 0;
+    error_during = false;
+    for (const auto &sample : samples) {
+      if (!(sample.status & checking)) continue;
+      if (!first) first = sample.cycle;
+      last = sample.cycle;
+      error_during = error_during || (sample.status & error);
+    }
+    span = first ? last - first : 0;
+    uint64_t fall = 0;
+    for (const auto &sample : samples)
+      if (sample.cycle > last && !(sample.status & checking)) {
+        fall = sample.cycle;
+        break;
+      }
+    after = 0;
+    for (const auto &sample : samples)
+      if (fall && sample.cycle >= fall + 3) {
+        after = sample.status;
+        break;
+      }
+  };
+
+  // every entry but entry 5 written: the error shows while the check still runs
+  for (int e = 0; e < 324; e++) {
+    if (e == 5) continue;
+    const auto &entry = l.code.rows[e / 4][e % 4];
+    l.regs.write(DRN_LDPC_TABLE(e), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
+  }
+  uint64_t span = 0;
+  uint32_t after = 0;
+  bool error_during = false;
+  summary(watch(), span, after, error_during);
+  std::printf("  failing check: CHECKING seen over %llu cycles, status %x three cycles after it fell\n",
+              (unsigned long long)span, after);
+  check.expect(error_during, "TABLE_ERROR never read 1 while CHECKING was 1");
+  check.expect(span >= 300 && span < 324, format("CHECKING seen over %llu cycles, 324 expected",
+                                                 (unsigned long long)span));
+  check.expect((after & error) && !(after & ready) && !(after & checking),
+               format("status %x after the failing check", after));
+
+  // the repaired table: the start clears TABLE_ERROR, and the check ends ready
+  l.regs.write(DRN_LDPC_CTRL, 0);
+  const auto &entry = l.code.rows[1][1];
+  l.regs.write(DRN_LDPC_TABLE(5), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
+  summary(watch(), span, after, error_during);
+  std::printf("  passing check: CHECKING seen over %llu cycles, status %x three cycles after it fell\n",
+              (unsigned long long)span, after);
+  check.expect(!error_during, "TABLE_ERROR read 1 during the check of a complete table");
+  check.expect(span >= 300 && span < 324, format("CHECKING seen over %llu cycles, 324 expected",
+                                                 (unsigned long long)span));
+  check.expect((after & ready) && !(after & error) && !(after & checking),
+               format("status %x after the passing check", after));
+  l.finish(results, "table_check_status");
+}
+
 // galois codewords through AWGN at several Eb/N0, bit-exact against the model
 void decode_awgn(Ldpc &l, drn::Results &results) {
   l.begin();
@@ -744,6 +834,7 @@ int main(int argc, char **argv) {
     decode_awgn(ldpc, results);
     decode_config(ldpc, results);
     table_check_overlap(ldpc, results);
+    table_check_status(ldpc, results);
     decode_random(ldpc, results);
     latency_worst_case(ldpc, results);
     queue_full(ldpc, results);
