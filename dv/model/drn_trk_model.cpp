@@ -322,16 +322,12 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     phi = int32_t(sat(rnd(r * 41722, 14), 20));
   }
 
-  // fll gate with hysteresis on the previous c/n0; out of every channel before its bound and while the phase lock
-  // counter is above 0
+  // pull-in: the set-0 fll draws the frequency in once the c/n0 averages are trusted, unless the channel reads more
+  // than 2 dB below WEAK_CN0, and the pll runs without its rate term
   int u = ch.updates;
   int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
-  int fll_bound = regs.cn0_k >= 6 ? 255 : (1 << (regs.cn0_k + 2));
-  if (ch.cn0 >= regs.weak_cn0 + 8)
-    ch.fll_gate = true;
-  else if (ch.cn0 < regs.weak_cn0)
-    ch.fll_gate = false;
-  ch.fll_engaged = was_locked || (u >= fll_bound && ch.fll_gate && ch.pl_count == 0);
+  ch.pulling = !was_locked && ch.pl_count == 0;
+  ch.fll_engaged = was_locked || (ch.pulling && u >= cl_bound && ((ch.cn0 + 8) & 0x1ff) >= regs.weak_cn0);
   int64_t fll_a = ch.fll_engaged ? gain(regs.fll_a[set], dt) : 0;
   int64_t fll_w = ch.fll_engaged ? gain(regs.fll_w[set], dt) : 0;
 
@@ -352,7 +348,8 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   }
 
   // loop filter
-  int64_t a_new = sat(ch.A + gain(regs.pll_a[set], phi) + fll_a, 40);
+  int64_t pll_a = ch.pulling ? 0 : gain(regs.pll_a[set], phi);
+  int64_t a_new = sat(ch.A + pll_a + fll_a, 40);
   int64_t f1 = sat(ch.F + a_new + gain(regs.pll_w[set], phi) + fll_w, 48);
   int64_t f_new = sat(f1 + step, 48);
   int64_t c = sat(f_new + gain(regs.pll_p[set], phi), 48);

@@ -19,16 +19,16 @@ struct TrkRegs {
   std::array<Gain, 2> pll_p{{{34251, 0}, {34251, 0}}};
   std::array<Gain, 2> pll_w{{{51227, 8}, {51227, 8}}};
   std::array<Gain, 2> pll_a{{{37992, 14}, {37992, 14}}};
-  std::array<Gain, 2> fll_w{{{47791, 3}, {0, 0}}};
-  std::array<Gain, 2> fll_a{{{65301, 13}, {0, 0}}};
+  std::array<Gain, 2> fll_w{{{47791, 1}, {0, 0}}};
+  std::array<Gain, 2> fll_a{{{65301, 15}, {0, 0}}};
   std::array<Gain, 2> dll{{{35826, 24}, {35826, 24}}};
   int weak_cn0 = 140;
   int cn0_k = 5;
-  int pl_k = 6;
+  int pl_k = 5;
   int fl_k = 6;
   uint32_t pl_thresh = 19661;
   uint32_t pl_hold = 8192;
-  int pl_confirm = 50;
+  int pl_confirm = 150;
   int cl_thresh = 104;
   int cl_limit = 200;
   int32_t fl_thresh = 131072;
@@ -160,7 +160,6 @@ class TrkModel {
     int64_t lp_d = 0;
     uint64_t lp_p = 0;
     bool primed = false;
-    bool fll_gate = false;
     int32_t fl_avg = 0;
     int fl_count = 0;
     int pl_count = 0;
@@ -177,6 +176,7 @@ class TrkModel {
     int32_t dll = 0;
     bool normalized = false;
     bool fll_engaged = false;
+    bool pulling = false;
     int64_t amplitude = 0;
     uint32_t carrier_word = 0;
   };
