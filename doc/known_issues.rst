@@ -41,9 +41,92 @@ Failing tests
   satellites. ``top_start/start_accuracy`` measures the bias over 16
   handovers and passes.
 
+* ``trk/false_lock_sideband`` passed before this release and fails with
+  the tracking RTL of the pull-in FLL gate (``make test-trk``, with the
+  tests and model of this release, which match word for word). A
+  channel held on the 500 Hz sideband winds its rate state A up (about
+  1.4 x 10^7, some 12 Hz/s, in a model run of the same case), and the
+  false-lock step corrects F only. While the channel then pulls in, the
+  PLL rate term is held out, so only the weak set-0 FLL rate gain unwinds
+  A. The carrier wanders up to 18 Hz off the signal and lock is declared
+  again only about 0.9 s after the step, later than the 600 updates after
+  which the test asks for lock within 5 Hz.
+
 Missed targets
 --------------
 
+* The lock targets of the tracking chapter are missed in every case of the
+  pull-in statistic of ``make measure`` (``run_loop_stats.sh``, on the
+  model with the present lock detector, pull-in FLL gate, pull-in bound and
+  reset registers, 200 runs of 5 s per case, the same start errors in every
+  case).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 14 14 18 18 18 18
+
+     * - C/N0 (dB-Hz)
+       - Doppler rate
+       - Runs locked within 1 s and held with no slip
+       - Runs setting the bit beyond 45 degrees
+       - Runs dropping lock without a slip
+       - Runs stopped before the end
+     * - 35
+       - none
+       - 32.5 %
+       - 0
+       - 0
+       - 86
+     * - 35
+       - 1 g
+       - 10.5 %
+       - 3
+       - 1
+       - 88
+     * - 40
+       - none
+       - 87.0 %
+       - 0
+       - 0
+       - 0
+     * - 40
+       - 1 g
+       - 54.0 %
+       - 3
+       - 9
+       - 5
+     * - 45
+       - none
+       - 95.5 %
+       - 0
+       - 0
+       - 0
+     * - 45
+       - 1 g
+       - 67.5 %
+       - 3
+       - 24
+       - 0
+
+  The targets are 99 % at 40 and 45 dB-Hz, 95 % at 35 dB-Hz and no run in
+  the next two columns. Without Doppler rate every failing run at 40 and
+  45 dB-Hz declares lock, and holds it to the end, but only 1.0 to 1.7 s
+  after the start, because a pull-in by the FLL followed by a confirmation
+  run of ``PL_CONFIRM`` = 150 updates leaves little margin within 1 s. At
+  35 dB-Hz, 86 of the static runs never declare lock and are stopped by
+  ``PULL_LIMIT`` at 2 s, and 49 lock later than 1 s. With 1 g, typical
+  failing runs declare lock and then spend 130 to 160 locked updates with
+  the true error beyond 45 degrees (at most 55 to 61 degrees) while the
+  third-order PLL acquires the rate, after which the lock drops or the
+  phase slips. The chapter gives the same
+  cause for its own scratch figures. The failing runs are listed in
+  ``pullin_failures.txt`` of the script's output folder.
+* Settling for 10 s at 35 dB-Hz from the right frequency, which passed
+  before the pull-in FLL gate, now slips 54 and 11 half cycles on seeds 1
+  and 3 of ``make measure`` (``run_loop_stats.sh``). Every slip comes
+  before the first phase lock (at 1.26 and 0.59 s), while the set-0 FLL
+  pulls in a channel that is already on frequency, and no lock is lost.
+  No slip is a settling aim of the verification plan, not a stated target.
 * Acquisition detection between -10 and -8 kHz is 27 of 49 searches at
   40 dB-Hz, against 93.6 % over the whole range (``make measure``). The
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
@@ -165,10 +248,12 @@ Missed targets
   ``CL_LIMIT``, ``MAX_ATTEMPTS``, ``HO_MARGIN`` and ``HO_SPACING`` and a
   clear of the loop counters, in ``drn_trk_lock``, a ``PL_CONFIRM``
   lowered below a running count and the frequency and code lock counters
-  at their limit, in ``drn_trk_seq``, a ``CMD_NONE`` command, in
-  ``drn_trk_ops``, the angle clamp of the discriminator, and in
+  at their limit, in ``drn_trk_ops``, the angle clamp of the discriminator, and in
   ``drn_trk_loop``, C/N0 saturating at 255. The function branches that
-  Verilator does not count are listed in the entry on them below.
+  Verilator does not count are listed in the entry on them below. Since
+  those counts, ``trk/command_none`` drives ``CMD_NONE`` commands and
+  ``trk/pull_limit`` writes ``CL_THRESH`` and ``MAX_ATTEMPTS``, but the
+  coverage of ``trk`` has not been measured again.
 * Until this release the coverage counts were written after each test had
   destroyed its verilated model, so they were read from freed memory, and
   the earlier figures of ``common`` and ``msg`` are not reliable. Each
@@ -304,7 +389,22 @@ Design weaknesses
 * In ``top_dr`` the host-started channel 14 never declares phase lock in
   16 ms, its carrier word staying 5 to 7 Hz below the truth, so the test
   asks only for code lock on it. A run without the time steps gave the same
-  code phases and carrier words.
+  code phases and carrier words. ``trk/start_phase_error`` shows the cause
+  at the same settings (``CN0_K`` 1, ``PL_K`` 1, ``PL_CONFIRM`` 2,
+  50 dB-Hz, started on the true frequency). A start with a Costas phase
+  error of 0.2 cycle is closed by the PLL, which runs its carrier 2.5 to
+  6.3 Hz below the truth in updates 2 to 16. The error is still 0.140
+  cycle at update 16, above the 0.1 cycle at which ``PL_THRESH`` is met at
+  50 dB-Hz. With the pull-in FLL gate the set-0 FLL pulls the frequency
+  back towards the truth while the PLL runs without its rate term, so the
+  error then stays near 0.11 to 0.14 cycle (a model trace of a similar
+  case), and in the test lock comes only at update 197. A start on phase
+  locks at update 6. ``top_dr`` prints channel 14's own start error from the synthesizer's
+  carrier: 0.234 cycle, modulo half a cycle, in a run with the tracking RTL
+  of the pull-in bound (10 passed and the known failure). The chapter
+  supports this behaviour, so the lock is late, not wrong. It would come
+  within 16 updates only with a faster loop or a start phase taken from
+  the first prompt.
 * The blanker's saturation rule (clipped rows, and rare saturations while
   the saturation rate stays below 1/64) has been exercised only on
   synthesized Gaussian noise, Gaussian-envelope DME pairs and CW tones. At a
@@ -315,18 +415,6 @@ Design weaknesses
 * After the blanker is enabled at a gain where noise saturates often,
   saturated noise samples are blanked until the saturation rate has risen
   (about 7,700 samples at one saturated sample in 24).
-* The FLL gate rule (switched on at ``WEAK_CN0`` plus 2 dB, off below
-  ``WEAK_CN0``, engaging from 2^(CN0_K+2) updates and only while the phase
-  lock counter is 0) was chosen on model runs of a scratch program at 30 to
-  42 dB-Hz. Only the 30 and 35 dB-Hz starts are part of ``make measure``.
-  No loop case has a Doppler rate.
-* Below ``WEAK_CN0`` only the PLL pulls in, so starts at 30 to 32 dB-Hz with
-  a carrier error of 20 Hz or more lost lock or slipped in model runs of a
-  scratch program, not a committed test.
-* After a pull-in at 45 dB-Hz from a start 5 to 150 Hz off, phase lock is
-  declared and dropped again one to two times within 4 s. From 75 Hz upward
-  the true phase error reaches 0.25 cycle while the phase lock bit is set.
-  This was seen in model runs of a scratch program, not in a committed test.
 * A notch with a large step (small ``STEP``) can stop adapting, because
   every candidate zero falls outside the unit circle, and with ``POLE``
   above 6 a tone near full scale saturates the notch state and is only
@@ -338,8 +426,6 @@ Design weaknesses
   full instead of dropping. The correlators cut the stream at the next epoch
   and count the unsent entries in ``MEAS_DROP_COUNT``, so every drop is
   still counted, but in ``drn_corr`` rather than in the ring.
-* One ``SOFT_SHIFT`` serves every channel, so channels whose prompt
-  amplitude after the shift is far from 10 decode with some loss.
 * ``drn_mult`` forms its partial products as vector operations, so a
   multiply simulates about 2.5 times slower than the ``*`` operator, and
   suites with many multipliers (``acq_cycles``, ``top_e2e``) run longer.
@@ -350,26 +436,34 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
+The first six gaps below were found by the tests and have since been
+settled in the tracking and decoder chapters, where they are now tested.
+
 * ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
-  failing table check was still running. The ``ldpc`` tests wait for
-  ``CHECKING`` to clear.
+  failing table check was still running. The decoder chapter now allows it
+  and states when both bits are final, and ``ldpc/table_check_status``
+  checks both a failing and a passing check.
 * ``OFFSET`` and ``SOFT_SHIFT`` have to be chosen together: with soft values
   near 3 in magnitude and ``OFFSET`` 8 the model failed 39 of 40 frames at
-  4 dB, where an offset of 4 decoded all of them.
-* The stop of a channel that never locks has no fixed bound. It is stopped
-  by the first run of ``CL_LIMIT`` low C/N0 updates in a row, and with noise
-  alone the C/N0 estimate crosses ``CL_THRESH`` now and then and restarts the
-  count, so the model lost lock after 362 to 909 updates, against 264 for a
-  channel whose C/N0 never counts as high (reset values).
-* The tracking chapter does not say what a command with op 0 for a missing
-  channel completes with. The design answers ``CMD_OK``. The host never
-  issues op 0, so no test covers it.
+  4 dB, where an offset of 4 decoded all of them. The decoder chapter now
+  specifies the frame error rate at the operating point only, and drn_trk
+  scales every channel to it. ``make measure`` (``run_ldpc_fer.sh``)
+  measures the decoder behind that scale at three amplitudes.
+* The stop of a channel that never locks had no fixed bound, because noise
+  alone restarts the low C/N0 count (the model lost lock after 362 to 909
+  updates). The tracking chapter now stops such a channel by
+  ``PULL_LIMIT`` (``trk/pull_limit``).
+* A command with op 0 for a missing channel now completes with ``CMD_OK``
+  by the tracking chapter (``trk/command_none``).
+* A host update folded into the update that loses lock completes with
+  ``CMD_NOT_RUNNING`` and leaves its frequency in the re-search request, by
+  the tracking chapter (``trk/loss_research``).
+* A handover offered before the first tick after reset waits and is then
+  executed against that tick's count, by the tracking chapter
+  (``trk/handover_first_tick``).
 * The correlator chapter does not list ``adv`` among the fields a start
   clears. The model clears it, as the first dump carrying epoch 1 requires,
   and the design agrees.
-* The tracking chapter does not say how a host update completes when it is
-  folded into the update that loses lock. ``trk/loss_research`` expects
-  ``CMD_NOT_RUNNING``, and the design answers so.
 * The snapshot chapter states no minimum spacing of ``snap_valid``. The
   read-back of a capture's last word needs at least three cycles between
   samples, which the front end's 30-cycle spacing meets.

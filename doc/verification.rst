@@ -34,9 +34,10 @@ Running
      - Builds and runs one suite (for example ``make test-host``).
    * - ``dv/scripts/run_ldpc_fer.sh [folder] [options]``
      - Measures the frame error rate of the decoder model against the
-       floating-point decoder, part of ``make measure``. Options of
+       floating-point decoder, and the decoder behind the soft prompt scale
+       at three amplitudes, part of ``make measure``. Options of
        ``dv/scripts/ldpc_fer.cpp`` (for example ``--offset``, ``--scale``,
-       ``--errors``) follow the folder.
+       ``--errors``) follow the folder and apply to the first run.
    * - ``python3 dv/gen/gen_codes.py``
      - Writes ``dv/tests/cases/codes.txt``.
    * - ``python3 dv/gen/gen_ldpc.py``
@@ -1337,6 +1338,11 @@ these runs closes with ``0 failed``.
      - 0.3 dB
      - 0.21 dB (1.78 against 1.58 dB), 95 % interval 0.17 to 0.24 dB
      - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``)
+   * - Move of the decoder's 10^-2 point at one eighth and at eight times
+       the nominal prompt amplitude, behind the soft prompt scale
+     - 0.1 dB
+     - -0.006 dB and -0.000 dB
+     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``), run alone
 
 The frame error rate is measured on the decoder model and the
 floating-point belief-propagation decoder (both at 32 iterations), not on
@@ -1383,6 +1389,53 @@ The floating-point decoder crosses 10^-2 between 1.5 dB (1.73 x 10^-2) and
 1.6 dB (8.42 x 10^-3). It is not run once a point with 100 errors lies below
 10^-2.
 
+The second run of ``run_ldpc_fer.sh`` puts the soft prompt scale of the
+tracking chapter in front of the decoder model. For every frame a channel
+is simulated at the prompt level: 256 symbols of random data and then the
+972 codeword bits, each with Gaussian noise on the prompt, its quadrature
+and the two noise taps. The C/N0 averages of the model (``CN0_K`` 5) give
+the amplitude estimate, ``soft_prompt`` of the tracking model scales the
+prompt, and the frame sync model's rounding and saturation with the reset
+``SOFT_SHIFT`` of 10 give the soft symbol. The same noise is run at a
+noise-free prompt amplitude of 10,240 (the nominal, which the scale maps to
+10), 1,280 and 81,920, and the 10^-2 points of the three curves are compared.
+Every point runs until each amplitude has 40 frame errors or 10,000 frames.
+
+.. list-table:: Decoder behind the soft prompt scale, ``make measure``
+   :header-rows: 1
+   :widths: 16 14 14 14 14 28
+
+   * - Eb/N0 (dB)
+     - Frames
+     - Errors at 10,240
+     - Errors at 1,280
+     - Errors at 81,920
+     - Frames decided differently from 10,240
+   * - 1.8
+     - 2,550
+     - 44
+     - 46
+     - 44
+     - 2
+   * - 1.9
+     - 4,000
+     - 41
+     - 40
+     - 41
+     - 3
+   * - 2.0
+     - 6,400
+     - 42
+     - 40
+     - 41
+     - 5
+
+The nominal amplitude crosses 10^-2 at 1.906 dB, one eighth of it at
+1.900 dB (-0.006 dB) and eight times it at 1.905 dB (-0.000 dB), within
+the 0.1 dB asked. The three amplitudes fall on the same entry of
+``SOFT_NORM``, because they are octaves apart, so they differ only in the
+rounding of the prompt and of the amplitude estimate.
+
 Not covered
 -----------
 
@@ -1426,11 +1479,11 @@ simulation.
    * - ``drn_trk_model``
      - The loop processor: host update folding, the CORDIC in circular and
        linear vectoring, discriminators, the normalized Costas error with its
-       integer square root, gain sets, the FLL gate and its hysteresis
-       bit, FLL, PLL and DLL
-       filters, C/N0 with ``log2q``, phase and code lock, the false-lock
-       step, starts, stops, the handover conversion, loss of lock and the
-       re-search request.
+       integer square root, gain sets, the pull-in FLL gate with the PLL
+       rate term held out while pulling in, FLL, PLL and DLL filters, C/N0 with ``log2q``, the phase lock run and hold
+       thresholds, code lock, the pull-in bound, the false-lock step, the
+       soft prompt scale, starts, stops, the handover conversion, loss of
+       lock and the re-search request.
    * - ``drn_dump_gen``
      - Dumps of one channel for a given C/N0, Doppler, Doppler rate and jerk,
        computed from the signal and the replica NCO words. Mailbox words are
@@ -1537,9 +1590,10 @@ channel, fed with the mailbox words of the design.
    * - Test
      - Checks
    * - ``registers``
-     - ID, VERSION and every reset value, answers within one cycle, refused
-       writes to ID, an unmapped offset, ``CHAN_STATUS`` of channel 80, and
-       the width of ``PL_CONFIRM``.
+     - ID, VERSION and every reset value (``PL_HOLD`` and ``PULL_LIMIT``
+       included), answers within one cycle, refused writes to ID, an
+       unmapped offset, ``CHAN_STATUS`` of channel 80, and the width of
+       ``PL_CONFIRM``.
    * - ``reset_ready``
      - Reset with a start in flight. Readies and valids low in reset and the
        readies low in the first cycle after it, ``CHAN_STATUS`` read at
@@ -1582,7 +1636,8 @@ channel, fed with the mailbox words of the design.
      - A channel without signal until loss of lock, with a host update
        accepted just before the losing dump. One ``MBOX_STOP``, the
        re-search request against the model, ``CMD_NOT_RUNNING`` for the
-       update, ``ATTEMPTS`` = 1 and ``LOSSES``.
+       update, ``ATTEMPTS`` = 1 and ``LOSSES``. The request's doppler is
+       within 100 NCO LSBs of the folded carrier word.
    * - ``update_retired``
      - A host update waiting while a handover restarts the channel completes
        with ``CMD_STALE``.
@@ -1624,43 +1679,37 @@ channel, fed with the mailbox words of the design.
        falls on the acknowledge's cycle and leaves one cycle after it.
    * - ``gain_sets``
      - PLL, FLL and DLL gains of set 1 written off their reset values, a channel
-       at 45 dB-Hz started 5 Hz off, then ``PL_THRESH`` at 0xFFFF for
-       120 epochs and back at its reset value. Every word bit-exact, and the
+       at 45 dB-Hz started 5 Hz off, then ``PL_THRESH`` and ``PL_HOLD`` at
+       0xFFFF for 200 epochs and back at their reset values. Every word bit-exact, and the
        phase lock bit rises twice and falls once. The model uses the FLL
        of each set at least once.
    * - ``fll_gate``
      - A channel at 45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off,
-       for 600 epochs, then ``PL_THRESH`` at 0xFFFF for 150 epochs and back
-       for 300. Every word bit-exact. Cover points in the model are updates
-       without the FLL before 2^(CN0_K + 2) updates, with the set-0 FLL on the
-       strong channel, without it on the weak one, without it on the
-       strong one while only its phase lock counter is above 0, and with
+       for 600 epochs, then ``PL_THRESH`` and ``PL_HOLD`` at 0xFFFF for
+       200 epochs and back for 300. Every word bit-exact. Cover points in
+       the model are updates without the FLL before 2^(CN0_K + 1) updates,
+       with the set-0 FLL on the strong channel while it pulls in, without
+       it on the weak one, without it during a confirmation run, and with
        the set-0 FLL again after the lock dropped.
-   * - ``fll_hysteresis``
-     - A channel at 40 dB-Hz kept out of phase lock (``PL_THRESH`` at
-       0xFFFF) with ``CN0_K`` at 8 and ``WEAK_CN0`` at 100, so the gate bit
-       decides the set-0 FLL in every update. ``WEAK_CN0`` is then placed 4
-       below the mean C/N0 of 400 updates, and the signal alternates
-       between 39.6 and 40.4 dB-Hz every 300 ms for 1.8 s. The estimate
-       stays inside the band, crosses its middle both ways, and the gate
-       stays on. The signal drops to 37 dB-Hz (gate off once), wobbles
-       again with the estimate back inside the band (gate stays off, the
-       FLL held off in every update), and rises to 43 dB-Hz (gate on
-       once). Every word is bit-exact.
-   * - ``fll_gate_in_lock``
-     - A channel locked at 45 dB-Hz drops to 31 dB-Hz for 800 epochs and
-       keeps phase lock while its gate bit falls. With ``PL_THRESH`` at
-       0xFFFF for 200 epochs the lock drops and the set-0 FLL stays off in
-       every update.
-       Locked again at 31 dB-Hz, the signal rises to 45 dB-Hz and the gate
-       bit rises in lock. When the lock is dropped again the set-0 FLL
-       acts in more than 100 of the next 200 updates. Every word is
-       bit-exact.
+   * - ``fll_weak_gate``
+     - A channel at 40 dB-Hz kept pulling in (``PL_THRESH`` and ``PL_HOLD``
+       at 0xFFFF, ``PULL_LIMIT`` at 0) with ``CN0_K`` at 8, so the bound is
+       255. The FLL is out for exactly the first 255 updates and in for the
+       next 345. With ``WEAK_CN0`` at 200, more than 8 above the estimate,
+       it is out for all of the next 300, and with ``WEAK_CN0`` at the
+       estimate plus 8 it is in again. Every update holds the PLL rate
+       term out, and every word is bit-exact.
+   * - ``pull_in_rate``
+     - Set-0 FLL gains at 0 and a channel at 45 dB-Hz started 3 Hz off for
+       600 epochs. The rate state of the model never changes in an update
+       that pulls in, confirmation runs occur, phase lock is reached, and
+       every word is bit-exact, so the RTL holds its rate term out as well.
    * - ``weak_costas``
      - A channel at 31 dB-Hz started at the right frequency for 1,500
        epochs. Phase lock is reached, the normalized Costas error is used in
-       more than 100 updates, the FLL never acts, and every word is
-       bit-exact.
+       more than 100 updates, and every word is bit-exact. The FLL acts only
+       in pull-in updates whose estimate reads within 2 dB of
+       ``WEAK_CN0``, and the test prints how many.
    * - ``false_lock_sideband``
      - Two channels locked at 45 dB-Hz whose signals then move by +500 Hz
        and -500 Hz with continuous phase. 20 ms later both still show
@@ -1694,7 +1743,9 @@ channel, fed with the mailbox words of the design.
      - A handover offered from the release of reset, with ticks held back,
        finds ``handover_ready`` low for 60 cycles. After the first tick it
        is taken and starts channel 7 with the start word of the model,
-       which converts against that tick's count.
+       which converts against that tick's count. ``HO_TOO_OLD`` and
+       ``HO_DISCARDED`` stay 0, so the record was not checked against the
+       count of 0.
    * - ``research_outcomes``
      - ``MAX_ATTEMPTS`` at 2. Channel 61 loses lock without signal and each
        re-search request is answered with an ``HO_NOT_FOUND`` record of its
@@ -1733,6 +1784,41 @@ channel, fed with the mailbox words of the design.
        A stop is then executed and the request taken, and ``OUTSTANDING``
        stays clear because the request's generation is no longer the
        channel's.
+   * - ``phase_lock_run``
+     - A channel locked at 45 dB-Hz keeps its lock with ``PL_THRESH`` at
+       0xFFFF while ``PL_HOLD`` is at its reset value, and drops it on
+       exactly the ``PL_CONFIRM``-th update after ``PL_HOLD`` is written to
+       0xFFFF. With ``PL_THRESH`` at 0xFFFF the bit stays clear. A run of
+       ``PL_CONFIRM`` less 10 updates above the reset ``PL_THRESH``, broken
+       by one update below
+       it is not counted, and lock is declared on exactly the
+       ``PL_CONFIRM``-th update of the next run. Every word is bit-exact.
+   * - ``pull_limit``
+     - ``PULL_LIMIT`` at 400, ``CL_THRESH`` at 0 and ``MAX_ATTEMPTS`` at 0.
+       A channel without signal writes 399 update words and is stopped by
+       its update 400 (one ``MBOX_STOP``, one loss, one release). A channel
+       locked at 45 dB-Hz whose lock is then dropped with both thresholds
+       at 0xFFFF runs on past the bound. With ``PULL_LIMIT`` at 0 the
+       channel without signal runs 450 updates without a loss.
+   * - ``command_none``
+     - Op ``CMD_NONE`` on channels 3, 79, 80 and 127 completes with
+       ``CMD_OK`` each time, writes no mailbox word and leaves
+       ``CHAN_STATUS`` of channel 3 at 0.
+   * - ``soft_prompt``
+     - Channels at 31, 38 and 48 dB-Hz, started on frequency, for 1,500
+       epochs. The first soft prompt of each is 0, and over the last 1,000
+       symbols the mean soft prompt, with the data sign of the dump
+       generator removed, is within 5 % of 10,240 on each channel. Every
+       symbol is bit-exact against the model.
+   * - ``start_phase_error``
+     - The lock settings of ``top_dr`` (``CN0_K`` 1, ``PL_K`` 1,
+       ``PL_CONFIRM`` 2) on two channels at 50 dB-Hz started on the true
+       frequency, one with a Costas phase error of 0.2 cycle and one on
+       phase. The first declares no phase lock in 16 updates, its carrier
+       word stays 2 to 8 Hz below the truth in updates 2 to 16 while the
+       loop closes the phase, its true error is still above 0.1 cycle at
+       update 16, and lock follows before update 400. The second declares
+       lock within 8 updates. Every word is bit-exact.
 
 Mutants
 ~~~~~~~
@@ -1791,8 +1877,9 @@ Loop statistics
 generator and runs ``dv/scripts/loop_theory.py``. The script compares the PLL
 phase jitter with the thermal-noise figure of a Costas loop,
 sqrt(Bn / (C/N0) x (1 + 1 / (2 T C/N0))) / 2 pi cycles with Bn = 10 Hz and
-T = 1 ms. Every run uses the register reset values and a signal at
-1,234.5 Hz without Doppler rate.
+T = 1 ms, and it judges handover pull-in against the lock targets of the
+tracking chapter. Every run uses the register reset values. The jitter,
+slip and settling runs use a signal at 1,234.5 Hz without Doppler rate.
 
 .. list-table::
    :header-rows: 1
@@ -1813,6 +1900,31 @@ T = 1 ms. Every run uses the register reset values and a signal at
        next to the reset value of ``WEAK_CN0``, and run for 10 s from the
        first update, on seeds 1, 2 and 3. Slips are counted from the first
        update.
+   * - Handover pull-in
+     - 200 runs of 5 s at each of 35, 40 and 45 dB-Hz, once with a
+       constant Doppler and once with a Doppler rate of 39.49 Hz/s (1 g
+       along the line of sight at 1,207.14 MHz) of random sign. Seeds 1 to
+       200 in every case, so every case sees the same start errors.
+
+A pull-in run starts the channel with the carrier and code words that a
+handover with the drawn errors gives, which sets the same loop state as the
+handover start (F from the Doppler, A = 0). The frequency error is uniform
+within +/-160 Hz in 95 % of runs and between 160 and 250 Hz of either sign
+in the rest. This is a stand-in for the handed-over distribution of the
+acquisition, chosen to meet its stated bounds (95 % within 160 Hz, 99 %
+within 250 Hz), not its measured histogram. The code error is uniform
+within +/-0.25 chip, the carrier phase uniform and the Doppler uniform
+within +/-4 kHz. Each run records the update of the first declared lock,
+every update that sets the phase lock bit while the true phase error (taken
+modulo half a cycle) exceeds 45 degrees, every drop of the bit, the slips
+counted from the first declared lock, and a loss of lock. A run passes when
+it declares lock within 1 s and then keeps it with no slip and no loss to
+the end. A case passes when its share of passing runs meets the target, no
+update sets the bit beyond 45 degrees and no lock is dropped in a run
+without a slip. The updates in which the bit is set while the error exceeds
+45 degrees are counted as well, but only for information. The runs are
+spread over ``DRN_MEASURE_THREADS`` processes (every core when unset), and
+the failing runs are listed after the table and in ``pullin_failures.txt``.
 
 The pulses are generated as samples at 61.38 MS/s and run through the
 front-end model with blanking on at the reset values of its registers. They
@@ -1842,8 +1954,13 @@ with an error when a case fails. It needs NumPy and SciPy and runs outside
 Results
 ~~~~~~~
 
-The counts are from ``make test-corr`` and ``make test-trk``. No test of
-these suites is listed in ``dv/tests/known_failures.txt``.
+The counts are from ``make test-corr`` and ``make test-trk``. The ``trk``
+count was taken with the tracking RTL that carries the phase lock run and
+hold thresholds, the pull-in bound, the soft prompt scale and the pull-in
+FLL gate, and with the tests and model of this chapter. Its failure is
+listed in ``dv/tests/known_failures.txt`` and in the known issues. Every other test
+matched the model word for word and symbol for symbol, so no model and RTL
+disagreement is open.
 
 .. list-table::
    :header-rows: 1
@@ -1858,9 +1975,9 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 0
      -
    * - ``trk``
-     - 29
-     - 0
-     -
+     - 40
+     - 1
+     - ``false_lock_sideband``
 
 .. list-table:: Targets
    :header-rows: 1
@@ -1872,7 +1989,7 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - Command
    * - PLL jitter at 45 dB-Hz against theory (0.00285 cycle)
      - within 20 %
-     - 0.00310 cycle, 1.09 (1.02 to 1.17)
+     - 0.00311 cycle, 1.09 (1.02 to 1.17)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 40 dB-Hz against theory (0.00516 cycle)
      - within 20 %
@@ -1884,24 +2001,48 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - PLL jitter at 30 dB-Hz against theory (0.01949 cycle)
      - within 20 %
-     - 0.01944 cycle, 1.00 (0.93 to 1.07)
+     - 0.01945 cycle, 1.00 (0.93 to 1.07)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycle slips in 10 s at 35 dB-Hz with DME pulses at 5 % duty,
        blanked by the front-end rule
      - none
-     - none on seeds 1, 2 and 3 in 11 s. The blanker zeroed 0.005 to
-       0.006 % of the samples, so the pulses were not blanked, and the
-       kept samples carried 1.61 times the noise power (2.1 dB). The
-       target's condition of blanked pulses was not reached
+     - none on seeds 1, 2 and 3 in 11 s. The blanker zeroed 7.63 to
+       7.65 % of the samples, and the kept samples carried 1.10 times the
+       noise power (0.4 dB)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 30 dB-Hz from the right frequency
      - no slip, lock held
-     - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.18 to
-       0.38 s
+     - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.26 to
+       0.58 s
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 35 dB-Hz from the right frequency
      - no slip, lock held
-     - no slip and lock held on seeds 1, 2 and 3, phase lock at 0.18 s
+     - missed: 54 and 11 half-cycle slips on seeds 1 and 3, all before the
+       first phase lock (at 1.26 and 0.59 s), none on seed 2 (lock at
+       0.33 s). No loss of lock
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
+   * - Handover pull-in at 45 dB-Hz, runs that declare phase lock within
+       1 s and keep it with no slip
+     - 99 %
+     - 95.5 % without Doppler rate, 67.5 % with 1 g (missed)
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
+   * - The same at 40 dB-Hz
+     - 99 %
+     - 87.0 % and 54.0 % (missed)
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
+   * - The same at 35 dB-Hz
+     - 95 %
+     - 32.5 % and 10.5 % (missed)
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
+   * - Pull-in runs with an update that sets the phase lock bit while the
+       true error exceeds 45 degrees
+     - none
+     - none without Doppler rate, 3 of 200 in each case with 1 g (missed)
+     - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
+   * - Pull-in runs that drop a declared lock with no slip
+     - none
+     - none without Doppler rate, 1, 9 and 24 of 200 with 1 g at 35, 40
+       and 45 dB-Hz (missed)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
@@ -1912,7 +2053,11 @@ these suites is listed in ``dv/tests/known_failures.txt``.
      - 6,960 cycles
      - ``make test-trk``
 
-The jitter, slip and settling figures come from the model and the dump
+The last run of ``dv/scripts/run_loop_stats.sh`` ended with 11 passed,
+8 failed (the two settling misses at 35 dB-Hz and the six pull-in cases)
+and took 18 min 44 s of wall time and 11 min 15 s of processor time with
+two processes, of which the pull-in statistic alone took 57 s of processor
+time. The jitter, slip and settling figures come from the model and the dump
 generator, and each jitter ratio is followed by its 95 % interval. The
 RTL matches the model word for word in every closed-loop test of ``trk``,
 over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.
@@ -1936,9 +2081,13 @@ The following is not verified by the suites ``corr`` and ``trk``:
   pull-in is not tested. A stop meeting a start is not driven.
 * Register writes in the middle of an update and the clear of a counter in
   the cycle of its increment are not tested.
-* The loop statistics use no Doppler rate. Pulse energy left after
-  blanking enters the dumps as white noise, not as the correlation of the
-  pulse samples with the replica.
+* Only the pull-in runs of the loop statistics have a Doppler rate, and
+  none has jerk. Pulse energy left after blanking enters the dumps as white
+  noise, not as the correlation of the pulse samples with the replica.
+* The pull-in statistic starts the loop state of a handover through a host
+  start with the same words. The handover conversion itself is compared
+  with the RTL in ``pull_in_plus``, ``pull_in_minus`` and
+  ``start_convention``.
 * The normalized Costas error is compared bit for bit at 31 and 32 dB-Hz
   only. Whether those runs reach a decision-directed error larger than the
   amplitude (the CORDIC ratio beyond one) is not counted. The normalized
@@ -2979,6 +3128,15 @@ after 0 to 24 cycles.
        ``DROPPED`` 2, the halt interrupt reaches ``irq``, and the ring runs
        again after ``RESUME``.
      - bus error on the message ring
+   * - ``noisy_soft_symbols``
+     - A type-4 frame on channel 14 whose stored codeword symbols are soft
+       values of amplitude 10 with Gaussian noise of 7 (about 3 dB Eb/N0),
+       drawn on a fixed seed and saturated at 31. The staged and the four
+       arriving symbols keep the full-scale values of the tracked signal.
+       The model decodes the frame to the message sent, converged in more
+       than one iteration (3), and the entry in memory matches the model,
+       iterations included.
+     - several decoder iterations
    * - ``sync_in_data``
      - The sync pattern at positions 17 to 32 of channel 2's next frame
        opens no candidate, the channel stays synced at position 5 with no
@@ -3682,8 +3840,9 @@ Limits of ``top_dr``
   driven by the dump generator at the same settings and started with a
   carrier phase error of 0.16 to 0.34 cycle, declared phase lock only after
   14 to 26 updates and was 3 to 6 Hz off at update 16, so a slow pull-in
-  near a quarter cycle is expected. Channel 14's own initial phase error
-  was not measured.
+  near a quarter cycle is expected. ``trk/start_phase_error`` now tests
+  this at the same settings, and ``top_dr`` prints channel 14's own start
+  error, 0.234 cycle modulo half a cycle in its last run.
 * Four searches give a coarse test of bias. Their records name input
   samples within one of the first sample of chip 0, as the acquisition
   chapter states, but the mean over four is only held within half a
@@ -3772,8 +3931,12 @@ the load. Processor time is the user time of the run.
    * - Target
      - Result
    * - ``make test-top_msg``
-     - 13 passed, 0 failed. 2.47 ms of samples (1.52 million cycles), 95 s
-       of wall time, 88 s of processor time.
+     - 14 passed, 0 failed, with ``noisy_soft_symbols``, on this branch's
+       tests with the tracking RTL of the soft prompt scale. 515 s of wall
+       time and 330 s of processor time, of which the build took 441 s and
+       282 s. The earlier run without the noisy frame gave 13 passed, 0
+       failed, 2.47 ms of samples (1.52 million cycles), 95 s of wall time
+       and 88 s of processor time.
    * - ``make test-top_ctl``
      - 12 passed, 0 failed. 2.56 ms of samples (1.57 million cycles), 118 s
        of wall time, 105 s of processor time. Both PPS rises came in the
@@ -3805,7 +3968,10 @@ the load. Processor time is the user time of the run.
        -0.75). The late channel was active at 4.44 ms of samples and locked
        6.69 ms later. Its first entry had a start error of +0.242 chip, the
        error that its record gives. The PPS rises came in the model's
-       cycles.
+       cycles. A later run with the tracking RTL of the soft prompt scale
+       and the pull-in bound gave the same verdicts in 330 s of wall time
+       and 211 s of processor time, the build included, and printed a start
+       error of 0.234 cycle for channel 14.
    * - ``make test-top_trk``
      - 12 passed, 0 failed. 10.91 ms of samples (6.70 million cycles),
        1,218 s of wall time and 473 s of processor time in the binary on a
@@ -3882,8 +4048,10 @@ Not covered at the top level
 * The short-code suites run the loops at 0.05 ms or 0.1 ms updates with the
   FLL off and ``CL_THRESH`` at 0. Tracking at the shipped 1 ms operating
   point is only in ``top_e2e`` and ``top_dr``.
-* Every soft symbol of ``top_msg`` saturates, so the decoder sees clean
-  codewords. Noisy codewords are decoded only in the ``ldpc`` suite.
+* The soft symbols that ``top_msg`` receives from its tracked signals
+  saturate, and only the preloaded codeword of ``noisy_soft_symbols`` is
+  noisy, so the top level never decodes noise that came through the
+  correlators and the soft prompt scale.
 * Expected PPS cycles and event stamps of ``top_ctl`` are computed in the
   test from the time base chapter. Only ``top_dr`` runs ``drn_time_model``
   at the top level, for epochs and PPS.
