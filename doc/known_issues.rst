@@ -400,8 +400,9 @@ Design weaknesses
   error then stays near 0.11 to 0.14 cycle (a model trace of a similar
   case), and in the test lock comes only at update 197. A start on phase
   locks at update 6. ``top_dr`` prints channel 14's own start error from the synthesizer's
-  carrier: 0.234 cycle, modulo half a cycle, in a run with the tracking RTL
-  of the pull-in bound (10 passed and the known failure). The chapter
+  carrier: 0.234 cycle, modulo half a cycle, in runs with the tracking RTL
+  of the pull-in bound and of the pull-in FLL gate (10 passed and the
+  known failure). The chapter
   supports this behaviour, so the lock is late, not wrong. It would come
   within 16 updates only with a faster loop or a start phase taken from
   the first prompt.

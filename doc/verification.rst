@@ -3931,10 +3931,11 @@ the load. Processor time is the user time of the run.
    * - Target
      - Result
    * - ``make test-top_msg``
-     - 14 passed, 0 failed, with ``noisy_soft_symbols``, on this branch's
-       tests with the tracking RTL of the soft prompt scale. 515 s of wall
-       time and 330 s of processor time, of which the build took 441 s and
-       282 s. The earlier run without the noisy frame gave 13 passed, 0
+     - 14 passed, 0 failed, with ``noisy_soft_symbols``, with the tracking
+       RTL of the soft prompt scale and of the pull-in FLL gate. 75 s of
+       wall time and 70 s of processor time, of which the build took 31 s
+       and 26 s with most objects cached. The same count was seen with the
+       tracking RTL of the soft prompt scale alone. The earlier run without the noisy frame gave 13 passed, 0
        failed, 2.47 ms of samples (1.52 million cycles), 95 s of wall time
        and 88 s of processor time.
    * - ``make test-top_ctl``
@@ -3968,10 +3969,12 @@ the load. Processor time is the user time of the run.
        -0.75). The late channel was active at 4.44 ms of samples and locked
        6.69 ms later. Its first entry had a start error of +0.242 chip, the
        error that its record gives. The PPS rises came in the model's
-       cycles. A later run with the tracking RTL of the soft prompt scale
-       and the pull-in bound gave the same verdicts in 330 s of wall time
-       and 211 s of processor time, the build included, and printed a start
-       error of 0.234 cycle for channel 14.
+       cycles. Later runs with the tracking RTL of the soft prompt scale
+       and the pull-in bound, and then also of the pull-in FLL gate, gave
+       the same verdicts (the last in 530 s of wall time and 412 s of
+       processor time, the build included), the same lock of the late
+       channel 6.69 ms after it was active, and a start error of 0.234
+       cycle for channel 14.
    * - ``make test-top_trk``
      - 12 passed, 0 failed. 10.91 ms of samples (6.70 million cycles),
        1,218 s of wall time and 473 s of processor time in the binary on a
