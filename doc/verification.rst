@@ -530,6 +530,14 @@ to soft values (saturated at 31), or by 10, the chapter's operating point, in
      - Table writes refused while a check runs after ``ENABLE`` is cleared,
        a re-enable during the check, then a reset, a reload and decoding.
      - refused writes
+   * - ``table_check_status``
+     - ``STATUS`` read back to back from the enable. With entry 5 never
+       written, ``TABLE_ERROR`` reads 1 while ``CHECKING`` is still 1,
+       ``CHECKING`` is seen over 300 to 323 cycles, and three cycles after
+       it falls only ``TABLE_ERROR`` is set. With the entry written, no
+       sample of the check shows ``TABLE_ERROR`` and only ``TABLE_READY``
+       is set three cycles after the fall.
+     - error during the check
    * - ``decode_awgn``
      - 24 jobs at 1.0, 1.5, 2.0 and 3.0 dB, a third with inverted polarity:
        decoded bits, iterations and convergence bit-exact against the model,
@@ -1301,7 +1309,7 @@ these runs closes with ``0 failed``.
      - 0
      -
    * - ``ldpc``
-     - 13
+     - 14
      - 0
      -
    * - ``backend``
