@@ -118,9 +118,9 @@ Missed targets
   failing runs declare lock and then spend 130 to 160 locked updates with
   the true error beyond 45 degrees (at most 55 to 61 degrees) while the
   third-order PLL acquires the rate, after which the lock drops or the
-  phase slips. The chapter gives the same
-  cause for its own scratch figures. The failing runs are listed in
-  ``pullin_failures.txt`` of the script's output folder.
+  phase slips. The chapter gives the same cause for its own scratch
+  figures. The failing runs are listed in ``pullin_failures.txt`` of the
+  script's output folder.
 * Settling for 10 s at 35 dB-Hz from the right frequency, which passed
   before the pull-in FLL gate, now slips 54 and 11 half cycles on seeds 1
   and 3 of ``make measure`` (``run_loop_stats.sh``). Every slip comes
@@ -386,25 +386,24 @@ Design weaknesses
   angle minus 0.277 cycle, so a locked channel with constant data symbols
   would get false-lock steps unless ``FL_CONFIRM`` is 0. This was found by
   reasoning and has not been run.
-* In ``top_dr`` the host-started channel 14 never declares phase lock in
-  16 ms, its carrier word staying 5 to 7 Hz below the truth, so the test
-  asks only for code lock on it. A run without the time steps gave the same
-  code phases and carrier words. ``trk/start_phase_error`` shows the cause
-  at the same settings (``CN0_K`` 1, ``PL_K`` 1, ``PL_CONFIRM`` 2,
-  50 dB-Hz, started on the true frequency). A start with a Costas phase
-  error of 0.2 cycle is closed by the PLL, which runs its carrier 2.5 to
-  6.3 Hz below the truth in updates 2 to 16. The error is still 0.140
-  cycle at update 16, above the 0.1 cycle at which ``PL_THRESH`` is met at
-  50 dB-Hz. With the pull-in FLL gate the set-0 FLL pulls the frequency
-  back towards the truth while the PLL runs without its rate term, so the
-  error then stays near 0.11 to 0.14 cycle (a model trace of a similar
-  case), and in the test lock comes only at update 197. A start on phase
-  locks at update 6. ``top_dr`` prints channel 14's own start error from the synthesizer's
-  carrier: 0.234 cycle, modulo half a cycle, in runs with the tracking RTL
-  of the pull-in bound and of the pull-in FLL gate (10 passed and the
-  known failure). The chapter
-  supports this behaviour, so the lock is late, not wrong. It would come
-  within 16 updates only with a faster loop or a start phase taken from
+* In ``top_dr`` the host-started channel 14 never declares phase lock in 16
+  ms, its carrier word staying 5 to 7 Hz below the truth, so the test asks
+  only for code lock on it. A run without the time steps gave the same code
+  phases and carrier words. ``trk/start_phase_error`` shows the cause at the
+  same settings (``CN0_K`` 1, ``PL_K`` 1, ``PL_CONFIRM`` 2, 50 dB-Hz,
+  started on the true frequency). A start with a Costas phase error of 0.2
+  cycle is closed by the PLL, which runs its carrier 2.5 to 6.3 Hz below the
+  truth in updates 2 to 16. The error is still 0.140 cycle at update 16,
+  above the 0.1 cycle at which ``PL_THRESH`` is met at 50 dB-Hz. With the
+  pull-in FLL gate the set-0 FLL pulls the frequency back towards the truth
+  while the PLL runs without its rate term, so the error then stays near
+  0.11 to 0.14 cycle (a model trace of a similar case), and in the test lock
+  comes only at update 197. A start on phase locks at update 6. ``top_dr``
+  prints channel 14's own start error from the synthesizer's carrier, 0.234
+  cycle, modulo half a cycle, in runs with the tracking RTL of the pull-in
+  bound and of the pull-in FLL gate (10 passed and the known failure). The
+  chapter supports this behaviour, so the lock is late, not wrong. It would
+  come within 16 updates only with a faster loop or a start phase taken from
   the first prompt.
 * The blanker's saturation rule (clipped rows, and rare saturations while
   the saturation rate stays below 1/64) has been exercised only on

@@ -1399,8 +1399,8 @@ The floating-point decoder crosses 10^-2 between 1.5 dB (1.73 x 10^-2) and
 
 The second run of ``run_ldpc_fer.sh`` puts the soft prompt scale of the
 tracking chapter in front of the decoder model. For every frame a channel
-is simulated at the prompt level: 256 symbols of random data and then the
-972 codeword bits, each with Gaussian noise on the prompt, its quadrature
+is simulated at the prompt level, with 256 symbols of random data and then
+the 972 codeword bits, each with Gaussian noise on the prompt, its quadrature
 and the two noise taps. The C/N0 averages of the model (``CN0_K`` 5) give
 the amplitude estimate, ``soft_prompt`` of the tracking model scales the
 prompt, and the frame sync model's rounding and saturation with the reset
@@ -2025,9 +2025,9 @@ disagreement is open.
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 35 dB-Hz from the right frequency
      - no slip, lock held
-     - missed: 54 and 11 half-cycle slips on seeds 1 and 3, all before the
-       first phase lock (at 1.26 and 0.59 s), none on seed 2 (lock at
-       0.33 s). No loss of lock
+     - 54 and 11 half-cycle slips on seeds 1 and 3, all before the first
+       phase lock (at 1.26 and 0.59 s), none on seed 2 (lock at 0.33 s),
+       no loss of lock (missed)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Handover pull-in at 45 dB-Hz, runs that declare phase lock within
        1 s and keep it with no slip
