@@ -2065,7 +2065,9 @@ The last run of ``dv/scripts/run_loop_stats.sh`` ended with 11 passed,
 8 failed (the two settling misses at 35 dB-Hz and the six pull-in cases)
 and took 18 min 44 s of wall time and 11 min 15 s of processor time with
 two processes, of which the pull-in statistic alone took 57 s of processor
-time. The jitter, slip and settling figures come from the model and the dump
+time. ``make measure`` runs its three scripts in turn and stops at the first
+that fails, so while the loop statistic fails, ``dv/scripts/run_ldpc_fer.sh``
+has to be run on its own, as it was for the figures of this release. The jitter, slip and settling figures come from the model and the dump
 generator, and each jitter ratio is followed by its 95 % interval. The
 RTL matches the model word for word in every closed-loop test of ``trk``,
 over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.
