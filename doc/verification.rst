@@ -2067,7 +2067,9 @@ and took 18 min 44 s of wall time and 11 min 15 s of processor time with
 two processes, of which the pull-in statistic alone took 57 s of processor
 time. ``make measure`` runs its three scripts in turn and stops at the first
 that fails, so while the loop statistic fails, ``dv/scripts/run_ldpc_fer.sh``
-has to be run on its own, as it was for the figures of this release. The jitter, slip and settling figures come from the model and the dump
+has to be run on its own. Its scale run was made alone with the script's
+arguments for the figures above, and its comparison with the
+floating-point decoder was not run again. The jitter, slip and settling figures come from the model and the dump
 generator, and each jitter ratio is followed by its 95 % interval. The
 RTL matches the model word for word in every closed-loop test of ``trk``,
 over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.
