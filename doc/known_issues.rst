@@ -426,6 +426,18 @@ Design weaknesses
   full instead of dropping. The correlators cut the stream at the next epoch
   and count the unsent entries in ``MEAS_DROP_COUNT``, so every drop is
   still counted, but in ``drn_corr`` rather than in the ring.
+* The soft prompt scale costs the decoder about 0.13 to 0.17 dB at a frame
+  error rate of 10^-2 in the model (``make measure``, the scale run of
+  ``run_ldpc_fer.sh``, and a run of the same program at 1.6 and 1.7 dB).
+  Behind the scale the decoder model crosses 10^-2 at 1.906 dB, where the
+  same noise scaled straight to 10 gives 2.5 times fewer frame errors, and
+  the plain scale crosses at 1.74 to 1.78 dB. The amplitude comes from the
+  C/N0 averages of 2^CN0_K = 32 dumps, and near 2 dB Eb/N0 its estimate
+  varies by roughly 15 % (reasoned from the averaging, not measured), so
+  the soft values move around their operating point. With that cost the
+  distance to the floating-point decoder would be about 0.33 dB, above the
+  0.3 dB target, which the decoder chapter judges at the plain operating
+  point only.
 * ``drn_mult`` forms its partial products as vector operations, so a
   multiply simulates about 2.5 times slower than the ``*`` operator, and
   suites with many multipliers (``acq_cycles``, ``top_e2e``) run longer.

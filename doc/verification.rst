@@ -1411,28 +1411,32 @@ Every point runs until each amplitude has 40 frame errors or 10,000 frames.
 
 .. list-table:: Decoder behind the soft prompt scale, ``make measure``
    :header-rows: 1
-   :widths: 16 14 14 14 14 28
+   :widths: 12 12 14 14 14 14 20
 
    * - Eb/N0 (dB)
      - Frames
+     - Errors with the plain scale of 10
      - Errors at 10,240
      - Errors at 1,280
      - Errors at 81,920
      - Frames decided differently from 10,240
    * - 1.8
      - 2,550
+     - 17
      - 44
      - 46
      - 44
      - 2
    * - 1.9
      - 4,000
+     - 17
      - 41
      - 40
      - 41
      - 3
    * - 2.0
      - 6,400
+     - 15
      - 42
      - 40
      - 41
@@ -1443,6 +1447,17 @@ The nominal amplitude crosses 10^-2 at 1.906 dB, one eighth of it at
 the 0.1 dB asked. The three amplitudes fall on the same entry of
 ``SOFT_NORM``, because they are octaves apart, so they differ only in the
 rounding of the prompt and of the amplitude estimate.
+
+The column of the plain scale decodes the same noise scaled straight to 10,
+as the comparison with the floating-point decoder does. It has about 2.5
+times fewer errors than the scaled channel at every point. A run of the
+same program alone at 1.6 and 1.7 dB (other noise, since the noise depends
+on the point's place in the run) gave 17 and 21 errors in 750 and 1,600
+frames with the plain scale against 45 and 43 at 10,240, which puts the
+plain scale's 10^-2 point near 1.74 dB, on few errors. The scale therefore
+costs about 0.13 to 0.17 dB at the 10^-2 point (against 1.78 dB in the
+comparison above and 1.74 dB here), which is listed in the known issues.
+The column and that run are not a target.
 
 Not covered
 -----------

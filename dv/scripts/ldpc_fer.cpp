@@ -308,9 +308,14 @@ int run_scales(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Op
   std::printf("%ld frames decided differently from amplitude %.0f over all points\n", differing,
               options.amplitudes[0]);
   double direct = crossing(ebn0, ideal_fer);
-  std::printf("the same noise scaled by %.0f without the tracking scale crosses 1e-2 at %.3f dB, so the scale costs "
-              "%.3f dB at amplitude %.0f (not a target)\n",
-              options.scale, direct, nominal - direct, options.amplitudes[0]);
+  if (std::isnan(direct) || std::isnan(nominal))
+    std::printf("the same noise scaled by %.0f without the tracking scale is not bracketed at 1e-2 together with "
+                "amplitude %.0f, see its column (not a target)\n",
+                options.scale, options.amplitudes[0]);
+  else
+    std::printf("the same noise scaled by %.0f without the tracking scale crosses 1e-2 at %.3f dB, so the scale "
+                "costs %.3f dB at amplitude %.0f (not a target)\n",
+                options.scale, direct, nominal - direct, options.amplitudes[0]);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
