@@ -2119,7 +2119,11 @@ The following is not verified by the suites ``corr`` and ``trk``:
   only. Whether those runs reach a decision-directed error larger than the
   amplitude (the CORDIC ratio beyond one) is not counted. The normalized
   error is used with ``WEAK_CN0`` at its reset value only, and the FLL
-  gate's 9-bit compare is not driven with ``WEAK_CN0`` at 248 or above.
+  gate's 9-bit sum is not driven with a C/N0 at 248 or above.
+* The soft prompt scale is compared symbol for symbol in every closed-loop
+  test, and its mean is checked at 31, 38 and 48 dB-Hz only. The saturation
+  of a soft prompt at 24 bits, which needs a prompt far above its average
+  amplitude, is not driven.
 
 Acquisition
 -----------
