@@ -251,9 +251,10 @@ Missed targets
   at their limit, in ``drn_trk_ops``, the angle clamp of the discriminator, and in
   ``drn_trk_loop``, C/N0 saturating at 255. The function branches that
   Verilator does not count are listed in the entry on them below. Since
-  those counts, ``trk/command_none`` drives ``CMD_NONE`` commands and
-  ``trk/pull_limit`` writes ``CL_THRESH`` and ``MAX_ATTEMPTS``, but the
-  coverage of ``trk`` has not been measured again.
+  those counts, ``trk/command_none`` drives ``CMD_NONE`` commands,
+  ``trk/pull_limit`` writes ``CL_THRESH`` and ``MAX_ATTEMPTS``, and
+  ``trk/phase_lock_confirm`` lowers ``PL_CONFIRM`` below a running count,
+  but the coverage of ``trk`` has not been measured again.
 * Until this release the coverage counts were written after each test had
   destroyed its verilated model, so they were read from freed memory, and
   the earlier figures of ``common`` and ``msg`` are not reliable. Each

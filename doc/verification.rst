@@ -1816,6 +1816,11 @@ channel, fed with the mailbox words of the design.
        by one update below
        it is not counted, and lock is declared on exactly the
        ``PL_CONFIRM``-th update of the next run. Every word is bit-exact.
+   * - ``phase_lock_confirm``
+     - A channel locked at 45 dB-Hz with its counter at 150 gets
+       ``PL_CONFIRM`` 10 and both thresholds at 0xFFFF, and drops its lock
+       on exactly the tenth update. With ``PL_CONFIRM`` 0 the bit is set in
+       every one of the next 20 updates. Every word is bit-exact.
    * - ``pull_limit``
      - ``PULL_LIMIT`` at 400, ``CL_THRESH`` at 0 and ``MAX_ATTEMPTS`` at 0.
        A channel without signal writes 399 update words and is stopped by
@@ -1998,7 +2003,7 @@ disagreement is open.
      - 0
      -
    * - ``trk``
-     - 40
+     - 41
      - 1
      - ``false_lock_sideband``
 

@@ -2242,6 +2242,47 @@ void test_phase_lock_run(Results &results, Harness &h) {
   results.check("phase_lock_run", check.ok(), check.why());
 }
 
+// PL_CONFIRM written below a running count brings the count down to it, and a PL_CONFIRM of 0 keeps the bit set
+void test_phase_lock_confirm(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 27;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(211);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 2222;
+  h.command(host_start(channel, 36, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 600);
+  check.expect(t.locked, "no phase lock at 45 dB-Hz after 600 epochs");
+
+  // the full count of 150 is first cut to 10, so ten updates below PL_HOLD drop the lock
+  h.regs.write(0x068, 10);
+  h.model.regs.pl_confirm = 10;
+  size_t from = h.seen.size();
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  run_epochs(h, tracks, 30);
+  int dropped = first_change(lock_bits(h, channel, from), 1);
+  check.expect(dropped == 10, format("lock dropped on update %d after PL_CONFIRM 10, 10 expected", dropped));
+
+  // with PL_CONFIRM 0 the bit is set on the next update whatever the thresholds
+  h.regs.write(0x068, 0);
+  h.model.regs.pl_confirm = 0;
+  from = h.seen.size();
+  run_epochs(h, tracks, 20);
+  h.settle();
+  std::vector<int> bits = lock_bits(h, channel, from);
+  bool all_set = !bits.empty();
+  for (int bit : bits) all_set = all_set && bit == 1;
+  check.expect(all_set, format("PL_CONFIRM 0: phase lock bit clear in some of %zu updates", bits.size()));
+  check.expect(h.lock_lost == 0, format("%d losses of lock", h.lock_lost));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("phase_lock_confirm", check.ok(), check.why());
+}
+
 // a channel that never declares phase lock is stopped on its update PULL_LIMIT, one that has declared it is not
 void test_pull_limit(Results &results, Harness &h) {
   Checker check;
@@ -2488,6 +2529,7 @@ int main(int argc, char **argv) {
     test_fll_weak_gate(results, *h);
     test_pull_in_rate(results, *h);
     test_phase_lock_run(results, *h);
+    test_phase_lock_confirm(results, *h);
     test_pull_limit(results, *h);
     test_command_none(results, *h);
     test_soft_prompt(results, *h);
