@@ -322,8 +322,8 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     phi = int32_t(sat(rnd(r * 41722, 14), 20));
   }
 
-  // pull-in: the set-0 fll draws the frequency in once the c/n0 averages are trusted, unless the channel reads more
-  // than 2 dB below WEAK_CN0, and the pll runs without its rate term
+  // while pulling in, the set-0 fll acts once the c/n0 averages are trusted, unless the channel reads more than 2 dB
+  // below WEAK_CN0, and the pll runs without its rate term
   int u = ch.updates;
   int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
   ch.pulling = !was_locked && ch.pl_count == 0;
