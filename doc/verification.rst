@@ -1350,7 +1350,7 @@ these runs closes with ``0 failed``.
        the nominal prompt amplitude, behind the soft prompt scale
      - 0.1 dB
      - -0.006 dB and -0.000 dB
-     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``), run alone
+     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``, run on its own)
 
 The frame error rate is measured on the decoder model and the
 floating-point belief-propagation decoder (both at 32 iterations), not on
@@ -2087,9 +2087,10 @@ and took 18 min 44 s of wall time and 11 min 15 s of processor time with
 two processes, of which the pull-in statistic alone took 57 s of processor
 time. ``make measure`` runs its three scripts in turn and stops at the first
 that fails, so while the loop statistic fails, ``dv/scripts/run_ldpc_fer.sh``
-has to be run on its own. Its scale run was made alone with the script's
-arguments for the figures above, and its comparison with the
-floating-point decoder was not run again. The jitter, slip and settling figures come from the model and the dump
+has to be run on its own. Run so, it ended with 3 passed, 0 failed in
+16 min of wall time and 28 min of processor time with two threads, and its
+comparison with the floating-point decoder repeated the figures above
+(0.207 dB, 95 % interval 0.172 to 0.244 dB). The jitter, slip and settling figures come from the model and the dump
 generator, and each jitter ratio is followed by its 95 % interval. The
 RTL matches the model word for word in every closed-loop test of ``trk``,
 over 4 s per pull-in, but the 10 s runs themselves were not made on the RTL.

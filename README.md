@@ -155,7 +155,7 @@ RTL.
 | Updates setting phase lock beyond 45 degrees of true error, same runs (model) | none | none without Doppler rate, 3 runs of 200 in each case with 1 g (missed) | `make measure` |
 | Locks dropped in a run with no slip, same runs (model) | none | none without Doppler rate, 1, 9 and 24 runs of 200 with 1 g at 35, 40 and 45 dB-Hz (missed) | `make measure` |
 | LDPC FER distance to floating point at 10^-2 (model) | 0.3 dB or less | 0.21 dB (95 % interval 0.17 to 0.24 dB) at the plain operating point; the soft prompt scale adds about 0.13 to 0.17 dB (see `doc/known_issues.rst`) | `make measure` |
-| Move of the LDPC 10^-2 point at one eighth and eight times the nominal amplitude, behind the soft prompt scale (model) | 0.1 dB or less | -0.006 dB and -0.000 dB | `make measure` (`run_ldpc_fer.sh` scale run, run alone) |
+| Move of the LDPC 10^-2 point at one eighth and eight times the nominal amplitude, behind the soft prompt scale (model) | 0.1 dB or less | -0.006 dB and -0.000 dB | `make measure` (`run_ldpc_fer.sh`, run on its own) |
 | LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,170 cycles | `make test-ldpc` |
 | Loop update per dump | 1,000 cycles or fewer | 86 cycles; 80 dumps in 6,960 cycles | `make test-trk` |
 
