@@ -827,13 +827,11 @@ A slip here is a change of the true phase error by half a cycle or more.
 Known issues
 ------------
 
-The lock targets are not met. The present detector, FLL gate and reset
-values were chosen on scratch runs of a model written to this chapter (a
-copy of the model with the rules above, driven as section Lock targets
-describes), not by a make target. Over 200 handover starts per case, with
-carrier errors within +/-160 Hz for 95 % of the starts and 160 to 250 Hz
-for the rest, each run 5 s long, the runs that declared phase lock within
-1 s and then held it with no slip were:
+The lock targets are not met. ``dv/scripts/run_loop_stats.sh`` (part of
+``make measure``) runs 200 handover starts per case on the model, with
+carrier errors within +/-160 Hz for 95 % of the starts and 160 to 250 Hz for
+the rest, code errors within +/-0.25 chip, and 5 s per run. The runs that
+declared phase lock within 1 s and then held it with no slip were:
 
 .. list-table::
    :header-rows: 1
@@ -843,26 +841,23 @@ for the rest, each run 5 s long, the runs that declared phase lock within
      - Constant Doppler
      - 1 g along the line of sight
    * - 45 dB-Hz
-     - 193 (96.5 %)
-     - 139 (69.5 %)
+     - 191 (95.5 %)
+     - 135 (67.5 %)
    * - 40 dB-Hz
-     - 178 (89.0 %)
-     - 107 (53.5 %)
+     - 174 (87.0 %)
+     - 108 (54.0 %)
    * - 35 dB-Hz
-     - 63 (31.5 %)
-     - 24 (12.0 %)
+     - 65 (32.5 %)
+     - 21 (10.5 %)
 
-With constant Doppler no run declared lock beyond 45 degrees, one run at
-45 dB-Hz held the bit beyond it, and none dropped lock without a slip.
-With 1 g, 2 to 4 runs per case declared lock beyond 45 degrees, 60 to 74
-held the bit beyond it, and up to 23 dropped it without a slip. The rate
-state carries no rate when the PLL takes over from the FLL, so the
-third-order loop has to acquire 39.5 Hz/s during and after the
-confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens
-of hertz, so most static starts do not lock within 1 s, and 75 of them
-lost lock before they locked. Started on frequency at 31 dB-Hz, 177 of 200
-runs locked within 1 s and held. These figures have not been run on the
-committed model, and the RTL has not run them.
+With constant Doppler no run set the lock bit beyond 45 degrees and none
+dropped lock without a slip. With 1 g, 3 runs per case set the bit beyond 45
+degrees, and 1, 9 and 24 runs at 35, 40 and 45 dB-Hz dropped lock without a
+slip. The rate state carries no rate when the PLL takes over from the FLL,
+so the third-order loop has to acquire 39.5 Hz/s during and after the
+confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens of
+hertz, so most static starts do not lock within 1 s. The RTL has not run
+these cases.
 
 ``drn_trk`` has been synthesized flat and timed at the slow corner before
 placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port

@@ -19,15 +19,16 @@ struct TrkRegs {
   std::array<Gain, 2> pll_p{{{34251, 0}, {34251, 0}}};
   std::array<Gain, 2> pll_w{{{51227, 8}, {51227, 8}}};
   std::array<Gain, 2> pll_a{{{37992, 14}, {37992, 14}}};
-  std::array<Gain, 2> fll_w{{{47791, 3}, {0, 0}}};
-  std::array<Gain, 2> fll_a{{{65301, 13}, {0, 0}}};
+  std::array<Gain, 2> fll_w{{{47791, 1}, {0, 0}}};
+  std::array<Gain, 2> fll_a{{{65301, 15}, {0, 0}}};
   std::array<Gain, 2> dll{{{35826, 24}, {35826, 24}}};
   int weak_cn0 = 140;
   int cn0_k = 5;
-  int pl_k = 6;
+  int pl_k = 5;
   int fl_k = 6;
-  uint32_t pl_thresh = 8192;
-  int pl_confirm = 50;
+  uint32_t pl_thresh = 19661;
+  uint32_t pl_hold = 8192;
+  int pl_confirm = 150;
   int cl_thresh = 104;
   int cl_limit = 200;
   int32_t fl_thresh = 131072;
@@ -36,6 +37,7 @@ struct TrkRegs {
   uint32_t ho_margin = 122760;
   int ho_spacing = 3;
   uint32_t code_nominal = 715827883;
+  int pull_limit = 2000;
   std::array<uint32_t, 3> if_word{{0, 0, 0}};
 };
 
@@ -102,6 +104,7 @@ int32_t ratio(int64_t num, int64_t den);
 uint64_t isqrt(uint64_t v);
 int log2q(uint64_t v);
 int cn0(uint64_t avg_p, uint64_t avg_n);
+int32_t soft_prompt(int32_t ip, int64_t amplitude);
 }  // namespace trk
 
 class TrkModel {
@@ -158,11 +161,12 @@ class TrkModel {
     int64_t lp_d = 0;
     uint64_t lp_p = 0;
     bool primed = false;
-    bool fll_gate = false;
     int32_t fl_avg = 0;
     int fl_count = 0;
     int pl_count = 0;
     int low_count = 0;
+    int pull_count = 0;
+    bool held = false;
     int updates = 0;
     uint32_t code_word = 0;
     uint64_t last_epoch = 0;
@@ -173,6 +177,8 @@ class TrkModel {
     int32_t dll = 0;
     bool normalized = false;
     bool fll_engaged = false;
+    bool pulling = false;
+    int64_t amplitude = 0;
     uint32_t carrier_word = 0;
   };
 
