@@ -86,6 +86,7 @@ struct Search {
   bool done = false;
   uint32_t result = 0;
   uint32_t phase = 0;
+  int fine = 0;
   uint32_t doppler = 0;
   uint32_t peak = 0;
   uint32_t floor = 0;
@@ -198,6 +199,7 @@ struct DrBench {
     s.finished = env.count();
     s.result = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT);
     s.phase = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_PHASE) & 0x7fff;
+    s.fine = int32_t(env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_FINE));
     s.doppler = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_DOPPLER);
     s.peak = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_PEAK);
     s.floor = env.read(DRN_ACQ_BASE + DRN_ACQ_RESULT_FLOOR);
@@ -209,7 +211,7 @@ struct DrBench {
                 (unsigned long long)s.capture, s.age);
   }
 
-  static int64_t record_sample(const Search &s) { return int64_t(s.capture) + 3 * int64_t(s.phase) + SNAP_GROUP_DELAY; }
+  static int64_t record_sample(const Search &s) { return int64_t(s.capture) + 3 * int64_t(s.phase) + s.fine + SNAP_GROUP_DELAY; }
 
   int64_t record_offset(const drn::Satellite &sat, const Search &s) const {
     int64_t sample = record_sample(s);
