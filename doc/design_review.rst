@@ -167,7 +167,7 @@ the last column come from the make target of the suite named.
      - The search count includes the verification pass and excludes only the
        wait for captures. The FLL stays on in lock at programmable reduced
        gains.
-     - ``acq_cycles``: ``full_search_cycles`` (4,565,160 cycles) and
+     - ``acq_cycles``: ``full_search_cycles`` (4,565,170 cycles) and
        ``full_search_edge_cycles``. Loop runs use the shipped gains
        (``make measure``).
    * - R2-1
@@ -219,7 +219,7 @@ the last column come from the make target of the suite named.
      - Edge-bin candidates are verified by two passes with their own
        noncoherent count (default 5) and threshold, for 4,584,111 cycles in
        all.
-     - ``acq_cycles/full_search_edge_cycles`` (4,581,702 cycles).
+     - ``acq_cycles/full_search_edge_cycles`` (4,581,695 cycles).
    * - R3-1
      - A re-search is dropped as a duplicate although its generation is newer
        than the queued one. Channel 3 loses lock (generation 2) and its

@@ -139,7 +139,7 @@ RTL.
 
 | Target | Requirement | Measured | Target run |
 |---|---|---|---|
-| Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,168 cycles; 4,581,693 with an edge-bin candidate | `make test-acq_cycles` |
+| Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,170 cycles; 4,581,695 with an edge-bin candidate | `make test-acq_cycles` |
 | Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm, on the model before its cells were widened to 24 bits and its refinement replaced (not rerun) | `make measure` |
 | RTL against the model on 20 of the 500 searches, large build | bit for bit | 20 of 20 bit for bit, on earlier states of the RTL (not rerun) | `make measure` |
 | Handed-over frequency at 40 dB-Hz, Doppler uniform over the search range (model) | 99 % within 250 Hz, 95 % within 160 Hz, at least 200 detected searches | 219 of 230 detected: 100 % within 250 Hz, 97.7 % within 160 Hz, worst 198.7 Hz | `acq_stats` of `make measure`, run alone with 230 searches |
