@@ -521,9 +521,11 @@ module drn_trk_loop
         st.pull_count <= pull_count_next;
         st.held <= held_next;
         freq_step <= '0;
+        // the rate wound up on the sideband would pull the loop off again
         if (false_lock) begin
           freq_step <= (fl_avg > 0) ? wide_t'(FL_STEP) : -wide_t'(FL_STEP);
           fl_avg <= '0;
+          rate_acc <= '0;
         end
         if (!cn0_valid || cn0_sum < 0) begin
           cn0 <= '0;
