@@ -123,6 +123,8 @@ module drn_trk_loop
   logic pl_ok;
   logic pl_hold;
   logic [PULL_COUNT_W-1:0] pull_count_next;
+  logic [PULL_COUNT_W-1:0] pull_floor;
+  logic [PULL_COUNT_W-1:0] pull_bound;
   logic held_next;
   logic settled_lock;
 
@@ -275,6 +277,17 @@ module drn_trk_loop
       root_ready <= 1'b0;
     end else if (root_done) begin
       root_ready <= 1'b1;
+    end
+  end
+
+  // pull-in bound, never below the earliest declaration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_floor <= '1;
+      pull_bound <= '1;
+    end else begin
+      pull_floor <= PULL_COUNT_W'(settle_limit(cfg.pl_k)) + PULL_COUNT_W'(cfg.pl_confirm);
+      pull_bound <= (cfg.pull_limit > pull_floor) ? cfg.pull_limit : pull_floor;
     end
   end
 
@@ -542,7 +555,7 @@ module drn_trk_loop
         st.updates <= (st.updates == '1) ? st.updates : st.updates + 1'b1;
         // the pull-in bound holds only until phase lock is first declared
         loss <= cl_count_next >= cl_limit ||
-            (!st.held && cfg.pull_limit != '0 && st.pull_count >= cfg.pull_limit);
+            (!st.held && cfg.pull_limit != '0 && st.pull_count >= pull_bound);
         st.cl_count <= cl_count_next;
       end
 
