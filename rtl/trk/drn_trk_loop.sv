@@ -69,6 +69,7 @@ module drn_trk_loop
   logic norm_use;
   logic pulling;
   logic fll_on;
+  logic fll_gate_next;
   logic root_start;
   logic root_done;
   logic root_ready;
@@ -411,10 +412,8 @@ module drn_trk_loop
         signal_power <= $signed({1'b0, st.avg_p}) - $signed({1'b0, st.avg_n});
         // the fll pulls in until a confirmation run starts, the pll rate term waits for it
         pulling <= !phase_lock_q && st.pl_count == '0;
-        fll_on <= phase_lock_q || (st.pl_count == '0 &&
-            (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(
-            cfg.cn0_k
-        ) && (CN0_W + 1)'(cn0_q) + (CN0_W + 1)'(WEAK_MARGIN) >= (CN0_W + 1)'(cfg.weak_cn0));
+        fll_on <= phase_lock_q || (st.pl_count == '0 && fll_gate_next);
+        st.fll_gate <= fll_gate_next;
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
@@ -617,6 +616,24 @@ module drn_trk_loop
 
   // the lock filters are primed from one dump as well
   assign settled_lock = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);
+
+  // pull-in fll gate with hysteresis on the previous cn0
+  always_comb begin
+    logic [CN0_W:0] weak_threshold;
+    logic [CN0_W:0] cn0_previous;
+
+    weak_threshold = (CN0_W + 1)'(cfg.weak_cn0);
+    cn0_previous   = (CN0_W + 1)'(cn0_q);
+    if ((UPDATE_COUNT_W + 1)'(st.updates) < settle_limit(cfg.cn0_k)) begin
+      fll_gate_next = 1'b0;
+    end else if (cn0_previous + (CN0_W + 1)'(GATE_ON_MARGIN) >= weak_threshold) begin
+      fll_gate_next = 1'b1;
+    end else if (cn0_previous + (CN0_W + 1)'(GATE_OFF_MARGIN) < weak_threshold) begin
+      fll_gate_next = 1'b0;
+    end else begin
+      fll_gate_next = st.fll_gate;
+    end
+  end
 
   // scaled lock filters for the threshold product
   always_comb begin

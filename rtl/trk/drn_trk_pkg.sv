@@ -37,8 +37,9 @@ package drn_trk_pkg;
   localparam logic [SHIFT_W-1:0] AID_SHIFT = 5'd22;
   localparam logic [OPERAND_W-1:0] PERIOD_DOPPLER = 24'd798980;
   localparam logic [MANT_W-1:0] CN0_SCALE = 16'd3083;
-  // a channel this far below WEAK_CN0 pulls in without the fll, 2 dB in units of 0.25 dB-Hz
-  localparam int unsigned WEAK_MARGIN = 8;
+  // pull-in fll gate on from 1 dB below WEAK_CN0, off below 3 dB below it, units of 0.25 dB-Hz
+  localparam int unsigned GATE_ON_MARGIN = 4;
+  localparam int unsigned GATE_OFF_MARGIN = 12;
   localparam int unsigned CN0_OFFSET = 120;
   localparam logic signed [FREQ_W-1:0] FL_STEP = 48'sd586979423574;
   // 2^14 x 16 / (2 pi): 2^-16 rad to 2^-20 cycle
@@ -213,6 +214,7 @@ package drn_trk_pkg;
     logic [UPDATE_COUNT_W-1:0] updates;
     logic [PULL_COUNT_W-1:0] pull_count;
     logic held;
+    logic fll_gate;
     logic primed;
     logic [31:0] code_word;
     logic [COUNT_W-1:0] last_epoch;

@@ -412,6 +412,7 @@ module drn_trk_seq
             updates: '0,
             pull_count: '0,
             held: 1'b0,
+            fll_gate: 1'b0,
             primed: 1'b0,
             code_word: start_q.code_word,
             last_epoch: start_q.start_count
