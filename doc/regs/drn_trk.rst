@@ -14,8 +14,9 @@ is applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is
 used while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
 values give a 10 Hz third-order PLL in both sets, a heavily damped
 second-order FLL of about 2.7 Hz in set 0 and no FLL in set 1. The set-0
-FLL acts only while a channel pulls in, and not for a channel whose C/N0
-reads more than 2 dB below ``WEAK_CN0`` (unit chapter, Gains). The FLL
+FLL acts only while a channel pulls in and its FLL gate is on, which needs
+a C/N0 reading of at most 1 dB below ``WEAK_CN0`` to turn on and one of more
+than 3 dB below it to turn off (unit chapter, Gains). The FLL
 discriminator works on half an integration (0.5 ms), so its noise is high,
 and any FLL gain in lock raises the PLL phase jitter above the
 thermal-noise figure. Registers are read by the loop processor when it
@@ -122,8 +123,8 @@ uses them, so a write during an update can take effect within that update.
      - RW
      - 140
      - Weak-signal threshold, units of 0.25 dB-Hz (35 dB-Hz). Below it the
-       normalized Costas error is used in phase lock. More than 8 below
-       it, a channel pulls in without the FLL.
+       normalized Costas error is used in phase lock. The pull-in FLL gate
+       turns on at 4 below it and off at more than 12 below it.
    * - 0x05C
      - PL_HOLD
      - 15:0
