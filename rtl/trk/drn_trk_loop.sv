@@ -69,6 +69,7 @@ module drn_trk_loop
   logic norm_use;
   logic pulling;
   logic fll_on;
+  logic fll_gate_next;
   logic root_start;
   logic root_done;
   logic root_ready;
@@ -123,6 +124,8 @@ module drn_trk_loop
   logic pl_ok;
   logic pl_hold;
   logic [PULL_COUNT_W-1:0] pull_count_next;
+  logic [PULL_COUNT_W-1:0] pull_floor;
+  logic [PULL_COUNT_W-1:0] pull_bound;
   logic held_next;
   logic settled_lock;
 
@@ -278,6 +281,17 @@ module drn_trk_loop
     end
   end
 
+  // pull-in bound, never below the earliest declaration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_floor <= '1;
+      pull_bound <= '1;
+    end else begin
+      pull_floor <= PULL_COUNT_W'(settle_limit(cfg.pl_k)) + PULL_COUNT_W'(cfg.pl_confirm);
+      pull_bound <= (cfg.pull_limit > pull_floor) ? cfg.pull_limit : pull_floor;
+    end
+  end
+
   // sequence control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,10 +412,8 @@ module drn_trk_loop
         signal_power <= $signed({1'b0, st.avg_p}) - $signed({1'b0, st.avg_n});
         // the fll pulls in until a confirmation run starts, the pll rate term waits for it
         pulling <= !phase_lock_q && st.pl_count == '0;
-        fll_on <= phase_lock_q || (st.pl_count == '0 &&
-            (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(
-            cfg.cn0_k
-        ) && (CN0_W + 1)'(cn0_q) + (CN0_W + 1)'(WEAK_MARGIN) >= (CN0_W + 1)'(cfg.weak_cn0));
+        fll_on <= phase_lock_q || (st.pl_count == '0 && fll_gate_next);
+        st.fll_gate <= fll_gate_next;
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
@@ -521,9 +533,11 @@ module drn_trk_loop
         st.pull_count <= pull_count_next;
         st.held <= held_next;
         freq_step <= '0;
+        // the rate wound up on the sideband would pull the loop off again
         if (false_lock) begin
           freq_step <= (fl_avg > 0) ? wide_t'(FL_STEP) : -wide_t'(FL_STEP);
           fl_avg <= '0;
+          rate_acc <= '0;
         end
         if (!cn0_valid || cn0_sum < 0) begin
           cn0 <= '0;
@@ -540,7 +554,7 @@ module drn_trk_loop
         st.updates <= (st.updates == '1) ? st.updates : st.updates + 1'b1;
         // the pull-in bound holds only until phase lock is first declared
         loss <= cl_count_next >= cl_limit ||
-            (!st.held && cfg.pull_limit != '0 && st.pull_count >= cfg.pull_limit);
+            (!st.held && cfg.pull_limit != '0 && st.pull_count >= pull_bound);
         st.cl_count <= cl_count_next;
       end
 
@@ -602,6 +616,24 @@ module drn_trk_loop
 
   // the lock filters are primed from one dump as well
   assign settled_lock = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);
+
+  // pull-in fll gate with hysteresis on the previous cn0
+  always_comb begin
+    logic [CN0_W:0] weak_threshold;
+    logic [CN0_W:0] cn0_previous;
+
+    weak_threshold = (CN0_W + 1)'(cfg.weak_cn0);
+    cn0_previous   = (CN0_W + 1)'(cn0_q);
+    if ((UPDATE_COUNT_W + 1)'(st.updates) < settle_limit(cfg.cn0_k)) begin
+      fll_gate_next = 1'b0;
+    end else if (cn0_previous + (CN0_W + 1)'(GATE_ON_MARGIN) >= weak_threshold) begin
+      fll_gate_next = 1'b1;
+    end else if (cn0_previous + (CN0_W + 1)'(GATE_OFF_MARGIN) < weak_threshold) begin
+      fll_gate_next = 1'b0;
+    end else begin
+      fll_gate_next = st.fll_gate;
+    end
+  end
 
   // scaled lock filters for the threshold product
   always_comb begin
