@@ -265,7 +265,10 @@ signed, both in units of 2^-24 of a carrier NCO LSB (one NCO LSB is
 
 step is the false-lock correction (section Lock detectors) and is 0 in
 normal operation. The sums inside one ``sat`` are taken at full width and
-saturated once.
+saturated once. An update whose step is not 0 writes the rate state back as
+0 instead of A', while its own F1 still uses A'. The rate state winds up
+while the loop sits on a sideband, and if it were kept it would pull the
+frequency away again after the step.
 
 The code loop is a first-order DLL aided by the carrier:
 
