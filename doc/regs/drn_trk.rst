@@ -209,7 +209,10 @@ uses them, so a write during an update can take effect within that update.
      - RW
      - 2,000
      - Updates after a start by which a channel that has not yet declared
-       phase lock has lost lock. 0 turns the bound off.
+       phase lock has lost lock. The bound in force is the larger of this
+       value and 2^(``PL_K`` + 1) + ``PL_CONFIRM`` (255 for the first term
+       when ``PL_K`` is 7 or more), the earliest declaration. The register
+       reads back the value written. 0 turns the bound off.
    * - 0x090
      - IF0
      - 31:0

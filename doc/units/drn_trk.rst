@@ -379,13 +379,22 @@ second bound applies until the channel first declares phase lock. The RAM
 word holds a pull-in count (11 bits) and a held bit, both 0 after a start.
 Every update of a channel whose held bit is 0 increments the pull-in count
 (saturating at 2,047), and an update whose new phase lock bit is 1 sets the
-held bit. With ``PULL_LIMIT`` not 0, an update that leaves the held bit at 0
-and the pull-in count at or above ``PULL_LIMIT`` has lost lock, exactly as
-one that reaches ``CL_LIMIT``. A channel that never declares phase lock is
-therefore stopped by its update number ``PULL_LIMIT`` (counting from 1) at
-the latest, or earlier by the low C/N0 rule. A ``PULL_LIMIT`` of 0 turns the
-bound off. Once the held bit is set, only the low C/N0 rule stops the
-channel, whatever happens to the phase lock bit later.
+held bit. With ``PULL_LIMIT`` not 0, the bound is
+
+.. code-block:: text
+
+   L = max(PULL_LIMIT, E + PL_CONFIRM)
+   E = 2^(PL_K + 1), or 255 when PL_K is 7 or more
+
+and an update that leaves the held bit at 0 and the pull-in count at or
+above L has lost lock, exactly as one that reaches ``CL_LIMIT``. E +
+``PL_CONFIRM`` is the earliest update at which phase lock can be declared,
+so a smaller ``PULL_LIMIT`` would stop every channel before it could lock.
+A channel that never declares phase lock is therefore stopped by its update
+number L (counting from 1) at the latest, or earlier by the low C/N0 rule. A
+``PULL_LIMIT`` of 0 turns the bound off. Once the held bit is set, only the
+low C/N0 rule stops the channel, whatever happens to the phase lock bit
+later.
 
 The channel's re-search attempt count is cleared by an update that sets the
 phase lock bit. Code lock alone does not clear it, because noise alone
