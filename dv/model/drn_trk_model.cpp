@@ -354,7 +354,7 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   int64_t f_new = sat(f1 + step, 48);
   int64_t c = sat(f_new + gain(regs.pll_p[set], phi), 48);
   int64_t d = sat(rnd(c, 24), 24);
-  ch.A = a_new;
+  ch.A = stepped ? 0 : a_new;
   ch.F = f_new;
   uint32_t carrier_word = regs.if_word[ch.input < 3 ? ch.input : 0] + uint32_t(int32_t(d));
 
@@ -409,10 +409,11 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   }
   if (ch.phase_lock) ch.attempts = 0;
 
-  // pull-in bound until the first declared lock
+  // pull-in bound until the first declared lock, never below the earliest declaration
   if (!ch.held) ch.pull_count = std::min(ch.pull_count + 1, 2047);
   if (ch.phase_lock) ch.held = true;
-  if (!ch.held && regs.pull_limit != 0 && ch.pull_count >= regs.pull_limit) loss = true;
+  int pull_bound = std::max(regs.pull_limit, pl_bound + regs.pl_confirm);
+  if (!ch.held && regs.pull_limit != 0 && ch.pull_count >= pull_bound) loss = true;
 
   // code lock
   int limit = regs.cl_limit ? regs.cl_limit : 1;

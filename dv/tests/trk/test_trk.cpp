@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <tuple>
 
 #include "../corr/chan_records.h"
 #include "Vdrn_trk.h"
@@ -2350,6 +2351,90 @@ void test_pull_limit(Results &results, Harness &h) {
   results.check("pull_limit", check.ok(), check.why());
 }
 
+// words and stops of one channel from a given mailbox word on
+std::pair<int, int> words_of(const Harness &h, int channel, size_t from) {
+  int updates = 0;
+  int stops = 0;
+  for (size_t k = from; k < h.seen.size(); k++) {
+    if (h.seen[k].word.channel != channel) continue;
+    updates += h.seen[k].word.op == MBOX_UPDATE;
+    stops += h.seen[k].word.op == MBOX_STOP;
+  }
+  return {updates, stops};
+}
+
+// a PULL_LIMIT below the earliest declaration acts as that update, so a strong channel still locks
+void test_pull_limit_below_declaration(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int limit = 100;
+  const int empty = 20;
+  const int strong = 21;
+
+  h.regs.write(0x06C, 0);
+  h.model.regs.cl_thresh = 0;
+  h.regs.write(0x08C, limit);
+  h.model.regs.pull_limit = limit;
+  h.regs.write(0x07C, 0);
+  h.model.regs.max_attempts = 0;
+  RegResult back = h.regs.read(0x08C);
+  check.expect(back.data == uint32_t(limit), format("PULL_LIMIT reads %u after a write of %d", back.data, limit));
+
+  // shipped PL_K and PL_CONFIRM: the bound is 64 + 150
+  Track &e = tracks[empty];
+  e.gen = DumpGen(191);
+  e.gen.cn0_dbhz = -100;
+  Track &s = tracks[strong];
+  s.gen = DumpGen(192);
+  s.gen.cn0_dbhz = 45;
+  s.gen.doppler_hz = 321;
+  h.command(host_start(empty, 38, 0, h.now + 10000));
+  h.command(host_start(strong, 39, s.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 300);
+  h.settle();
+  auto [updates, stops] = words_of(h, empty, 0);
+  check.expect(updates == 213 && stops == 1,
+               format("PL_K 5, PL_CONFIRM 150: %d update words and %d stops, 213 and 1 expected", updates, stops));
+  check.expect(s.lock_at >= 214 && s.lock_at <= 300 && h.model.channel(strong).active,
+               format("strong channel: lock after %d updates, active %d", s.lock_at,
+                      int(h.model.channel(strong).active)));
+
+  // PL_K of 7 or more: the first term is 255
+  h.regs.write(0x060, 5 | (8 << 4) | (6 << 8));
+  h.model.regs.pl_k = 8;
+  h.regs.write(0x068, 20);
+  h.model.regs.pl_confirm = 20;
+  size_t from = h.seen.size();
+  h.command(host_start(empty, 38, 0, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 320);
+  h.settle();
+  std::tie(updates, stops) = words_of(h, empty, from);
+  check.expect(updates == 274 && stops == 1,
+               format("PL_K 8, PL_CONFIRM 20: %d update words and %d stops, 274 and 1 expected", updates, stops));
+
+  // above the earliest declaration the written value is the bound
+  h.regs.write(0x08C, 290);
+  h.model.regs.pull_limit = 290;
+  from = h.seen.size();
+  h.command(host_start(empty, 38, 0, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 320);
+  h.settle();
+  std::tie(updates, stops) = words_of(h, empty, from);
+  check.expect(updates == 289 && stops == 1,
+               format("PULL_LIMIT 290: %d update words and %d stops, 289 and 1 expected", updates, stops));
+  check.expect(h.lock_lost == 3 && h.released == 3,
+               format("%d losses and %d releases, 3 and 3 expected", h.lock_lost, h.released));
+  check.expect(h.model.channel(strong).active, "strong channel stopped");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("pull_limit_below_declaration", check.ok(), check.why());
+}
+
 // op CMD_NONE completes with CMD_OK on any channel number and touches no channel
 void test_command_none(Results &results, Harness &h) {
   Checker check;
@@ -2532,6 +2617,7 @@ int main(int argc, char **argv) {
     test_phase_lock_run(results, *h);
     test_phase_lock_confirm(results, *h);
     test_pull_limit(results, *h);
+    test_pull_limit_below_declaration(results, *h);
     test_command_none(results, *h);
     test_soft_prompt(results, *h);
     test_start_phase_error(results, *h);
