@@ -42,17 +42,6 @@ Failing tests
   satellites. ``top_start/start_accuracy`` measures the bias over 16
   handovers and passes.
 
-* ``trk/false_lock_sideband`` passed before this release and fails with
-  the tracking RTL of the pull-in FLL gate (``make test-trk``, with the
-  tests and model of this release, which match word for word). A
-  channel held on the 500 Hz sideband winds its rate state A up (about
-  1.4 x 10^7, some 12 Hz/s, in a model run of the same case), and the
-  false-lock step corrects F only. While the channel then pulls in, the
-  PLL rate term is held out, so only the weak set-0 FLL rate gain unwinds
-  A. The carrier wanders up to 18 Hz off the signal and lock is declared
-  again only about 0.9 s after the step, later than the 600 updates after
-  which the test asks for lock within 5 Hz.
-
 Missed targets
 --------------
 
@@ -121,7 +110,9 @@ Missed targets
   third-order PLL acquires the rate, after which the lock drops or the
   phase slips. The chapter gives the same cause for its own scratch
   figures. The failing runs are listed in ``pullin_failures.txt`` of the
-  script's output folder.
+  script's output folder. The statistic has not been run again since the
+  false-lock step began to clear the rate state and the pull-in bound got
+  its floor. The floor leaves the reset ``PULL_LIMIT`` of 2,000 unchanged.
 * Settling for 10 s at 35 dB-Hz from the right frequency, which passed
   before the pull-in FLL gate, now slips 54 and 11 half cycles on seeds 1
   and 3 of ``make measure`` (``run_loop_stats.sh``). Every slip comes
@@ -488,6 +479,12 @@ settled in the tracking and decoder chapters, where they are now tested.
   alone restarts the low C/N0 count (the model lost lock after 362 to 909
   updates). The tracking chapter now stops such a channel by
   ``PULL_LIMIT`` (``trk/pull_limit``).
+* A channel held on the 500 Hz sideband winds its rate state A up (about
+  1.4 x 10^7, some 12 Hz/s, in a model run), and a false-lock step that
+  corrected F only left the carrier wandering up to 18 Hz off the signal,
+  so lock came back only about 0.9 s after the step. The tracking chapter
+  now writes the rate state back as 0 in the update of the step
+  (``trk/false_lock_sideband``).
 * A command with op 0 for a missing channel now completes with ``CMD_OK``
   by the tracking chapter (``trk/command_none``).
 * A host update folded into the update that loses lock completes with

@@ -1739,7 +1739,8 @@ channel, fed with the mailbox words of the design.
        phase lock about 500 Hz off (the sideband), and within 250 updates
        the false-lock step moves each carrier word by 500 Hz in the
        direction of the signal. At the end both are in phase lock within
-       5 Hz, no lock is lost and every word is bit-exact.
+       5 Hz, no lock is lost and every word is bit-exact, so the design
+       clears its rate state at the step as the model does.
    * - ``half_cycle_slip``
      - A channel locked at 45 dB-Hz whose carrier phase steps by half a
        cycle twice, 200 ms apart. The prompts sent to ``drn_fsync`` agree
@@ -1828,6 +1829,15 @@ channel, fed with the mailbox words of the design.
        locked at 45 dB-Hz whose lock is then dropped with both thresholds
        at 0xFFFF runs on past the bound. With ``PULL_LIMIT`` at 0 the
        channel without signal runs 450 updates without a loss.
+   * - ``pull_limit_below_declaration``
+     - ``PULL_LIMIT`` at 100, below the earliest declaration, with
+       ``CL_THRESH`` and ``MAX_ATTEMPTS`` at 0. The register reads back 100.
+       With the reset ``PL_K`` and ``PL_CONFIRM`` a channel without signal
+       writes 213 update words and is stopped by its update 214, while a
+       channel at 45 dB-Hz declares phase lock and runs on. With ``PL_K`` 8
+       and ``PL_CONFIRM`` 20 the channel without signal is stopped by its
+       update 275, and with ``PULL_LIMIT`` 290 by its update 290. Three
+       losses and three releases, every word bit-exact.
    * - ``command_none``
      - Op ``CMD_NONE`` on channels 3, 79, 80 and 127 completes with
        ``CMD_OK`` each time, writes no mailbox word and leaves
@@ -1984,11 +1994,10 @@ Results
 
 The counts are from ``make test-corr`` and ``make test-trk``. The ``trk``
 count was taken with the tracking RTL that carries the phase lock run and
-hold thresholds, the pull-in bound, the soft prompt scale and the pull-in
-FLL gate, and with the tests and model of this chapter. Its failure is
-listed in ``dv/tests/known_failures.txt`` and in the known issues. Every other test
-matched the model word for word and symbol for symbol, so no model and RTL
-disagreement is open.
+hold thresholds, the pull-in bound with its floor, the soft prompt scale,
+the pull-in FLL gate and the rate state cleared by a false-lock step, and
+with the tests and model of this chapter. Every test matched the model word
+for word and symbol for symbol, so no model and RTL disagreement is open.
 
 .. list-table::
    :header-rows: 1
@@ -2003,9 +2012,9 @@ disagreement is open.
      - 0
      -
    * - ``trk``
-     - 41
-     - 1
-     - ``false_lock_sideband``
+     - 43
+     - 0
+     -
 
 .. list-table:: Targets
    :header-rows: 1
