@@ -92,8 +92,8 @@ assignment is ever used.
 The RAM word holds the input, PRN, code parameters and spacing of the
 assignment, the loop filter state, the C/N0 and lock filters, the lock
 counters, the update count, the pull-in count and the held bit (section
-Lock detectors), a primed bit, the last code word and the sample count of
-the last dump's epoch.
+Lock detectors), the FLL gate bit (section Gains), a primed bit, the last
+code word and the sample count of the last dump's epoch.
 
 Sequencer
 ---------
@@ -220,15 +220,22 @@ it is 1. The phase lock bit used is the one from before this update.
 The FLL terms ``FLL_A(dt)`` and ``FLL_W(dt)`` below are 0 unless the FLL is
 engaged, and the PLL rate term ``PLL_A(phi)`` is 0 while the channel pulls
 in. With the phase lock bit and the phase lock counter ``pl_count`` from
-before this update, u the update count from before this update, and c the
+before this update, u the update count from before this update, c the
 channel's cn0 flop (the C/N0 of its previous update, 0 at the first update
-after a start). The sum ``c + 8`` is taken at 9 bits.
+after a start) and g the FLL gate bit of the RAM word (0 after a start), the
+new gate bit g' is written back and:
 
 .. code-block:: text
 
    pulling = (phase lock bit = 0) and (pl_count = 0)
-   engaged = phase lock bit or (pulling and u >= B and c + 8 >= WEAK_CN0)
+   g'      = 0   if u < B
+             1   if c + 4 >= WEAK_CN0
+             0   if c + 12 < WEAK_CN0
+             g   otherwise
+   engaged = phase lock bit or (pulling and g')
    B = 2^(CN0_K + 1), or 255 when CN0_K is 7 or more
+
+The sums ``c + 4`` and ``c + 12`` are taken at 9 bits.
 
 A channel pulls in from its first update until the phase lock detector
 starts a confirmation run, and again whenever a run fails before lock is
@@ -238,14 +245,18 @@ the rate state up while it still slips cycles. During a confirmation run
 the FLL is out and the full third-order PLL settles alone, because the
 noise of the 0.5 ms FLL discriminator would disturb a loop that is close to
 lock. The set-1 FLL gains are 0 at reset, so no FLL acts while phase lock
-holds. A channel whose C/N0 reads more than 2 dB below ``WEAK_CN0`` pulls
-in with the PLL alone, because near 30 dB-Hz the FLL noise moves the
-frequency by tens of hertz and keeps the PLL from locking even when the
-start is on frequency. The estimate of a 35 dB-Hz channel reads 32 to
-35 dB-Hz, so such a channel still uses the FLL. The FLL waits for B
-updates, the bound from which code lock trusts the C/N0 averages, because
-an estimate primed from a few dumps can read high on a weak channel and
-let the FLL kick its frequency by tens of hertz.
+holds. A channel whose gate bit is off pulls in with the PLL alone, because
+near 30 dB-Hz the FLL noise moves the frequency by tens of hertz and keeps
+the PLL from locking even when the start is on frequency. The gate turns on
+when the C/N0 reads at most 1 dB below ``WEAK_CN0`` and off only when it
+reads more than 3 dB below it, so a channel near the threshold does not switch the FLL on and off from
+one update to the next. With the reset ``WEAK_CN0`` of 35 dB-Hz the gate
+turns on at 34 dB-Hz and off below 32 dB-Hz. The estimate of a 35 dB-Hz
+channel reads 32 to 35 dB-Hz, so such a channel keeps the FLL once its gate
+is on. The gate stays off for B updates, the bound from which code lock
+trusts the C/N0 averages, because an estimate primed from a few dumps can
+read high on a weak channel and let the FLL kick its frequency by tens of
+hertz.
 
 Loop filter
 ~~~~~~~~~~~
@@ -490,8 +501,8 @@ lock bits, the carrier sense bit, the cn0, the attempt count, the
 re-search pending and outstanding bits and the loss pending bit, and writes the RAM word with the
 assignment from the command and an initial loop state: ``F`` from the
 command's carrier word as in host update folding, ``A = 0``, every filter
-and counter 0, held bit 0, primed 0, ``code_word`` from the command and the last epoch
-equal to ``start_count``. It then pulses ``init_valid`` (channel, new
+and counter 0, held bit 0, FLL gate bit 0, primed 0, ``code_word`` from the
+command and the last epoch equal to ``start_count``. It then pulses ``init_valid`` (channel, new
 generation, PRN) and writes an ``MBOX_START`` word with the command's
 carrier word, code word, start count, code fraction, code and spacing. The
 command completes when the slot acknowledges that word: ``CMD_OK``, or
@@ -869,7 +880,9 @@ slip. The rate state carries no rate when the PLL takes over from the FLL,
 so the third-order loop has to acquire 39.5 Hz/s during and after the
 confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens of
 hertz, so most static starts do not lock within 1 s. The RTL has not run
-these cases.
+these cases. The figures were taken before the FLL gate had its hysteresis
+and before a false-lock step cleared the rate state, and they have not been
+taken again since.
 
 ``drn_trk`` has been synthesized flat and timed at the slow corner before
 placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
