@@ -1718,10 +1718,17 @@ channel, fed with the mailbox words of the design.
      - A channel at 40 dB-Hz kept pulling in (``PL_THRESH`` and ``PL_HOLD``
        at 0xFFFF, ``PULL_LIMIT`` at 0) with ``CN0_K`` at 8, so the bound is
        255. The FLL is out for exactly the first 255 updates and in for the
-       next 345. With ``WEAK_CN0`` at 200, more than 8 above the estimate,
+       next 345. With ``WEAK_CN0`` at 200, more than 12 above the estimate,
        it is out for all of the next 300, and with ``WEAK_CN0`` at the
-       estimate plus 8 it is in again. Every update holds the PLL rate
+       estimate plus 4 it is in again. Every update holds the PLL rate
        term out, and every word is bit-exact.
+   * - ``fll_gate_cn0_boundary``
+     - The same channel setup at 40 dB-Hz, kept pulling in for 300 epochs.
+       Then, 10 times over, eight single updates with ``WEAK_CN0`` written
+       to the previous estimate plus 12, 5, 13, 5, 12, 4, 0 and 12. The FLL
+       is in, in, out, out, out, in, in and in, so the gate holds its state
+       at plus 5 and plus 12 and is out in exactly 30 updates. Every word
+       is bit-exact.
    * - ``pull_in_rate``
      - Set-0 FLL gains at 0 and a channel at 45 dB-Hz started 3 Hz off for
        600 epochs. The rate state of the model never changes in an update
@@ -1730,9 +1737,8 @@ channel, fed with the mailbox words of the design.
    * - ``weak_costas``
      - A channel at 31 dB-Hz started at the right frequency for 1,500
        epochs. Phase lock is reached, the normalized Costas error is used in
-       more than 100 updates, and every word is bit-exact. The FLL acts only
-       in pull-in updates whose estimate reads within 2 dB of
-       ``WEAK_CN0``, and the test prints how many.
+       more than 100 updates, and every word is bit-exact. The test prints
+       the number of pull-in updates with the FLL gate on.
    * - ``false_lock_sideband``
      - Two channels locked at 45 dB-Hz whose signals then move by +500 Hz
        and -500 Hz with continuous phase. 20 ms later both still show
@@ -2134,7 +2140,9 @@ The following is not verified by the suites ``corr`` and ``trk``:
   only. Whether those runs reach a decision-directed error larger than the
   amplitude (the CORDIC ratio beyond one) is not counted. The normalized
   error is used with ``WEAK_CN0`` at its reset value only, and the FLL
-  gate's 9-bit sum is not driven with a C/N0 at 248 or above.
+  gate's 9-bit sums are not driven with a C/N0 at 244 or above. How often the
+  gate switches for a channel whose estimate stays near the threshold is
+  not measured by any test.
 * The soft prompt scale is compared symbol for symbol in every closed-loop
   test, and its mean is checked at 31, 38 and 48 dB-Hz only. The saturation
   of a soft prompt at 24 bits, which needs a prompt far above its average

@@ -322,12 +322,18 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     phi = int32_t(sat(rnd(r * 41722, 14), 20));
   }
 
-  // while pulling in, the set-0 fll acts once the c/n0 averages are trusted, unless the channel reads more than 2 dB
-  // below WEAK_CN0, and the pll runs without its rate term
+  // while pulling in, the set-0 fll acts once the c/n0 averages are trusted and its gate is on, and the pll runs
+  // without its rate term. The gate turns on at 1 dB below WEAK_CN0 and off only beyond 3 dB below it.
   int u = ch.updates;
   int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
+  if (u < cl_bound)
+    ch.fll_gate = false;
+  else if (((ch.cn0 + 4) & 0x1ff) >= regs.weak_cn0)
+    ch.fll_gate = true;
+  else if (((ch.cn0 + 12) & 0x1ff) < regs.weak_cn0)
+    ch.fll_gate = false;
   ch.pulling = !was_locked && ch.pl_count == 0;
-  ch.fll_engaged = was_locked || (ch.pulling && u >= cl_bound && ((ch.cn0 + 8) & 0x1ff) >= regs.weak_cn0);
+  ch.fll_engaged = was_locked || (ch.pulling && ch.fll_gate);
   int64_t fll_a = ch.fll_engaged ? gain(regs.fll_a[set], dt) : 0;
   int64_t fll_w = ch.fll_engaged ? gain(regs.fll_w[set], dt) : 0;
 

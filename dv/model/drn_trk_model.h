@@ -167,6 +167,7 @@ class TrkModel {
     int low_count = 0;
     int pull_count = 0;
     bool held = false;
+    bool fll_gate = false;
     int updates = 0;
     uint32_t code_word = 0;
     uint64_t last_epoch = 0;

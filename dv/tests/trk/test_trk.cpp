@@ -2130,18 +2130,69 @@ void test_fll_weak_gate(Results &results, Harness &h) {
                       h.modes.fll_unlocked - first.fll_unlocked));
   int cn0 = h.model.channel(channel).cn0;
 
-  // WEAK_CN0 exactly 8 above the estimate lets the fll act again
-  h.regs.write(0x058, uint32_t(cn0 + 8));
-  h.model.regs.weak_cn0 = cn0 + 8;
+  // WEAK_CN0 exactly 4 above the estimate turns the gate on again
+  h.regs.write(0x058, uint32_t(cn0 + 4));
+  h.model.regs.weak_cn0 = cn0 + 4;
   run_epochs(h, tracks, 1);
   h.settle();
   check.expect(h.modes.fll_unlocked == first.fll_unlocked + 1,
-               format("WEAK_CN0 at the estimate plus 8 (%d): FLL not engaged", cn0 + 8));
+               format("WEAK_CN0 at the estimate plus 4 (%d): FLL not engaged", cn0 + 4));
   check.expect(h.modes.rate_held == h.modes.fll_early + h.modes.fll_weak + h.modes.fll_unlocked,
                "an update without phase lock or a confirmation run did not hold the PLL rate term out");
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("fll_weak_gate", check.ok(), check.why());
+}
+
+// the pull-in fll gate keeps its state for estimates from 3 dB to 1 dB below WEAK_CN0
+void test_fll_gate_cn0_boundary(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x060, 8 | (5 << 4) | (6 << 8));
+  h.model.regs.cn0_k = 8;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  h.regs.write(0x08C, 0);
+  h.model.regs.pull_limit = 0;
+
+  const int channel = 72;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(152);
+  t.gen.cn0_dbhz = 40;
+  t.gen.doppler_hz = -555;
+  h.command(host_start(channel, 35, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 300);
+
+  // WEAK_CN0 set from the estimate of the previous update, one update at each offset
+  struct Step {
+    int offset;
+    bool engaged;
+  };
+  const Step steps[] = {{12, true}, {5, true}, {13, false}, {5, false}, {12, false}, {4, true}, {0, true}, {12, true}};
+  int wrong = 0;
+  std::string first_wrong;
+  for (int round = 0; round < 10; round++) {
+    for (const Step &step : steps) {
+      int cn0 = h.model.channel(channel).cn0;
+      int weak = cn0 + step.offset;
+      h.regs.write(0x058, uint32_t(weak));
+      h.model.regs.weak_cn0 = weak;
+      int before = h.modes.fll_unlocked;
+      run_epochs(h, tracks, 1);
+      bool engaged = h.modes.fll_unlocked == before + 1;
+      if (engaged != step.engaged && wrong++ == 0)
+        first_wrong = format("round %d, estimate %d, WEAK_CN0 %d: FLL %s", round, cn0, weak,
+                             engaged ? "engaged" : "out");
+    }
+  }
+  h.settle();
+  check.expect(wrong == 0, format("%d updates with the gate in the wrong state, first %s", wrong, first_wrong.c_str()));
+  check.expect(h.modes.fll_weak == 30, format("%d updates held off as weak, 30 expected", h.modes.fll_weak));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_gate_cn0_boundary", check.ok(), check.why());
 }
 
 // while a channel pulls in, the rate state moves only by the fll, so with the pull-in fll off it stays 0 until the
@@ -2613,6 +2664,7 @@ int main(int argc, char **argv) {
     test_false_lock_sideband(results, *h);
     test_half_cycle_slip(results, *h);
     test_fll_weak_gate(results, *h);
+    test_fll_gate_cn0_boundary(results, *h);
     test_pull_in_rate(results, *h);
     test_phase_lock_run(results, *h);
     test_phase_lock_confirm(results, *h);
