@@ -111,14 +111,16 @@ Missed targets
   phase slips. The chapter gives the same cause for its own scratch
   figures. The failing runs are listed in ``pullin_failures.txt`` of the
   script's output folder. The statistic has not been run again since the
-  false-lock step began to clear the rate state and the pull-in bound got
-  its floor. The floor leaves the reset ``PULL_LIMIT`` of 2,000 unchanged.
+  false-lock step began to clear the rate state, the pull-in bound got its
+  floor and the pull-in FLL gate got its hysteresis. The floor leaves the
+  reset ``PULL_LIMIT`` of 2,000 unchanged.
 * Settling for 10 s at 35 dB-Hz from the right frequency, which passed
   before the pull-in FLL gate, now slips 54 and 11 half cycles on seeds 1
   and 3 of ``make measure`` (``run_loop_stats.sh``). Every slip comes
   before the first phase lock (at 1.26 and 0.59 s), while the set-0 FLL
   pulls in a channel that is already on frequency, and no lock is lost.
   No slip is a settling aim of the verification plan, not a stated target.
+  This case has not been run again since the gate got its hysteresis.
 * Acquisition detection between -10 and -8 kHz is 27 of 49 searches at
   40 dB-Hz, against 93.6 % over the whole range (``make measure``). The
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB

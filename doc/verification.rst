@@ -2001,9 +2001,10 @@ Results
 The counts are from ``make test-corr`` and ``make test-trk``. The ``trk``
 count was taken with the tracking RTL that carries the phase lock run and
 hold thresholds, the pull-in bound with its floor, the soft prompt scale,
-the pull-in FLL gate and the rate state cleared by a false-lock step, and
-with the tests and model of this chapter. Every test matched the model word
-for word and symbol for symbol, so no model and RTL disagreement is open.
+the pull-in FLL gate bit with its hysteresis and the rate state cleared by a
+false-lock step, and with the tests and model of this chapter. Every test
+matched the model word for word and symbol for symbol, so no model and RTL
+disagreement is open.
 
 .. list-table::
    :header-rows: 1
@@ -2018,7 +2019,7 @@ for word and symbol for symbol, so no model and RTL disagreement is open.
      - 0
      -
    * - ``trk``
-     - 43
+     - 44
      - 0
      -
 
