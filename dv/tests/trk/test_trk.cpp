@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <tuple>
 
 #include "../corr/chan_records.h"
 #include "Vdrn_trk.h"
@@ -2129,18 +2130,69 @@ void test_fll_weak_gate(Results &results, Harness &h) {
                       h.modes.fll_unlocked - first.fll_unlocked));
   int cn0 = h.model.channel(channel).cn0;
 
-  // WEAK_CN0 exactly 8 above the estimate lets the fll act again
-  h.regs.write(0x058, uint32_t(cn0 + 8));
-  h.model.regs.weak_cn0 = cn0 + 8;
+  // WEAK_CN0 exactly 4 above the estimate turns the gate on again
+  h.regs.write(0x058, uint32_t(cn0 + 4));
+  h.model.regs.weak_cn0 = cn0 + 4;
   run_epochs(h, tracks, 1);
   h.settle();
   check.expect(h.modes.fll_unlocked == first.fll_unlocked + 1,
-               format("WEAK_CN0 at the estimate plus 8 (%d): FLL not engaged", cn0 + 8));
+               format("WEAK_CN0 at the estimate plus 4 (%d): FLL not engaged", cn0 + 4));
   check.expect(h.modes.rate_held == h.modes.fll_early + h.modes.fll_weak + h.modes.fll_unlocked,
                "an update without phase lock or a confirmation run did not hold the PLL rate term out");
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("fll_weak_gate", check.ok(), check.why());
+}
+
+// the pull-in fll gate keeps its state for estimates from 3 dB to 1 dB below WEAK_CN0
+void test_fll_gate_cn0_boundary(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x060, 8 | (5 << 4) | (6 << 8));
+  h.model.regs.cn0_k = 8;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  h.regs.write(0x08C, 0);
+  h.model.regs.pull_limit = 0;
+
+  const int channel = 72;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(152);
+  t.gen.cn0_dbhz = 40;
+  t.gen.doppler_hz = -555;
+  h.command(host_start(channel, 35, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 300);
+
+  // WEAK_CN0 set from the estimate of the previous update, one update at each offset
+  struct Step {
+    int offset;
+    bool engaged;
+  };
+  const Step steps[] = {{12, true}, {5, true}, {13, false}, {5, false}, {12, false}, {4, true}, {0, true}, {12, true}};
+  int wrong = 0;
+  std::string first_wrong;
+  for (int round = 0; round < 10; round++) {
+    for (const Step &step : steps) {
+      int cn0 = h.model.channel(channel).cn0;
+      int weak = cn0 + step.offset;
+      h.regs.write(0x058, uint32_t(weak));
+      h.model.regs.weak_cn0 = weak;
+      int before = h.modes.fll_unlocked;
+      run_epochs(h, tracks, 1);
+      bool engaged = h.modes.fll_unlocked == before + 1;
+      if (engaged != step.engaged && wrong++ == 0)
+        first_wrong = format("round %d, estimate %d, WEAK_CN0 %d: FLL %s", round, cn0, weak,
+                             engaged ? "engaged" : "out");
+    }
+  }
+  h.settle();
+  check.expect(wrong == 0, format("%d updates with the gate in the wrong state, first %s", wrong, first_wrong.c_str()));
+  check.expect(h.modes.fll_weak == 30, format("%d updates held off as weak, 30 expected", h.modes.fll_weak));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("fll_gate_cn0_boundary", check.ok(), check.why());
 }
 
 // while a channel pulls in, the rate state moves only by the fll, so with the pull-in fll off it stays 0 until the
@@ -2350,6 +2402,90 @@ void test_pull_limit(Results &results, Harness &h) {
   results.check("pull_limit", check.ok(), check.why());
 }
 
+// words and stops of one channel from a given mailbox word on
+std::pair<int, int> words_of(const Harness &h, int channel, size_t from) {
+  int updates = 0;
+  int stops = 0;
+  for (size_t k = from; k < h.seen.size(); k++) {
+    if (h.seen[k].word.channel != channel) continue;
+    updates += h.seen[k].word.op == MBOX_UPDATE;
+    stops += h.seen[k].word.op == MBOX_STOP;
+  }
+  return {updates, stops};
+}
+
+// a PULL_LIMIT below the earliest declaration acts as that update, so a strong channel still locks
+void test_pull_limit_below_declaration(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int limit = 100;
+  const int empty = 20;
+  const int strong = 21;
+
+  h.regs.write(0x06C, 0);
+  h.model.regs.cl_thresh = 0;
+  h.regs.write(0x08C, limit);
+  h.model.regs.pull_limit = limit;
+  h.regs.write(0x07C, 0);
+  h.model.regs.max_attempts = 0;
+  RegResult back = h.regs.read(0x08C);
+  check.expect(back.data == uint32_t(limit), format("PULL_LIMIT reads %u after a write of %d", back.data, limit));
+
+  // shipped PL_K and PL_CONFIRM: the bound is 64 + 150
+  Track &e = tracks[empty];
+  e.gen = DumpGen(191);
+  e.gen.cn0_dbhz = -100;
+  Track &s = tracks[strong];
+  s.gen = DumpGen(192);
+  s.gen.cn0_dbhz = 45;
+  s.gen.doppler_hz = 321;
+  h.command(host_start(empty, 38, 0, h.now + 10000));
+  h.command(host_start(strong, 39, s.gen.doppler_hz, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 300);
+  h.settle();
+  auto [updates, stops] = words_of(h, empty, 0);
+  check.expect(updates == 213 && stops == 1,
+               format("PL_K 5, PL_CONFIRM 150: %d update words and %d stops, 213 and 1 expected", updates, stops));
+  check.expect(s.lock_at >= 214 && s.lock_at <= 300 && h.model.channel(strong).active,
+               format("strong channel: lock after %d updates, active %d", s.lock_at,
+                      int(h.model.channel(strong).active)));
+
+  // PL_K of 7 or more: the first term is 255
+  h.regs.write(0x060, 5 | (8 << 4) | (6 << 8));
+  h.model.regs.pl_k = 8;
+  h.regs.write(0x068, 20);
+  h.model.regs.pl_confirm = 20;
+  size_t from = h.seen.size();
+  h.command(host_start(empty, 38, 0, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 320);
+  h.settle();
+  std::tie(updates, stops) = words_of(h, empty, from);
+  check.expect(updates == 274 && stops == 1,
+               format("PL_K 8, PL_CONFIRM 20: %d update words and %d stops, 274 and 1 expected", updates, stops));
+
+  // above the earliest declaration the written value is the bound
+  h.regs.write(0x08C, 290);
+  h.model.regs.pull_limit = 290;
+  from = h.seen.size();
+  h.command(host_start(empty, 38, 0, h.now + 10000));
+  h.settle();
+  run_epochs(h, tracks, 320);
+  h.settle();
+  std::tie(updates, stops) = words_of(h, empty, from);
+  check.expect(updates == 289 && stops == 1,
+               format("PULL_LIMIT 290: %d update words and %d stops, 289 and 1 expected", updates, stops));
+  check.expect(h.lock_lost == 3 && h.released == 3,
+               format("%d losses and %d releases, 3 and 3 expected", h.lock_lost, h.released));
+  check.expect(h.model.channel(strong).active, "strong channel stopped");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("pull_limit_below_declaration", check.ok(), check.why());
+}
+
 // op CMD_NONE completes with CMD_OK on any channel number and touches no channel
 void test_command_none(Results &results, Harness &h) {
   Checker check;
@@ -2528,10 +2664,12 @@ int main(int argc, char **argv) {
     test_false_lock_sideband(results, *h);
     test_half_cycle_slip(results, *h);
     test_fll_weak_gate(results, *h);
+    test_fll_gate_cn0_boundary(results, *h);
     test_pull_in_rate(results, *h);
     test_phase_lock_run(results, *h);
     test_phase_lock_confirm(results, *h);
     test_pull_limit(results, *h);
+    test_pull_limit_below_declaration(results, *h);
     test_command_none(results, *h);
     test_soft_prompt(results, *h);
     test_start_phase_error(results, *h);
