@@ -456,7 +456,7 @@ the last column come from the make target of the suite named.
      - The pull-in bound compares against the larger of ``PULL_LIMIT`` and
        2^(``PL_K`` + 1) + ``PL_CONFIRM`` (with 255 for the first term when
        ``PL_K`` is 7 or more), and the register page states it.
-     - not yet covered. ``trk``: ``pull_limit_below_declaration``.
+     - ``trk/pull_limit_below_declaration``
    * - R4-5
      - The decoder chapter tells software that changes ``SOFT_SHIFT`` to
        scale ``OFFSET`` in proportion to the noise-free soft amplitude (3 at
@@ -497,4 +497,4 @@ the last column come from the make target of the suite named.
        gate did, for example off below ``WEAK_CN0`` - 8 and on again at
        ``WEAK_CN0`` - 4, and state the reading range of a 35 dB-Hz channel
        consistently with the threshold.
-     - not yet covered. ``trk``: ``fll_gate_cn0_boundary``.
+     - ``trk/fll_gate_cn0_boundary``
