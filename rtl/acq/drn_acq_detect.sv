@@ -70,12 +70,15 @@ module drn_acq_detect
   endfunction
 
   function automatic cell_t larger(cell_t a, cell_t b);
+    cell_t chosen;
     if (!b.valid) begin
-      return a;
+      chosen = a;
     end else if (!a.valid) begin
-      return b;
+      chosen = b;
+    end else begin
+      chosen = (b.value > a.value) ? b : a;
     end
-    return (b.value > a.value) ? b : a;
+    return chosen;
   endfunction
 
   assign collect  = cell_valid && cell_info.last_window;

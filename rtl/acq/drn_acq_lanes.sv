@@ -341,17 +341,20 @@ module drn_acq_lanes
     localparam wide_t PartMin = wide_t'(-128);
     wide_t rounded;
     wide_t shifted;
+    part_t result;
     rounded = wide_t'(value);
     if (shift != '0) begin
       rounded = rounded + (wide_t'(1) <<< (shift - 1'b1));
     end
     shifted = rounded >>> shift;
     if (shifted > PartMax) begin
-      return part_t'(PartMax);
+      result = part_t'(PartMax);
     end else if (shifted < PartMin) begin
-      return part_t'(PartMin);
+      result = part_t'(PartMin);
+    end else begin
+      result = part_t'(shifted);
     end
-    return part_t'(shifted);
+    return result;
   endfunction
 
   always_ff @(posedge clk) begin

@@ -157,13 +157,16 @@ module drn_acq_ncoh
 
   function automatic logic signed [2:0] clamp_shift(logic [SHIFT_PROD_W-1:0] product);
     logic signed [SHIFT_PROD_W:0] rounded;
+    logic signed [2:0] result;
     rounded = ($signed({product[SHIFT_PROD_W-1], product}) + (SHIFT_PROD_W + 1)'(1 << 19)) >>> 20;
     if (rounded > (SHIFT_PROD_W + 1)'(2)) begin
-      return 3'sd2;
+      result = 3'sd2;
     end else if (rounded < -(SHIFT_PROD_W + 1)'(2)) begin
-      return -3'sd2;
+      result = -3'sd2;
+    end else begin
+      result = 3'(rounded);
     end
-    return 3'(rounded);
+    return result;
   endfunction
 
   function automatic cell_value_t scale_power(logic [SUM_W-1:0] value, logic [4:0] shift);

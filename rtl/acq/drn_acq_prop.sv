@@ -172,12 +172,15 @@ module drn_acq_prop
   assign tau0  = start_of(PHASE_W'(product >>> 17));
 
   function automatic logic signed [23:0] clamp24(logic [31:0] value);
+    logic signed [23:0] result;
     if ($signed(value) > 32'sd8_388_607) begin
-      return 24'sd8_388_607;
+      result = 24'sd8_388_607;
     end else if ($signed(value) < -32'sd8_388_608) begin
-      return -24'sd8_388_608;
+      result = -24'sd8_388_608;
+    end else begin
+      result = 24'(value);
     end
-    return 24'(value);
+    return result;
   endfunction
 
   // pass start tau' - L/2 modulo 20460, with tau' = 20460 taken as 0

@@ -103,13 +103,15 @@ module drn_corr_accum
 
   // stage 5, tap signs
   function automatic drn_corr_wipe_t tap_value(logic enable, logic chip, drn_corr_wipe_t value);
+    drn_corr_wipe_t result;
     if (!enable) begin
-      return '0;
+      result = '0;
     end else if (chip) begin
-      return -value;
+      result = -value;
     end else begin
-      return value;
+      result = value;
     end
+    return result;
   endfunction
 
   always_comb begin
@@ -171,13 +173,15 @@ module drn_corr_accum
 
   // stage 7, saturate and dump
   function automatic logic signed [ACC_W-1:0] saturate(drn_corr_sum_t value);
+    logic signed [ACC_W-1:0] result;
     if (value > drn_corr_sum_t'(ACC_MAX)) begin
-      return ACC_MAX;
+      result = ACC_MAX;
     end else if (value < drn_corr_sum_t'(ACC_MIN)) begin
-      return ACC_MIN;
+      result = ACC_MIN;
     end else begin
-      return ACC_W'(value);
+      result = ACC_W'(value);
     end
+    return result;
   endfunction
 
   drn_corr_acc_t acc7;

@@ -154,16 +154,18 @@ package drn_corr_pkg;
 
   // local oscillator, 16 phase steps centred on (k + 1/2) x 22.5 degrees
   function automatic logic signed [LO_W-1:0] lo_cos(logic [LO_INDEX_W-1:0] index);
+    logic signed [LO_W-1:0] result;
     case (index)
-      4'd0, 4'd15: return 4'sd7;
-      4'd1, 4'd14: return 4'sd6;
-      4'd2, 4'd13: return 4'sd4;
-      4'd3, 4'd12: return 4'sd1;
-      4'd4, 4'd11: return -4'sd1;
-      4'd5, 4'd10: return -4'sd4;
-      4'd6, 4'd9: return -4'sd6;
-      default: return -4'sd7;
+      4'd0, 4'd15: result = 4'sd7;
+      4'd1, 4'd14: result = 4'sd6;
+      4'd2, 4'd13: result = 4'sd4;
+      4'd3, 4'd12: result = 4'sd1;
+      4'd4, 4'd11: result = -4'sd1;
+      4'd5, 4'd10: result = -4'sd4;
+      4'd6, 4'd9: result = -4'sd6;
+      default: result = -4'sd7;
     endcase
+    return result;
   endfunction
 
   function automatic logic signed [LO_W-1:0] lo_sin(logic [LO_INDEX_W-1:0] index);

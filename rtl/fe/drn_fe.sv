@@ -335,14 +335,17 @@ module drn_fe
   function automatic logic [3:0] requantize(logic signed [Y_W-1:0] value, logic [4:0] shift);
     logic signed [Y_W-1:0] halved;
     logic signed [Y_W-1:0] rounded;
+    logic [3:0] result;
     halved  = value >>> (shift - 1'b1);
     rounded = (halved + Y_W'(1)) >>> 1;
     if (rounded > Y_W'(OUT_MAX)) begin
-      return OUT_MAX;
+      result = OUT_MAX;
     end else if (rounded < -Y_W'(OUT_MAX)) begin
-      return -OUT_MAX;
+      result = -OUT_MAX;
+    end else begin
+      result = 4'(rounded);
     end
-    return 4'(rounded);
+    return result;
   endfunction
 
   assign round_shift = 5'(FRAC) - 5'(ctrl.req_shift);

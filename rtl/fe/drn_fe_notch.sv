@@ -88,40 +88,52 @@ module drn_fe_notch
   logic signed [P_W:0] sum_f_q;
 
   function automatic logic signed [Y_W-1:0] clamp_y(logic signed [P_W:0] value);
+    logic signed [Y_W-1:0] result;
     if (value > (P_W + 1)'(2 ** (Y_W - 1) - 1)) begin
-      return Y_W'(2 ** (Y_W - 1) - 1);
+      result = Y_W'(2 ** (Y_W - 1) - 1);
     end else if (value < -(P_W + 1)'(2 ** (Y_W - 1))) begin
-      return Y_W'(-(2 ** (Y_W - 1)));
+      result = Y_W'(-(2 ** (Y_W - 1)));
+    end else begin
+      result = Y_W'(value);
     end
-    return Y_W'(value);
+    return result;
   endfunction
 
   function automatic logic signed [F_W-1:0] clamp_f(logic signed [P_W:0] value);
+    logic signed [F_W-1:0] result;
     if (value > (P_W + 1)'(2 ** (F_W - 1) - 1)) begin
-      return F_W'(2 ** (F_W - 1) - 1);
+      result = F_W'(2 ** (F_W - 1) - 1);
     end else if (value < -(P_W + 1)'(2 ** (F_W - 1))) begin
-      return F_W'(-(2 ** (F_W - 1)));
+      result = F_W'(-(2 ** (F_W - 1)));
+    end else begin
+      result = F_W'(value);
     end
-    return F_W'(value);
+    return result;
   endfunction
 
   function automatic logic signed [Z_W-1:0] clamp_z(logic signed [D_W:0] value);
+    logic signed [Z_W-1:0] result;
     if (value > (D_W + 1)'(2 ** (Z_W - 1) - 1)) begin
-      return Z_W'(2 ** (Z_W - 1) - 1);
+      result = Z_W'(2 ** (Z_W - 1) - 1);
     end else if (value < -(D_W + 1)'(2 ** (Z_W - 1))) begin
-      return Z_W'(-(2 ** (Z_W - 1)));
+      result = Z_W'(-(2 ** (Z_W - 1)));
+    end else begin
+      result = Z_W'(value);
     end
-    return Z_W'(value);
+    return result;
   endfunction
 
   // a step wider than the zero's range saturates the trial alike, so D_W bits suffice
   function automatic logic signed [D_W-1:0] clamp_d(logic signed [SUM_W-1:0] value);
+    logic signed [D_W-1:0] result;
     if (value > SUM_W'(2 ** (D_W - 1) - 1)) begin
-      return D_W'(2 ** (D_W - 1) - 1);
+      result = D_W'(2 ** (D_W - 1) - 1);
     end else if (value < -SUM_W'(2 ** (D_W - 1))) begin
-      return D_W'(-(2 ** (D_W - 1)));
+      result = D_W'(-(2 ** (D_W - 1)));
+    end else begin
+      result = D_W'(value);
     end
-    return D_W'(value);
+    return result;
   endfunction
 
   function automatic logic signed [Z_W-1:0] add_step(logic signed [Z_W-1:0] value,

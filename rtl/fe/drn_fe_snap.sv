@@ -105,24 +105,28 @@ module drn_fe_snap
 
   function automatic logic signed [TRIG_W-1:0] cosine(logic [5:0] index);
     logic [3:0] j;
+    logic signed [TRIG_W-1:0] result;
     j = index[3:0];
     case (index[5:4])
-      2'd0: return QUARTER[j];
-      2'd1: return -QUARTER[4'd15-j];
-      2'd2: return -QUARTER[j];
-      default: return QUARTER[4'd15-j];
+      2'd0: result = QUARTER[j];
+      2'd1: result = -QUARTER[4'd15-j];
+      2'd2: result = -QUARTER[j];
+      default: result = QUARTER[4'd15-j];
     endcase
+    return result;
   endfunction
 
   function automatic logic signed [TRIG_W-1:0] sine(logic [5:0] index);
     logic [3:0] j;
+    logic signed [TRIG_W-1:0] result;
     j = index[3:0];
     case (index[5:4])
-      2'd0: return QUARTER[4'd15-j];
-      2'd1: return QUARTER[j];
-      2'd2: return -QUARTER[4'd15-j];
-      default: return -QUARTER[j];
+      2'd0: result = QUARTER[4'd15-j];
+      2'd1: result = QUARTER[j];
+      2'd2: result = -QUARTER[4'd15-j];
+      default: result = -QUARTER[j];
     endcase
+    return result;
   endfunction
 
   function automatic logic [ABS_W-1:0] absolute(logic signed [OUT_W-1:0] value);

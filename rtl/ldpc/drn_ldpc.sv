@@ -196,10 +196,13 @@ module drn_ldpc
 
   function automatic logic is_stale(logic [CHANNEL_W-1:0] channel, logic [GEN_W-1:0] gen,
                                     logic [CHANNELS-1:0][GEN_W-1:0] generations);
+    logic stale;
     if (channel >= CHANNEL_W'(CHANNELS)) begin
-      return 1'b1;
+      stale = 1'b1;
+    end else begin
+      stale = gen != generations[channel];
     end
-    return gen != generations[channel];
+    return stale;
   endfunction
 
   assign fetch_stale  = is_stale(queue_job.channel, queue_job.gen, chan_gen);

@@ -83,12 +83,15 @@ module drn_trk_handover
   logic signed [PRODUCT_W-1:0] aid;
 
   function automatic logic signed [DOPPLER_W-1:0] saturate_doppler(logic signed [31:0] value);
+    logic signed [DOPPLER_W-1:0] result;
     if (value > DOPPLER_MAX) begin
-      return DOPPLER_W'(DOPPLER_MAX);
+      result = DOPPLER_W'(DOPPLER_MAX);
     end else if (value < -DOPPLER_MAX - 1) begin
-      return DOPPLER_W'(-DOPPLER_MAX - 1);
+      result = DOPPLER_W'(-DOPPLER_MAX - 1);
+    end else begin
+      result = DOPPLER_W'(value);
     end
-    return DOPPLER_W'(value);
+    return result;
   endfunction
 
   // three products per handover on a multiplier of its own

@@ -142,14 +142,17 @@ module drn_trk_loop
   function automatic wide_t saturate(wide_t value, int unsigned width);
     wide_t top;
     wide_t bottom;
+    wide_t result;
     top = (wide_t'(1) <<< (width - 1)) - 1;
     bottom = -(wide_t'(1) <<< (width - 1));
     if (value > top) begin
-      return top;
+      result = top;
     end else if (value < bottom) begin
-      return bottom;
+      result = bottom;
+    end else begin
+      result = value;
     end
-    return value;
+    return result;
   endfunction
 
   // halving search, so the depth grows with the log of the width
@@ -178,10 +181,13 @@ module drn_trk_loop
   endfunction
 
   function automatic logic [7:0] mantissa(logic [POWER_W-1:0] bits, logic [5:0] exponent);
+    logic [7:0] result;
     if (exponent >= 6'd8) begin
-      return 8'(bits >> (exponent - 6'd8));
+      result = 8'(bits >> (exponent - 6'd8));
+    end else begin
+      result = 8'(bits << (6'd8 - exponent));
     end
-    return 8'(bits << (6'd8 - exponent));
+    return result;
   endfunction
 
   function automatic logic [LOG_W-1:0] log_value(logic [7:0] fraction, logic [5:0] exponent);

@@ -115,13 +115,15 @@ module drn_trk_regs
   endfunction
 
   function automatic trk_gain_t get_gain(trk_gain_set_t set, int unsigned index);
+    trk_gain_t result;
     case (index)
-      0: return set.pll_p;
-      1: return set.pll_w;
-      2: return set.pll_a;
-      3: return set.fll_w;
-      default: return set.fll_a;
+      0: result = set.pll_p;
+      1: result = set.pll_w;
+      2: result = set.pll_a;
+      3: result = set.fll_w;
+      default: result = set.fll_a;
     endcase
+    return result;
   endfunction
 
   // read decode
