@@ -59,6 +59,10 @@ constexpr int HOST_CHANNEL = 12;
 constexpr int SPACING = 3;
 constexpr uint32_t HANDOVER_MARGIN = SAMPLES_PER_MS / 2;
 
+// Noise alone saturates about 82 samples of a 1 ms window (1.33e-3 of them at a quantizer step of half a
+// deviation), and the 307 railed samples put at least 154 into one window even when they straddle two.
+constexpr uint32_t SAT_LIMIT = 150;
+
 // checks
 constexpr int PHASE_TOLERANCE_HALF_CHIPS = 2;
 constexpr double CODE_TOLERANCE_CHIPS = 0.25;
@@ -252,6 +256,7 @@ struct Scenario {
   uint64_t epoch_first = 0;
   uint64_t epoch_period = 2 * SAMPLES_PER_MS;
   uint64_t saturated_at = 0;
+  uint32_t raw_before_saturation = 0;
   uint64_t host_start_count = 0;
   bool handover_started = false;
   bool host_started = false;
@@ -590,6 +595,9 @@ void track_to_lock(EndToEnd &e, Scenario &s, drn::Results &results) {
 
 // rails on both components for 5 us while both channels are in lock
 void saturation(EndToEnd &e, Scenario &s) {
+  e.write(FE0 + DRN_FE_SAT_LIMIT, SAT_LIMIT);
+  e.write(DRN_HOST_IRQ_RAW, 1u << DRN_IRQ_FE_SAT);
+  s.raw_before_saturation = e.read(DRN_HOST_IRQ_RAW);
   s.saturated_at = e.count() + 100;
   e.saturate_from = e.driver_index(s.saturated_at);
   e.saturate_to = e.saturate_from + 307;
@@ -605,6 +613,15 @@ void saturation_in_lock(EndToEnd &e, Scenario &s, drn::Results &results) {
   check.expect(e.read(TRK + DRN_TRK_LOSSES) == 0, "loss of lock after the saturation");
   uint32_t saturated = e.read(FE0 + DRN_FE_STAT_SAT);
   std::printf("  saturation count of the last window %u\n", saturated);
+
+  // the window holding the burst ends within 1 ms, so the event has been raised by now
+  const uint32_t sat_bit = 1u << DRN_IRQ_FE_SAT;
+  uint32_t raw = e.read(DRN_HOST_IRQ_RAW);
+  check.expect(!(s.raw_before_saturation & sat_bit),
+               format("saturation interrupt set before the burst, IRQ_RAW %05x", s.raw_before_saturation));
+  check.expect(raw & sat_bit, format("saturation interrupt not raised, IRQ_RAW %05x", raw));
+  check.expect(saturated <= SAT_LIMIT, format("%u saturated samples in a window of noise", saturated));
+  e.write(DRN_HOST_IRQ_RAW, sat_bit);
 
   for (const auto &why : e.setup.reasons) check.fail(why);
   e.setup = drn::Checker();
