@@ -6,8 +6,8 @@ JOBS ?= $(shell nproc)
 RTL_F := rtl/drn.f
 TOPS := drn_top_large drn_top_small
 ALL_SUITES := $(patsubst dv/tests/%/suite.mk,%,$(sort $(wildcard dv/tests/*/suite.mk)))
-# longest runs first, so the parallel test run ends with the short suites
-LONG_SUITES := top_e2e acq acq_cycles top_dr top_trk top_sideband top_large top_queue top_ctl top_msg ldpc trk
+# longest single runs first, then the groups of acq, so the parallel test run ends with the short suites
+LONG_SUITES := top_e2e top_large acq_cycles top_dr acq top_trk top_sideband top_queue top_ctl top_msg ldpc trk
 SUITES := $(foreach suite,$(LONG_SUITES),$(filter $(suite),$(ALL_SUITES))) $(filter-out $(LONG_SUITES),$(ALL_SUITES))
 export TMPDIR := /tmp
 # suites and mutant copies share one compiler cache, keyed on paths relative to each build

@@ -21,19 +21,16 @@ else
   failed=1
 fi
 
-# a suite that wrote no counts leaves its lines unmeasured
+# a job (a suite or one group of it) that wrote no counts leaves its lines unmeasured; forked
+# branches and benches of a job write their own files beside its own
 shopt -s nullglob
-dats=()
 checks=()
-for suite in "$@"; do
-  if [ -s "$out_root/$suite.dat" ]; then
-    dats+=("$out_root/$suite.dat")
-  else
-    checks+=("FAIL coverage/$suite: no coverage data written")
-  fi
-  # forked branches of a suite write their own files
-  dats+=("$out_root/$suite".*.dat)
-done
+[ -s "$out_root/jobs.txt" ] || checks+=("FAIL coverage/jobs: the test run wrote no job list")
+while read -r job; do
+  name=${job/:/.}
+  [ -s "$out_root/$name.dat" ] || checks+=("FAIL coverage/$name: no coverage data written")
+done < <(cat "$out_root/jobs.txt" 2>/dev/null)
+dats=("$out_root"/*.dat)
 
 summary_ok=0
 if [ ${#dats[@]} -eq 0 ]; then

@@ -11,6 +11,33 @@ survived=0
 broken=0
 mkdir -p "$out_root"
 [ -f "$table" ] || { echo "FAIL mutants: no table"; echo "0 passed, 1 failed"; exit 1; }
+
+# a row holds one slot of the pool in DRN_POOL, shared with the test run, while it builds and runs
+with_slot() {
+  if [ -z "${DRN_POOL:-}" ]; then
+    "$@"
+    return
+  fi
+  local slot fd status
+  while :; do
+    for slot in "$DRN_POOL"/slot.*; do
+      exec {fd}>>"$slot"
+      if flock -n "$fd"; then
+        "$@"
+        status=$?
+        exec {fd}>&-
+        return "$status"
+      fi
+      exec {fd}>&-
+    done
+    sleep "${DRN_POOL_WAIT:-1}"
+  done
+}
+
+timed_row() {
+  local TIMEFORMAT="%R %U %S"
+  { time run_one "$@" 2>>"$out_root/$1.err"; } 2>"$out_root/$1.time"
+}
 run_one() {
   local id=$1 file=$2 line=$3 suite=${4%%:*} old=$5 new=$6
   # a suite named as suite:group runs that one group of its testbench
@@ -75,13 +102,20 @@ PY
     echo "SURVIVED $id"
   fi
 }
-export -f run_one
+export -f run_one with_slot timed_row
 export out_root proofs
-results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit kind suite old new; do
+
+# rows of the suites with the longest time-outs start first, so that no long row is left for the end
+rows=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit kind suite old new; do
   if grep -qx "$unit" "$enabled" 2>/dev/null; then
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$suite" "$old" "$new"
+    limit=$(sed -n 's/^SUITE_TIMEOUT *:\?= *//p' "dv/tests/${suite%%:*}/suite.mk" 2>/dev/null)
+    printf '%s\t%s\n' "${limit:-1800}" "$id"
   fi
-done | xargs -0 -n 6 -P "${DRN_MUTANT_JOBS:-3}" bash -c 'run_one "$@"' _)
+done | sort -s -t $'\t' -k1,1nr | cut -f2)
+results=$(for row in $rows; do
+  IFS=$'\t' read -r id file line unit kind suite old new < <(awk -F'\t' -v id="$row" '$1 == id' "$table")
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$suite" "$old" "$new"
+done | xargs -0 -n 6 -P "${DRN_MUTANT_JOBS:-3}" bash -c 'with_slot timed_row "$@"' _)
 echo "$results" | sort
 while read -r verdict id; do
   case $verdict in
@@ -102,5 +136,13 @@ while read -r verdict id; do
   esac
 done <<<"$results"
 [ "$broken" -gt 0 ] && echo "rows that do not build, time out or whose line is gone: $broken"
+
+# build and run time of each row
+for row in $rows; do
+  read -r wall user system 2>/dev/null <"$out_root/$row.time"
+  awk -v row="$row" -v wall="${wall:-0}" -v cpu="${user:-0} ${system:-0}" \
+    'BEGIN { split(cpu, part, " "); printf "row %s: wall %.0f s, cpu %.0f s\n", row, wall, part[1] + part[2] }'
+  unset wall user system
+done
 echo "$killed passed, $((survived + broken)) failed"
 [ $((survived + broken)) -eq 0 ]

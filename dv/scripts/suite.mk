@@ -8,12 +8,13 @@ MODEL_CPP := $(wildcard dv/model/*.cpp)
 COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user,)
 COVERAGE_CPP := $(if $(COVERAGE),dv/tb/drn_coverage_main.cpp,)
 COVERAGE_SV := $(if $(COVERAGE),dv/coverage/drn_cover_points.sv,)
-CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
+SIM_OPT ?= -O1
+CFLAGS := $(SIM_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
   $(if $(COVERAGE),-Dmain=drn_test_main,)
 
 # suites with the same top, testbench files and defines share one verilated model
 MODELS ?= $(abspath $(OUT)/..)/models
-MODEL_KEY := $(SUITE_TOP)-$(shell echo '$(SUITE_SV) $(SUITE_VFLAGS) $(COVERAGE)' | md5sum | cut -c1-10)
+MODEL_KEY := $(SUITE_TOP)-$(shell echo '$(SUITE_SV) $(SUITE_VFLAGS) $(COVERAGE) $(SIM_OPT)' | md5sum | cut -c1-10)
 MODEL := $(MODELS)/$(MODEL_KEY)
 MODEL_LIBS := $(MODEL)/libV$(SUITE_TOP).a $(MODEL)/libverilated.a
 
