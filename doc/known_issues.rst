@@ -61,21 +61,25 @@ Missed targets
   the units has been placed, and placement can take thin margins such as the
   +75.8 ps of the measurement ring in ``drn_host``.
 * CI has not been shown to meet its limits of 30 minutes of wall time on
-  8 cores and 3 hours of CPU time. No run of ``.ci/run`` with its six
-  targets has reached its closing line. The one run measured, on a clean
-  clone with three jobs on a host shared with other jobs (load average 16
-  to 51), was stopped after 104 minutes and 51 minutes of CPU time, with
-  ``make lint`` and ``make elab`` passed, ``make formal`` at 6 passed,
-  1 failed, 16 of the 30 mutant rows finished and the coverage run still
-  in ``top_e2e`` and ``acq``.
-  The README gives its figures. The CPU cost is led by the coverage build
-  of ``drn_top_small`` (678 s), the coverage run of ``top_e2e`` (the 50 ms
-  run took 2,603 s of wall time in an earlier CI run, and the
-  counters slowed the top-level runs of ``top_fe`` and ``top_msg`` by 60 %
-  and 125 % in CPU time), one suite per mutant row, and the ring proof. At
-  these rates the coverage run of the top-level suites alone is expected
-  to exceed the 3 hours until those suites are shortened (an estimate, not
-  a measurement).
+  8 cores and 3 hours of CPU time. The last complete run of ``.ci/run``
+  before the shared job pool and the ``acq`` groups took 39 min 35 s and
+  193 min of CPU time on an idle 8-core host (README). The run with the pool
+  has not been made. It has been estimated only: removing the
+  optimization from the code that runs once cuts one compile unit of the
+  ``top_large`` coverage model from 22 min 54 s to 26 s of CPU time, and
+  the pool lets the ``acq`` groups and the mutant rows fill every core, but
+  the longest chain, the coverage build of ``drn_top_small`` and the
+  ``top_e2e`` run (548 s and 1,211 s of CPU time on the shared host), may
+  still be close to the 30 minutes. A job that waits for a model that
+  another job is building holds its slot meanwhile, and a model build runs
+  four compiler processes in one slot.
+* ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s
+  of wall time and 1,113 s of CPU time for ``make test-top_e2e`` on the
+  shared host, of which 944 s is the run. ``-O2`` and a testbench step with
+  one evaluation fewer were tried and not kept (``doc/verification.rst``,
+  ``top_e2e``). The model's clocked blocks take about 75 % of the run and
+  the sampled values of the concurrent assertions about 10 %, so only fewer
+  simulated cycles would reach the aim.
 * The refinement figures of ``make measure`` were measured on the present
   model by a shorter run of its ``acq_stats`` program (230 searches at
   40 dB-Hz and 210 at 55 dB-Hz, no noise searches), not by the target. At
@@ -156,9 +160,15 @@ Missed targets
   the placement of a run without the hold margin of ``syn/config.mk``, which
   changes only the stages from clock tree synthesis on.
 * Coverage (``make coverage``) has not run to its end over every suite, so
-  the design-wide line and branch totals and the hit or miss of each cover
-  point of ``dv/coverage/drn_cover_points.sv`` are not known. The counts of
-  ``fe`` and ``trk`` (the coverage chapter gives them per file) are at
+  the design-wide line and branch totals and the hit or miss of most cover
+  points of ``dv/coverage/drn_cover_points.sv`` are not known. The one run
+  over every suite was stopped after 3,537 s with 17 of its 62 jobs ended
+  (README). In it ``top_e2e`` hit ``cover/top_saturated_in_lock`` twice,
+  and ``drn_fe_snap.sv``, ``drn_corr_accum.sv`` and ``drn_acq_detect.sv``
+  reached all of their line and branch points now that their functions
+  assign a result in every branch. The other files with rewritten
+  functions were counted only by the suites that ended, not by their own
+  unit suites. The counts of ``fe`` and ``trk`` from an earlier run are at
   92.3 % of lines and 95.7 % of branches over the modules that these two
   suites build. The tests still to write there are, in ``drn_trk_regs``,
   writes of ``DLL0``, ``DLL1``, ``PL_CONFIRM``, ``CL_THRESH``,
@@ -167,26 +177,11 @@ Missed targets
   lowered below a running count and the frequency and code lock counters
   at their limit, in ``drn_trk_seq``, a ``CMD_NONE`` command, in
   ``drn_trk_ops``, the angle clamp of the discriminator, and in
-  ``drn_trk_loop``, C/N0 saturating at 255. The function branches that
-  Verilator does not count are listed in the entry on them below.
+  ``drn_trk_loop``, C/N0 saturating at 255.
 * Until this release the coverage counts were written after each test had
   destroyed its verilated model, so they were read from freed memory, and
   the earlier figures of ``common`` and ``msg`` are not reliable. Each
   testbench now writes its counts before its model goes.
-* Verilator 5.052 never counts a branch of a function whose body is a
-  ``return`` statement, and these points are no longer excluded, so they
-  count as missed in ``make coverage`` until each function assigns its
-  result in every branch and returns it once. In the counts of ``fe`` and
-  ``trk`` this holds for ``requantize`` (``drn_fe.sv``), ``clamp_y``,
-  ``clamp_f``, ``clamp_z`` and ``clamp_d`` (``drn_fe_notch.sv``),
-  ``cosine`` and ``sine`` (``drn_fe_snap.sv``), ``saturate_doppler``
-  (``drn_trk_handover.sv``), ``saturate`` and ``mantissa``
-  (``drn_trk_loop.sv``) and ``get_gain`` (``drn_trk_regs.sv``). The same
-  form is found in ``larger`` (``drn_acq_detect.sv``), ``scale``
-  (``drn_acq_lanes.sv``), ``clamp_shift`` (``drn_acq_ncoh.sv``),
-  ``clamp24`` (``drn_acq_prop.sv``), ``tap_value`` and ``saturate``
-  (``drn_corr_accum.sv``), ``lo_cos`` (``drn_corr_pkg.sv``) and
-  ``is_stale`` (``drn_ldpc.sv``), whose counts have not been read.
 * The ``acq`` suite does not run lanes 0 and 1,023 of the large build
   closing together, a ``CMD.FLUSH`` in the cycle in which a re-search is
   offered, or a re-search that arrives in the cycle in which an entry of

@@ -230,8 +230,9 @@ the tests:
    * - ``cover/<name>``
      - The cover property was hit at least once. A property whose unit was
        not built fails as not measured.
-   * - ``coverage/<suite>``
-     - Fails when the suite wrote no counts.
+   * - ``coverage/<job>``
+     - Fails when a suite, or one group of a suite run in groups
+       (``acq.doppler``), wrote no counts.
    * - ``coverage/exclusions``
      - Fails when an exclusion has no reason.
 
@@ -258,8 +259,8 @@ regular expression matched against ``path:line``, a tab and the reason.
 
 Verilator 5.052 never counts a branch or case item of a function whose
 body is a ``return`` statement, even when it is taken. Such points are not
-excluded. They count as missed until the function assigns its result in
-each branch and returns it once, which Verilator counts.
+excluded. The functions of ``rtl/`` that the simulation builds therefore assign
+a local result in every branch and return it once, which Verilator counts.
 
 The counts are held in the verilated model, so each testbench writes them
 before its model is destroyed, one file per model beside
@@ -449,6 +450,17 @@ of them (the ``top_fe`` and ``top_msg`` build figures), and the coverage build o
 generated sources. Each suite's wall-clock limit is doubled in a
 coverage run (``DRN_TIMEOUT_SCALE``), so that the counters do not turn a
 passing suite into a time-out on a loaded host.
+
+A suite whose ``suite.mk`` lists ``SUITE_GROUPS`` runs as one job per group,
+each a process of the suite's one binary with the group's name as its last
+argument, so that its length no longer sets the wall time of the run. Only
+``acq`` does so, with the five Doppler searches and the three strong searches
+as jobs of their own. Every group starts from its own reset, so the verdicts
+are those of a single process. The opening checks that every group repeats
+(``reset_quiet`` and ``registers``) are merged into one verdict, which fails
+when any group failed it. Each job writes its own counts
+(``<build>/coverage/acq.<group>.dat``), and the ``acq/groups`` check fails
+when the testbench selects a group, or a case of one, that no job runs.
 
 Test plan
 ---------
@@ -2645,7 +2657,10 @@ A model built with ``--threads`` cannot be forked this way.
        samples from the fourth epoch exactly.
    * - Saturation
      - 307 samples (5 us) with both components on a random rail, after both
-       channels are in lock.
+       channels are in lock, with ``SAT_LIMIT`` of input 0 set to 150 just
+       before. Noise at the harness gain (a quantizer step of half a noise
+       deviation) saturates about 82 samples of a 1 ms window, and the burst
+       puts at least 154 into one window even when it straddles two.
    * - Length
      - The parent runs to sample 3,069,000 (50 ms). The forked child runs
        from about 24 ms until its two tests end.
@@ -2703,8 +2718,10 @@ so sample count n is synthesizer sample n.
      - two channels in lock
    * - ``saturation_in_lock``
      - After the saturation and 4 ms more, both channels keep code and
-       phase lock and ``LOSSES`` stays 0.
-     - saturation in lock
+       phase lock and ``LOSSES`` stays 0. The front-end saturation bit of
+       ``IRQ_RAW``, clear before the burst, is set, and the last window, of
+       noise alone, holds no more than 150 saturated samples.
+     - saturation in lock, ``top_saturated_in_lock``
    * - ``measurement_entries``
      - Checked at the end of the 50 ms run over every entry written since
        the first epoch. Every entry in memory has the marker and zero unused
@@ -2773,72 +2790,47 @@ load average of 15 to 21.
 Run time
 ~~~~~~~~
 
-A profile of the ``top_e2e`` binary (``perf record`` over 25 s of the
-search) puts 94 % of the processor time in the evaluation of the verilated
-model, 4 % in the Verilator runtime (mostly assertion control) and under
-1 % in the testbench, so the run time follows the number of cycles
-simulated. The parent's 50 ms cannot be split, because every test after the
-search depends on the loops that the run before it has pulled in.
+``top_e2e`` is meant to finish within 10 minutes without coverage, and it
+does not. ``make test-top_e2e`` took 25 min 2 s of wall time on the 8-core
+host shared with other jobs (load average 15 to 24): a model build of 103 s
+(170 s of processor time, user plus system) and a run of 1,399 s (944 s of
+processor time). The parent's 50 ms cannot be split, because every test
+after the search depends on the loops that the run before it has pulled in.
 
-Trial builds of the same binary, each run until ``handover_start``
-(1,909,056 cycles) on the shared host, gave the following.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Model build
-     - Build wall time
-     - Processor time of the run
-   * - ``-O1`` (used)
-     - 1 min 45 s
-     - 117 s
-   * - ``-O2``
-     - 6 min 14 s
-     - 95 s
-   * - ``-O2`` with ``--output-split-cfuncs 1000``
-     - 3 min 52 s
-     - 117 s
-   * - ``-O1`` with ``--threads 2``
-     - 3 min 44 s
-     - 441 s (477 s of wall time against 275 s)
-
-``-O2`` compiles a few very large functions serially, so its build costs
-more wall time than it saves in a run. Two threads ran slower on the loaded
-host, probably because they synchronize at every evaluation and lose their
-cores to other jobs. Suites that
-share a top, testbench files and defines now build one model between them,
-which removes four of the five builds of ``drn_top_small`` from ``make test``,
-and ``.ci/run`` runs ``make -j4 lint elab`` beside ``make test``.
-
-One run of ``.ci/run`` on this 8-core machine, with the same jobs as CI,
-took 41 min 18 s of wall time and 138 min of processor time, with
-``make test`` at 280 passed, 0 failed. The last run, with every mutant row
-enabled and a synthesis and a layout beside it for its first part, took
-62 min 10 s, with ``make test`` at 316 passed, 1 failed
-(``top_e2e/measurement_entries``, now a known failure) and ``make
-mutants`` at 30 passed, 0 failed. The figures below are from an
-earlier run on the shared host (load average 15 to 21 from other jobs) with
-two jobs instead of the six and four that CI uses.
+A profile of the binary (``perf record`` over 30 s of tracking, 11,077
+samples) puts about 75 % of the processor time in the clocked blocks of the
+verilated model, 10 % in the copy of the sampled values that the concurrent
+assertions read, 4 % in Verilator's assertion control, 4 % in wide-word
+inserts and under 1 % in the testbench. The run time therefore follows the
+number of cycles simulated, and the options are those of the model build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 22 22 22
 
-   * - Command
-     - Result
-   * - ``make -j2 lint elab``
-     - 7 min 58 s of wall time, 3 min 40 s of processor time
-   * - ``make test`` with ``DRN_TEST_JOBS=2``
-     - 234 passed, 0 failed (5 known failures). 67 min 38 s of wall time,
-       76 min 41 s of processor time.
+   * - Build
+     - Model build, wall and processor time
+     - Run, wall and processor time
+     - Kept
+   * - ``-O1`` (``SIM_OPT`` unset)
+     - 103 s, 170 s
+     - 1,399 s, 944 s
+     - yes
+   * - ``-O2`` (``SIM_OPT=-O2``)
+     - 407 s, 365 s
+     - 1,334 s, 827 s
+     - no
 
-``top_e2e`` set the length of ``make test``. Its model build took 5 min 24 s
-and its run 58 min 48 s, and every other suite had ended in the second job
-before it. CI runs the other suites and lint beside it, so CI takes about
-as long as ``top_e2e`` followed by ``make mutants``. That is far from the
-ten-minute aim and longer than the 24.6 minutes of ``.ci/run`` with the
-earlier 25 ms run, which needed 1,091 s of wall time on a lighter load.
+``-O2`` saves 12 % of the run's processor time but compiles a few very large
+functions serially, so the whole target took 16 % longer. An earlier trial
+to ``handover_start`` (1,909,056 cycles) found the same for ``-O2`` and
+slower runs with ``--output-split-cfuncs 1000`` and with ``--threads 2``.
+Threads are ruled out anyway, because a model with threads cannot be forked
+for the reset branch. A testbench step without the evaluation after the
+falling clock edge, which no process of the RTL is sensitive to, reached
+``handover_start`` in 62.0 s of processor time, against 64.1 s and 55.1 s in
+two runs of the unchanged binary beside it, so the gain is within the spread
+of the host and the step is unchanged.
 
 Not covered
 ~~~~~~~~~~~
@@ -4186,7 +4178,11 @@ Mutant run
 ``make mutants`` runs ``dv/scripts/run_mutants.sh`` over every row of
 ``dv/mutants/mutants.tsv`` whose unit is listed in
 ``dv/mutants/enabled_units.txt``, three rows at a time unless
-``DRN_MUTANT_JOBS`` says otherwise. For each row it copies the tracked files
+``DRN_MUTANT_JOBS`` says otherwise, or as slots of the pool in ``DRN_POOL``
+become free when CI shares one pool between the mutant rows and the
+coverage run. Rows of the suites with the longest time-outs start first, and
+each row's wall and processor time are printed after the verdicts. For each
+row it copies the tracked files
 of the tree, applies the row on its recorded line or else on the one line
 that carries its old text, builds the row's suite on the copy and runs the
 testbench. The testbench is stopped at its first failed test, because one

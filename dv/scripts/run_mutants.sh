@@ -139,7 +139,7 @@ done <<<"$results"
 
 # build and run time of each row
 for row in $rows; do
-  read -r wall user system 2>/dev/null <"$out_root/$row.time"
+  read -r wall user system < <(tail -1 "$out_root/$row.time" 2>/dev/null)
   awk -v row="$row" -v wall="${wall:-0}" -v cpu="${user:-0} ${system:-0}" \
     'BEGIN { split(cpu, part, " "); printf "row %s: wall %.0f s, cpu %.0f s\n", row, wall, part[1] + part[2] }'
   unset wall user system

@@ -202,8 +202,9 @@ done
 for suite in "$@"; do
   suite_jobs "$suite" | while read -r job; do
     name=${job/:/.}
-    read -r build_wall build_user build_system 2>/dev/null <"$out_root/$name.build.time"
-    read -r run_wall run_user run_system 2>/dev/null <"$out_root/$name.run.time"
+    # the times are the last line, after any message of a stopped job
+    read -r build_wall build_user build_system < <(tail -1 "$out_root/$name.build.time" 2>/dev/null)
+    read -r run_wall run_user run_system < <(tail -1 "$out_root/$name.run.time" 2>/dev/null)
     echo "${build_wall:-0} ${build_user:-0} ${build_system:-0} ${run_wall:-0} ${run_user:-0} ${run_system:-0} ${job#"$suite"}"
     unset build_wall build_user build_system run_wall run_user run_system
   done | awk -v suite="$suite" '

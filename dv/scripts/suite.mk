@@ -9,12 +9,16 @@ COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user,)
 COVERAGE_CPP := $(if $(COVERAGE),dv/tb/drn_coverage_main.cpp,)
 COVERAGE_SV := $(if $(COVERAGE),dv/coverage/drn_cover_points.sv,)
 SIM_OPT ?= -O1
-CFLAGS := $(SIM_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
+# Code that runs once (constructors and the registration of coverage points) is compiled without
+# optimization, because gcc spends many minutes on its largest functions at -O1.
+SIM_OPT_SLOW ?= -O0
+OPT_FLAGS := -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=$(SIM_OPT_SLOW)
+CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/include \
   $(if $(COVERAGE),-Dmain=drn_test_main,)
 
 # suites with the same top, testbench files and defines share one verilated model
 MODELS ?= $(abspath $(OUT)/..)/models
-MODEL_KEY := $(SUITE_TOP)-$(shell echo '$(SUITE_SV) $(SUITE_VFLAGS) $(COVERAGE) $(SIM_OPT)' | md5sum | cut -c1-10)
+MODEL_KEY := $(SUITE_TOP)-$(shell echo '$(SUITE_SV) $(SUITE_VFLAGS) $(COVERAGE) $(SIM_OPT) $(SIM_OPT_SLOW)' | md5sum | cut -c1-10)
 MODEL := $(MODELS)/$(MODEL_KEY)
 MODEL_LIBS := $(MODEL)/libV$(SUITE_TOP).a $(MODEL)/libverilated.a
 
@@ -28,9 +32,9 @@ $(MODEL)/flags.mk: $(RTL_FILES) $(SUITE_SV) $(COVERAGE_SV)
 	$(VERILATOR) --cc --build -j 4 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module $(SUITE_TOP) --Mdir $(MODEL) \
-	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)",) \
+	  $(SUITE_VFLAGS) -CFLAGS "$(CFLAGS)" $(OPT_FLAGS) $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)",) \
 	  $(RTL_FILES) $(SUITE_SV) $(COVERAGE_SV)
-	$(MAKE) -s -C $(MODEL) -f V$(SUITE_TOP).mk \
+	$(MAKE) -s -C $(MODEL) -f V$(SUITE_TOP).mk OPT_FAST=$(SIM_OPT) \
 	  --eval 'drn-flags: ; @echo "MODEL_CXXFLAGS := $$(CXXFLAGS) $$(CPPFLAGS) $$(OPT_FAST)"; echo "MODEL_LDLIBS := $$(LDFLAGS) $$(LDLIBS)"' \
 	  drn-flags >$@.tmp
 	mv $@.tmp $@

@@ -72,54 +72,94 @@ between suites and mutant copies.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, checked for latches, loops and undriven or multiply driven nets |
-| `make test` | every suite in `dv/tests`, longest first; `make test-<suite>` runs one |
+| `make test` | every suite in `dv/tests`, longest first, `acq` in groups; `make test-<suite>` runs one |
 | `make coverage` | every suite with coverage counters and the cover points, then the line, branch and cover point checks |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each on a copy) |
 
 CI runs `bash .ci/run`. It installs make, g++, ccache and a Python venv
 with NumPy, SciPy and galois, fails when a tool is missing from the path,
-and then runs these commands:
+and then starts `make coverage`, `make mutants`, `make formal`, `make lint`
+and `make elab` together. They share one pool of job slots, one per core
+(`DRN_CI_JOBS`, all cores when unset), and a job holds its slot for its whole
+build and run. A job is a suite or one group of `acq` in the coverage run, a
+mutant row, or one of the formal, lint and elab targets. The pool is a folder
+of lock files named by `DRN_POOL`. Without it, `make coverage` runs
+`DRN_TEST_JOBS` jobs (6 when unset) and `make mutants` runs `DRN_MUTANT_JOBS`
+rows (3 when unset) of their own.
 
-```
-DRN_TEST_JOBS=<half the cores> make coverage &
-DRN_MUTANT_JOBS=<the other half, less one> make mutants &
-make formal &
-make lint
-make elab
-```
+`acq` runs as one job per group of its testbench, with each Doppler and
+each strong search a job of its own, all from one binary (`SUITE_GROUPS` in
+`dv/tests/acq/suite.mk`, longest first). Its single process had set the wall
+time of CI. The verdicts are those of one process, and the test run fails
+when the testbench selects a group that no job runs. The long single suites
+(`top_e2e`, `top_large`, `acq_cycles` and `top_dr`) start first, and among
+the mutant rows those of the suites with the longest time-outs. No test case
+was moved out of CI. The models are built with `-O1` (`SIM_OPT`), because
+`-O2` made `make test-top_e2e` 16 % longer once its build is counted
+(`doc/verification.rst`, `top_e2e`).
 
 The coverage run takes the place of `make test` in CI. Its suites keep their
 assertions, seeds and verdicts. The counters made the run of a unit suite
 14 % to 19 % slower in CPU time and that of a top-level suite 60 % to
 125 % slower (`fe`, `trk`, `top_fe` and `top_msg`, see
 `doc/verification.rst`), which still costs less than a second simulation
-of every suite. `DRN_CI_JOBS` sets the number
-of parallel jobs (all cores when unset). Each target prints its wall and CPU
-time, and the run ends with one line `N passed, N failed` over the tests and
-checks of all targets, and a non-zero exit status on any failure.
+of every suite. Each target prints its wall and CPU time, each suite its
+build and run times (per group for `acq`) and each mutant row its own, and
+the run ends with one line `N passed, N failed` over the tests and checks of
+all targets, and a non-zero exit status on any failure.
 
 CI must finish within 30 minutes of wall time on 8 cores and 3 hours of CPU
 time (user plus system), so that a 2-core host stays inside its 120-minute
-limit. Neither has been shown: no run of `.ci/run` with all six targets has
-reached its closing line. One run on a clean clone with an empty home
-directory (`env -i HOME=$(mktemp -d) PATH=/usr/local/bin:/usr/bin:/bin
-CI=true DRN_CI_JOBS=3 bash .ci/run`), on an 8-core host shared with other
-jobs at a load average of 16 to 51, was stopped after 104 minutes, having
-used 51 minutes of CPU time (read from its processes as it was stopped).
-Its targets had then measured:
+limit. The last complete run of `.ci/run` before the pool and the `acq`
+groups, on a clean clone with an empty home directory on an idle 8-core
+host, took 39 min 35 s of wall time and 193 min of CPU time (189 min 19 s
+user, 4 min system) and closed with `443 passed, 1 failed`. The coverage
+run gave half the cores to its suites, and `acq` (2,331 s of CPU time in one
+process) set its length.
 
-| Target | Wall | CPU | Result |
-|---|---|---|---|
-| `make lint` | 834 s | 66 s | passed |
-| `make elab` | 1,366 s | 145 s | passed |
-| `make formal` | 4,615 s | 473 s | 6 passed, 1 failed (`ring/order` stopped at its 1,800 s limit) |
-| `make mutants` (one job) | stopped | not measured | 16 of 30 rows finished |
-| `make coverage` (two jobs) | stopped | not measured | coverage model of `drn_top_small` built in 4,148 s wall and 678 s CPU, `top_e2e` and `acq` still running |
+| Target of that run | Wall | User CPU |
+|---|---|---|
+| `make coverage` | 2,349 s | 8,470 s |
+| `make mutants` (28 passed) | 1,103 s | 2,620 s |
+| `make formal` | 70 s | 40 s |
+| `make lint` | 79 s | not recorded |
+| `make elab` | 197 s | not recorded |
 
-The coverage build of `drn_top_small` takes three times the CPU time of
-its test build (678 s against 220 s). On that host, wall times were five to
-ten times the CPU times.
+One `make coverage` over every suite (`DRN_TEST_JOBS=3`, under nice, on
+this 8-core host shared with other jobs at a load average of 5 to 23) was
+stopped after 3,537 s of wall time and 6,089 s of CPU time, when 17 of its
+62 jobs had ended: `top_e2e`, `top_large`, `acq_cycles`, `top_dr` and 13
+groups of `acq`. Their verdicts were 94 passed and the two known failures,
+and `cover/top_saturated_in_lock` was hit twice by `top_e2e`. The jobs that
+had not ended count as failed, so the run closed with `99 passed,
+129 failed`. Times from its per-suite lines (wall, then CPU):
+
+| Job | Model build | Run |
+|---|---|---|
+| `top_e2e` | 1,190 s, 548 s | 1,898 s, 1,211 s |
+| `top_large` | 3,029 s, 1,740 s | 159 s, 159 s |
+| `acq_cycles` | 1,019 s, 328 s | 1,210 s, 646 s |
+| `top_dr` | shared with `top_e2e` | 395 s, 274 s |
+| `acq`, 13 groups | 109 s, 130 s | 1,249 s of CPU together, the longest group (`reuse`) 230 s |
+
+One compile unit of the `top_large` coverage model, which holds the code
+that runs once (constructors and the registration of the coverage points),
+took 22 min 54 s of CPU time at `-O1`, and 26 s at `-O0`. That code is now
+compiled at `-O0` (`SIM_OPT_SLOW`) and the evaluation code at `-O1`. With
+this change `make test-time` (11 passed) and `make test-top_smoke` (5 passed)
+were run, and its `drn_top_small` test build took 167 s of wall time and
+249 s of CPU time, against 103 s and 170 s without it at another time on the
+same shared host, so its effect on the test builds is not shown. No
+coverage run has been made with it.
+
+Whether CI now meets its limits is not known. By estimate, not
+measurement, the change to `-O0` removes most of the 1,740 s of the
+`top_large` coverage build, which would bring the 193 minutes of CPU time
+of the last run under the 180, and with every core in one pool the wall
+time is set by the longest chain, the coverage build of `drn_top_small`
+followed by the `top_e2e` run, which took 548 s and 1,211 s of CPU time
+here. The integrator's run of `.ci/run` on a clean clone decides both.
 
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
