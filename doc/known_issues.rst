@@ -64,13 +64,13 @@ Missed targets
   8 cores and 3 hours of CPU time. The last complete run of ``.ci/run``
   before the shared job pool and the ``acq`` groups took 39 min 35 s and
   193 min of CPU time on an idle 8-core host (README). The run with the pool
-  has not been made. It has been estimated only: removing the
-  optimization from the code that runs once cuts one compile unit of the
-  ``top_large`` coverage model from 22 min 54 s to 26 s of CPU time, and
-  the pool lets the ``acq`` groups and the mutant rows fill every core, but
-  the longest chain, the coverage build of ``drn_top_small`` and the
-  ``top_e2e`` run (548 s and 1,211 s of CPU time on the shared host), may
-  still be close to the 30 minutes. A job that waits for a model that
+  has not been made. It has been estimated only: compiling the code that
+  runs once at ``-O0`` cut the coverage builds of ``drn_top_large`` and
+  ``drn_top_small`` from 1,740 s and 548 s of CPU time to 457 s and 354 s
+  on the shared host, and the pool lets the ``acq`` groups and the mutant
+  rows fill every core, but the longest chain, the coverage build of
+  ``drn_top_small`` and the ``top_e2e`` run (354 s and 1,211 s of CPU time
+  there), may still come close to the 30 minutes. A job that waits for a model that
   another job is building holds its slot meanwhile, and a model build runs
   four compiler processes in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s

@@ -146,20 +146,27 @@ had not ended count as failed, so the run closed with `99 passed,
 One compile unit of the `top_large` coverage model, which holds the code
 that runs once (constructors and the registration of the coverage points),
 took 22 min 54 s of CPU time at `-O1`, and 26 s at `-O0`. That code is now
-compiled at `-O0` (`SIM_OPT_SLOW`) and the evaluation code at `-O1`. With
-this change `make test-time` (11 passed) and `make test-top_smoke` (5 passed)
-were run, and its `drn_top_small` test build took 167 s of wall time and
-249 s of CPU time, against 103 s and 170 s without it at another time on the
-same shared host, so its effect on the test builds is not shown. No
-coverage run has been made with it.
+compiled at `-O0` (`SIM_OPT_SLOW`) and the evaluation code at `-O1`.
+`make coverage SUITES="top_large top_smoke"` with this change (two jobs, at a
+load average of 11 to 12) ended with `tests: 14 passed, 0 failed`. Its
+coverage build of `drn_top_large` took 403 s of wall time and 457 s of CPU
+time, against 3,029 s and 1,740 s above, that of `drn_top_small` 352 s and
+354 s, against 1,190 s and 548 s, and the `top_large` run was unchanged
+(166 s of CPU time). The line, branch and cover point checks of that subset
+fail, as they must for two suites. `make test-time` (11 passed) and `make
+test-top_smoke` (5 passed) were also run with it. The test build of
+`drn_top_small` for `top_smoke` took 167 s of wall time and 249 s of CPU
+time, against 103 s and 170 s without the change at another time on the
+same host, so its effect on the test builds is not shown.
 
-Whether CI now meets its limits is not known. By estimate, not
-measurement, the change to `-O0` removes most of the 1,740 s of the
-`top_large` coverage build, which would bring the 193 minutes of CPU time
-of the last run under the 180, and with every core in one pool the wall
-time is set by the longest chain, the coverage build of `drn_top_small`
-followed by the `top_e2e` run, which took 548 s and 1,211 s of CPU time
-here. The integrator's run of `.ci/run` on a clean clone decides both.
+Whether CI now meets its limits is not known, because `.ci/run` has not been
+run with the pool, the `acq` groups and the `-O0` code. By estimate, not
+measurement, the two coverage builds above save about 1,500 s of CPU time,
+which would bring the 193 minutes of the last run under the 180, and with
+every core in one pool the wall time is set by the longest chain, the
+coverage build of `drn_top_small` followed by the `top_e2e` run (354 s and
+1,211 s of CPU time here). Only a run of `.ci/run` on a clean clone can show
+both.
 
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
