@@ -65,11 +65,20 @@ synth-small: | $(BUILD)
 pnr: | $(BUILD)
 	@syn/run_pnr.sh $(BUILD)/pnr
 
-.PHONY: gate-reset
-GATE_NETLIST ?= $(BUILD)/synth/drn_top_small/drn_top_small.v
+.PHONY: synth-gate gate-reset gate-sim gate-sim-rtl
+GATE_NETLIST ?= $(BUILD)/synth/drn_top_gate/drn_top_gate.v
+
+synth-gate: | $(BUILD)
+	@syn/run_synth.sh $(BUILD)/synth drn_top_gate
 
 gate-reset: | $(BUILD)
 	@dv/gate/run_reset.sh $(BUILD)/gate $(GATE_NETLIST)
+
+gate-sim: | $(BUILD)
+	@dv/gate/run_sim.sh $(BUILD)/gate $(GATE_NETLIST)
+
+gate-sim-rtl: | $(BUILD)
+	@dv/gate/run_sim.sh $(BUILD)/gate rtl
 
 clean:
 	rm -rf $(BUILD)

@@ -12,6 +12,10 @@ work="$out_root/$top"
 mkdir -p "$work"
 files=$(grep -v '^\s*$' rtl/drn.f | sed "s|^|$root/|" | tr '\n' ' ')
 files="$files $(ls "$root"/rtl/common/asap7/*.sv | tr '\n' ' ')"
+# a top kept out of the file list, such as the gate-level build, is added by name
+if ! grep -qx "rtl/top/$top.sv" rtl/drn.f && [ -f "rtl/top/$top.sv" ]; then
+  files="$files $root/rtl/top/$top.sv"
+fi
 macros=$(sed -n 's/.*\b\(fake[a-z]*[0-9]*_[0-9x]*\) u_ram.*/\1/p' rtl/common/asap7/*.sv | sort -u)
 lefs=""
 libs=""

@@ -49,7 +49,7 @@ module drn_gate_reset_tb;
   wire         pps_out;
   wire         irq;
 
-  drn_top_small u_dut (
+  drn_top_gate u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(in_valid),

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# starts a synthesized small-build netlist from unknown values in Icarus and
+# starts the synthesized drn_top_gate netlist from unknown values in Icarus and
 # checks that every control output is known from the end of reset on
 set -euo pipefail
 out=$(realpath -m "$1")
 netlist=$2
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 if [ ! -f "$netlist" ]; then
-  echo "FAIL gate reset: no netlist at $netlist (make synth-small writes it)"
+  echo "FAIL gate reset: no netlist at $netlist (make synth-gate writes it)"
   echo "0 passed, 1 failed"
   exit 1
 fi
