@@ -95,12 +95,19 @@ Missed targets
   unit at a time on earlier states of the RTL. The thinnest margin of the
   small build is +75.8 ps, on a 34-level path within the measurement ring
   of ``drn_host``, before placement.
-* Gate-level checks. ``make gate-reset`` was started on the netlist of
-  ``make synth-small`` and stopped while Icarus was still compiling it, at
-  10 GB of memory with under 5 GB left on the machine, so the from-X reset
-  check has not run. No reduced-size top has been synthesized for it. The
-  top-level test of the synthesized netlist in Verilator has not been
-  written.
+* Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
+  engine, 10 channels, 64 lanes, README), not on the small or large build.
+  ``make synth-gate`` synthesized its 130 distinct modules into a netlist
+  of 809,609 standard cells, and its closing timing of the whole netlist was stopped
+  before it reported, to free memory for the simulations, so the reduced top
+  has no timing figure. ``make gate-reset`` passed on that netlist (7 passed,
+  0 failed, Icarus at about 9 GB while compiling). ``make gate-sim-rtl``
+  passed on the RTL (4 passed, 0 failed, 2.53 million cycles in 216 s).
+  ``make gate-sim`` had not finished its Verilator build of the netlist
+  (8.5 GB while elaborating) when this was written, so the register, search
+  and handover, and code lock tests have not run at gate level. The netlist
+  run uses the platform's cell models, whose flops Verilator 5.052 runs
+  through their primitive tables.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on

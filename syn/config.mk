@@ -26,6 +26,15 @@ export ADDITIONAL_LIBS = $(DRN_MACRO_LIBS)
 export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
+# insertion delay of each block's clock tree in ps, for the port clock of
+# syn/constraints.sdc, from the hold misses of its first clock tree
+ifeq ($(DRN_DESIGN),drn_msg)
+export DRN_IO_LATENCY = 300
+endif
+ifeq ($(DRN_DESIGN),drn_snap)
+export DRN_IO_LATENCY = 350
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export SKIP_INCREMENTAL_REPAIR ?= 0

@@ -48,6 +48,7 @@ two rings in memory over AXI4. Software controls it over APB4.
 |---|---|---|---|---|
 | large | `drn_top_large` | 3 | 80 | 1,024 |
 | small | `drn_top_small` | 1 | 20 | 256 |
+| gate | `drn_top_gate` | 1 | 10 | 64 |
 
 ## Layout
 
@@ -127,9 +128,8 @@ synthesizes and times a build for ASAP7, and `make pnr` runs the reference
 flow on the blocks in `syn/blocks.txt` (`drn_cgen` and `drn_time`, which
 pass, while the other units have not been laid out, see
 `doc/known_issues.rst`).
-`make gate-reset` starts the synthesized small build from unknown values in
-Icarus and checks its control outputs after reset (not yet run to its end,
-see `doc/known_issues.rst`).
+The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
+checks below.
 
 ## Measured results
 
@@ -229,3 +229,41 @@ its ports have inside the correlator engine, where that path met with
 +748.1 ps. `drn_time` and `drn_cgen` were also laid out (`make pnr`). The
 misses, checks not yet run and features not yet built are listed in
 `doc/known_issues.rst`.
+
+### Gate-level checks
+
+The gate-level checks run on `drn_top_gate` (`rtl/top/drn_top_gate.sv`),
+which instantiates `drn_top` from the same RTL with a configuration struct
+of one input, one correlator engine, 10 channels and 64 acquisition lanes.
+These are the fewest the struct allows: at 32 lanes the lane multiplexer of
+`drn_acq_lanes` has no select bits and the build does not elaborate. The
+small build's netlist could not be simulated, because Icarus used more than
+10 GB while compiling it and was stopped. The file is not in `rtl/drn.f`,
+so `syn/run_synth.sh` adds it by name.
+
+| Command | Runs |
+|---|---|
+| `make synth-gate` | bottom-up synthesis of `drn_top_gate` with `syn/run_synth.sh`, netlist in `synth/drn_top_gate/drn_top_gate.v` of the build folder |
+| `make gate-reset` | Icarus on that netlist with the platform's `*RVT*.v` and `empty.v` cell models and the RAM models of `dv/gate/drn_gate_macros.v`: every flop and RAM word starts unknown, and each control output (`pready`, `pslverr`, `awvalid`, `wvalid`, `bready`, `irq`, `pps_out`) must be 0 or 1 in the last reset cycle and in the 64 cycles after it |
+| `make gate-sim` | the top-level test `dv/gate/test_gate_top.cpp` in Verilator on the same netlist and models, run with `+verilator+rand+reset+2` |
+| `make gate-sim-rtl` | the same test on the RTL of `drn_top_gate` |
+
+`GATE_NETLIST` selects another netlist. The Verilator model is built with
+`--cc --exe --timing --x-assign unique --x-initial unique` rather than
+`--binary`, because the testbench is the C++ harness of the top-level
+suites with its signal synthesizer and model. Its tests are:
+
+| Test | Checks |
+|---|---|
+| `registers` | identification of three regions, `HW_CONFIG` (1 engine, 1 input, 10 channels), a write and read of `HO_MARGIN`, and the error of an absent region |
+| `code_lock` | a host start on a PRN cut to 511 chips at 54 dB-Hz, with `CL_THRESH` 140 and `CN0_K` 2, reaches code lock within 14 code periods of the start command |
+| `search_handover` | a fresh search of one pass of 64 lanes (32 chips) centred on a 50 dB-Hz satellite with a full code, FOUND within 2 half-chips of the synthesizer's phase, in its Doppler bin or a quarter bin from it, handed over to channel 6 and started there in generation 1 |
+
+`make synth-gate` (`NUM_CORES=2`) synthesized the 130 distinct modules of
+`drn_top_gate` in 72 minutes into a netlist of 809,609 standard cells. Its
+timing of the whole netlist was stopped before it reported, so the reduced
+top has no timing figure. `make gate-reset` passed on that netlist with
+7 passed, 0 failed. `make gate-sim-rtl` passed with 4 passed, 0 failed
+(2.53 million cycles). `make gate-sim` has not yet run: its Verilator build
+of the netlist had not finished at the time of writing
+(`doc/known_issues.rst`).
