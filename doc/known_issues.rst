@@ -148,20 +148,41 @@ Missed targets
   violation, and setup and hold met at both corners (``drn_cgen`` +48.4 ps
   setup and +6.9 ps hold, 1,505 um^2; ``drn_time`` +164.9 ps and +2.3 ps,
   1,378 um^2). Those figures are the worst over both corners, from runs
-  before ``syn/check_pnr.sh`` read a report per corner. The other units, and
-  the whole design at reduced size, have not been laid out, so the release
-  check of ``make pnr`` is not met. A layout of ``drn_snap`` with a 2 um
-  macro halo stopped in power grid generation (PDN-0179, an unstrapped
-  channel between two RAMs), and the second, with the 5 um halo of
-  ``syn/config.mk``, had not finished when this was written. At clock tree
-  synthesis its setup repair stopped at -618 ps (the ``desc`` and
-  ``cap_ctl`` registers) with 2,581 endpoints short of the hold margin, so a
-  failure is expected. ``drn_cgen`` is
+  before ``syn/check_pnr.sh`` read a report per corner. ``drn_cgen`` is
   laid out with its own port budget of 15 % of the period, which is what its
   ports have inside the correlator engine (``syn/constraints.sdc`` gives the
   figures). The two layouts ran on copies in which ``drn_time`` resumed from
   the placement of a run without the hold margin of ``syn/config.mk``, which
-  changes only the stages from clock tree synthesis on.
+  changes only the stages from clock tree synthesis on. They have not been
+  run again since the ports moved to the port clock of
+  ``syn/constraints.sdc``, whose latency is 0 for both blocks, which gives
+  the same constraints as before (reasoned, not rerun).
+* The other units, and the whole design at reduced size, have not been laid
+  out to the end, so the release check of ``make pnr`` is not met.
+  ``drn_msg`` (35,347 cells after synthesis at 80 channels) was laid out
+  twice with ``syn/run_pnr.sh``. In the first run the ports were timed on
+  the ideal clock edge, and after clock tree synthesis 2,473 registers fed
+  by input ports missed hold by up to 312 ps, because the tree delays their
+  clock while the port data arrive 20 ps after the edge. The hold repair was
+  still adding buffers after 1,090 iterations (3,411 buffers) when the run
+  was stopped. The ports are now timed against a virtual clock whose
+  latency is the block's insertion delay (300 ps for ``drn_msg``), as the
+  neighbouring units' registers sit at the same depth of the chip's tree.
+  In the second run the clock tree stage met setup and fixed 995 hold
+  misses with 708 buffers, and global routing met setup after resizing one
+  cell and fixed 688 hold misses with 518 buffers. Detailed routing had not
+  finished when this was written, so ``drn_msg`` is not in
+  ``syn/blocks.txt``.
+* A layout of ``drn_snap`` with a 2 um macro halo stopped in power grid
+  generation (PDN-0179, an unstrapped channel between two RAMs). The second,
+  with the 5 um halo of ``syn/config.mk``, stopped its setup repair at
+  clock tree synthesis at -618 ps (the ``desc`` and ``cap_ctl`` registers)
+  with 2,581 endpoints short of the hold margin. These match the port clock
+  problem of ``drn_msg`` (reasoned from the two logs), so ``syn/config.mk`` gives
+  ``drn_snap`` a port latency of 350 ps, an estimate for its larger
+  floorplan, not a measurement. This third layout has not been run.
+  ``drn_fsync`` and ``drn_fe`` (42,091 cells, past the 40,000 cells of a
+  single layout, to be laid out as its submodules) have not been laid out.
 * Coverage (``make coverage``) has not run to its end over every suite, so
   the design-wide line and branch totals and the hit or miss of each cover
   point of ``dv/coverage/drn_cover_points.sv`` are not known. The counts of

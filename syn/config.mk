@@ -26,8 +26,9 @@ export ADDITIONAL_LIBS = $(DRN_MACRO_LIBS)
 export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
-# insertion delay of each block's clock tree in ps, for the port clock of
-# syn/constraints.sdc, from the hold misses of its first clock tree
+# Insertion delay of a block's clock tree in ps, for the port clock of
+# syn/constraints.sdc. The value of drn_msg comes from the hold misses of its
+# first clock tree, and that of drn_snap is an estimate for its larger floorplan.
 ifeq ($(DRN_DESIGN),drn_msg)
 export DRN_IO_LATENCY = 300
 endif

@@ -19,6 +19,10 @@ for block in "${blocks[@]}"; do
   wrapper="$root/syn/blocks/$block.sv"
   [ -f "$wrapper" ] && files="$files $wrapper"
   macros=$(awk -v b="$block" '$1 == b {for (i = 2; i <= NF; i++) print $i}' syn/blocks.txt)
+  # a block not yet listed gets every macro kind of the RAM wrappers
+  if ! grep -q "^$block\b" syn/blocks.txt; then
+    macros=$(sed -n 's/.*\b\(fake[a-z]*[0-9]*_[0-9x]*\) u_ram.*/\1/p' rtl/common/asap7/*.sv | sort -u)
+  fi
   lefs=""
   libs=""
   for macro in $macros; do

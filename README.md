@@ -126,8 +126,7 @@ ten times the CPU times.
 model (and the RTL match of the acquisition statistics), `make synth`
 synthesizes and times a build for ASAP7, and `make pnr` runs the reference
 flow on the blocks in `syn/blocks.txt` (`drn_cgen` and `drn_time`, which
-pass, while the other units have not been laid out, see
-`doc/known_issues.rst`).
+pass, see Layouts below).
 The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
 checks below.
 
@@ -267,3 +266,26 @@ top has no timing figure. `make gate-reset` passed on that netlist with
 (2.53 million cycles). `make gate-sim` has not yet run: its Verilator build
 of the netlist had not finished at the time of writing
 (`doc/known_issues.rst`).
+
+### Layouts
+
+`make pnr` lays out each block of `syn/blocks.txt` with `syn/run_pnr.sh`
+from the one `syn/config.mk` and `syn/constraints.sdc`, and
+`syn/check_pnr.sh` passes a block when every net is routed, the router
+reports no DRC violation and the worst setup and hold slacks are positive
+at both the WC and BC corners. `syn/run_pnr.sh <folder> <block>` lays out a
+block that is not listed. The ports of a block are timed against a virtual
+clock that arrives with the block's own clock insertion delay
+(`DRN_IO_LATENCY` in `syn/config.mk`, 0 where it is not set), because the
+registers of the neighbouring units sit at the same depth of the chip's
+clock tree.
+
+| Block | Configuration | Cells | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Result |
+|---|---|---|---|---|---|---|---|
+| `drn_cgen` | | | 1,505 | +48.4 / +6.9, worst over both corners | | 0 | passed |
+| `drn_time` | | | 1,378 | +164.9 / +2.3, worst over both corners | | 0 | passed |
+| `drn_msg` | large, 80 channels | 35,347 after synthesis | | | | | not finished |
+| `drn_snap` | large | 13,655 after synthesis | | | | | not run with the present settings |
+
+The first two rows come from runs before `syn/check_pnr.sh` read a report
+per corner. `doc/known_issues.rst` gives the state of the other units.
