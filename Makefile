@@ -4,7 +4,7 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 RTL_F := rtl/drn.f
-TOPS := drn_top_large drn_top_small
+TOPS := drn_top_large drn_top_small drn_top_gate
 ALL_SUITES := $(patsubst dv/tests/%/suite.mk,%,$(sort $(wildcard dv/tests/*/suite.mk)))
 # longest single runs first, then the groups of acq, so the parallel test run ends with the short suites
 LONG_SUITES := top_e2e top_large acq_cycles top_dr acq top_trk top_sideband top_queue top_ctl top_msg ldpc trk

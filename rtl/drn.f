@@ -78,3 +78,4 @@ rtl/host/drn_host.sv
 rtl/top/drn_top.sv
 rtl/top/drn_top_large.sv
 rtl/top/drn_top_small.sv
+rtl/top/drn_top_gate.sv
