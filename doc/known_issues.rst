@@ -9,38 +9,17 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``top_e2e/measurement_entries`` passed before this release and
-  fails now (``make test``). Its handover record is one lane early: phase
-  13,143 where the code epoch lies at 13,143.6, so the record names a sample
-  1.8 samples before the epoch and 2 before the first sample of chip 0,
-  outside the one sample that the acquisition chapter gives. The two lanes
-  around this epoch differ by about a tenth of the peak, which the noise of
-  a 48 dB-Hz search with N = 1 can reverse (reasoned, not measured). The start places the epoch half
-  a sample before the named sample (tracking chapter, Start convention), so
-  the replica begins 2.3 samples (0.38 chip) ahead of the signal, and the
-  1 Hz DLL removes little of that within the run. With the convention of
-  the previous release it began 0.30 chip ahead and the entries read 0.28
-  chip against the test's limit of 0.25 chip. The path from record to
-  correlator adds no offset of its own (first entry under Design
-  weaknesses), so the failure stays until the record is one lane
-  closer. The test has not been run to its end with this release, nor with
-  the records' ``code_fine``, which can move the named sample by up to two
-  samples. Measured directly on the first entries after 16 handovers with
-  ``code_fine``, the start error averaged -0.004 chip and stayed within
-  0.081 chip (``top_start/start_accuracy``).
-* ``top_dr/search_phases_centred`` passed before this release and fails
-  now (``make test-top_dr``): the records of the four found searches name
-  input samples -1, -1, 0 and -1 from the first sample of chip 0, a mean of
-  -0.75 against the test's limit of half a sample, though each is within
-  the one sample that the acquisition chapter states. With the acquisition
-  changes of this release the verification capture of PRN 23 starts one
-  sample later (reference count 143,842 against 143,841), its truth falls
-  0.34 half-chip past phase 15,867 and the search reports that phase, where
-  the earlier run reported 15,868 (+1 sample). Records spread evenly over
-  -1, 0 and +1 would put the mean of four outside half a sample about one
-  time in five, so this check cannot tell a bias from the placement of four
-  satellites. ``top_start/start_accuracy`` measures the bias over 16
-  handovers and passes.
+* ``top_e2e/track_to_lock`` passed before the phase lock detector got its
+  declaration run and the pull-in FLL its gate, and fails now (``make
+  test-top_e2e``). At its check, 22.24 ms of samples into the run and about
+  19 updates after the host start, the host-started channel 12 has code lock
+  and a C/N0 of 47.75 dB-Hz but no phase lock, while the handed-over
+  channel 3 has both. The same channel reads phase lock at the saturation
+  check at 26.24 ms, so it declares lock between 19 and 23 updates after its
+  start, against the earliest declaration of 14 updates that the test's
+  ``PL_K`` of 2 and ``PL_CONFIRM`` of 6 allow. Whether the delay comes from
+  the host update of ``host_update``, which restarts the pull-in, or from
+  the FLL gate's wait of 2^(``CN0_K`` + 1) updates has not been located.
 
 Missed targets
 --------------
