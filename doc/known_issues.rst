@@ -17,9 +17,9 @@ Failing tests
   channel 3 has both. The same channel reads phase lock at the saturation
   check at 26.24 ms, so it declares lock between 19 and 23 updates after its
   start, against the earliest declaration of 14 updates that the test's
-  ``PL_K`` of 2 and ``PL_CONFIRM`` of 6 allow. Whether the delay comes from
-  the host update of ``host_update``, which restarts the pull-in, or from
-  the FLL gate's wait of 2^(``CN0_K`` + 1) updates has not been located.
+  ``PL_K`` of 2 and ``PL_CONFIRM`` of 6 allow. Whether the host update of
+  ``host_update`` or the FLL gate's wait of 2^(``CN0_K`` + 1) updates delays
+  the declaration has not been located.
 
 Missed targets
 --------------
