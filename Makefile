@@ -51,10 +51,13 @@ formal: | $(BUILD)
 mutants: | $(BUILD)
 	@dv/scripts/run_mutants.sh $(BUILD)/mutants
 
+# every statistic runs, and the target fails when any of them misses
 measure: | $(BUILD)
-	@dv/scripts/run_acq_stats.sh $(BUILD)/acq_stats
-	@dv/scripts/run_loop_stats.sh $(BUILD)/loop_stats
-	@dv/scripts/run_ldpc_fer.sh $(BUILD)/ldpc_fer
+	@status=0; \
+	dv/scripts/run_acq_stats.sh $(BUILD)/acq_stats || status=1; \
+	dv/scripts/run_loop_stats.sh $(BUILD)/loop_stats || status=1; \
+	dv/scripts/run_ldpc_fer.sh $(BUILD)/ldpc_fer || status=1; \
+	exit $$status
 
 synth: | $(BUILD)
 	@syn/run_synth.sh $(BUILD)/synth drn_top_large
