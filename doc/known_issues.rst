@@ -105,17 +105,15 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` as a unit of its own, with its ports budgeted by
-  ``syn/constraints.sdc``, missed 613.8 MHz by 5.6 ps on an earlier state of
-  the RTL (request queue head to the pass counters). In the bottom-up
-  ``make synth-small`` of the RTL before the handover changes of this
-  release it met with +289.5 ps inside the whole small build. The present
-  acquisition RTL (24-bit noncoherent cells, the new refinement, the
-  comparison stage of ``drn_acq_eval`` and the request queue of eight
-  registers) has not been synthesized, and neither has the large build, so
-  whether ``drn_acq`` meets 613.8 MHz at 1,024 lanes is not known. None of
-  the units has been placed, and placement can take thin margins such as the
-  +75.8 ps of the measurement ring in ``drn_host``.
+* ``drn_acq`` at 1,024 lanes met 613.8 MHz with +437.9 ps inside the whole
+  large build in ``make synth`` (README), with its 24-bit noncoherent cells,
+  the frequency refinement, the comparison stage of ``drn_acq_eval`` and the
+  request queue of eight registers. The code-phase refinement has not been
+  synthesized. As a unit of its own, with its ports budgeted by
+  ``syn/constraints.sdc``, it missed by 5.6 ps on an earlier state of the
+  RTL. None of the units except ``drn_cgen`` and ``drn_time`` has been
+  placed, and placement can take thin margins such as the +49.4 ps of
+  ``drn_trk``.
 * CI has not been shown to meet its limits of 30 minutes of wall time on
   8 cores and 3 hours of CPU time. The last complete run of ``.ci/run``
   before the shared job pool and the ``acq`` groups took 39 min 35 s and
@@ -147,18 +145,14 @@ Missed targets
   searches at each level gave a mean start error of -0.002 chip at 40
   dB-Hz and -0.018 chip at 55 dB-Hz, with the largest 0.47 chip and 0.45
   chip (see the drift shift under Design weaknesses).
-* The 24-bit noncoherent cells (each bank now six ``fakeram_256x128``
-  macros instead of two ``fakeram7_256x256``), the comparison stage of
-  ``drn_acq_eval``, the split floor sum of ``drn_acq_detect`` and the
-  present refinement have not been synthesized or timed.
-* Synthesis and timing (``make synth``). ``make synth-small`` ran to its end
-  bottom up and passed, with no failing endpoint (README). ``make synth`` on
-  the large build has not yet run to its end with the bottom-up script, so
-  whether it finishes within three hours on this machine is not known. The
-  large build's figures per unit in the README come from earlier runs of one
-  unit at a time on earlier states of the RTL. The thinnest margin of the
-  small build is +75.8 ps, on a 34-level path within the measurement ring
-  of ``drn_host``, before placement.
+* ``make synth`` passed on the large build (README) on the RTL before the
+  code-phase refinement, the per-channel soft prompt scale, the new phase
+  lock detector, the pull-in bound and the pull-in FLL gate. Those changes
+  have not been synthesized, and ``make synth-small`` last ran on an older
+  state of the RTL, so neither target has reported on the RTL of this
+  release. The thinnest margins of the large build are +49.4 ps (``drn_trk``
+  sequencer to the tracking state RAM through the correlator's slot logic)
+  and +76.3 ps (the measurement ring of ``drn_host``), before placement.
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
   engine, 10 channels, 64 lanes, README), not on the small or large build.
   ``make synth-gate`` synthesized its 130 distinct modules into a netlist
@@ -167,9 +161,9 @@ Missed targets
   has no timing figure. ``make gate-reset`` passed on that netlist (7 passed,
   0 failed, Icarus at about 9 GB while compiling). ``make gate-sim-rtl``
   passed on the RTL (4 passed, 0 failed, 2.53 million cycles in 216 s).
-  ``make gate-sim`` had not finished its Verilator build of the netlist
-  (8.5 GB while elaborating) when this was written, so the register, search
-  and handover, and code lock tests have not run at gate level. The netlist
+  ``make gate-sim`` was stopped while Verilator was still elaborating the
+  netlist, after 50 minutes at 8.5 GB, so the register, search and handover,
+  and code lock tests have not run at gate level. The netlist
   run uses the platform's cell models, whose flops Verilator 5.052 runs
   through their primitive tables.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
@@ -234,9 +228,8 @@ Missed targets
   neighbouring units' registers sit at the same depth of the chip's tree.
   In the second run the clock tree stage met setup and fixed 995 hold
   misses with 708 buffers, and global routing met setup after resizing one
-  cell and fixed 688 hold misses with 518 buffers. Detailed routing had not
-  finished when this was written, so ``drn_msg`` is not in
-  ``syn/blocks.txt``.
+  cell and fixed 688 hold misses with 518 buffers. The run ended in detailed
+  routing without a report, so ``drn_msg`` is not in ``syn/blocks.txt``.
 * A layout of ``drn_snap`` with a 2 um macro halo stopped in power grid
   generation (PDN-0179, an unstrapped channel between two RAMs). The second,
   with the 5 um halo of ``syn/config.mk``, stopped its setup repair at

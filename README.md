@@ -225,61 +225,37 @@ elaborated logic is the same are merged before synthesis, while modules that
 differ only in a constant, such as a correlator engine's index, stay
 distinct. On the small build the 230 elaborated modules gave 134 jobs.
 
-`NUM_CORES=4 make synth-small`, run on a copy of the tree, passed on the RTL
-as it stood when the handover record gained an outcome for re-searches that
-end without a satellite: 964,708 cells, 224,324 um^2 and 118 macros, worst
-setup slack +75.8 ps and no failing endpoint. The module jobs took 78
-minutes, the timing 25 minutes and the whole run 1 h 46 min on this machine,
-while other work kept its load near 40. The worst path runs
-34 levels from bit 0 of the measurement ring's `issue_index` to bit 15 of
-the same register in `drn_host`.
+`NUM_CORES=4 make synth`, run on a copy of the tree, passed on the large
+build's RTL as it stood before the code-phase refinement, the per-channel
+soft prompt scale and the new lock detector (the state in which the
+handover record gained its outcome field): 2,195,383 cells, 453,295 um^2
+and 150 macros, worst setup slack +49.4 ps and no failing endpoint. The whole
+run took 93 minutes on this 8-core machine while other work kept its load
+between 10 and 19 (elaboration and split 2 minutes, module jobs 70 minutes,
+timing 22 minutes). The worst path starts at `action` of `drn_trk_seq`,
+passes through the correlator's slot logic and ends at the chip enable of
+the tracking state RAM (18 levels).
 
 | Unit | Instance | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|---|
-| `drn_fe` | `g_fe[0]` | 41,764 | 5,790 | 0 | +216.3 |
-| `drn_snap` | `u_snap` | 14,008 | 40,242 | 14 | +619.9 |
-| `drn_acq` | `u_acq` | 210,356 | 54,723 | 22 | +289.5 |
-| `drn_corr` | `u_corr` | 249,704 | 39,222 | 0 | +694.1 |
-| `drn_trk` | `u_trk` | 73,976 | 14,473 | 3 | +180.2 |
-| `drn_fsync` | `u_fsync` | 24,531 | 11,148 | 48 | +349.3 |
-| `drn_ldpc` | `u_ldpc` | 273,156 | 47,902 | 31 | +235.2 |
-| `drn_msg` | `u_msg` | 18,621 | 2,507 | 0 | +349.4 |
+| `drn_fe` | `g_fe[0]` to `g_fe[2]` | 41,726 to 41,778 each | 5,788 to 5,791 each | 0 | +206.2 |
+| `drn_snap` | `u_snap` | 13,790 | 40,227 | 14 | +754.2 |
+| `drn_acq` | `u_acq` | 521,266 | 123,664 | 38 | +437.9 |
+| `drn_corr` | `u_corr` | 980,923 | 153,937 | 0 | +515.3 |
+| `drn_trk` | `u_trk` | 101,978 | 16,161 | 9 | +49.4 |
+| `drn_fsync` | `u_fsync` | 37,424 | 36,852 | 56 | +210.7 |
+| `drn_ldpc` | `u_ldpc` | 320,929 | 51,985 | 33 | +225.6 |
+| `drn_msg` | `u_msg` | 35,000 | 4,775 | 0 | +305.0 |
 | `drn_time` | `u_time` | 8,257 | 1,231 | 0 | +592.9 |
-| `drn_host` | `u_host` | 50,328 | 7,087 | 0 | +75.8 |
-| reset synchronizer and top | | 7 | 1 | 0 | +797.9 |
+| `drn_host` | `u_host` | 50,540 | 7,094 | 0 | +76.3 |
+| reset synchronizer and top | | 8 | 1 | 0 | +797.9 |
 
 The slack of a unit is the worst at its registers, macro inputs and, for the
 top, the output ports, so a path from another unit counts where it ends.
-`make synth` on the large build has not yet run to its end with this
-script.
-
-The table below comes from earlier runs of a single synthesis per unit, each
-unit as its own top with its ports budgeted by `syn/constraints.sdc`, on the
-states of the RTL named in the last column. A single synthesis of the whole
-large build did not finish on this machine (one run was stopped after 2 h
-50 min, with 26 of its modules mapped).
-
-| Unit | Cells | Area (um^2) | Macros | Worst setup slack (ps) | RTL |
-|---|---|---|---|---|---|
-| `drn_fe` | 42,091 | 5,815 | 0 | +282.4 | this release |
-| `drn_snap` | 13,655 | 40,198 | 14 | +465.6 | this release |
-| `drn_acq` | 484,027 | 108,522 | 22 | -5.6 (request queue head to the pass counters) | this release, before the pass counters moved off that path |
-| `drn_cgen` | 9,310 | 1,344 | 0 | +430.8 (own port budget of 15 %) | this release |
-| `drn_corr` | 855,405 | 133,757 | 0 | +36.0 | before the two-stage multiplier |
-| `drn_trk`, flat | 96,515 | 15,493 | 9 | +134.3 | an earlier state |
-| `drn_fsync` | 37,010 | 36,782 | 56 | +274.5 | an earlier state |
-| `drn_ldpc` | 263,588 | 46,953 | 33 | +258.9 | an earlier state |
-| `drn_msg` | 35,347 | 4,820 | 0 | +268.8 | an earlier state |
-| `drn_host` | 50,728 | 7,105 | 0 | +129.1 | an earlier state |
-| `drn_time` | 8,030 | 1,213 | 0 | +418.8 | an earlier state |
-
-With the two-stage multiplier one correlator engine (`drn_corr_engine`,
-119,959 cells) met timing alone with +656.4 ps. The code generator's outputs
-follow its `slot` input through its logic, so it is timed with the budget
-its ports have inside the correlator engine, where that path met with
-+748.1 ps. `drn_time` and `drn_cgen` were also laid out (`make pnr`). The
-misses, checks not yet run and features not yet built are listed in
-`doc/known_issues.rst`.
+`make synth-small` last passed on an earlier state of the RTL: 964,708 cells, 224,324 um^2, 118 macros and
++75.8 ps (`drn_host`, the measurement ring's `issue_index`). Neither target
+has been run on the RTL of this release, whose acquisition and tracking
+changes are listed in `doc/known_issues.rst` as not synthesized.
 
 ### Gate-level checks
 
@@ -289,8 +265,8 @@ of one input, one correlator engine, 10 channels and 64 acquisition lanes.
 These are the fewest the struct allows: at 32 lanes the lane multiplexer of
 `drn_acq_lanes` has no select bits and the build does not elaborate. The
 small build's netlist could not be simulated, because Icarus used more than
-10 GB while compiling it and was stopped. The file is not in `rtl/drn.f`,
-so `syn/run_synth.sh` adds it by name.
+10 GB while compiling it and was stopped. The file is in `rtl/drn.f`, and
+`make lint` and `make elab` check it with the two builds.
 
 | Command | Runs |
 |---|---|
@@ -315,9 +291,9 @@ suites with its signal synthesizer and model. Its tests are:
 timing of the whole netlist was stopped before it reported, so the reduced
 top has no timing figure. `make gate-reset` passed on that netlist with
 7 passed, 0 failed. `make gate-sim-rtl` passed with 4 passed, 0 failed
-(2.53 million cycles). `make gate-sim` has not yet run: its Verilator build
-of the netlist had not finished at the time of writing
-(`doc/known_issues.rst`).
+(2.53 million cycles). `make gate-sim` has not run to its end: its
+Verilator build of the netlist was stopped after 50 minutes at 8.5 GB of
+memory (`doc/known_issues.rst`).
 
 ### Layouts
 
@@ -336,7 +312,7 @@ clock tree.
 |---|---|---|---|---|---|---|---|
 | `drn_cgen` | | | 1,505 | +48.4 / +6.9, worst over both corners | | 0 | passed |
 | `drn_time` | | | 1,378 | +164.9 / +2.3, worst over both corners | | 0 | passed |
-| `drn_msg` | large, 80 channels | 35,347 after synthesis | | | | | not finished |
+| `drn_msg` | large, 80 channels | 35,347 after synthesis | | | | | ended in detailed routing without a report |
 | `drn_snap` | large | 13,655 after synthesis | | | | | not run with the present settings |
 
 The first two rows come from runs before `syn/check_pnr.sh` read a report
