@@ -419,9 +419,10 @@ the last column come from the make target of the suite named.
        complement field sign-extended to 64 bits, to E0, and the Start
        convention and the verification chapter take the refined sample. The
        record table of drn_acq states the field's width and encoding.
-     - not yet covered. ``trk``: ``handover_code_fine`` must start channels
-       from records with ``code_fine`` of -2 to +2 and check every start
-       against the Start convention.
+     - ``top_start/start_on_record`` and ``top_trk/research_start_on_truth``
+       start channels from searched records and check each start with
+       ``code_fine``. ``trk/handover_code_fine``, which would give every
+       value of -2 to +2, is not yet written.
    * - R4-3
      - The tracking chapter states that a phase which still turns slowly
        clears the declaration count before lock is confirmed. With the
@@ -435,14 +436,17 @@ the last column come from the make target of the suite named.
        target, and whether the closed loop turns this way at a declaration
        has not been run.
      - low
-     - Not fixed. Withdraw the sentence. On the detector alone a
+     - The sentence is withdrawn from the tracking chapter, and the
+       threshold is not changed. On the detector alone a
        ``PL_THRESH`` of 0.4 (26,214) keeps the error at declaration within
        44 degrees for every rate from 0.05 to 2 Hz. Its effect at 30 dB-Hz,
        where the ratio is about 0.5, and on the lock targets must be measured
        before it is adopted.
      - not yet covered. ``trk``: ``pl_declare_turning_phase`` must feed
        dumps of a constant phase rate and check the phase error at every
-       declaration. No make target measures the lock targets yet.
+       declaration. The pull-in statistic of ``make measure`` counts the
+       runs that set the bit beyond 45 degrees of true error (3 of 200 in
+       each case with 1 g).
    * - R4-4
      - Phase lock can be declared at update 2^(``PL_K`` + 1) +
        ``PL_CONFIRM`` at the earliest, update 214 with the shipped values

@@ -524,7 +524,8 @@ itself. The record holds:
    * - ``code_phase``
      - phase of the reported cell
    * - ``code_fine``
-     - code-phase step q_c of the reported cell, in input samples. The
+     - code-phase step q_c of the reported cell, in input samples, as a
+       3-bit two's complement value. The
        code's chip 0 starts on input sample ``capture_count + 3 code_phase +
        code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
    * - ``doppler``

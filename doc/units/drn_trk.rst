@@ -362,9 +362,9 @@ lock bit from before this update:
                      0              if count' == 0 (and C != 0)
                      unchanged      otherwise
 
-Lock is therefore declared only after C updates in a row with ``pl_ok``, so
-a phase that still turns slowly through the filter clears the count before
-it is confirmed. Once declared, lock is dropped only after the ratio has
+Lock is therefore declared only after C updates in a row with ``pl_ok``. A
+phase that turns slowly can still complete such a run (design review, R4-3).
+Once declared, lock is dropped only after the ratio has
 stayed below ``PL_HOLD`` for C more updates than it has been above it. A
 ``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
 confirmation is under way, which the FLL gate uses (section Gains).
