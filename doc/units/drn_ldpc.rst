@@ -373,7 +373,9 @@ prompt), so ``OFFSET`` is left at 3 in operation.
 ``OFFSET`` and the scale are chosen together, because the offset stands
 for the metric of a symbol missing from a list, in the units of the soft
 values. Software that changes ``SOFT_SHIFT`` scales ``OFFSET`` in
-proportion to the noise-free soft amplitude (3 at 10). Every combination
+proportion to the noise-free soft amplitude (3 at 10). ``OFFSET`` is a 4-bit
+integer, so only ``SOFT_SHIFT`` 8, 9 and 10 have such an offset (12, 6 and
+3), and any other shift runs with the nearest one. Every combination
 decodes exactly as described under Arithmetic, but the frame error rate is
 specified for the operating point alone.
 
