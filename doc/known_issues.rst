@@ -460,43 +460,15 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-The first six gaps below were found by the tests and have since been
-settled in the tracking and decoder chapters, where they are now tested.
+The gaps that the tests found have been settled in the chapters. Three of
+the settled rules have no test of their own.
 
-* ``STATUS`` of ``drn_ldpc`` read ``TABLE_ERROR`` with ``CHECKING`` while a
-  failing table check was still running. The decoder chapter now allows it
-  and states when both bits are final, and ``ldpc/table_check_status``
-  checks both a failing and a passing check.
-* ``OFFSET`` and ``SOFT_SHIFT`` have to be chosen together: with soft values
-  near 3 in magnitude and ``OFFSET`` 8 the model failed 39 of 40 frames at
-  4 dB, where an offset of 4 decoded all of them. The decoder chapter now
-  specifies the frame error rate at the operating point only, and drn_trk
-  scales every channel to it. ``make measure`` (``run_ldpc_fer.sh``)
-  measures the decoder behind that scale at three amplitudes.
-* The stop of a channel that never locks had no fixed bound, because noise
-  alone restarts the low C/N0 count (the model lost lock after 362 to 909
-  updates). The tracking chapter now stops such a channel by
-  ``PULL_LIMIT`` (``trk/pull_limit``).
-* A channel held on the 500 Hz sideband winds its rate state A up (about
-  1.4 x 10^7, some 12 Hz/s, in a model run), and a false-lock step that
-  corrected F only left the carrier wandering up to 18 Hz off the signal,
-  so lock came back only about 0.9 s after the step. The tracking chapter
-  now writes the rate state back as 0 in the update of the step
-  (``trk/false_lock_sideband``).
-* A command with op 0 for a missing channel now completes with ``CMD_OK``
-  by the tracking chapter (``trk/command_none``).
-* A host update folded into the update that loses lock completes with
-  ``CMD_NOT_RUNNING`` and leaves its frequency in the re-search request, by
-  the tracking chapter (``trk/loss_research``).
-* A handover offered before the first tick after reset waits and is then
-  executed against that tick's count, by the tracking chapter
-  (``trk/handover_first_tick``).
-* The correlator chapter does not list ``adv`` among the fields a start
-  clears. The model clears it, as the first dump carrying epoch 1 requires,
-  and the design agrees.
-* The snapshot chapter states no minimum spacing of ``snap_valid``. The
-  read-back of a capture's last word needs at least three cycles between
-  samples, which the front end's 30-cycle spacing meets.
-* The acquisition chapter does not say whether a duplicate re-search is
-  accepted in a cycle in which a host submit is queued, where a re-search
-  otherwise waits. No test covers it.
+* A start clears ``adv`` and ``F`` of its correlator slot (correlator
+  chapter). Every suite that starts a channel relies on it, because the
+  first dump carries epoch 1, but no test checks the two fields directly.
+* Two ``snap_valid`` pulses of the selected input must be at least three
+  cycles apart (snapshot chapter). The front end's spacing of 30 cycles
+  meets it, and no test drives closer samples.
+* A duplicate re-search is accepted and dropped even in a cycle in which a
+  host submit is queued (acquisition chapter, Requests). No test makes the
+  two meet.
