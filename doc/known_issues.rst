@@ -337,28 +337,15 @@ Missed targets
 Design weaknesses
 -----------------
 
-* A handed-over channel starts with the error of its record. A record names
-  the first input sample of chip 0 only to within one sample, and a search
-  lane one off (as in ``top_e2e``) moves it by three samples. The start
-  itself was measured at the top level in scratch runs, not make targets. A
-  host start placed on a 60 dB-Hz signal read at most 0.0002 chip from the
-  truth in all 35 entries. Six handovers, one at 60 dB-Hz and five at 54
-  dB-Hz, read within 0.003 chip of the start error that the start convention
-  gives for their records. Eight records searched on one capture, with their
-  epochs spread over half a chip, lay -0.7 to +1.9 samples from the epoch,
-  the lane grid of the search, so their start errors ran from -0.227 to
-  +0.203 chip with a mean of -0.026 chip. In a scratch run through the
-  correlator model of 64 records that named the first sample of chip 0, with
-  their epochs spread over half a chip, the start error averaged +0.001 chip
-  and stayed within 0.083 chip. The half sample of the start convention
-  removed a bias of -0.083 chip (half an input sample) that the earlier
-  convention gave. ``top_trk`` named the sample after the first one, and its
-  first entry after the re-search handover read -0.214 chip against -0.217
-  chip by the convention. With ``code_fine`` the 64 model records of
-  ``acq/handover_start`` (one pass, N = 1, 50 dB-Hz) have a start error of
-  -0.008 chip on average with a standard deviation of 0.079 chip and at most
-  0.231 chip, against 0.146 chip and 0.254 chip without it. The dwell and
-  re-search records are weaker (see the drift shift below).
+* A handed-over channel starts with the error of its record. With
+  ``code_fine`` a record names the whole input sample nearest to the first
+  sample of chip 0 when its lane and both neighbours are read without noise,
+  and noise or the drift within a pass leaves it one sample off now and
+  then. The 64 model records of ``acq/handover_start`` (one pass, N = 1,
+  50 dB-Hz) have a start error of -0.008 chip on average, a standard
+  deviation of 0.079 chip and at most 0.231 chip, against 0.146 chip and
+  0.254 chip without the step (``make test-acq``). The dwell and re-search
+  records are weaker (see the drift shift below).
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
