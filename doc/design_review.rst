@@ -368,7 +368,8 @@ the last column come from the make target of the suite named.
      - low
      - ``VERSION`` of regions 6 and 8 reads 0x0001_0001, stated in the
        interface chapter and the register pages.
-     - ``acq/registers``, ``trk/registers`` and ``top_large/id_registers``
+     - ``acq/registers``, ``trk/registers``, ``top_large/id_registers`` and
+       ``top_smoke/id_registers``
    * - R4-1
      - The drift shift s(b, w) follows the bin index alone, which is right
        only for a capture whose ``nco_offset`` is near 0. A dwell or a
@@ -483,7 +484,8 @@ the last column come from the make target of the suite named.
      - low
      - ``VERSION`` of regions 6 and 8 reads 0x0001_0001 from this map on,
        once for R3-9 and these changes.
-     - ``acq/registers``, ``trk/registers`` and ``top_large/id_registers``
+     - ``acq/registers``, ``trk/registers``, ``top_large/id_registers`` and
+       ``top_smoke/id_registers``
    * - R4-7
      - The pull-in FLL is now held out when the previous update's cn0 reads
        more than 8 below ``WEAK_CN0`` (below 132, 33 dB-Hz), with no

@@ -76,7 +76,7 @@ void id_registers(Smoke &s, drn::Results &results) {
     if (region_present(region)) {
       check.expect(!id.error && id.data == DRN_ID_VALUE(uint32_t(region)),
                    format("region %d id %08x err %d", region, id.data, id.error));
-      check.expect(!version.error && version.data == DRN_VERSION_VALUE,
+      check.expect(!version.error && version.data == DRN_REGION_VERSION(uint32_t(region)),
                    format("region %d version %08x err %d", region, version.data, version.error));
       check.expect(id.waits >= 1 && id.waits <= 8, format("region %d id took %d wait states", region, id.waits));
     } else {
