@@ -114,19 +114,15 @@ Missed targets
   RTL. None of the units except ``drn_cgen`` and ``drn_time`` has been
   placed, and placement can take thin margins such as the +49.4 ps of
   ``drn_trk``.
-* CI has not been shown to meet its limits of 30 minutes of wall time on
-  8 cores and 3 hours of CPU time. The last complete run of ``.ci/run``
-  before the shared job pool and the ``acq`` groups took 39 min 35 s and
-  193 min of CPU time on an idle 8-core host (README). The run with the pool
-  has not been made. It has been estimated only: compiling the code that
-  runs once at ``-O0`` cut the coverage builds of ``drn_top_large`` and
-  ``drn_top_small`` from 1,740 s and 548 s of CPU time to 457 s and 354 s
-  on the shared host, and the pool lets the ``acq`` groups and the mutant
-  rows fill every core, but the longest chain, the coverage build of
-  ``drn_top_small`` and the ``top_e2e`` run (354 s and 1,211 s of CPU time
-  there), may still come close to the 30 minutes. A job that waits for a model that
-  another job is building holds its slot meanwhile, and a model build runs
-  four compiler processes in one slot.
+* CI misses its limits of 30 minutes of wall time on 8 cores and 3 hours
+  of CPU time. KI_CI_PLACEHOLDER The shared job pool, the
+  ``acq`` groups and the code that runs once compiled at ``-O0`` cut the
+  wall time from 39 min 35 s in the run before them, but the suites added
+  since raised the CPU time from 193 minutes. The wall time is set by the
+  coverage build of ``drn_top_small`` followed by the coverage run of
+  ``top_e2e``. A job that waits for a model that another job is building
+  holds its slot meanwhile, and a model build runs four compiler processes
+  in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s
   of wall time and 1,113 s of CPU time for ``make test-top_e2e`` on the
   shared host, of which 944 s is the run. ``-O2`` and a testbench step with
@@ -240,33 +236,14 @@ Missed targets
   floorplan, not a measurement. This third layout has not been run.
   ``drn_fsync`` and ``drn_fe`` (42,091 cells, past the 40,000 cells of a
   single layout, to be laid out as its submodules) have not been laid out.
-* Coverage (``make coverage``) has not run to its end over every suite, so
-  the design-wide line and branch totals and the hit or miss of most cover
-  points of ``dv/coverage/drn_cover_points.sv`` are not known. The one run
-  over every suite was stopped after 3,537 s with 17 of its 62 jobs ended
-  (README). In it ``top_e2e`` hit ``cover/top_saturated_in_lock`` twice,
-  and ``drn_fe_snap.sv``, ``drn_corr_accum.sv`` and ``drn_acq_detect.sv``
-  reached all of their line and branch points now that their functions
-  assign a result in every branch. The other files with rewritten
-  functions were counted only by the suites that ended, not by their own
-  unit suites. The counts of ``fe`` and ``trk`` from an earlier run are at
-  92.3 % of lines and 95.7 % of branches over the modules that these two
-  suites build. The tests still to write there are, in ``drn_trk_regs``,
-  writes of ``DLL0``, ``DLL1``, ``PL_CONFIRM``, ``CL_THRESH``,
-  ``CL_LIMIT``, ``MAX_ATTEMPTS``, ``HO_MARGIN`` and ``HO_SPACING`` and a
-  clear of the loop counters, in ``drn_trk_lock``, a ``PL_CONFIRM``
-  lowered below a running count and the frequency and code lock counters
-  at their limit, in ``drn_trk_ops``, the angle clamp of the discriminator, and in
-  ``drn_trk_loop``, C/N0 saturating at 255. The function branches that
-  Verilator does not count are listed in the entry on them below. Since
-  those counts, ``trk/command_none`` drives ``CMD_NONE`` commands,
-  ``trk/pull_limit`` writes ``CL_THRESH`` and ``MAX_ATTEMPTS``, and
-  ``trk/phase_lock_confirm`` lowers ``PL_CONFIRM`` below a running count,
-  but the coverage of ``trk`` has not been measured again.
-* Until this release the coverage counts were written after each test had
-  destroyed its verilated model, so they were read from freed memory, and
-  the earlier figures of ``common`` and ``msg`` are not reliable. Each
-  testbench now writes its counts before its model goes.
+* ``make coverage`` meets its targets over the whole RTL (README), but some
+  files stay below 90 % on their own. In the last run of ``.ci/run`` these
+  were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),
+  ``drn_trk_lock.sv`` (11 of 13), ``drn_msg.sv`` (35 of 41),
+  ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and in
+  branches ``drn_trk.sv`` (1 of 2) and ``drn_trk_handover.sv`` (12 of 14).
+  The points missed in them have not been read one by one, so the tests
+  that would reach them are not named yet.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
   one VERIFIED search with handover, and ``abort_cmd_search``,

@@ -89,85 +89,32 @@ of lock files named by `DRN_POOL`. Without it, `make coverage` runs
 `DRN_TEST_JOBS` jobs (6 when unset) and `make mutants` runs `DRN_MUTANT_JOBS`
 rows (3 when unset) of their own.
 
-`acq` runs as one job per group of its testbench, with each Doppler and
-each strong search a job of its own, all from one binary (`SUITE_GROUPS` in
-`dv/tests/acq/suite.mk`, longest first). Its single process had set the wall
-time of CI. The verdicts are those of one process, and the test run fails
-when the testbench selects a group that no job runs. The long single suites
-(`top_e2e`, `top_large`, `acq_cycles` and `top_dr`) start first, and among
-the mutant rows those of the suites with the longest time-outs. No test case
-was moved out of CI. The models are built with `-O1` (`SIM_OPT`), because
-`-O2` made `make test-top_e2e` 16 % longer once its build is counted
-(`doc/verification.rst`, `top_e2e`).
-
-The coverage run takes the place of `make test` in CI. Its suites keep their
-assertions, seeds and verdicts. The counters made the run of a unit suite
-14 % to 19 % slower in CPU time and that of a top-level suite 60 % to
-125 % slower (`fe`, `trk`, `top_fe` and `top_msg`, see
-`doc/verification.rst`), which still costs less than a second simulation
-of every suite. Each target prints its wall and CPU time, each suite its
-build and run times (per group for `acq`) and each mutant row its own, and
-the run ends with one line `N passed, N failed` over the tests and checks of
-all targets, and a non-zero exit status on any failure.
+`acq` runs as one job per group of its testbench, all from one binary
+(`SUITE_GROUPS` in `dv/tests/acq/suite.mk`), and the test run fails when the
+testbench selects a group that no job runs. The long single suites start
+first. No test case was moved out of CI. The coverage run takes the place of
+`make test` in CI: its suites keep their assertions, seeds and verdicts, and
+its counters cost less than a second simulation of every suite. The run ends
+with one line `N passed, N failed` over all targets and a non-zero exit
+status on any failure.
 
 CI must finish within 30 minutes of wall time on 8 cores and 3 hours of CPU
 time (user plus system), so that a 2-core host stays inside its 120-minute
-limit. The last complete run of `.ci/run` before the pool and the `acq`
-groups, on a clean clone with an empty home directory on an idle 8-core
-host, took 39 min 35 s of wall time and 193 min of CPU time (189 min 19 s
-user, 4 min system) and closed with `443 passed, 1 failed`. The coverage
-run gave half the cores to its suites, and `acq` (2,331 s of CPU time in one
-process) set its length.
+limit. Both are missed. The last run, on a clean clone of this tree on the
+8-core host with nothing else running, was
 
-| Target of that run | Wall | User CPU |
-|---|---|---|
-| `make coverage` | 2,349 s | 8,470 s |
-| `make mutants` (28 passed) | 1,103 s | 2,620 s |
-| `make formal` | 70 s | 40 s |
-| `make lint` | 79 s | not recorded |
-| `make elab` | 197 s | not recorded |
+```
+env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
+```
 
-One `make coverage` over every suite (`DRN_TEST_JOBS=3`, under nice, on
-this 8-core host shared with other jobs at a load average of 5 to 23) was
-stopped after 3,537 s of wall time and 6,089 s of CPU time, when 17 of its
-62 jobs had ended: `top_e2e`, `top_large`, `acq_cycles`, `top_dr` and 13
-groups of `acq`. Their verdicts were 94 passed and the two known failures,
-and `cover/top_saturated_in_lock` was hit twice by `top_e2e`. The jobs that
-had not ended count as failed, so the run closed with `99 passed,
-129 failed`. Times from its per-suite lines (wall, then CPU):
+CI_FIGURES_PLACEHOLDER
 
-| Job | Model build | Run |
-|---|---|---|
-| `top_e2e` | 1,190 s, 548 s | 1,898 s, 1,211 s |
-| `top_large` | 3,029 s, 1,740 s | 159 s, 159 s |
-| `acq_cycles` | 1,019 s, 328 s | 1,210 s, 646 s |
-| `top_dr` | shared with `top_e2e` | 395 s, 274 s |
-| `acq`, 13 groups | 109 s, 130 s | 1,249 s of CPU together, the longest group (`reuse`) 230 s |
-
-One compile unit of the `top_large` coverage model, which holds the code
-that runs once (constructors and the registration of the coverage points),
-took 22 min 54 s of CPU time at `-O1`, and 26 s at `-O0`. That code is now
-compiled at `-O0` (`SIM_OPT_SLOW`) and the evaluation code at `-O1`.
-`make coverage SUITES="top_large top_smoke"` with this change (two jobs, at a
-load average of 11 to 12) ended with `tests: 14 passed, 0 failed`. Its
-coverage build of `drn_top_large` took 403 s of wall time and 457 s of CPU
-time, against 3,029 s and 1,740 s above, that of `drn_top_small` 352 s and
-354 s, against 1,190 s and 548 s, and the `top_large` run was unchanged
-(166 s of CPU time). The line, branch and cover point checks of that subset
-fail, as they must for two suites. `make test-time` (11 passed) and `make
-test-top_smoke` (5 passed) were also run with it. The test build of
-`drn_top_small` for `top_smoke` took 167 s of wall time and 249 s of CPU
-time, against 103 s and 170 s without the change at another time on the
-same host, so its effect on the test builds is not shown.
-
-Whether CI now meets its limits is not known, because `.ci/run` has not been
-run with the pool, the `acq` groups and the `-O0` code. By estimate, not
-measurement, the two coverage builds above save about 1,500 s of CPU time,
-which would bring the 193 minutes of the last run under the 180, and with
-every core in one pool the wall time is set by the longest chain, the
-coverage build of `drn_top_small` followed by the `top_e2e` run (354 s and
-1,211 s of CPU time here). Only a run of `.ci/run` on a clean clone can show
-both.
+The longest chain is the coverage build of `drn_top_small` followed by the
+coverage run of `top_e2e` (50 ms of samples), and the CPU time is led by
+`acq` (42 groups), `top_e2e`, `acq_cycles`, `top_sideband`, `top_large` and
+the 30 mutant rows. Without coverage, `make test-top_e2e` takes about
+16 to 25 minutes of wall time, depending on the load of the host
+(`doc/known_issues.rst`), against an aim of 10.
 
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
