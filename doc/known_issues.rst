@@ -115,12 +115,16 @@ Missed targets
   placed, and placement can take thin margins such as the +49.4 ps of
   ``drn_trk``.
 * CI misses its limits of 30 minutes of wall time on 8 cores and 3 hours
-  of CPU time. KI_CI_PLACEHOLDER The shared job pool, the
+  of CPU time. The last run of ``.ci/run`` on a clean clone, on an otherwise
+  idle 8-core host, passed in 31 min 10 s and 186.7 minutes of CPU time
+  (README), the best figures so far for both. The shared job pool, the
   ``acq`` groups and the code that runs once compiled at ``-O0`` cut the
   wall time from 39 min 35 s in the run before them, but the suites added
-  since raised the CPU time from 193 minutes. The wall time is set by the
+  since kept the CPU time close to the 193 minutes of that run. The
+  wall time is set by the mutant rows, the longest of them M19 (662 s,
+  killed only by the first full search of ``acq_cycles``), and by the
   coverage build of ``drn_top_small`` followed by the coverage run of
-  ``top_e2e``. A job that waits for a model that another job is building
+  ``top_e2e`` (1,592 s). A job that waits for a model that another job is building
   holds its slot meanwhile, and a model build runs four compiler processes
   in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s

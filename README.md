@@ -107,10 +107,26 @@ limit. Both are missed. The last run, on a clean clone of this tree on the
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-CI_FIGURES_PLACEHOLDER
+It closed with `470 passed, 0 failed` in 31 min 10 s of wall time and
+186.7 minutes of CPU time (181 min 47 s user, 4 min 55 s system). The
+coverage run gave `tests: 386 passed, 0 failed` (the one listed known
+failure, `top_e2e/track_to_lock`, is not counted), 97.2 % of lines
+(1,420 of 1,461) and 98.1 % of branches (1,715 of 1,748) over `rtl/`, and
+all 42 cover points hit. `make mutants` gave 28 passed (M09 and M18 waived,
+M30 proved equivalent) and `make formal` 10 passed.
 
-The longest chain is the coverage build of `drn_top_small` followed by the
-coverage run of `top_e2e` (50 ms of samples), and the CPU time is led by
+| Target | Wall | User CPU | System CPU |
+|---|---|---|---|
+| `make coverage` | 1,598 s | 8,047 s | 129 s |
+| `make mutants` | 1,835 s | 2,466 s | 150 s |
+| `make formal` | 64 s | 51 s | 3 s |
+| `make lint` | 117 s | 82 s | 1 s |
+| `make elab` | 305 s | 228 s | 8 s |
+
+The longest chains are the mutant rows, led by M19, whose kill needs the
+first full search of `acq_cycles` (662 s), and the coverage build of
+`drn_top_small` followed by the coverage run of `top_e2e` (50 ms of samples,
+1,592 s). The CPU time is led by
 `acq` (42 groups), `top_e2e`, `acq_cycles`, `top_sideband`, `top_large` and
 the 30 mutant rows. Without coverage, `make test-top_e2e` takes about
 16 to 25 minutes of wall time, depending on the load of the host
