@@ -12,27 +12,7 @@ broken=0
 mkdir -p "$out_root"
 [ -f "$table" ] || { echo "FAIL mutants: no table"; echo "0 passed, 1 failed"; exit 1; }
 
-# a row holds one slot of the pool in DRN_POOL, shared with the test run, while it builds and runs
-with_slot() {
-  if [ -z "${DRN_POOL:-}" ]; then
-    "$@"
-    return
-  fi
-  local slot fd status
-  while :; do
-    for slot in "$DRN_POOL"/slot.*; do
-      exec {fd}>>"$slot"
-      if flock -n "$fd"; then
-        "$@"
-        status=$?
-        exec {fd}>&-
-        return "$status"
-      fi
-      exec {fd}>&-
-    done
-    sleep "${DRN_POOL_WAIT:-1}"
-  done
-}
+source "$(dirname "$0")/pool.sh"
 
 timed_row() {
   local TIMEFORMAT="%R %U %S"

@@ -12,28 +12,7 @@ suite_value() {
   sed -n "s/^$2 *:\?= *//p" "dv/tests/$1/suite.mk"
 }
 
-# A job holds one slot of the pool in DRN_POOL (a folder of lock files shared with the mutant run)
-# for its whole build and run, so two runners together never start more jobs than there are slots.
-with_slot() {
-  if [ -z "${DRN_POOL:-}" ]; then
-    "$@"
-    return
-  fi
-  local slot fd status
-  while :; do
-    for slot in "$DRN_POOL"/slot.*; do
-      exec {fd}>>"$slot"
-      if flock -n "$fd"; then
-        "$@"
-        status=$?
-        exec {fd}>&-
-        return "$status"
-      fi
-      exec {fd}>&-
-    done
-    sleep "${DRN_POOL_WAIT:-1}"
-  done
-}
+source "$(dirname "$0")/pool.sh"
 
 # one job is a suite or, for a suite that lists SUITE_GROUPS, one group of it run by the suite's binary
 run_job() {
