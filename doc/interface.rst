@@ -33,7 +33,11 @@ sample input (3 on the large build, 1 on the small build).
      - 1 per input
      - Sample strobe, at most one per 10 cycles per input. A strobe less than
        10 cycles after the previous accepted strobe of the same input is
-       dropped and counted.
+       dropped and counted in ``EARLY``. Input 0 is the timing master, and
+       inputs 1 and 2 must strobe 0 to 9 cycles after it. An input with no
+       strobe in that window gives a zero sample for the tick (counted in
+       ``UNDERRUN``), and a strobe outside every window is discarded
+       (counted in ``STALE``).
    * - ``in_i[n]``, ``in_q[n]``
      - in
      - 4 per input
@@ -45,11 +49,13 @@ sample input (3 on the large build, 1 on the small build).
    * - ``paddr``
      - in
      - 16
-     - Byte address. Bits 15:12 select the region, bits 11:0 the register.
+     - Byte address. Bits 15:12 select the region, bits 11:2 the register.
+       Bits 1:0 are ignored.
    * - ``pwdata``, ``prdata``
      - in, out
      - 32
-     - APB4 data.
+     - APB4 data. ``prdata`` is 0 except in the completing cycle of a read
+       that has no error.
    * - ``pstrb``
      - in
      - 4
@@ -62,23 +68,56 @@ sample input (3 on the large build, 1 on the small build).
      - out
      - 1
      - APB4 completion and error.
-   * - ``awid`` .. ``awprot``, ``awvalid``, ``awready``
+   * - ``awid``
+     - out
+     - 4
+     - Always 0.
+   * - ``awaddr``
+     - out
+     - 40
+     - Entry address, aligned to the entry size (128 or 64 bytes), so no
+       burst crosses a 4 KB boundary.
+   * - ``awlen``
+     - out
+     - 8
+     - 15 for a message entry, 7 for a measurement entry.
+   * - ``awsize``, ``awburst``
+     - out
+     - 3, 2
+     - 3 (8 bytes) and INCR.
+   * - ``awlock``, ``awcache``, ``awprot``
+     - out
+     - 1, 4, 3
+     - 0, 0b0010 (modifiable, not bufferable) and 0b010 (unprivileged,
+       non-secure, data).
+   * - ``awvalid``, ``awready``
      - out, in
-     - AXI4
-     - Write address channel. ``awaddr`` is 40 bits. ``awid`` is constant,
-       ``awburst`` is INCR, ``awsize`` is 8 bytes.
-   * - ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``
+     - 1
+     - Write address handshake.
+   * - ``wdata``, ``wstrb``, ``wlast``
+     - out
+     - 64, 8, 1
+     - Write data. ``wstrb`` is 0xFF. Beat k carries bytes 8k to 8k + 7 of
+       the entry.
+   * - ``wvalid``, ``wready``
      - out, in
-     - 64 data
-     - Write data channel. ``wstrb`` is all ones.
-   * - ``bid``, ``bresp``, ``bvalid``, ``bready``
+     - 1
+     - Write data handshake.
+   * - ``bid``, ``bresp``
+     - in
+     - 4, 2
+     - Write response. ``bid`` must be 0. ``bresp`` SLVERR or DECERR is an
+       error, and EXOKAY must not be returned.
+   * - ``bvalid``, ``bready``
      - in, out
-     - AXI4
-     - Write response channel.
+     - 1
+     - Write response handshake. ``bready`` is high in every cycle except
+       during reset and the first cycle after it.
    * - ``event_in``
      - in
      - 1
-     - Asynchronous event, time-stamped on its rising edge.
+     - Asynchronous event, time-stamped on its rising edge. It must stay
+       high and low for at least two cycles each for every edge to be seen.
    * - ``pps_out``
      - out
      - 1
@@ -87,16 +126,6 @@ sample input (3 on the large build, 1 on the small build).
      - out
      - 1
      - Interrupt, a level.
-
-Reset behaviour at the ports
-----------------------------
-
-While the logic is in reset, and in the cycle the synchronized reset is
-released, ``pready`` is low, ``awvalid`` and ``wvalid`` are low, ``bready`` is
-low, ``pps_out`` and ``irq`` are low, and sample strobes are ignored. An APB
-transfer that is in progress when ``rst_n`` asserts is abandoned without
-completion. The first APB transfer can start in the first cycle after the
-release, and its setup phase is then accepted normally.
 
 Register space
 --------------
@@ -143,63 +172,121 @@ starts with an identification register and a version register.
 
 Offset 0x000 of region nn reads ``0xD7A0_00nn``, and offset 0x004 reads the
 version of the region's map, ``0x0001_0001`` for ``drn_acq`` and ``drn_trk``
-and ``0x0001_0000`` for every other region. A region whose unit is absent (front ends 1 and 2 on
-the small build), regions 12 to 15 and unmapped offsets answer with
-``pslverr``. Writes to read-only registers answer with ``pslverr`` and change
-nothing.
+and ``0x0001_0000`` for every other region. A region whose unit is absent
+(front ends 1 and 2 on the small build), regions 12 to 15 and unmapped
+offsets answer with ``pslverr``. Writes to read-only registers answer with
+``pslverr`` and change nothing. The page of each region lists the outcome
+wherever a register access and a hardware update or another request meet on
+one register or resource.
 
-Accesses are served one at a time in APB order. A unit register access takes
-between one and eight wait states. When a register write and a hardware update
-meet on one register in the same cycle, the unit chapter states the outcome.
+APB transfers
+-------------
+
+Transfers are served one at a time in APB order. The block takes the
+address and data in the setup phase and completes the transfer with one
+``pready`` pulse in the access phase. A unit that answers k cycles after it
+sees the request completes the transfer with k + 1 wait states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Transfer
+     - Wait states
+   * - Region 12 to 15, or a write with ``pstrb`` other than ``4'hF``
+     - 0, with ``pslverr``
+   * - Host region, ``drn_time``, ``drn_fe``, ``drn_snap``, ``drn_acq``,
+       ``drn_trk``, ``drn_msg``, region of an absent front end
+     - 2
+   * - ``drn_ldpc``
+     - 2, or 3 for a read of ``TABLE[e]``
+   * - ``drn_fsync``
+     - 2, or up to 8 for a read of ``CHAN_STATE[c]``
+   * - ``drn_corr``
+     - 4
+   * - A unit that has not answered after 16 cycles
+     - 16 to 18, with ``pslverr``, and ``BUS_TIMEOUTS`` increments
+
+A late answer to a timed-out request is ignored. A refused access answers
+with ``pslverr`` and changes nothing.
+
+AXI bursts
+----------
+
+Every ring entry is written as one burst. Bursts of the two rings are
+granted in round-robin order per burst, the message ring first after reset,
+and at most four bursts are outstanding over both rings. ``awvalid`` and the
+first ``wvalid`` rise in the same cycle, the two channels then run
+independently, and write data may be accepted before its address. Every
+valid holds its signals stable until accepted. Because one ID is used,
+responses are taken in issue order, each for the oldest outstanding burst.
+
+Reset behaviour at the ports
+----------------------------
+
+While the logic is in reset, and in the cycle the synchronized reset is
+released, ``pready`` is low, ``awvalid`` and ``wvalid`` are low, ``bready`` is
+low, ``pps_out`` and ``irq`` are low, and sample strobes are ignored. An APB
+transfer that is in progress when ``rst_n`` asserts is abandoned without
+completion. The first APB transfer can start in the first cycle after the
+release, and its setup phase is then accepted normally. A transfer whose
+setup phase falls in reset is taken in its access phase. A burst that has
+started when ``rst_n`` asserts is abandoned, so the AXI interconnect and
+memory must be reset together with the block.
 
 Interrupts
 ----------
 
-``drn_host`` keeps one raw status bit per source, set by a one-cycle event
-from its unit, an enable bit, and a write-one-to-clear register. ``irq`` is the
-registered OR of raw AND enable.
+``drn_host`` keeps one raw status bit per source in ``IRQ_RAW``, an enable
+bit per source in ``IRQ_ENABLE``, and ``IRQ_STATUS`` (raw AND enable). A raw
+bit is set in the cycle after its event and cleared by writing 1 to it.
+``irq`` is the registered OR of ``IRQ_STATUS``, one cycle behind it.
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 92
 
    * - Bit
-     - Source
+     - Event
    * - 0
-     - Acquisition search done
+     - Acquisition search done.
    * - 1
-     - Acquisition handover issued
+     - Acquisition handover issued.
    * - 2
-     - Channel command done
+     - Host channel command done (``CMD_STATUS.DONE`` set).
    * - 3
-     - Armed start failed
+     - Channel start completed with ``CMD_START_LATE``, from a host command
+       or from a handover.
    * - 4
-     - Loss of code lock
+     - Loss of code lock.
    * - 5
-     - Channel released after the last re-search
+     - Channel released after the last re-search.
    * - 6
-     - Half-cycle slip
+     - Half-cycle slip.
    * - 7
-     - Frame sync confirmed
+     - Frame sync confirmed.
    * - 8
-     - Decoder job dropped
+     - Decoder job dropped (queue full, stale, invalid codeword or flush).
    * - 9
-     - Message dropped
+     - Frame dropped by ``drn_msg`` for no convergence, a CRC failure or a
+       SOW out of range.
    * - 10
-     - Message ring write index advanced
+     - Message ring write index advanced with (W - R) mod 2^16 at least
+       ``WMARK``.
    * - 11
-     - Measurement ring write index advanced
+     - Measurement ring write index advanced, same rule.
    * - 12
-     - Message ring halted
+     - Message ring halted by an error response.
    * - 13
-     - Measurement ring halted
+     - Measurement ring halted by an error response.
    * - 14
-     - Event captured
+     - Event stamp entered the event FIFO.
    * - 15
-     - PPS
+     - PPS, in the first cycle of the pulse, also when ``PPS_WIDTH`` is 0.
    * - 16
-     - Blank run cap reached
+     - Blank run cap reached on any input.
    * - 17
-     - Saturation count over limit
+     - Saturation count over ``SAT_LIMIT`` on any input.
 
 Message ring entry
 ------------------
@@ -313,6 +400,31 @@ The carrier phase already contains the half-cycle correction of frame sync.
 When the channel's carrier sense bit is set at the epoch sample, half a cycle
 (2^31) has been added to beat 4, so software uses beat 4 as it stands. All
 bits not listed are zero.
+
+Where requests meet
+-------------------
+
+The outcomes below concern the ports. Register outcomes are listed on the
+page of each region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - ``rst_n`` asserts during an APB transfer
+     - The transfer is abandoned without ``pready``.
+   * - ``rst_n`` asserts during an AXI burst
+     - The burst is abandoned, its remaining beats are never sent and its
+       response is not awaited.
+   * - A unit answers after its request timed out
+     - The answer is ignored. The transfer has already completed with
+       ``pslverr``.
+   * - Both rings have an entry to issue
+     - Bursts alternate per burst, the message ring first after reset.
+   * - ``bvalid`` with no burst outstanding
+     - Not allowed. The response is taken and ignored.
 
 Register regions
 ----------------

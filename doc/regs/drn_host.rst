@@ -7,7 +7,8 @@ Register map
 The APB space is 64 KB. Address bits 15:12 select a 4 KB region, one per unit
 (``drn_region_e``). Every region has an ID register at offset 0x000 reading
 0xD7A0_00nn, nn being the region number, and a VERSION register at offset
-0x004 reading 0x0001_0000. Accesses to regions 12 to 15 and writes whose
+0x004 reading 0x0001_0001 in regions 6 and 8 and 0x0001_0000 in the
+others. Accesses to regions 12 to 15 and writes whose
 ``pstrb`` is not 0xF complete with PSLVERR and have no effect. All registers
 are 32 bits wide and word aligned. Address bits 1:0 are ignored.
 
@@ -161,13 +162,17 @@ and have no effect. Bits not listed read as 0 and ignore writes.
      - 1:0
      - RW
      - 0
-     - Operation (``drn_cmd_op_e``): 1 start, 2 stop, 3 update. A write sends the command. Refused (PSLVERR, no effect) while CMD_STATUS.BUSY is set or with operation 0. Reads return the last command sent.
+     - Operation (``drn_cmd_op_e``), 1 start, 2 stop or 3 update. A write
+       sends the command with a copy of the staging registers. It is
+       refused (PSLVERR, no effect) while CMD_STATUS.BUSY is set or with
+       operation 0. Reads return the last command sent.
    * -
      -
      - 14:8
      - RW
      - 0
-     - Channel number.
+     - Channel number. It is not checked here, and a channel at or above
+       the channel count completes with ``CMD_BAD_CHANNEL``.
    * - 0x024
      - CMD_STATUS
      - 0
@@ -185,7 +190,8 @@ and have no effect. Bits not listed read as 0 and ignore writes.
      - 6:4
      - RO
      - 0
-     - Status of the last completed host command (``drn_cmd_status_e``).
+     - Status of the last completed host command (``drn_cmd_status_e``, see
+       the table below).
    * -
      -
      - 14:8
@@ -197,25 +203,27 @@ and have no effect. Bits not listed read as 0 and ignore writes.
      - 1:0
      - RW
      - 0
-     - Staged ``input_sel``.
+     - Staged ``input_sel``, the sample input of the channel.
    * -
      -
      - 13:8
      - RW
      - 0
-     - Staged ``prn``.
+     - Staged ``prn``, carried into the message entries of the channel.
    * -
      -
      - 17:16
      - RW
      - 0
-     - Staged ``spacing``.
+     - Staged ``spacing``, the early-late tap spacing in samples (1 to 3, 0
+       acts as 1).
    * - 0x034
      - STG_TAPS
      - 13:0
      - RW
      - 0
-     - Staged ``code.taps1``.
+     - Staged ``code.taps1``. The code fields of STG_TAPS to STG_LENGTH
+       are those of ``drn_code_t`` (drn_cgen chapter).
    * -
      -
      - 29:16
@@ -263,31 +271,61 @@ and have no effect. Bits not listed read as 0 and ignore writes.
      - 31:0
      - RW
      - 0
-     - Staged ``carrier_word``.
+     - Staged ``carrier_word``, the carrier NCO word in 2^-32 cycles per
+       sample. An update uses this field only.
    * - 0x048
      - STG_CODE
      - 31:0
      - RW
      - 0
-     - Staged ``code_word``.
+     - Staged ``code_word``, the code NCO word in 2^-32 chips per sample.
    * - 0x04C
      - STG_FRACTION
      - 31:0
      - RW
      - 0
-     - Staged ``code_fraction``.
+     - Staged ``code_fraction``, the code phase at the first sample in
+       2^-32 chip.
    * - 0x050
      - STG_START_LO
      - 31:0
      - RW
      - 0
-     - Staged ``start_count``, bits 31:0.
+     - Staged ``start_count``, the sample count of the first sample of a
+       start, bits 31:0.
    * - 0x054
      - STG_START_HI
      - 31:0
      - RW
      - 0
      - Staged ``start_count``, bits 63:32.
+
+The command status field takes these values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Value
+     - Name
+     - Meaning
+   * - 0
+     - ``CMD_OK``
+     - The command took effect.
+   * - 1
+     - ``CMD_NOT_RUNNING``
+     - Update of a channel that is not active, or a pending update retired
+       by a loss of lock or a failed handover start.
+   * - 2
+     - ``CMD_START_LATE``
+     - The start sample was at or before the sample in process when the
+       correlator slot took the start. The channel is left inactive.
+   * - 3
+     - ``CMD_STALE``
+     - A pending update retired because a handover restarted the channel.
+   * - 4
+     - ``CMD_BAD_CHANNEL``
+     - Channel number at or above the channel count.
 
 Ring blocks
 -----------
@@ -311,7 +349,8 @@ Both have the layout below (offsets relative to the block). Offsets from
      - 0
      - RW
      - 0
-     - ENABLE.
+     - ENABLE. Every write of CTRL loads this bit, so RESET and RESUME are
+       written together with ENABLE = 1 to keep the ring enabled.
    * -
      -
      - 1
@@ -395,7 +434,9 @@ Both have the layout below (offsets relative to the block). Offsets from
      - 15:0
      - RW
      - 0
-     - Advance interrupt watermark on (W - R) mod 2^16.
+     - Watermark. The advance interrupt is raised when an OKAY advances W
+       and (W - R) mod 2^16, taken after the advance, is at least WMARK. A
+       WMARK of 0 or 1 raises it on every advance.
    * - +0x18
      - ISSUE
      - 15:0
@@ -413,7 +454,8 @@ Both have the layout below (offsets relative to the block). Offsets from
      - 15:0
      - RW
      - 0
-     - Read index R, written by software.
+     - Read index R, written by software. An R ahead of I makes the ring
+       read as full.
    * - +0x24
      - OFFERED
      - 31:0
@@ -465,4 +507,54 @@ Both have the layout below (offsets relative to the block). Offsets from
 
 Software writes ``READ`` with the free-running index of the next entry it will
 read, so after reading entries R to W - 1 it writes W. The ring reset sets I,
-W and R to 0 when it completes.
+W and R to 0 when it completes. The entry counters wrap at 2^32 and are
+cleared only by ``rst_n``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - IRQ_RAW write of 1 and a set of the same bit in one cycle
+     - The bit stays set.
+   * - CMD write while BUSY, also in the cycle the completion arrives
+     - The write is refused. A completion in the same cycle still clears
+       BUSY and sets DONE.
+   * - READ write and the full check of an entry in one cycle
+     - The check uses the old R. The new R is used from the next cycle.
+   * - READ write and an OKAY in one cycle
+     - The watermark compare uses the old R.
+   * - CTRL.ENABLE written 0 with bursts outstanding
+     - The ring stops at once and later entries are dropped as DROP_OFF.
+       The outstanding bursts complete, and their OKAYs advance W.
+   * - CTRL.ENABLE written 1 with bursts outstanding
+     - The ring runs once nothing is outstanding. Until then entries are
+       dropped as DROP_OFF.
+   * - CTRL.RESET with bursts outstanding
+     - RESET_PENDING is set and entries are dropped as DROP_OFF. Responses
+       still advance W and PUBLISHED. The reset completes in the first cycle
+       with nothing outstanding.
+   * - Reset completion and a READ write in one cycle
+     - R becomes 0.
+   * - Error response with later bursts outstanding
+     - HALTED is set, I returns to W and the ring drains. The failed entry
+       and every later response of the ring count in DROP_BUS, and W stays
+       at the failed entry.
+   * - Error response and a grant of the same ring in one cycle
+     - I returns to W. The granted burst is counted in DROP_BUS when its
+       response arrives.
+   * - CTRL.RESUME and an error response in one cycle
+     - HALTED stays set.
+   * - CTRL.RESUME while the ring drains
+     - HALTED clears. The ring runs once nothing is outstanding.
+   * - Message entry while the message FIFO is full
+     - The entry is dropped as DROP_FIFO.
+   * - Measurement record of a new epoch while entries of the old epoch wait
+     - The old entries are dropped as DROP_OVERRUN when they reach the head.
+       An old entry granted in the same cycle is written.
+   * - BASE_LO, BASE_HI or SIZE write while ENABLE is set
+     - The write is refused.
