@@ -285,3 +285,41 @@ ignore writes. On the small build only region 2 exists.
      - RO
      - 0
      - Samples of the last window with Q code b.
+
+EARLY, STALE, UNDERRUN and BLANK_CAPS are 32-bit counters that wrap. The
+statistics registers (STAT_SEQ to STAT_BLANK, HIST_I and HIST_Q) are all
+loaded in one cycle at the end of a window.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Write of EARLY, STALE, UNDERRUN or BLANK_CAPS and an event of that
+       counter in one cycle
+     - The counter reads 1.
+   * - Reads of the statistics registers across the end of a window
+     - Each read returns the window complete at its own time. Software
+       reads STAT_SEQ before and after the others to detect a change.
+   * - STAT_LEN write during a window
+     - The running window is discarded without a result and a new window
+       starts. Samples whose tick comes after the cycle in which the write
+       is answered count in it. A window that ends in the cycle the
+       restart takes effect is still published.
+   * - CTRL write while samples flow
+     - Applies from the first sample whose tick comes three or more cycles
+       after the write is answered. A write answered one or two cycles
+       before a tick may apply in part to that sample.
+   * - CLEAN_CTRL write while samples flow
+     - Taken with the first sample whose tick comes three or more cycles
+       after the write is answered, and applied to the sample after it.
+   * - Blanker or notch setting written while the blanker or notch runs
+     - Takes effect within one sample period.
+   * - IF_WORD write while a snapshot of this input is stored, requested or
+       being captured
+     - The stored capture is no longer reused, and a capture in progress
+       is not kept for reuse (see ``drn_snap``).

@@ -133,3 +133,37 @@ an error and have no effect. Bits not listed read as 0 and ignore writes.
      - RW
      - 0
      - Cycles with ``cap_abort`` high. A write clears.
+
+CAPTURES, REUSES and ABORTS are 32-bit counters that wrap.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Write of CAPTURES, REUSES or ABORTS and an event of that counter in
+       one cycle
+     - The counter reads 1.
+   * - CTRL.INVALIDATE in the cycle a capture request is accepted
+     - The description is cleared first, so the request is served by a new
+       capture.
+   * - CTRL.INVALIDATE during a capture or a reuse decision
+     - Refused with an error.
+   * - CTRL.INVALIDATE during a replay
+     - Accepted. The replay continues from the stored samples.
+   * - IF_WORD write of input n (``drn_fe`` region 2 + n) while the
+       description is of input n
+     - The description and the PRN map are cleared.
+   * - IF_WORD write of input n in the cycle a request for input n is
+       accepted or in the two cycles after
+     - The request is served by a new capture.
+   * - IF_WORD write of input n during a capture of input n
+     - The capture completes with ``reused`` = 0, but its description
+       stays invalid and the map is cleared, so the next request captures
+       again.
+   * - IF_WORD write of another input
+     - No effect on the snapshot.

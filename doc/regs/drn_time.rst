@@ -152,7 +152,9 @@ an error and have no effect. Bits not listed read as 0 and ignore writes.
      - 31:0
      - RO
      - 0
-     - Oldest stamp's sample count, bits 31:0 (0 when empty).
+     - Oldest stamp's sample count, bits 31:0 (0 when empty). The oldest
+       stamp stays in place until EVT_POP, so software reads EVT_STATUS
+       first and then the stamp registers.
    * - 0x068
      - EVT_COUNT_HI
      - 31:0
@@ -178,3 +180,48 @@ an error and have no effect. Bits not listed read as 0 and ignore writes.
      - RW
      - 0
      - Edges dropped on a full FIFO. A write clears.
+
+EPOCH_SKIP and EVT_OVERFLOW are 32-bit counters that wrap.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Write of EPOCH_SKIP or EVT_OVERFLOW and an event of that counter in
+       one cycle
+     - The counter reads 1.
+   * - ADJ_CTRL.CANCEL in the cycle the adjustment would apply
+     - The adjustment is dropped and the offset in force is kept.
+   * - ADJ_CTRL written with bits 1:0 = 3
+     - Treated as CANCEL only.
+   * - ARM, ADJ_AT or ADJ_OFFSET write while BUSY or ARMED
+     - Refused with an error.
+   * - Epoch announced while an adjustment is armed
+     - The epoch record carries ADJ_OFFSET when ADJ_AT is at or before the
+       epoch's sample count, and the offset in force otherwise.
+   * - Adjustment armed after the announcement of an epoch that it covers
+     - The announced record keeps the offset it was given.
+   * - EPOCH_PERIOD write while EN is set
+     - The new period is used from the next step of EPOCH_NEXT.
+   * - EPOCH_NEXT write while EN is set
+     - Refused with an error.
+   * - PPS_CTRL.EN written 0 while a pulse waits for its delay or is high
+     - The pulse completes.
+   * - PPS_DELAY or PPS_WIDTH written while a pulse is under way
+     - PPS_DELAY is taken at the whole second and PPS_WIDTH when the pulse
+       rises, so a width written during the delay applies to that pulse.
+   * - Whole second found while the delay of the previous one runs
+     - The delay restarts.
+   * - Pulse rise while ``pps_out`` is high
+     - The width restarts and the output stays high.
+   * - EVT_POP write and an edge in one cycle with the FIFO full
+     - The oldest stamp is removed and the edge is dropped and counted in
+       EVT_OVERFLOW.
+   * - ``event_in`` high when reset is released
+     - Seen as a rising edge and stamped with count 0 and phase 15 when no
+       tick has come yet.
