@@ -105,6 +105,22 @@ are at most one sample period old.
      - 0
      - Code periods completed since the start (the epoch count E).
 
-A counter register reads 0 in the access that clears it. When a clearing
-write meets an increment of the same counter in one cycle, the write wins and
-that increment is lost.
+The counters are 32 bits and wrap. An event is added to its counter two
+cycles after it happens, and one cycle may add several events (one per
+engine).
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Clearing write of a counter and an increment of it in one cycle
+     - The write wins, so the counter reads 0 and the events of that
+       increment are lost.
+   * - Read of CHAN_STATUS or CHAN_EPOCH while the slot is visited
+     - The read returns the copy written back at the end of the last
+       completed visit.

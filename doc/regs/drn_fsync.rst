@@ -2,8 +2,8 @@ drn_fsync registers (region 9)
 ------------------------------
 
 Base address 0x9000. Counters are 32 bits, wrap, and are cleared by a write
-of any value. When a clearing write and an increment meet in one cycle, the
-counter reads zero afterwards.
+of any value. An event is added to its counter in the cycle after it
+happens.
 
 .. list-table::
    :header-rows: 1
@@ -147,3 +147,25 @@ counter reads zero afterwards.
 20). It is read through the channel-state pipeline and answered within 7
 cycles. All fields read 0 for a channel that has not been started. Writes to
 read-only registers and accesses to other offsets answer with an error.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Clearing write of a counter and an increment of it in one cycle
+     - The counter reads 0 and that increment is lost. An increment in the
+       next cycle counts.
+   * - SOFT_SHIFT written while symbols arrive
+     - Symbols taken after the write use the new shift.
+   * - LIMITS written while channels run
+     - Syncs and frame results processed after the write are counted
+       against the new limits.
+   * - Read of CHAN_STATE[c] while channel c has work in progress
+     - The read waits for the updates of channel c already in the state
+       pipeline and returns the stored state. Symbols still in the input
+       FIFO are not yet included.

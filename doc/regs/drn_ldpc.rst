@@ -177,3 +177,37 @@ Counters are 32 bits and wrap. Every access is answered within 4 cycles.
      - RW
      - none
      - Coefficient of table entry e. A write of 0 is refused with an error.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Job arrives while the queue is full and the head leaves in the same
+       cycle
+     - The job is dropped and counted in ``DROP_FULL``.
+   * - Job arrives in the cycle of ``COMMAND.FLUSH``
+     - The job is discarded and counted in ``DROP_FLUSH``.
+   * - ``COMMAND`` written with ``FLUSH`` and ``CLEAR`` both set
+     - The jobs are discarded, and every counter reads 0 afterwards, so
+       ``DROP_FLUSH`` does not count them.
+   * - ``COMMAND.CLEAR`` and an increment of a counter, ``LAST_CYCLES`` or
+       ``LAST_RESULT`` in one cycle
+     - The clear wins and the update is lost.
+   * - ``CTRL.ENABLE`` written 0 during a job
+     - The job finishes and its frame is output.
+   * - ``CTRL.ENABLE`` written 0 and then 1 while a job is still running
+     - The table check waits until the decoder is idle.
+   * - ``CTRL.ENABLE`` written 1 while it reads 1
+     - No new table check starts.
+   * - ``CONFIG`` written during a job
+     - The job keeps the values latched at its start.
+   * - Generation change while a frame waits in the output register
+     - The frame is still output, and ``drn_msg`` drops it.
+   * - Access to ``TABLE[e]`` while a job or a table check runs, or while
+       ``ENABLE`` is 1
+     - Refused with an error.

@@ -2,9 +2,7 @@ drn_msg registers (region 11)
 -----------------------------
 
 Base address 0xB000. Counters are 32 bits, wrap, and are cleared by a write
-of any value. When a clearing write and an increment meet in one cycle, the
-counter reads zero afterwards. Every access is answered in the cycle after
-the request.
+of any value. Every access is answered in the cycle after the request.
 
 .. list-table::
    :header-rows: 1
@@ -88,3 +86,24 @@ the request.
 
 Writes to read-only registers other than the counters and accesses to other
 offsets answer with an error.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Clearing write of a counter and a frame decision that increments it
+       in one cycle
+     - The counter reads 0 and that increment is lost.
+   * - TYPE_MASK write and a frame decision in one cycle
+     - The decision uses the old mask. Decisions from the cycle in which the
+       write is answered use the new mask.
+   * - Channel start and a frame decision of that channel in one cycle
+     - The decision uses the generation from before the start, and the SOW
+       reference of the channel is left invalid.
+   * - Channel started again while its frame is being checked
+     - The frame is decided with the new generation and dropped as stale.
