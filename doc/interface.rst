@@ -195,8 +195,10 @@ sees the request completes the transfer with k + 1 wait states.
      - Wait states
    * - Region 12 to 15, or a write with ``pstrb`` other than ``4'hF``
      - 0, with ``pslverr``
+   * - Region of an absent front end
+     - 1, with ``pslverr``
    * - Host region, ``drn_time``, ``drn_fe``, ``drn_snap``, ``drn_acq``,
-       ``drn_trk``, ``drn_msg``, region of an absent front end
+       ``drn_trk``, ``drn_msg``
      - 2
    * - ``drn_ldpc``
      - 2, or 3 for a read of ``TABLE[e]``
@@ -205,7 +207,7 @@ sees the request completes the transfer with k + 1 wait states.
    * - ``drn_corr``
      - 4
    * - A unit that has not answered after 16 cycles
-     - 16 to 18, with ``pslverr``, and ``BUS_TIMEOUTS`` increments
+     - 16, with ``pslverr``, and ``BUS_TIMEOUTS`` increments
 
 A late answer to a timed-out request is ignored. A refused access answers
 with ``pslverr`` and changes nothing.
