@@ -317,6 +317,8 @@ Requests that meet
    * - CLEAN_CTRL write while samples flow
      - Taken with the first sample whose tick comes three or more cycles
        after the write is answered, and applied to the sample after it.
+   * - NOTCHk_ZI and NOTCHk_ZQ read in two transfers
+     - The two parts can come from different samples.
    * - Blanker or notch setting written while the blanker or notch runs
      - Takes effect within one sample period.
    * - IF_WORD write while a snapshot of this input is stored, requested or

@@ -331,7 +331,9 @@ Ring blocks
 -----------
 
 The message ring block is at 0x100 and the measurement ring block at 0x200.
-Both have the layout below (offsets relative to the block). Offsets from
+Both have the layout below (offsets relative to the block). Entry n of a
+ring is written at BASE + (n mod 2^SIZE) x entry size, with entry sizes of
+128 bytes (message) and 64 bytes (measurement). Offsets from
 +0x44 to +0xFC are unmapped.
 
 .. list-table::

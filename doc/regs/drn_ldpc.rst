@@ -198,6 +198,9 @@ Requests that meet
    * - ``COMMAND.CLEAR`` and an increment of a counter, ``LAST_CYCLES`` or
        ``LAST_RESULT`` in one cycle
      - The clear wins and the update is lost.
+   * - ``LAST_CYCLES`` and ``LAST_RESULT`` read in two transfers
+     - A job that leaves the decoder between the reads makes them belong
+       to different jobs.
    * - ``CTRL.ENABLE`` written 0 during a job
      - The job finishes and its frame is output.
    * - ``CTRL.ENABLE`` written 0 and then 1 while a job is still running

@@ -148,6 +148,10 @@ Requests that meet
    * - Write of CAPTURES, REUSES or ABORTS and an event of that counter in
        one cycle
      - The counter reads 1.
+   * - Description registers (STATUS bits 11:4, START, NCO, LENGTH, PRN)
+       read while a capture runs
+     - They read 0 from the capture's decision and the new description
+       from its first sample. STATUS bit 0 shows whether they are valid.
    * - CTRL.INVALIDATE in the cycle a capture request is accepted
      - The description is cleared first, so the request is served by a new
        capture.

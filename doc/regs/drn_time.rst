@@ -134,13 +134,16 @@ an error and have no effect. Bits not listed read as 0 and ignore writes.
      - 23:0
      - RW
      - 0
-     - Fine delay in cycles.
+     - Fine delay D in cycles. ``pps_out`` rises D + 18 cycles after the
+       ``in_valid`` of input 0 that carries a sample at a whole second of
+       receiver time.
    * - 0x058
      - PPS_WIDTH
      - 29:0
      - RW
      - 61,380,000
-     - Pulse width in cycles (100 ms).
+     - Pulse width in cycles (100 ms). A width of 0 gives no pulse, and
+       the PPS interrupt is still raised.
    * - 0x060
      - EVT_STATUS
      - 2:0
@@ -210,6 +213,10 @@ Requests that meet
      - The new period is used from the next step of EPOCH_NEXT.
    * - EPOCH_NEXT write while EN is set
      - Refused with an error.
+   * - EPOCH_NEXT read while EN is set
+     - EPOCH_NEXT steps in two halves, low word first and high word one
+       cycle later, and its two words are not latched together. It is read
+       coherently only while EN is 0.
    * - PPS_CTRL.EN written 0 while a pulse waits for its delay or is high
      - The pulse completes.
    * - PPS_DELAY or PPS_WIDTH written while a pulse is under way
