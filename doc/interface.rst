@@ -54,8 +54,7 @@ sample input (3 on the large build, 1 on the small build).
    * - ``pwdata``, ``prdata``
      - in, out
      - 32
-     - APB4 data. ``prdata`` is 0 except in the completing cycle of a read
-       that has no error.
+     - APB4 data. ``prdata`` is 0 outside the completing cycle of a read.
    * - ``pstrb``
      - in
      - 4

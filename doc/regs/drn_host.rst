@@ -526,6 +526,8 @@ Requests that meet
    * - CMD write while BUSY, also in the cycle the completion arrives
      - The write is refused. A completion in the same cycle still clears
        BUSY and sets DONE.
+   * - Staging register written while a command is busy
+     - The command keeps the copy taken by its CMD write.
    * - READ write and the full check of an entry in one cycle
      - The check uses the old R. The new R is used from the next cycle.
    * - READ write and an OKAY in one cycle
