@@ -402,8 +402,8 @@ When the channel's carrier sense bit is set at the epoch sample, half a cycle
 (2^31) has been added to beat 4, so software uses beat 4 as it stands. All
 bits not listed are zero.
 
-Where requests meet
--------------------
+Requests that meet
+------------------
 
 The outcomes below concern the ports. Register outcomes are listed on the
 page of each region.

@@ -149,7 +149,7 @@ cycles. All fields read 0 for a channel that has not been started. Writes to
 read-only registers and accesses to other offsets answer with an error.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1

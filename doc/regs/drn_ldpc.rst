@@ -179,7 +179,7 @@ Counters are 32 bits and wrap. Every access is answered within 4 cycles.
      - Coefficient of table entry e. A write of 0 is refused with an error.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1

@@ -88,7 +88,7 @@ Writes to read-only registers other than the counters and accesses to other
 offsets answer with an error.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
