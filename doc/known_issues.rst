@@ -315,9 +315,41 @@ Missed targets
   top-level test aborts a running re-search, and no test makes a request's
   acceptance meet a record of the same channel in one cycle.
 
+* The interface chapter and the register pages state the outcome wherever
+  two requests meet on one register, counter or ring index, but many of these
+  outcomes were read from the RTL and have no test. Per-region APB wait
+  states are checked at the top level only as 1 to 8 cycles
+  (``top_smoke/id_registers``), and the 16-cycle time-out only against
+  stand-in units (``host/register_forwarding``). No test runs these cases:
+  in drn_host a ``CMD`` write in the cycle its completion arrives, a
+  ``READ`` write meeting a full check, an OKAY or the end of a ring reset, a
+  grant or ``RESUME`` meeting an error response, a grant of an old-epoch
+  entry meeting a new epoch, ``bvalid`` with no burst outstanding and a late
+  unit answer after a time-out; in drn_time a write of ``EPOCH_SKIP`` or
+  ``EVT_OVERFLOW`` meeting an event, ``CANCEL`` in the cycle the adjustment
+  applies, ``ADJ_CTRL`` written as 3, ``EPOCH_PERIOD`` written while enabled,
+  ``PPS_CTRL.EN`` cleared during a pulse, ``PPS_WIDTH`` written during the
+  delay, ``EVT_POP`` meeting an edge on a full FIFO, ``event_in`` high at
+  reset release and the PPS delay of 18 cycles; in drn_fe a counter write
+  meeting its event, statistics read across a window end and a blanker or
+  notch setting changed while it runs; in drn_snap ``INVALIDATE`` in the
+  cycle a request is accepted; in drn_corr, drn_msg and drn_ldpc a counter
+  clear meeting an increment; in drn_ldpc ``FLUSH`` and ``CLEAR`` in one
+  write; in drn_msg a ``TYPE_MASK`` write meeting a decision; in drn_fsync
+  ``SOFT_SHIFT`` or ``LIMITS`` changed while running and a ``CHAN_STATE``
+  read waiting for work in progress.
+
 Design weaknesses
 -----------------
 
+* A write that clears an event counter keeps the event of its own cycle
+  in drn_fe, drn_snap and drn_time (the counter reads 1) and loses it in
+  drn_corr, drn_msg, drn_ldpc and drn_fsync. Each register page states its
+  own rule.
+* An ``event_in`` that is high when reset is released is stamped as a
+  rising edge, and a write of ``EVT_POP`` meeting an edge while the event
+  FIFO is full drops the edge although the pop frees an entry (time
+  register page).
 * A handed-over channel starts with the error of its record. With
   ``code_fine`` a record names the whole input sample nearest to the first
   sample of chip 0 when its lane and both neighbours are read without noise,
