@@ -38,6 +38,10 @@ uint64_t RingModel::tag_of(const std::vector<uint64_t> &data) const {
   return found == by_data_.end() ? ~0ull : found->second;
 }
 
+bool RingModel::passes_watermark(uint16_t watermark) const {
+  return watermark <= 1 || uint16_t(write_index - read_index) >= watermark;
+}
+
 void RingModel::burst(uint64_t addr, const std::vector<uint64_t> &data, bool okay) {
   char text[160];
   uint64_t bytes = uint64_t(beats_) * 8;

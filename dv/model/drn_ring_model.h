@@ -42,6 +42,9 @@ class RingModel {
 
   uint64_t tag_of(const std::vector<uint64_t> &data) const;
 
+  // advance interrupt test on the W and R now held
+  bool passes_watermark(uint16_t watermark) const;
+
  private:
   void error(const std::string &text) {
     if (errors.size() < 10) errors.push_back(text);

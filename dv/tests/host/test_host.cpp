@@ -79,8 +79,14 @@ constexpr int STATUS_RESET_PENDING = 1 << 3;
 constexpr int STATUS_DRAINING = 1 << 4;
 constexpr int IRQ_CMD_DONE = 2;
 constexpr int IRQ_START_FAIL = 3;
+constexpr int IRQ_MSG_RING = 10;
 constexpr int IRQ_MSG_HALT = 12;
 constexpr int IRQ_MEAS_HALT = 13;
+
+// the host register file sees an access in the cycle after its setup phase
+constexpr uint64_t SEEN_AFTER_SETUP = 1;
+
+unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
 // answers the register bus of regions 1 to 11
 class UnitResponder : public drn::Agent {
@@ -176,6 +182,7 @@ class CommandResponder : public drn::Agent {
     auto &top = bench_.top;
     if (top.rst_n && top.cmd_valid && top.cmd_ready) {
       accepted.push_back(drn::from_port(top.cmd, drn::chan_cmd_layout().width()));
+      accepted_cycles.push_back(bench_.cycle);
       const auto &layout = drn::chan_cmd_layout();
       int channel = int(layout.get(accepted.back(), "channel"));
       if (auto_done) done(channel, status, true, done_delay);
@@ -194,6 +201,7 @@ class CommandResponder : public drn::Agent {
   int status = 0;
   uint64_t done_delay = 20;
   std::vector<Bits> accepted;
+  std::vector<uint64_t> accepted_cycles;
 
  private:
   drn::Bench<Top> &bench_;
@@ -226,6 +234,7 @@ class EntrySource : public drn::Agent {
       msg.pop_front();
     }
     if (meas_active_ && top.meas_ready) {
+      meas_taken = bench_.cycle;
       if (on_meas) on_meas(meas.front().record);
       meas.pop_front();
     }
@@ -239,6 +248,7 @@ class EntrySource : public drn::Agent {
   std::deque<Offer> meas;
   std::function<void(const Bits &)> on_msg;
   std::function<void(const Bits &)> on_meas;
+  uint64_t meas_taken = 0;
 
  private:
   drn::Bench<Top> &bench_;
@@ -307,6 +317,16 @@ struct Host {
     read_history[0].clear();
     read_history[1].clear();
     bench.new_errors();
+  }
+
+  // steps so that a transfer set up next is seen by the register file in the given cycle
+  bool reach(uint64_t seen, drn::Checker &check, const std::string &what) {
+    if (bench.cycle + SEEN_AFTER_SETUP > seen) {
+      check.fail(format("%s: cycle %llu has already passed", what.c_str(), ull(seen)));
+      return false;
+    }
+    bench.step(seen - SEEN_AFTER_SETUP - bench.cycle);
+    return true;
   }
 
   uint32_t read(uint16_t addr, drn::Checker &check) {
@@ -917,6 +937,640 @@ void reset_mid_traffic(Host &h, drn::Results &results) {
   results.check("reset_mid_traffic", check.ok(), check.why());
 }
 
+// meeting requests are placed by cycle. A register write is placed in the cycle the register file
+// sees it, ring registers like CMD because the chapter gives them no other cycle, a grant in the
+// cycle before its awvalid rises and a response at its B handshake.
+
+void cmd_at_completion(Host &h, drn::Results &results) {
+  drn::Checker check;
+  const auto &layout = drn::chan_cmd_layout();
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    h.start();
+    h.commands.auto_done = false;
+    h.commands.accepted.clear();
+    h.commands.accepted_cycles.clear();
+    uint64_t first_setup = h.bench.cycle;
+    h.write(CMD, 1 | 5 << 8, check);
+    bool sent = h.commands.accepted_cycles.size() == 1 && h.commands.accepted_cycles[0] == first_setup + 2;
+    if (!check.expect(sent, at + "first command not accepted two cycles after its setup phase")) continue;
+
+    // completion in cycle `completion`, second CMD write seen in completion + shift
+    uint64_t completion = h.bench.cycle + 12;
+    h.commands.done(5, 0, true, 12);
+    if (!h.reach(completion + shift, check, at + "CMD")) continue;
+    uint64_t setup = h.bench.cycle;
+    auto second = h.apb.write(CMD, 2 | 9 << 8);
+    h.bench.step(4);
+    uint32_t status = h.read(CMD_STATUS, check);
+    uint32_t last = h.read(CMD, check);
+
+    bool refused = shift <= 0;
+    check.expect(second.done && second.error == refused,
+                 at + format("CMD write %s", second.error ? "refused" : "accepted"));
+    if (refused) {
+      check.expect((status & 3) == 2 && ((status >> 8) & 0x7f) == 5,
+                   at + format("CMD_STATUS %08x after the refused write", status));
+      check.expect(h.commands.accepted.size() == 1, at + "refused command reached drn_trk");
+      check.expect(last == (1u | 5u << 8), at + format("CMD reads %08x", last));
+    } else {
+      check.expect((status & 3) == 1, at + format("CMD_STATUS %08x after the accepted write", status));
+      bool second_sent = h.commands.accepted.size() == 2 && h.commands.accepted_cycles[1] == setup + 2 &&
+                         layout.get(h.commands.accepted[1], "op") == 2 &&
+                         layout.get(h.commands.accepted[1], "channel") == 9;
+      check.expect(second_sent, at + "second command not sent two cycles after its setup phase");
+      check.expect(last == (2u | 9u << 8), at + format("CMD reads %08x", last));
+    }
+    check.expect(h.read(IRQ_RAW, check) & (1u << IRQ_CMD_DONE), at + "IRQ_CMD_DONE not raised");
+  }
+  h.commands.auto_done = true;
+  h.finish(check);
+  results.check("cmd_at_completion", check.ok(), check.why());
+}
+
+// the head entry meets a full ring, and the READ write that makes room is seen around its check
+void read_at_full_check(Host &h, drn::Results &results) {
+  drn::Checker check;
+  constexpr uint64_t BASE = 0x7000;
+  constexpr uint64_t OFFER = 40;
+  auto prepare = [&]() {
+    h.start();
+    h.setup_ring(0, BASE, 1, check);
+    h.offer_messages(2, 1);
+    check.expect(h.wait_idle(3000), "first two entries not written");
+    return h.bench.cycle;
+  };
+
+  // first cycle of the third entry at the head, granted at once when there is room
+  uint64_t origin = prepare();
+  h.set_read(0, 1, check);
+  h.source.msg.push_back({origin + OFFER, h.message(h.next_tag++)});
+  check.expect(h.wait_idle(3000), "third entry not written with room made early");
+  if (!check.expect(h.axi.log.size() == 3, format("%zu bursts with room made early", h.axi.log.size()))) {
+    results.check("read_at_full_check", false, check.why());
+    return;
+  }
+  uint64_t head = h.axi.log[2].aw_cycle - 1 - origin;
+
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    origin = prepare();
+    h.source.msg.push_back({origin + OFFER, h.message(h.next_tag++)});
+    uint64_t seen = origin + head + shift;
+    if (!h.reach(seen, check, at + "READ")) continue;
+    h.ring_write(0, READ, 1, check);
+    h.read_history[0].push_back({seen + 1, 1});
+    check.expect(h.wait_idle(3000), at + "ring did not go idle");
+
+    bool issued = shift < 0;
+    check.expect(h.axi.log.size() == (issued ? 3u : 2u), at + format("%zu bursts", h.axi.log.size()));
+    if (issued && h.axi.log.size() == 3)
+      check.expect(h.axi.log[2].aw_cycle == origin + head + 1, at + "third entry granted in another cycle");
+    uint32_t full = h.ring_read(0, DROP_FULL, check);
+    check.expect(full == (issued ? 0u : 1u), at + format("DROP_FULL %u", full));
+    h.compare_ring(0, check);
+  }
+  h.finish(check);
+  results.check("read_at_full_check", check.ok(), check.why());
+}
+
+// READ write seen around the B handshake of an OKAY that advances W past the watermark
+void read_at_okay(Host &h, drn::Results &results) {
+  drn::Checker check;
+  drn::AxiConfig config;
+  config.b_delay_min = 30;
+  config.b_delay_max = 30;
+  constexpr uint16_t WATERMARK = 2;
+  auto &top = h.bench.top;
+  auto prepare = [&]() {
+    h.start(config);
+    h.setup_ring(0, 0x8000, 4, check);
+    h.ring_write(0, WMARK, WATERMARK, check);
+    h.write(IRQ_ENABLE, 1u << IRQ_MSG_RING, check);
+    h.offer_messages(1, 1);
+    check.expect(h.wait_idle(3000), "first entry not written");
+    check.expect(!(h.read(IRQ_RAW, check) & (1u << IRQ_MSG_RING)), "advance interrupt below the watermark");
+    uint64_t origin = h.bench.cycle;
+    h.source.msg.push_back({origin + 10, h.message(h.next_tag++)});
+    return origin;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(3000), "second entry not written");
+  if (!check.expect(h.axi.log.size() == 2, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    results.check("read_at_okay", false, check.why());
+    return;
+  }
+  uint64_t okay = h.axi.log[1].b_cycle - origin;
+
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    origin = prepare();
+    uint64_t rise = 0;
+    h.bench.at_edge = [&] {
+      if (top.irq && !rise) rise = h.bench.cycle;
+    };
+    uint64_t seen = origin + okay + shift;
+    if (!h.reach(seen, check, at + "READ")) continue;
+    h.ring_write(0, READ, 1, check);
+    check.expect(h.wait_idle(3000), at + "ring did not go idle");
+    h.bench.step(8);
+    h.bench.at_edge = nullptr;
+    if (!check.expect(h.axi.log.size() == 2 && h.axi.log[1].b_cycle == origin + okay, at + "OKAY moved")) continue;
+
+    // the compare takes R as it was before the OKAY cycle
+    h.replay();
+    auto &model = h.rings[0];
+    model.write_read_index(seen < origin + okay ? 1 : 0);
+    bool raised = model.passes_watermark(WATERMARK);
+    bool raw = h.read(IRQ_RAW, check) & (1u << IRQ_MSG_RING);
+    check.expect(raw == raised, at + format("IRQ_MSG_RING %d, model %d", raw, raised));
+    if (raised)
+      check.expect(rise == origin + okay + 3, at + format("irq rose %lld cycles after the B handshake",
+                                                          (long long)(rise - origin - okay)));
+    else
+      check.expect(rise == 0, at + "irq rose without an advance interrupt");
+    check.expect(h.ring_read(0, READ, check) == 1, at + "READ lost");
+  }
+  h.finish(check);
+  results.check("read_at_okay", check.ok(), check.why());
+}
+
+// READ write seen around the completion of a ring reset that waited for its last response
+void read_at_ring_reset(Host &h, drn::Results &results) {
+  drn::Checker check;
+  drn::AxiConfig config;
+  config.b_delay_min = 200;
+  config.b_delay_max = 200;
+  constexpr uint64_t BASE = 0x6000;
+  constexpr uint16_t SOFTWARE_READ = 5;
+  auto prepare = [&]() {
+    h.start(config);
+    h.setup_ring(0, BASE, 3, check);
+    h.offer_messages(2, 1);
+    h.bench.step(60);
+    h.ring_write(0, CTRL, 1 | 2, check);
+    return h.bench.cycle;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(3000), "ring did not go idle");
+  if (!check.expect(h.axi.log.size() == 2, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    results.check("read_at_ring_reset", false, check.why());
+    return;
+  }
+  // the first cycle with nothing outstanding follows the last B handshake
+  uint64_t completion = h.axi.log[1].b_cycle + 1 - origin;
+
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    origin = prepare();
+    uint64_t seen = origin + completion + shift;
+    if (!h.reach(seen, check, at + "READ")) continue;
+    h.ring_write(0, READ, SOFTWARE_READ, check);
+    check.expect(h.wait_idle(3000), at + "ring did not go idle");
+    h.bench.step(4);
+    if (!check.expect(h.axi.log.size() == 2 && h.axi.log[1].b_cycle + 1 == origin + completion,
+                      at + "last response moved"))
+      continue;
+
+    uint16_t expect = shift <= 0 ? 0 : SOFTWARE_READ;
+    uint32_t read = h.ring_read(0, READ, check);
+    check.expect(read == expect, at + format("READ %u, expected %u", read, expect));
+    check.expect(!(h.ring_read(0, STATUS, check) & STATUS_RESET_PENDING), at + "reset still pending");
+    check.expect(h.ring_read(0, PUBLISHED, check) == 2, at + "responses during the reset not published");
+
+    // an R ahead of I after the reset makes the ring full
+    h.replay();
+    h.rings[0].reset_ring();
+    h.read_history[0].clear();
+    h.read_history[0].push_back({h.bench.cycle, expect});
+    h.offer_messages(1, 1);
+    check.expect(h.wait_idle(3000), at + "entry after the reset not handled");
+    h.compare_ring(0, check);
+    uint32_t full = h.ring_read(0, DROP_FULL, check);
+    check.expect(full == (expect ? 1u : 0u), at + format("DROP_FULL %u", full));
+    if (!expect)
+      check.expect(h.axi.log.size() == 3 && h.axi.log.back().addr == BASE, at + "entry after the reset not in slot 0");
+  }
+  h.finish(check);
+  results.check("read_at_ring_reset", check.ok(), check.why());
+}
+
+// second entry granted around the cycle the first one's SLVERR arrives
+void grant_at_error(Host &h, drn::Results &results) {
+  drn::Checker check;
+  drn::AxiConfig config;
+  config.b_delay_min = 40;
+  config.b_delay_max = 40;
+  constexpr uint64_t BASE = 0xA000;
+  constexpr uint64_t OFFER = 5;
+  auto prepare = [&]() {
+    h.start(config);
+    uint64_t failing = h.axi.aw_count;
+    h.axi.response_for = [failing](const drn::AxiBurst &burst) {
+      return burst.ordinal == failing ? drn::AXI_SLVERR : drn::AXI_OKAY;
+    };
+    h.setup_ring(0, BASE, 4, check);
+    uint64_t origin = h.bench.cycle;
+    h.source.msg.push_back({origin + OFFER, h.message(h.next_tag++)});
+    return origin;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(3000), "ring did not go idle");
+  if (!check.expect(h.axi.log.size() == 1, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    h.axi.response_for = nullptr;
+    results.check("grant_at_error", false, check.why());
+    return;
+  }
+  uint64_t lag = h.axi.log[0].aw_cycle - 1 - (origin + OFFER);
+  uint64_t error = h.axi.log[0].b_cycle - origin;
+
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    origin = prepare();
+    h.source.msg.push_back({origin + error + shift - lag, h.message(h.next_tag++)});
+    check.expect(h.wait_idle(3000), at + "ring did not drain");
+    bool granted = shift <= 0;
+    if (!check.expect(h.axi.log.size() >= 1 && h.axi.log[0].b_cycle == origin + error, at + "error moved")) continue;
+    check.expect(h.axi.log.size() == (granted ? 2u : 1u), at + format("%zu bursts", h.axi.log.size()));
+    if (granted && h.axi.log.size() == 2)
+      check.expect(h.axi.log[1].aw_cycle == origin + error + shift + 1,
+                   at + format("second entry granted %lld cycles from the error",
+                               (long long)(h.axi.log[1].aw_cycle - 1 - origin - error)));
+
+    uint32_t status = h.ring_read(0, STATUS, check);
+    check.expect((status & STATUS_HALTED) && (status & STATUS_IDLE) && !(status & STATUS_DRAINING),
+                 at + format("STATUS %03x", status));
+    uint32_t bus = h.ring_read(0, DROP_BUS, check);
+    uint32_t off = h.ring_read(0, DROP_OFF, check);
+    check.expect(bus == (granted ? 2u : 1u) && off == (granted ? 0u : 1u),
+                 at + format("DROP_BUS %u DROP_OFF %u", bus, off));
+    h.compare_ring(0, check);
+
+    // the ring goes on from W
+    h.ring_write(0, CTRL, 1 | 4, check);
+    h.rings[0].resume_after_error();
+    h.offer_messages(1, 1);
+    check.expect(h.wait_idle(3000), at + "resumed ring did not go idle");
+    h.compare_ring(0, check);
+    check.expect(h.axi.log.back().addr == BASE && h.axi.log.back().resp == drn::AXI_OKAY,
+                 at + "entry after the resume not written to slot 0");
+  }
+  h.axi.response_for = nullptr;
+  h.finish(check);
+  results.check("grant_at_error", check.ok(), check.why());
+}
+
+// RESUME seen around the cycle of an error response with nothing else outstanding
+void resume_at_error(Host &h, drn::Results &results) {
+  drn::Checker check;
+  drn::AxiConfig config;
+  config.b_delay_min = 40;
+  config.b_delay_max = 40;
+  constexpr uint64_t BASE = 0xC000;
+  auto prepare = [&]() {
+    h.start(config);
+    uint64_t failing = h.axi.aw_count;
+    h.axi.response_for = [failing](const drn::AxiBurst &burst) {
+      return burst.ordinal == failing ? drn::AXI_SLVERR : drn::AXI_OKAY;
+    };
+    h.setup_ring(0, BASE, 4, check);
+    uint64_t origin = h.bench.cycle;
+    h.source.msg.push_back({origin + 5, h.message(h.next_tag++)});
+    return origin;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(3000), "ring did not go idle");
+  if (!check.expect(h.axi.log.size() == 1, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    h.axi.response_for = nullptr;
+    results.check("resume_at_error", false, check.why());
+    return;
+  }
+  uint64_t error = h.axi.log[0].b_cycle - origin;
+
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    origin = prepare();
+    uint64_t seen = origin + error + shift;
+    if (!h.reach(seen, check, at + "RESUME")) continue;
+    h.ring_write(0, CTRL, 1 | 4, check);
+    check.expect(h.wait_idle(3000), at + "ring did not go idle");
+    h.bench.step(4);
+    if (!check.expect(h.axi.log.size() == 1 && h.axi.log[0].b_cycle == origin + error, at + "error moved")) continue;
+
+    bool halted = shift <= 0;
+    uint32_t status = h.ring_read(0, STATUS, check);
+    check.expect(bool(status & STATUS_HALTED) == halted, at + format("STATUS %03x", status));
+    check.expect(h.read(IRQ_RAW, check) & (1u << IRQ_MSG_HALT), at + "IRQ_MSG_HALT not raised");
+
+    h.replay();
+    if (!halted) h.rings[0].resume_after_error();
+    h.offer_messages(1, 1);
+    check.expect(h.wait_idle(3000), at + "entry after the error not handled");
+    h.compare_ring(0, check);
+    uint32_t off = h.ring_read(0, DROP_OFF, check);
+    check.expect(off == (halted ? 1u : 0u), at + format("DROP_OFF %u", off));
+    if (!halted)
+      check.expect(h.axi.log.size() == 2 && h.axi.log[1].addr == BASE, at + "entry after the resume not in slot 0");
+  }
+  h.axi.response_for = nullptr;
+  h.finish(check);
+  results.check("resume_at_error", check.ok(), check.why());
+}
+
+// second of four outstanding bursts fails, RESUME is written while the other two drain
+void resume_while_draining(Host &h, drn::Results &results) {
+  drn::Checker check;
+  drn::AxiConfig config;
+  config.b_delay_min = 150;
+  config.b_delay_max = 150;
+  constexpr uint64_t BASE = 0xD000;
+  auto prepare = [&]() {
+    h.start(config);
+    uint64_t failing = h.axi.aw_count + 1;
+    h.axi.response_for = [failing](const drn::AxiBurst &burst) {
+      return burst.ordinal == failing ? drn::AXI_SLVERR : drn::AXI_OKAY;
+    };
+    h.setup_ring(0, BASE, 4, check);
+    uint64_t origin = h.bench.cycle;
+    for (int n = 0; n < 4; n++) h.source.msg.push_back({origin + 5 + n, h.message(h.next_tag++)});
+    return origin;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(5000), "ring did not go idle");
+  if (!check.expect(h.axi.log.size() == 4, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    h.axi.response_for = nullptr;
+    results.check("resume_while_draining", false, check.why());
+    return;
+  }
+  uint64_t error = h.axi.log[1].b_cycle - origin;
+  uint64_t last = h.axi.log[3].b_cycle - origin;
+
+  std::vector<int64_t> points = {int64_t(error) + 1};
+  for (int shift = -3; shift <= 3; shift++) points.push_back(int64_t(last) + shift);
+  for (int64_t point : points) {
+    std::string at = format("RESUME %lld cycles after the error: ", (long long)(point - int64_t(error)));
+    origin = prepare();
+    uint64_t seen = origin + uint64_t(point);
+    if (!h.reach(seen, check, at + "RESUME")) continue;
+    h.ring_write(0, CTRL, 1 | 4, check);
+
+    // early in the drain HALTED is already clear and entries still go to DROP_OFF
+    bool early = seen + 12 < origin + last;
+    if (early) {
+      uint32_t status = h.ring_read(0, STATUS, check);
+      check.expect(!(status & STATUS_HALTED) && (status & STATUS_DRAINING) && !(status & STATUS_RUNNING),
+                   at + format("STATUS %03x while draining", status));
+      h.offer_messages(1, 1);
+    }
+    check.expect(h.wait_idle(5000), at + "ring did not drain");
+    h.bench.step(4);
+    if (!check.expect(h.axi.log.size() == 4 && h.axi.log[3].b_cycle == origin + last, at + "responses moved")) continue;
+    uint32_t status = h.ring_read(0, STATUS, check);
+    check.expect(!(status & (STATUS_HALTED | STATUS_DRAINING)) && (status & STATUS_IDLE),
+                 at + format("STATUS %03x after the drain", status));
+    check.expect(h.read(IRQ_RAW, check) & (1u << IRQ_MSG_HALT), at + "IRQ_MSG_HALT not raised");
+    uint32_t off = h.ring_read(0, DROP_OFF, check);
+    check.expect(off == (early ? 1u : 0u), at + format("DROP_OFF %u", off));
+
+    h.replay();
+    h.rings[0].resume_after_error();
+    h.offer_messages(1, 1);
+    check.expect(h.wait_idle(3000), at + "resumed ring did not go idle");
+    h.compare_ring(0, check);
+    check.expect(h.ring_read(0, DROP_BUS, check) == 3, at + "DROP_BUS is not 3");
+    check.expect(h.axi.log.size() == 5 && h.axi.log[4].addr == BASE + 128, at + "entry after the drain not in slot 1");
+  }
+  h.axi.response_for = nullptr;
+  h.finish(check);
+  results.check("resume_while_draining", check.ok(), check.why());
+}
+
+// record of a new epoch taken around the grant of the second of three old-epoch entries
+void epoch_at_grant(Host &h, drn::Results &results) {
+  drn::Checker check;
+  constexpr int OLD = 3;
+  uint64_t old_count = 0;
+  auto prepare = [&]() {
+    h.start();
+    h.setup_ring(1, 0xE000, 4, check);
+    uint64_t origin = h.bench.cycle;
+    old_count = h.meas_epoch += 61380;
+    for (int n = 0; n < OLD; n++) h.source.meas.push_back({origin + 5 + n, h.measurement(old_count, n, true)});
+    return origin;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(3000), "ring did not go idle");
+  if (!check.expect(h.axi.log.size() == OLD, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    results.check("epoch_at_grant", false, check.why());
+    return;
+  }
+  std::vector<uint64_t> grant;
+  for (const auto &burst : h.axi.log) grant.push_back(burst.aw_cycle - 1 - origin);
+
+  for (int shift = -3; shift <= 3; shift++) {
+    std::string at = format("shift %+d: ", shift);
+    origin = prepare();
+    uint64_t arrival = grant[1] + shift;
+    Bits record = h.measurement(old_count + 61380, 7, true);
+    h.source.meas.push_back({origin + arrival, record});
+    check.expect(h.wait_idle(3000), at + "ring did not go idle");
+    check.expect(h.source.meas_taken == origin + arrival, at + "new epoch not taken in its cycle");
+
+    // old entries granted up to the arrival cycle are written, the new one follows them
+    size_t written = 0;
+    for (uint64_t cycle : grant) written += cycle <= arrival;
+    check.expect(h.axi.log.size() == written + 1, at + format("%zu bursts, expected %zu", h.axi.log.size(), written + 1));
+    for (size_t n = 0; n < written && n < h.axi.log.size(); n++)
+      check.expect(h.axi.log[n].aw_cycle == origin + grant[n] + 1, at + format("old entry %zu granted elsewhere", n));
+    if (!h.axi.log.empty())
+      check.expect(h.axi.log.back().data == meas_entry(record), at + "last burst is not the new epoch");
+    uint32_t overrun = h.ring_read(1, DROP_OVERRUN, check);
+    check.expect(overrun == OLD - written, at + format("DROP_OVERRUN %u, expected %zu", overrun, OLD - written));
+    h.compare_ring(1, check);
+  }
+  h.finish(check);
+  results.check("epoch_at_grant", check.ok(), check.why());
+}
+
+// one-cycle bvalid while no burst is outstanding, after a response or ahead of a grant
+void stray_bvalid(Host &h, drn::Results &results) {
+  drn::Checker check;
+  constexpr uint64_t BASE = 0xF000;
+  auto &top = h.bench.top;
+  auto prepare = [&]() {
+    h.start();
+    h.setup_ring(0, BASE, 4, check);
+    uint64_t origin = h.bench.cycle;
+    h.source.msg.push_back({origin + 5, h.message(h.next_tag++)});
+    return origin;
+  };
+
+  uint64_t origin = prepare();
+  check.expect(h.wait_idle(3000), "ring did not go idle");
+  if (!check.expect(h.axi.log.size() == 1, format("%zu bursts in the timing run", h.axi.log.size()))) {
+    results.check("stray_bvalid", false, check.why());
+    return;
+  }
+  uint64_t lag = h.axi.log[0].aw_cycle - 1 - (origin + 5);
+  uint64_t response = h.axi.log[0].b_cycle - origin;
+
+  struct Case {
+    int64_t stray;
+    uint64_t second_grant;
+    uint8_t resp;
+  };
+  std::vector<Case> cases;
+  for (int after = 1; after <= 3; after++)
+    for (uint8_t resp : {drn::AXI_OKAY, drn::AXI_SLVERR})
+      cases.push_back({int64_t(response) + after, response + 30, resp});
+  for (int ahead = 0; ahead <= 3; ahead++)
+    cases.push_back({int64_t(response) + 12 - ahead, response + 12, drn::AXI_SLVERR});
+
+  for (const auto &item : cases) {
+    std::string at = format("bvalid %s at %+lld from the response, second grant at %+lld: ",
+                            item.resp == drn::AXI_OKAY ? "OKAY" : "SLVERR", (long long)(item.stray - int64_t(response)),
+                            (long long)(item.second_grant - response));
+    origin = prepare();
+    h.source.msg.push_back({origin + item.second_grant - lag, h.message(h.next_tag++)});
+    uint64_t stray = origin + uint64_t(item.stray);
+    bool taken = false;
+    h.bench.before_edge = [&] {
+      if (h.bench.cycle != stray) return;
+      top.bvalid = 1;
+      top.bresp = item.resp;
+      top.bid = 0;
+    };
+    h.bench.at_edge = [&] {
+      if (h.bench.cycle == stray) taken = top.bready;
+    };
+    h.bench.step(uint64_t(item.stray) - 4);
+    h.bench.new_errors();
+    h.bench.step(8);
+    int flagged = h.bench.new_errors();
+    h.bench.before_edge = nullptr;
+    h.bench.at_edge = nullptr;
+    check.expect(h.wait_idle(3000), at + "ring did not go idle");
+
+    check.expect(taken, at + "bready low for the stray response");
+    check.expect(flagged > 0, at + "no assertion flagged the stray response");
+    check.expect(h.axi.log.size() == 2 && h.axi.log[1].aw_cycle == origin + item.second_grant + 1,
+                 at + "second entry not granted in its cycle");
+    uint32_t status = h.ring_read(0, STATUS, check);
+    check.expect(!(status & STATUS_HALTED), at + format("STATUS %03x", status));
+    check.expect(h.ring_read(0, WRITE, check) == 2 && h.ring_read(0, PUBLISHED, check) == 2 &&
+                     h.ring_read(0, DROP_BUS, check) == 0,
+                 at + "stray response changed W or the counters");
+    check.expect(!(h.read(IRQ_RAW, check) & (1u << IRQ_MSG_HALT)), at + "stray SLVERR raised IRQ_MSG_HALT");
+    h.compare_ring(0, check);
+  }
+  h.finish(check);
+  results.check("stray_bvalid", check.ok(), check.why());
+}
+
+// region 7 answers once, 13 to 19 cycles after its request appeared, then other regions are read at once
+void late_unit_answer(Host &h, drn::Results &results) {
+  drn::Checker check;
+  constexpr int LATE_REGION = 7;
+  constexpr int OTHER_REGION = 5;
+  constexpr uint32_t LATE_DATA = 0xBAD00007;
+  auto &top = h.bench.top;
+  h.start();
+  h.units.delay[OTHER_REGION] = 2;
+  h.units.scratch[OTHER_REGION][0x010] = 0x13572468;
+  for (int late = 13; late <= 19; late++) {
+    std::string at = format("answer %d cycles after the request: ", late);
+    uint32_t before = h.read(BUS_TIMEOUTS, check);
+    h.units.silent[LATE_REGION] = true;
+    uint64_t answer = h.bench.cycle + SEEN_AFTER_SETUP + uint64_t(late);
+    h.bench.before_edge = [&] {
+      if (h.bench.cycle != answer) return;
+      Bits response = drn::from_port(top.reg_rsp, REGIONS * RSP_W);
+      int base = LATE_REGION * RSP_W;
+      response.put(base + 33, 1, 1);
+      response.put(base + 32, 1, 0);
+      response.put(base, 32, LATE_DATA);
+      drn::to_port(top.reg_rsp, response);
+    };
+    auto lost = h.apb.read(uint16_t(LATE_REGION << 12 | 0x010));
+    auto other = h.apb.read(uint16_t(OTHER_REGION << 12 | 0x010));
+    auto own = h.apb.read(ID);
+    h.bench.step(4);
+    h.bench.before_edge = nullptr;
+    h.units.silent[LATE_REGION] = false;
+    uint32_t after = h.read(BUS_TIMEOUTS, check);
+
+    if (late <= 15) {
+      check.expect(lost.done && !lost.error && lost.data == LATE_DATA && lost.waits == late + 1,
+                   at + format("err %d data %08x waits %d", lost.error, lost.data, lost.waits));
+      check.expect(after == before, at + format("BUS_TIMEOUTS %u -> %u", before, after));
+    } else {
+      check.expect(lost.done && lost.error && lost.waits == 16,
+                   at + format("err %d waits %d after the time-out", lost.error, lost.waits));
+      check.expect(after == before + 1, at + format("BUS_TIMEOUTS %u -> %u", before, after));
+    }
+    check.expect(other.done && !other.error && other.data == 0x13572468 && other.waits == 3,
+                 at + format("region 5 read err %d data %08x waits %d", other.error, other.data, other.waits));
+    check.expect(own.done && !own.error && own.data == ID_BASE && own.waits == 2,
+                 at + format("ID read err %d data %08x waits %d", own.error, own.data, own.waits));
+    auto next = h.apb.read(uint16_t(LATE_REGION << 12));
+    check.expect(next.done && !next.error && next.data == (ID_BASE | LATE_REGION), at + "region 7 unusable afterwards");
+  }
+  h.units.delay[OTHER_REGION] = 1;
+  h.finish(check);
+  results.check("late_unit_answer", check.ok(), check.why());
+}
+
+// RESUME or RESET written without ENABLE leaves the ring disabled
+void ctrl_loads_enable(Host &h, drn::Results &results) {
+  drn::Checker check;
+  constexpr uint64_t BASE = 0xB000;
+  h.start();
+  h.setup_ring(0, BASE, 3, check);
+  h.offer_messages(1, 1);
+  check.expect(h.wait_idle(3000), "first entry not written");
+
+  // RESUME alone
+  h.ring_write(0, CTRL, 4, check);
+  h.bench.step(2);
+  check.expect(h.ring_read(0, CTRL, check) == 0, "CTRL not 0 after a write of RESUME alone");
+  check.expect(!(h.ring_read(0, STATUS, check) & STATUS_RUNNING), "ring running after a write of RESUME alone");
+  check.expect(!h.apb.write(RING_BLOCK[0] + BASE_LO, uint32_t(BASE)).error, "BASE_LO refused after RESUME alone");
+  h.offer_messages(2, 20);
+  check.expect(h.wait_idle(3000), "entries not dropped");
+  check.expect(h.ring_read(0, DROP_OFF, check) == 2, "entries after RESUME alone not counted as DROP_OFF");
+  h.compare_ring(0, check);
+
+  // ENABLE with RESUME keeps the ring running
+  h.ring_write(0, CTRL, 1, check);
+  h.ring_write(0, CTRL, 1 | 4, check);
+  h.bench.step(2);
+  check.expect(h.ring_read(0, CTRL, check) == 1, "CTRL not 1 after ENABLE with RESUME");
+  check.expect(h.ring_read(0, STATUS, check) & STATUS_RUNNING, "ring stopped by ENABLE with RESUME");
+  h.offer_messages(1, 1);
+  check.expect(h.wait_idle(3000), "entry not written");
+  h.compare_ring(0, check);
+  check.expect(h.rings[0].published == 2, format("%llu published", ull(h.rings[0].published)));
+
+  // RESET alone clears the indices and disables as well
+  h.ring_write(0, CTRL, 2, check);
+  h.bench.step(4);
+  h.ring_reset_done(0);
+  check.expect(h.ring_read(0, CTRL, check) == 0, "CTRL not 0 after a write of RESET alone");
+  check.expect(h.ring_read(0, WRITE, check) == 0 && h.ring_read(0, ISSUE, check) == 0, "ring reset did not complete");
+  h.offer_messages(1, 1);
+  check.expect(h.wait_idle(3000), "entry not dropped");
+  check.expect(h.ring_read(0, DROP_OFF, check) == 3, "entry after RESET alone not counted as DROP_OFF");
+  h.compare_ring(0, check);
+  h.finish(check);
+  results.check("ctrl_loads_enable", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -943,6 +1597,17 @@ int main(int argc, char **argv) {
     watermark_interrupt(host, results);
     round_robin(host, results);
     reset_mid_traffic(host, results);
+    cmd_at_completion(host, results);
+    read_at_full_check(host, results);
+    read_at_okay(host, results);
+    read_at_ring_reset(host, results);
+    grant_at_error(host, results);
+    resume_at_error(host, results);
+    resume_while_draining(host, results);
+    epoch_at_grant(host, results);
+    stray_bvalid(host, results);
+    late_unit_answer(host, results);
+    ctrl_loads_enable(host, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
