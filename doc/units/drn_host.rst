@@ -440,6 +440,12 @@ that the host will never finish.
 Ordering where requests meet
 ----------------------------
 
+A write meets an event in the cycle in which it takes effect. For ``CMD``
+that is the cycle in which the host register file sees the access, one
+cycle after the setup phase. The register file registers a write of a ring
+register (``CTRL``, ``BASE``, ``SIZE``, ``WMARK``, ``READ``), so the ring
+writer acts on it one cycle later, two cycles after the setup phase.
+
 .. list-table::
    :header-rows: 1
    :widths: 44 56

@@ -85,6 +85,8 @@ constexpr int IRQ_MEAS_HALT = 13;
 
 // the host register file sees an access in the cycle after its setup phase
 constexpr uint64_t SEEN_AFTER_SETUP = 1;
+// the ring writer acts on a ring register write one cycle after the register file sees it
+constexpr uint64_t RING_ACTS_AFTER_SETUP = SEEN_AFTER_SETUP + 1;
 
 unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
@@ -320,13 +322,18 @@ struct Host {
   }
 
   // steps so that a transfer set up next is seen by the register file in the given cycle
-  bool reach(uint64_t seen, drn::Checker &check, const std::string &what) {
-    if (bench.cycle + SEEN_AFTER_SETUP > seen) {
+  bool reach(uint64_t seen, drn::Checker &check, const std::string &what, uint64_t after_setup = SEEN_AFTER_SETUP) {
+    if (bench.cycle + after_setup > seen) {
       check.fail(format("%s: cycle %llu has already passed", what.c_str(), ull(seen)));
       return false;
     }
-    bench.step(seen - SEEN_AFTER_SETUP - bench.cycle);
+    bench.step(seen - after_setup - bench.cycle);
     return true;
+  }
+
+  // steps so that the ring writer acts on a ring register write set up next in the given cycle
+  bool reach_ring(uint64_t acts, drn::Checker &check, const std::string &what) {
+    return reach(acts, check, what, RING_ACTS_AFTER_SETUP);
   }
 
   uint32_t read(uint16_t addr, drn::Checker &check) {
@@ -1017,7 +1024,7 @@ void read_at_full_check(Host &h, drn::Results &results) {
     origin = prepare();
     h.source.msg.push_back({origin + OFFER, h.message(h.next_tag++)});
     uint64_t seen = origin + head + shift;
-    if (!h.reach(seen, check, at + "READ")) continue;
+    if (!h.reach_ring(seen, check, at + "READ")) continue;
     h.ring_write(0, READ, 1, check);
     h.read_history[0].push_back({seen + 1, 1});
     check.expect(h.wait_idle(3000), at + "ring did not go idle");
@@ -1071,7 +1078,7 @@ void read_at_okay(Host &h, drn::Results &results) {
       if (top.irq && !rise) rise = h.bench.cycle;
     };
     uint64_t seen = origin + okay + shift;
-    if (!h.reach(seen, check, at + "READ")) continue;
+    if (!h.reach_ring(seen, check, at + "READ")) continue;
     h.ring_write(0, READ, 1, check);
     check.expect(h.wait_idle(3000), at + "ring did not go idle");
     h.bench.step(8);
@@ -1126,7 +1133,7 @@ void read_at_ring_reset(Host &h, drn::Results &results) {
     std::string at = format("shift %+d: ", shift);
     origin = prepare();
     uint64_t seen = origin + completion + shift;
-    if (!h.reach(seen, check, at + "READ")) continue;
+    if (!h.reach_ring(seen, check, at + "READ")) continue;
     h.ring_write(0, READ, SOFTWARE_READ, check);
     check.expect(h.wait_idle(3000), at + "ring did not go idle");
     h.bench.step(4);
@@ -1255,7 +1262,7 @@ void resume_at_error(Host &h, drn::Results &results) {
     std::string at = format("shift %+d: ", shift);
     origin = prepare();
     uint64_t seen = origin + error + shift;
-    if (!h.reach(seen, check, at + "RESUME")) continue;
+    if (!h.reach_ring(seen, check, at + "RESUME")) continue;
     h.ring_write(0, CTRL, 1 | 4, check);
     check.expect(h.wait_idle(3000), at + "ring did not go idle");
     h.bench.step(4);
@@ -1316,7 +1323,7 @@ void resume_while_draining(Host &h, drn::Results &results) {
     std::string at = format("RESUME %lld cycles after the error: ", (long long)(point - int64_t(error)));
     origin = prepare();
     uint64_t seen = origin + uint64_t(point);
-    if (!h.reach(seen, check, at + "RESUME")) continue;
+    if (!h.reach_ring(seen, check, at + "RESUME")) continue;
     h.ring_write(0, CTRL, 1 | 4, check);
 
     // early in the drain HALTED is already clear and entries still go to DROP_OFF
