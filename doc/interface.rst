@@ -208,7 +208,8 @@ sees the request completes the transfer with k + 1 wait states.
    * - A unit that has not answered after 16 cycles
      - 16, with ``pslverr``, and ``BUS_TIMEOUTS`` increments
 
-A late answer to a timed-out request is ignored. A refused access answers
+A late answer to a timed-out request is ignored unless a new request to the
+same unit is pending, which takes it as its own answer. A refused access answers
 with ``pslverr`` and changes nothing.
 
 AXI bursts
@@ -420,8 +421,9 @@ page of each region.
      - The burst is abandoned, its remaining beats are never sent and its
        response is not awaited.
    * - A unit answers after its request timed out
-     - The answer is ignored. The transfer has already completed with
-       ``pslverr``.
+     - The answer is ignored, because the transfer has already completed
+       with ``pslverr``. A new request to the same unit that is pending
+       takes it as its own answer.
    * - Both rings have an entry to issue
      - Bursts alternate per burst, the message ring first after reset.
    * - ``bvalid`` with no burst outstanding

@@ -321,11 +321,7 @@ Missed targets
   states are checked at the top level only as 1 to 8 cycles
   (``top_smoke/id_registers``), and the 16-cycle time-out only against
   stand-in units (``host/register_forwarding``). No test runs these cases:
-  in drn_host a ``CMD`` write in the cycle its completion arrives, a
-  ``READ`` write meeting a full check, an OKAY or the end of a ring reset, a
-  grant or ``RESUME`` meeting an error response, a grant of an old-epoch
-  entry meeting a new epoch, ``bvalid`` with no burst outstanding and a late
-  unit answer after a time-out; in drn_time a write of ``EPOCH_SKIP`` or
+  in drn_time a write of ``EPOCH_SKIP`` or
   ``EVT_OVERFLOW`` meeting an event, ``CANCEL`` in the cycle the adjustment
   applies, ``ADJ_CTRL`` written as 3, ``EPOCH_PERIOD`` written while enabled,
   ``PPS_CTRL.EN`` cleared during a pulse, ``PPS_WIDTH`` written during the
@@ -342,6 +338,13 @@ Missed targets
 Design weaknesses
 -----------------
 
+* A unit answer that comes after the APB time-out of 16 cycles, while a new
+  request to the same region is pending, is taken as the answer to the new
+  request, because the front end samples a region's ready only while that
+  region's request is pending. Units answer within 8 cycles, so only a
+  faulty unit meets this. Found by reasoning, no test
+  (``host/late_unit_answer`` checks a late answer followed by requests to
+  other regions).
 * A write that clears an event counter keeps the event of its own cycle
   in drn_fe, drn_snap and drn_time (the counter reads 1) and loses it in
   drn_corr, drn_msg, drn_ldpc and drn_fsync. Each register page states its

@@ -515,6 +515,10 @@ cleared only by ``rst_n``.
 Requests that meet
 ------------------
 
+A write of ``CMD`` or ``IRQ_RAW`` meets an event in the cycle after its setup
+phase. A write of a ring register meets the ring writer one cycle later, two
+cycles after the setup phase.
+
 .. list-table::
    :header-rows: 1
    :widths: 45 55

@@ -81,8 +81,10 @@ request has k + 1 wait states.
 Units must answer within 8 cycles. When a request has been held for 16 cycles
 without an answer, the front end withdraws it and completes the transfer with
 ``pslverr`` high after 16 wait states, and ``BUS_TIMEOUTS`` increments. A late
-answer to a withdrawn request is ignored, because the front end only samples
-the ready of a region while its request is pending.
+answer to a withdrawn request is ignored when no request to the same region
+is pending, because the front end only samples the ready of a region while
+its request is pending. A late answer that meets a new request to the same
+region is taken as its answer.
 
 Channel commands
 ----------------
