@@ -380,7 +380,23 @@
 
 /* correlator region (drn_corr) */
 #define DRN_CORR_BASE DRN_REGION_BASE(DRN_REGION_CORR)
+#define DRN_CORR_CONFIG 0x008u
+#define DRN_CORR_DISCARD_COUNT 0x010u
+#define DRN_CORR_LATE_COUNT 0x014u
+#define DRN_CORR_DUMP_DROP_COUNT 0x018u
 #define DRN_CORR_MEAS_DROP_COUNT 0x01Cu
+#define DRN_CORR_CHAN_STATUS(c) (0x100u + 8u * (c))
+#define DRN_CORR_CHAN_EPOCH(c) (0x104u + 8u * (c))
+
+#define DRN_CORR_CONFIG_CHANNELS(v) ((v) & 0xFFu)
+#define DRN_CORR_CONFIG_ENGINES(v) (((v) >> 8) & 0xFu)
+#define DRN_CORR_CONFIG_INPUTS(v) (((v) >> 12) & 0x3u)
+#define DRN_CORR_CHAN_SLOT_STATE(v) ((v) & 0x3u)
+#define DRN_CORR_SLOT_IDLE 0u
+#define DRN_CORR_SLOT_ARMED 1u
+#define DRN_CORR_SLOT_RUNNING 2u
+#define DRN_CORR_CHAN_GEN(v) (((v) >> 8) & 0xFFu)
+#define DRN_CORR_CHAN_MBOX_BUSY (1u << 16)
 
 /* frame sync region (drn_fsync) */
 #define DRN_FSYNC_BASE DRN_REGION_BASE(DRN_REGION_FSYNC)
@@ -398,6 +414,11 @@
 #define DRN_FSYNC_CHAN_STARTED (1u << 0)
 #define DRN_FSYNC_CHAN_SYNCED (1u << 1)
 #define DRN_FSYNC_CHAN_POLARITY (1u << 2)
+#define DRN_FSYNC_CHAN_EXCLUDED (1u << 3)
+#define DRN_FSYNC_CHAN_CANDIDATES(v) (((v) >> 4) & 0x7u)
+#define DRN_FSYNC_CHAN_MISSED(v) (((v) >> 8) & 0xFu)
+#define DRN_FSYNC_CHAN_FAILED(v) (((v) >> 12) & 0xFu)
+#define DRN_FSYNC_CHAN_POSITION(v) (((v) >> 16) & 0x3FFu)
 #define DRN_FSYNC_LIMITS_WORD(miss, fail) ((miss) | ((fail) << 8))
 
 /* decoder region (drn_ldpc) */
