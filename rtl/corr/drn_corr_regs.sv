@@ -30,6 +30,7 @@ module drn_corr_regs
   localparam logic [REG_ADDR_W-1:0] ADDR_DUMP_DROP = 12'h018;
   localparam logic [REG_ADDR_W-1:0] ADDR_MEAS_DROP = 12'h01C;
   localparam logic [REG_ADDR_W-1:0] ADDR_CHANNELS = 12'h100;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CHANNELS_END = ADDR_CHANNELS + REG_ADDR_W'(8 * Cfg.num_channels);
   localparam int unsigned NUM_COUNTERS = 4;
 
   typedef enum logic [1:0] {
@@ -96,8 +97,9 @@ module drn_corr_regs
         decode_target = TARGET_COUNTER;
       end
       default: begin
-        if (reg_req.addr >= ADDR_CHANNELS && reg_req.addr[1:0] == 2'b00 &&
-            decode_channel < (CHANNEL_W + 1)'(Cfg.num_channels)) begin
+        // decode_channel wraps at 0x900, so the channel range is checked on the full address
+        if (reg_req.addr >= ADDR_CHANNELS && reg_req.addr < ADDR_CHANNELS_END &&
+            reg_req.addr[1:0] == 2'b00) begin
           decode_target = reg_req.addr[2] ? TARGET_EPOCH : TARGET_STATUS;
         end
       end
@@ -204,6 +206,13 @@ module drn_corr_regs
       reg_req
   ))
   else $error("drn_corr_regs: request changed before its answer");
+  a_channel_decode_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_req.valid && decode_target inside {TARGET_STATUS, TARGET_EPOCH} |->
+      reg_req.addr[REG_ADDR_W-1:3] == (REG_ADDR_W - 3)'(
+      (ADDR_CHANNELS >> 3) + REG_ADDR_W'(decode_engine) * REG_ADDR_W'(SLOTS) + REG_ADDR_W'(decode_slot)
+  ))
+  else $error("drn_corr_regs: channel register decoded to another channel");
 `endif
 
 endmodule

@@ -12,6 +12,7 @@
 #include "drn_corr_model.h"
 #include "drn_dump_gen.h"
 #include "drn_regbus.h"
+#include "drn_regs.h"
 #include "drn_signal.h"
 
 using namespace drn;
@@ -786,6 +787,45 @@ void test_meas_sense(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("meas_sense", check.ok(), check.why());
 }
+
+// every word of the region read once, with the reads past the last channel refused
+void test_channel_range_reads(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  h.send(start_word(0, 3, 0, 1, 20000, 0, 300, 0, 1, 1023));
+  h.send(start_word(CHANNELS - 1, 7, 1, 2, -15000, 0, 300, 0, 2, 1023));
+  h.run_to(2000);
+
+  const uint32_t channels_end = DRN_CORR_CHAN_STATUS(CHANNELS);
+  int answered = 0;
+  int refused = 0;
+  for (uint32_t offset = 0; offset < DRN_REGION_SIZE; offset += 4) {
+    bool counter = offset >= DRN_CORR_DISCARD_COUNT && offset <= DRN_CORR_MEAS_DROP_COUNT;
+    bool channel = offset >= DRN_CORR_CHAN_STATUS(0) && offset < channels_end;
+    bool mapped = offset <= DRN_CORR_CONFIG || counter || channel;
+    RegResult r = h.regs.read(uint16_t(offset));
+    check.expect(r.done, format("read of %03x not answered", offset));
+    if (mapped) {
+      check.expect(!r.error, format("read of %03x refused", offset));
+    } else {
+      check.expect(r.error, format("read of %03x answered with %08x", offset, r.data));
+    }
+    (r.error ? refused : answered)++;
+  }
+
+  // the last channel holds its own slot, and a write past it is refused as before
+  RegResult last = h.regs.read(DRN_CORR_CHAN_STATUS(CHANNELS - 1));
+  uint32_t running = (7u << 8) | DRN_CORR_SLOT_RUNNING;
+  check.expect(last.done && !last.error && last.data == running,
+               format("CHAN_STATUS[%d] %08x, %08x expected", CHANNELS - 1, last.data, running));
+  RegResult write = h.regs.write(0x904, 0x1234);
+  check.expect(write.done && write.error, "write of 0x904 not refused");
+  std::printf("channel_range_reads: %d offsets answered, %d refused\n", answered, refused);
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("channel_range_reads", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -803,6 +843,7 @@ int main(int argc, char **argv) {
     test_meas_sense(results, *h);
     test_reset_traffic(results, *h);
     test_signal_level(results, *h);
+    test_channel_range_reads(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
