@@ -444,14 +444,15 @@ module drn_fsync
     end
   end
 
-  // events are registered before the increment, and a clear still wins over an event of its own cycle
+  // events are registered before the increment, so a clear drops the increment of its own cycle and
+  // an event of that cycle still counts
   logic [NUM_COUNTERS-1:0] count_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_pending <= '0;
     end else begin
-      count_pending <= count_event & ~counter_clear;
+      count_pending <= count_event;
     end
   end
 
@@ -497,6 +498,12 @@ module drn_fsync
   a_rsp_single :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.ready |=> !reg_rsp.ready)
   else $error("drn_fsync: register answer longer than one cycle");
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_clear_check
+    a_event_after_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counter_clear[index] && count_event[index] ##1 !counter_clear[index] |=> counters[index] != '0)
+    else $error("drn_fsync: event in the cycle of a clear not counted");
+  end
   a_view_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n) view_done |-> view_req)
   else $error("drn_fsync: channel view without a request");

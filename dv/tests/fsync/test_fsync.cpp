@@ -654,6 +654,52 @@ void reset_mid_traffic(Fsync &f, drn::Results &results) {
   f.finish(results, "reset_mid_traffic");
 }
 
+// one stale symbol, then a read or a clear of STALE_COUNT at each offset from its sym_valid cycle
+void counter_clear_offsets(Fsync &f, drn::Results &results) {
+  constexpr int OFFSETS = 20;
+  f.begin(4, 3, 3);
+  std::vector<uint32_t> seen(OFFSETS);
+  std::vector<uint32_t> after_clear(OFFSETS);
+  for (int clear = 0; clear < 2; clear++) {
+    for (int offset = 0; offset < OFFSETS; offset++) {
+      f.bench.reset(6);
+      f.bench.step(2);
+      uint64_t symbol_cycle = f.bench.cycle + 4;
+      f.events.insert({symbol_cycle, {symbol_cycle, Fsync::SYMBOL, 33, 1, 2000, 5000}});
+      f.bench.step(symbol_cycle + offset - f.bench.cycle);
+      auto access = clear ? f.regs.write(DRN_FSYNC_STALE_COUNT, 0) : f.regs.read(DRN_FSYNC_STALE_COUNT);
+      f.check.expect(access.done && !access.error, format("access at offset %d refused", offset));
+      f.bench.step(40);
+      if (clear) {
+        after_clear[offset] = f.reg(DRN_FSYNC_STALE_COUNT);
+      } else {
+        seen[offset] = access.data;
+        uint32_t settled = f.reg(DRN_FSYNC_STALE_COUNT);
+        f.check.expect(settled == 1, format("STALE_COUNT %u after the read at offset %d", settled, offset));
+      }
+    }
+  }
+
+  // the increment lands in the last cycle whose read still shows 0, and only a clear in that cycle loses it
+  int visible = 0;
+  while (visible < OFFSETS && seen[visible] == 0) visible++;
+  bool in_window = visible > 0 && visible < OFFSETS;
+  f.check.expect(in_window, format("STALE_COUNT visible from offset %d, outside 1 to %d", visible, OFFSETS - 1));
+  std::string lost;
+  for (int offset = 0; offset < OFFSETS && in_window; offset++) {
+    uint32_t expect_seen = offset < visible ? 0 : 1;
+    uint32_t expect_after = offset < visible - 1 ? 1 : 0;
+    f.check.expect(seen[offset] == expect_seen, format("read at offset %d gave %u, %u expected", offset,
+                                                       seen[offset], expect_seen));
+    f.check.expect(after_clear[offset] == expect_after, format("clear at offset %d left %u, %u expected", offset,
+                                                               after_clear[offset], expect_after));
+    if (seen[offset] == 0 && after_clear[offset] == 0) lost += format(" %d", offset);
+  }
+  std::printf("counter_clear_offsets: count visible from offset %d, increment lost at offsets%s\n", visible,
+              lost.empty() ? " (none)" : lost.c_str());
+  f.finish(results, "counter_clear_offsets");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -673,11 +719,13 @@ int main(int argc, char **argv) {
     read_edges(fsync, results, true);
     registers(fsync, results);
     reset_mid_traffic(fsync, results);
+    counter_clear_offsets(fsync, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
     results.check("harness", false, error.what());
   }
   fsync.bench.top.final();
+  std::printf("%d passed, %d failed\n", results.passed, results.failed);
   return 0;
 }
