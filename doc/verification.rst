@@ -815,6 +815,38 @@ the published and dropped entries. At the end of a ring test ``ISSUE``,
        cycle and high in the next, every ring register at its reset value,
        the ring works again.
      - reset between address and last data beat
+   * - ``cmd_at_completion``
+     - ``CMD`` written from three cycles before to three after the completion
+       of a host command: refused in the completion cycle, which still sets
+       ``DONE``, accepted after it.
+     - meeting cycle
+   * - ``read_at_full_check``, ``read_at_okay``, ``read_at_ring_reset``
+     - ``READ`` written from three cycles before to three after the full
+       check of an entry, an OKAY that passes the watermark, and the end of
+       a ring reset, placed on the cycle in which the ring writer acts.
+     - meeting cycle
+   * - ``grant_at_error``, ``resume_at_error``, ``resume_while_draining``
+     - A grant or ``CTRL.RESUME`` around an error response, and RESUME
+       while the ring drains: I, W, ``HALTED`` and the drop counters against
+       the ring model.
+     - meeting cycle
+   * - ``epoch_at_grant``
+     - A new epoch around the grant of an old-epoch entry: the granted entry
+       is written, the rest are dropped as ``DROP_OVERRUN``.
+     - meeting cycle
+   * - ``stray_bvalid``
+     - A response with no burst outstanding is taken and ignored, and the
+       design's assertion on stray responses fires.
+     -
+   * - ``late_unit_answer``
+     - A unit answers 13 to 19 cycles after its request: normal completion
+       up to 15, time-out with 16 wait states and ``BUS_TIMEOUTS`` from 16,
+       and the late answer reaches no later read of another region.
+     - time-out
+   * - ``ctrl_loads_enable``
+     - A write of ``CTRL`` with ``RESUME`` or ``RESET`` alone clears
+       ``ENABLE``.
+     -
 
 Design review rows
 ------------------
