@@ -631,6 +631,11 @@ counters and ``CHAN_STATE`` of the channels used.
        register read in the first cycle after it, counters cleared, symbols
        of a channel not started since reset are stale, a new start syncs.
      - reset with a synced channel
+   * - ``counter_clear_offsets``
+     - One stale symbol, then a read or a clearing write of ``STALE_COUNT``
+       at each of 20 cycle offsets: only the clear in the cycle of the
+       increment loses it.
+     - clear meeting an increment
 
 ``CHAN_STATE`` is compared in full, with P at 985 from a start until the
 first sync, as the chapter's known limits give it.
@@ -1587,6 +1592,11 @@ channel and in order, and measurement entries in stream order.
        within 25 % of the dump generator's scale. The same signal through
        the model alone for 40 ms: prompt magnitude within 6 % and noise tap
        within 20 % of the generator's values.
+   * - ``channel_range_reads``
+     - Every word offset of the region read against the register page's map:
+       reads past the last channel's registers answer with ``pslverr``, the
+       last channel's ``CHAN_STATUS`` is answered, a write past the last
+       channel is refused.
 
 trk
 ~~~
