@@ -85,6 +85,8 @@ class CorrModel {
   int state(int channel) const { return slots_[channel].state; }
   int gen(int channel) const { return slots_[channel].gen; }
   uint32_t epoch(int channel) const { return slots_[channel].E; }
+  bool adv(int channel) const { return slots_[channel].adv; }
+  int filled(int channel) const { return slots_[channel].filled; }
   bool noise_chip() const { return (noise_ >> 22) & 1; }
 
   std::vector<CorrDump> dumps;

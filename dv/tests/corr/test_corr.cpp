@@ -44,6 +44,15 @@ struct SeenAck {
   MboxAck ack;
 };
 
+// slot state in the model just before a mailbox entry is applied
+struct Prior {
+  int channel = 0;
+  int op = 0;
+  int state = 0;
+  bool adv = false;
+  int filled = 0;
+};
+
 class Harness {
  public:
   explicit Harness(uint32_t seed) : model(CHANNELS, INPUTS), regs(bench), rng(seed) {
@@ -80,6 +89,7 @@ class Harness {
     for (auto &changes : sense_changes) changes.clear();
     sense_toggles.clear();
     tick_cycle_of.clear();
+    priors.clear();
   }
 
   void idle_inputs() {
@@ -204,7 +214,10 @@ class Harness {
         }
       }
       model.carrier_sense.assign(CHANNELS, false);
-      for (int c = 0; c < CHANNELS; c++) model.carrier_sense[c] = sense_at(c, latch_cycle(t.cycle, c));
+      for (int c = 0; c < CHANNELS; c++) {
+        model.carrier_sense[c] = sense_at(c, latch_cycle(t.cycle, c));
+        if (entries[c]) priors.push_back(Prior{c, entries[c]->op, model.state(c), model.adv(c), model.filled(c)});
+      }
       model.process(t.count, t.samples, entries, t.measure, t.offset);
       pending_ticks.pop_front();
     }
@@ -340,6 +353,7 @@ class Harness {
   std::vector<std::map<uint64_t, bool>> sense_changes = std::vector<std::map<uint64_t, bool>>(CHANNELS);
   std::vector<std::pair<int, std::pair<uint64_t, int>>> sense_toggles;
   std::map<uint64_t, uint64_t> tick_cycle_of;
+  std::vector<Prior> priors;
 };
 
 std::vector<CodeParams> codes;
@@ -715,7 +729,6 @@ void test_signal_level(Results &results, Harness &h) {
   results.check("signal_level", check.ok(), check.why());
 }
 
-
 // carrier sense applied to the latched carrier phase, with slips right at a latch and one cycle after it
 void test_meas_sense(Results &results, Harness &h) {
   Checker check;
@@ -786,6 +799,175 @@ void test_meas_sense(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("meas_sense", check.ok(), check.why());
 }
+
+// noise chip of sample n, from the shared 23-bit sequence stepped once per tick since reset
+bool noise_chip_of(uint64_t n) {
+  uint32_t s = 0x7fffff;
+  for (uint64_t k = 0; k < n; k++) s = ((s << 1) | (((s >> 22) ^ (s >> 17)) & 1)) & 0x7fffff;
+  return (s >> 22) & 1;
+}
+
+// a start clears adv and F: on a fresh slot, on a running slot whose previous sample advanced the code, on a
+// stopped slot and on a slot left idle by a late start. Each input carries a short burst at the start sample and
+// zeros around it, so the first dump holds only the early and noise terms of the d burst samples
+void test_start_clears_adv(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  const uint64_t start = 3000;
+  const uint64_t quiet_from = start - 400;
+  const uint64_t quiet_to = start + 6400;
+  const CorrSample burst[3] = {{3, 2, false}, {-5, 6, false}, {7, -8, false}};
+  std::mt19937 noise(23);
+  h.source = [&](int input, uint64_t count) {
+    CorrSample s;
+    if (count >= start && count < start + uint64_t(input) + 1) return burst[count - start];
+    if (count >= quiet_from && count < quiet_to) return s;
+    s.i = int(noise() % 16) - 8;
+    s.q = int(noise() % 16) - 8;
+    return s;
+  };
+
+  // previous runs with a code word that advances the generator on almost every sample
+  const uint32_t fast_code = 0xffff'ff00u;
+  for (int input = 0; input < INPUTS; input++) {
+    for (int channel : {10 + input, 4 + input, 14 + input}) {
+      MboxWord w = start_word(channel, 1, input, 3, 20000 * (input + 1), 0, 100 + input, 0x1234'5678u, 1 + channel,
+                              1023);
+      w.code_word = fast_code;
+      h.send(w);
+    }
+  }
+  h.run_to(2000);
+  for (int input = 0; input < INPUTS; input++) {
+    h.send(simple(MBOX_STOP, 4 + input, 2));
+    h.send(start_word(14 + input, 2, input, 3, 0, 0, 5, 0, 1, 1023));
+  }
+  h.run_to(start - 200);
+
+  // the starts under test, with their own spacing d = input + 1
+  struct Case {
+    int channel;
+    int input;
+    const char *kind;
+    uint32_t fraction;
+    int32_t doppler;
+  };
+  std::vector<Case> cases;
+  for (int input = 0; input < INPUTS; input++) {
+    cases.push_back({1 + input, input, "fresh", 0, 150000});
+    cases.push_back({10 + input, input, "running", 0xc000'0000u, -250000});
+    cases.push_back({4 + input, input, "stopped", 0x4000'0000u, 70000});
+    cases.push_back({14 + input, input, "late", 0xffff'ffffu, -9000});
+  }
+  std::map<int, MboxWord> sent;
+  for (const Case &c : cases) {
+    MboxWord w = start_word(c.channel, 9, c.input, c.input + 1, c.doppler, 100 * c.input, start, c.fraction,
+                            11 + c.channel, 1023);
+    sent[c.channel] = w;
+    h.send(w);
+  }
+  h.announce(start + 2, 0);
+  h.run_to(start - 20);
+  for (const Case &c : cases) {
+    RegResult status = h.regs.read(uint16_t(0x100 + 8 * c.channel));
+    check.expect(status.done && (status.data & 3) == SLOT_ARMED && ((status.data >> 8) & 0xff) == 9,
+                 format("%s channel %d: CHAN_STATUS %08x before the start sample", c.kind, c.channel, status.data));
+  }
+  h.run_to(quiet_to - 100);
+  h.run(200);
+  h.compare(check, true, true, true);
+
+  // the previous state of the slots that were not fresh
+  int stale_adv = 0;
+  for (const Case &c : cases) {
+    const Prior *prior = nullptr;
+    for (const auto &p : h.priors)
+      if (p.channel == c.channel && p.op == MBOX_START) prior = &p;
+    if (!prior) {
+      check.fail(format("%s channel %d: start never applied", c.kind, c.channel));
+      continue;
+    }
+    if (std::string(c.kind) == "fresh") continue;
+    int state = std::string(c.kind) == "running" ? SLOT_RUNNING : SLOT_IDLE;
+    check.expect(prior->filled == 6 && prior->state == state,
+                 format("%s channel %d: F %d and state %d before the start", c.kind, c.channel, prior->filled,
+                        prior->state));
+    stale_adv += prior->adv;
+  }
+  check.expect(stale_adv == 9, format("%d of 9 slots had adv set when their start was read", stale_adv));
+
+  const Layout &ml = meas_layout();
+  for (const Case &c : cases) {
+    const MboxWord &w = sent[c.channel];
+    int d = c.input + 1;
+    std::vector<uint8_t> chips = code_chips(w.code);
+
+    // first dump of the new assignment, independent of the model
+    const CorrDump *first = nullptr;
+    for (const auto &dump : h.rtl_dumps)
+      if (dump.channel == c.channel && dump.gen == 9) {
+        first = &dump;
+        break;
+      }
+    if (!first) {
+      check.fail(format("%s channel %d: no dump after the start", c.kind, c.channel));
+      continue;
+    }
+    uint64_t carries = (uint64_t(w.code.length) << 32) - w.code_fraction;
+    uint64_t last_carry = (carries + w.code_word - 1) / w.code_word - 1;
+    uint64_t dump_sample = start + last_carry + 1 + uint64_t(d);
+    int64_t early_i = 0, early_q = 0, noise_i = 0, noise_q = 0;
+    for (int m = 0; m < d; m++) {
+      uint32_t theta = uint32_t(m) * w.carrier_word;
+      int k = int(theta >> 28);
+      int wiped_i = burst[m].i * CorrModel::COS[k] + burst[m].q * CorrModel::SIN[k];
+      int wiped_q = burst[m].q * CorrModel::COS[k] - burst[m].i * CorrModel::SIN[k];
+      uint64_t chip = (uint64_t(w.code_fraction) + uint64_t(m) * w.code_word) >> 32;
+      int early = chips[chip] ? -1 : 1;
+      int noise_sign = noise_chip_of(start + m) ? -1 : 1;
+      early_i += early * wiped_i;
+      early_q += early * wiped_q;
+      noise_i += noise_sign * wiped_i;
+      noise_q += noise_sign * wiped_q;
+    }
+    check.expect(first->epoch == 1 && first->epoch_count == dump_sample,
+                 format("%s channel %d: first dump epoch %u at sample %llu, expected epoch 1 at %llu", c.kind,
+                        c.channel, first->epoch, (unsigned long long)first->epoch_count,
+                        (unsigned long long)dump_sample));
+    check.expect(first->ip == 0 && first->qp == 0 && first->il == 0 && first->ql == 0,
+                 format("%s channel %d: prompt (%d, %d) late (%d, %d) in the first dump, all 0 expected", c.kind,
+                        c.channel, first->ip, first->qp, first->il, first->ql));
+    check.expect(first->ie == early_i && first->qe == early_q && first->inoise == noise_i &&
+                     first->qnoise == noise_q && first->blanked == 0 && first->ip_half == 0 && first->qp_half == 0,
+                 format("%s channel %d: early (%d, %d) noise (%d, %d), expected (%lld, %lld) (%lld, %lld)", c.kind,
+                        c.channel, first->ie, first->qe, first->inoise, first->qnoise, (long long)early_i,
+                        (long long)early_q, (long long)noise_i, (long long)noise_q));
+
+    // the measurement two samples after the start
+    bool found = false;
+    for (const auto &b : h.rtl_meas) {
+      if (ml.get(b, "count") != start + 2 || int(ml.get(b, "channel")) != c.channel) continue;
+      found = true;
+      uint64_t phase = uint64_t(w.code_fraction) + 2ull * w.code_word;
+      uint64_t carrier = uint64_t(2 * int64_t(int32_t(w.carrier_word)));
+      bool ok = ml.get(b, "active") == 1 && ml.get(b, "gen") == 9 && ml.get(b, "epoch") == 0 &&
+                ml.get(b, "chip") == (phase >> 32) && ml.get(b, "code_fraction") == uint32_t(phase) &&
+                ml.get(b, "carrier_fraction") == uint32_t(carrier) &&
+                ml.get(b, "carrier_cycles") == uint32_t(carrier >> 32);
+      check.expect(ok, format("%s channel %d: measurement at S + 2 active %d E %u chip %u phi %08x K %08x theta %08x",
+                              c.kind, c.channel, int(ml.get(b, "active")), uint32_t(ml.get(b, "epoch")),
+                              uint32_t(ml.get(b, "chip")), uint32_t(ml.get(b, "code_fraction")),
+                              uint32_t(ml.get(b, "carrier_cycles")), uint32_t(ml.get(b, "carrier_fraction"))));
+    }
+    check.expect(found, format("%s channel %d: no measurement at S + 2", c.kind, c.channel));
+    RegResult status = h.regs.read(uint16_t(0x100 + 8 * c.channel));
+    check.expect(status.done && (status.data & 3) == SLOT_RUNNING && ((status.data >> 8) & 0xff) == 9,
+                 format("%s channel %d: CHAN_STATUS %08x after the first dump", c.kind, c.channel, status.data));
+  }
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("start_clears_adv", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -803,6 +985,7 @@ int main(int argc, char **argv) {
     test_meas_sense(results, *h);
     test_reset_traffic(results, *h);
     test_signal_level(results, *h);
+    test_start_clears_adv(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
