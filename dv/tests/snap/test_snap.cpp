@@ -28,6 +28,9 @@ using drn::SnapRequest;
 constexpr int INPUTS = 3;
 constexpr uint64_t COUNT_BASE = 0xfffe'0000ull;
 constexpr uint64_t SNAP_DELAY = 12;
+constexpr uint64_t DENSE_SPACING = 3;
+// pulses after the last sample of a dense capture, which the unit must not store
+constexpr uint32_t DENSE_EXTRA = 5;
 
 enum SnapReg : uint16_t {
   ID = DRN_ID,
@@ -102,6 +105,8 @@ class Snap {
     cap_pending = false;
     replay_pending = false;
     abort_at = ~0ull;
+    dense_input = -1;
+    dense_left = 0;
     if_writes.clear();
     last_if_write.fill(~0ull);
     bench.reset();
@@ -134,6 +139,18 @@ class Snap {
       if (out.cycle != bench.cycle) continue;
       valid |= 1u << out.input;
       samples |= uint32_t(out.value) << (4 * out.input);
+    }
+    if (dense_input >= 0) {
+      for (int input = 0; input < INPUTS; input++) {
+        if (input == dense_input) continue;
+        valid |= 1u << input;
+        samples = (samples & ~(15u << (4 * input))) | uint32_t(snap_value(input, bench.cycle)) << (4 * input);
+      }
+      if (dense_left && bench.cycle == dense_next) {
+        valid |= 1u << dense_input;
+        samples = (samples & ~(15u << (4 * dense_input))) |
+                  uint32_t(snap_value(dense_input, 7 * dense_index + 1)) << (4 * dense_input);
+      }
     }
     top.snap_valid = valid;
     top.snap_sample = samples;
@@ -174,9 +191,22 @@ class Snap {
       for (auto it = pending_outputs.begin(); it != pending_outputs.end();)
         it = it->input == input && it->count + 1 == tick_count ? pending_outputs.erase(it) : it + 1;
       next_output[input] = tick_count + 4;
+      if (input == dense_input) {
+        for (auto it = pending_outputs.begin(); it != pending_outputs.end();)
+          it = it->input == input ? pending_outputs.erase(it) : it + 1;
+        dense_next = cycle + SNAP_DELAY;
+        dense_left = model.capture_length(wanted.noncoh) + DENSE_EXTRA;
+        dense_index = 0;
+      }
+    }
+    if (dense_left && cycle == dense_next) {
+      dense_next += DENSE_SPACING;
+      dense_left--;
+      dense_index++;
     }
     if (tick_on) {
       for (int input = 0; input < INPUTS; input++) {
+        if (input == dense_input) continue;
         if (next_output[input] == 0 || next_output[input] < tick_count) next_output[input] = tick_count + 1;
         if (next_output[input] == tick_count) {
           pending_outputs.push_back({cycle + SNAP_DELAY, input, tick_count, snap_value(input, tick_count)});
@@ -381,6 +411,11 @@ class Snap {
   uint32_t captured = 0;
   uint64_t abort_at = ~0ull;
   uint32_t aborts = 0;
+  // input whose snapshot samples come at the minimum spacing, the others pulsing in every cycle
+  int dense_input = -1;
+  uint64_t dense_next = 0;
+  uint32_t dense_left = 0;
+  uint32_t dense_index = 0;
   // if_write bits by cycle, and the last cycle each input's bit was seen
   std::map<uint64_t, uint32_t> if_writes;
   std::array<uint64_t, INPUTS> last_if_write{};
@@ -846,6 +881,33 @@ void counter_write_same_cycle(Snap &s, drn::Results &results) {
   s.finish(results, "counter_write_same_cycle");
 }
 
+// snapshot samples of the selected input exactly three cycles apart, while the other inputs pulse in every cycle:
+// a capture of N = 1, then one of N = 0 over it, each replayed whole
+void valid_spacing_three(Snap &s, drn::Results &results) {
+  s.reset();
+  s.bench.step(30);
+  uint64_t cycles = 0;
+  for (auto [input, noncoh] : {std::pair<int, int>{1, 1}, std::pair<int, int>{2, 0}}) {
+    s.dense_input = input;
+    uint64_t begin = s.bench.cycle;
+    Completion c = s.capture(request(input, 5 + input, noncoh, 0x3c3c'0000u + uint32_t(input)), 400'000);
+    cycles += s.bench.cycle - begin;
+    s.check.expect(c.done && !c.reused, format("input %d: dense capture not completed", input));
+    s.bench.step(3 * DENSE_EXTRA + 10);
+    s.check.expect(s.dense_left == 0, format("input %d: %u dense pulses not sent", input, s.dense_left));
+    s.dense_input = -1;
+    s.check_description();
+    uint32_t length = SnapModel::capture_length(noncoh);
+    s.check.expect(s.model.description.length == length, format("input %d: LENGTH, expected %u", input, length));
+    s.replay(0, length);
+    // the lanes after the last sample of the shorter capture keep the first one
+    if (noncoh == 0) s.replay(length - 100, 200);
+  }
+  std::printf("  valid_spacing_three: two captures in %llu cycles\n", (unsigned long long)cycles);
+  s.check.expect(s.read(CAPTURES) == 2, "CAPTURES after two dense captures");
+  s.finish(results, "valid_spacing_three");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -865,6 +927,7 @@ int main(int argc, char **argv) {
     if_write_rules(snap, results);
     if_write_capture_edges(snap, results);
     counter_write_same_cycle(snap, results);
+    valid_spacing_three(snap, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
