@@ -116,6 +116,11 @@ class Msg : public drn::Agent {
     auto &top = bench.top;
     if (!top.rst_n) return;
 
+    while (!mask_changes.empty() && mask_changes.begin()->first <= bench.cycle) {
+      model.type_mask = mask_changes.begin()->second;
+      mask_changes.erase(mask_changes.begin());
+    }
+
     // decisions due now go before a start of the same cycle
     while (!decisions_.empty() && decisions_.front().first <= bench.cycle) {
       auto decision = model.decide(decisions_.front().second);
@@ -131,6 +136,7 @@ class Msg : public drn::Agent {
     }
 
     if (offering_ && top.frame_ready) {
+      last_accept = bench.cycle;
       decisions_.push_back({bench.cycle + DECISION_DELAY, frames.front()});
       frames.pop_front();
       next_offer_ = bench.cycle + 1 + gap;
@@ -173,6 +179,7 @@ class Msg : public drn::Agent {
   void reset() override {
     frames.clear();
     starts.clear();
+    mask_changes.clear();
     decisions_.clear();
     expected_results_.clear();
     expected_entries_.clear();
@@ -269,6 +276,8 @@ class Msg : public drn::Agent {
   uint64_t gap = 0;
   int entries_seen = 0;
   int results_seen = 0;
+  uint64_t last_accept = 0;
+  std::map<uint64_t, uint64_t> mask_changes;
 
  private:
   struct ExpectedResult {
@@ -457,6 +466,166 @@ void reset_mid_traffic(Msg &m, drn::Results &results) {
   m.finish(results, "reset_mid_traffic");
 }
 
+// frames with more than one fault take the first outcome of the decision order, and a masked frame still becomes
+// the reference
+void decision_order(Msg &m, drn::Results &results) {
+  m.begin();
+  m.set_mask(~(1ull << 41));
+  m.start_channel(50, 3, 17);
+  m.bench.step(4);
+  auto frame = [&m](int gen, uint16_t seq, int type, uint32_t sow, bool converged, bool crc) {
+    auto f = m.frame(50, gen, seq, type, sow);
+    f.converged = converged;
+    if (!crc) f.bits[200] ^= 1;
+    return f;
+  };
+  m.frames.push_back(frame(3, 1, 10, 1000, true, true));
+  m.frames.push_back(frame(2, 2, 10, 1001, false, false));
+  m.frames.push_back(frame(2, 3, 10, 1002, true, true));
+  m.frames.push_back(frame(3, 4, 10, 1003, false, false));
+  m.frames.push_back(frame(3, 5, 10, 1004, false, true));
+  m.frames.push_back(frame(3, 6, 10, 604800, true, false));
+  m.frames.push_back(frame(3, 7, 41, 604801, true, true));
+  m.frames.push_back(frame(3, 8, 10, 1048575, true, true));
+  m.frames.push_back(frame(3, 9, 41, 5000, true, true));
+  m.frames.push_back(frame(3, 10, 10, 5001, true, true));
+  auto parity = m.frame(50, 3, 11, 10, 5002);
+  parity.bits[470] ^= 1;
+  m.frames.push_back(parity);
+  m.frames.push_back(m.frame(51, 0, 12, 10, 5003));
+  m.run_out();
+  m.compare_counters();
+  using drn::MsgOutcome;
+  const std::vector<MsgOutcome> expected = {
+      MsgOutcome::Released, MsgOutcome::Stale,    MsgOutcome::Stale,    MsgOutcome::NoConvergence,
+      MsgOutcome::NoConvergence, MsgOutcome::CrcFail, MsgOutcome::SowRange, MsgOutcome::SowRange,
+      MsgOutcome::Masked,   MsgOutcome::Released, MsgOutcome::CrcFail,  MsgOutcome::Stale};
+  m.check.expect(m.outcomes == expected, "model outcomes differ from the decision order of the chapter");
+  m.check.expect(m.model.counters.sow_jump == 1, format("%u jumps, 1 expected (the masked frame)",
+                                                         m.model.counters.sow_jump));
+  m.finish(results, "decision_order");
+}
+
+// a mask write answered one cycle before, in and one cycle after the decision cycle of a frame of the type it
+// disables: the frame is masked in the first two cases and released in the third
+void mask_write_timing(Msg &m, drn::Results &results) {
+  m.begin();
+  m.start_channel(60, 1, 9);
+  m.bench.step(4);
+  uint16_t seq = 0;
+  const uint64_t all = ~0ull;
+  const uint64_t without = ~(1ull << 20);
+  for (int shift : {-1, 0, 1}) {
+    m.frames.push_back(m.frame(60, 1, seq, 20, 100u + seq));
+    seq++;
+    m.bench.step(1);
+    uint64_t decision = m.last_accept + DECISION_DELAY;
+    uint64_t answer = uint64_t(int64_t(decision) + shift);
+    m.bench.step(answer - 1 - m.bench.cycle);
+    m.mask_changes[answer] = without;
+    m.regs.write(DRN_MSG_TYPE_MASK_LO, uint32_t(without));
+    m.check.expect(m.bench.cycle - 1 == answer, "mask write not answered at the planned cycle");
+    m.run_out();
+    m.check.expect(m.outcomes.back() == (shift <= 0 ? drn::MsgOutcome::Masked : drn::MsgOutcome::Released),
+                   format("mask written %+d cycles from the decision: model outcome %d", shift,
+                          int(m.outcomes.back())));
+    m.set_mask(all);
+  }
+  m.compare_counters();
+  m.check.expect(m.model.counters.masked == 2 && m.model.counters.release == 1, "model counts differ");
+  m.finish(results, "mask_write_timing");
+}
+
+// a start in the decision cycle of a frame that is released leaves the reference invalid, so the next frame of the
+// new generation is not flagged whatever its SOW
+void start_meets_release(Msg &m, drn::Results &results) {
+  m.begin();
+  m.start_channel(30, 1, 4);
+  m.bench.step(4);
+  m.frames.push_back(m.frame(30, 1, 5, 10, 100));
+  m.run_out();
+  m.frames.push_back(m.frame(30, 1, 6, 10, 101));
+  m.start_channel(30, 2, 4, DECISION_DELAY);
+  m.run_out();
+  m.frames.push_back(m.frame(30, 2, 7, 10, 5000));
+  m.frames.push_back(m.frame(30, 2, 8, 10, 5001));
+  m.frames.push_back(m.frame(30, 2, 9, 10, 7));
+  m.run_out();
+  m.compare_counters();
+  m.check.expect(m.model.counters.release == 5 && m.model.counters.sow_jump == 1,
+                 format("model released %u with %u jumps, 5 and 1 expected", m.model.counters.release,
+                        m.model.counters.sow_jump));
+  m.finish(results, "start_meets_release");
+}
+
+// a counter write that meets the counter's own increment leaves 0. For every request cycle of a window around the
+// decision, a read shows whether the increment has landed, and a write one cycle earlier must leave 1 exactly when
+// that read does not show it
+void counter_clear_meets_count(Msg &m, drn::Results &results) {
+  m.begin();
+  m.set_mask(~(1ull << 40));
+  for (int channel = 70; channel < 77; channel++) m.start_channel(channel, 1, channel - 60);
+  m.bench.step(10);
+  struct Counter {
+    const char *name;
+    uint16_t offset;
+    int channel;
+  };
+  const Counter counters[] = {
+      {"RELEASE_COUNT", DRN_MSG_RELEASE_COUNT, 70},  {"DROP_STALE_COUNT", DRN_MSG_DROP_STALE_COUNT, 71},
+      {"DROP_NOCONV_COUNT", DRN_MSG_DROP_NOCONV_COUNT, 72}, {"DROP_CRC_COUNT", DRN_MSG_DROP_CRC_COUNT, 73},
+      {"DROP_SOW_COUNT", DRN_MSG_DROP_SOW_COUNT, 74},  {"DROP_MASKED_COUNT", DRN_MSG_DROP_MASKED_COUNT, 75},
+      {"SOW_JUMP_COUNT", DRN_MSG_SOW_JUMP_COUNT, 76}};
+  uint16_t seq = 0;
+  uint32_t sow = 0;
+  auto event = [&m, &seq, &sow](int channel) {
+    seq++;
+    sow += channel == 76 ? 1000 : 1;
+    auto f = m.frame(channel, 1, seq, channel == 75 ? 40 : 10, channel == 74 ? 604800 + seq : sow);
+    if (channel == 71) f.gen = 2;
+    if (channel == 72) f.converged = false;
+    if (channel == 73) f.bits[300] ^= 1;
+    return f;
+  };
+  // the first frame of the jump channel sets its reference
+  m.frames.push_back(event(76));
+  m.run_out();
+  const int first = 7;
+  const int last = 13;
+  for (const Counter &counter : counters) {
+    // reads at request cycles first to last after acceptance
+    std::map<int, bool> counted;
+    for (int k = first; k <= last; k++) {
+      uint32_t base = m.reg(counter.offset);
+      m.frames.push_back(event(counter.channel));
+      m.bench.step(1);
+      m.bench.step(m.last_accept + uint64_t(k) - m.bench.cycle);
+      uint32_t seen = m.reg(counter.offset);
+      m.run_out();
+      uint32_t now = m.reg(counter.offset);
+      m.check.expect(now == base + 1, format("%s: %u after one event from %u", counter.name, now, base));
+      counted[k] = seen != base;
+    }
+    bool zero = false;
+    bool one = false;
+    for (int k = first; k < last; k++) {
+      m.frames.push_back(event(counter.channel));
+      m.bench.step(1);
+      m.bench.step(m.last_accept + uint64_t(k) - m.bench.cycle);
+      m.regs.write(counter.offset, 0x1234);
+      m.run_out();
+      uint32_t after = m.reg(counter.offset);
+      uint32_t expect = counted[k + 1] ? 0 : 1;
+      (expect ? one : zero) = true;
+      m.check.expect(after == expect, format("%s written %d cycles after acceptance reads %u, expected %u",
+                                             counter.name, k, after, expect));
+      if (after) m.regs.write(counter.offset, 0);
+    }
+    m.check.expect(zero && one, format("%s: the increment lies outside the window", counter.name));
+  }
+  m.finish(results, "counter_clear_meets_count");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -473,6 +642,10 @@ int main(int argc, char **argv) {
     random_traffic(msg, results);
     registers(msg, results);
     reset_mid_traffic(msg, results);
+    decision_order(msg, results);
+    mask_write_timing(msg, results);
+    start_meets_release(msg, results);
+    counter_clear_meets_count(msg, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
