@@ -1470,6 +1470,51 @@ void blank_caps_write_same_cycle(Fe &f, drn::Results &results) {
   f.finish(results, "blank_caps_write_same_cycle");
 }
 
+// notch settings at the ends of their fields, each on both notches of one input: POLE 0 (no feedback) with STEP
+// 31, POLE 15 with STEP 0 and a tone near full scale that saturates f, and POLE 15 with STEP 31 behind the blanker
+// with clipped pulses. Every output and the zero registers against the model, over a tone that changes frequency
+void notch_corners(Fe &f, drn::Results &results) {
+  f.reset();
+  struct Corner {
+    int pole;
+    int step;
+    double amplitude;
+  };
+  const Corner corners[PORTS] = {{0, 31, 7.5}, {15, 0, 7.5}, {15, 31, 3.0}};
+  std::array<drn::SignalSynth, PORTS> synth{drn::SignalSynth(141), drn::SignalSynth(142), drn::SignalSynth(143)};
+  for (int port = 0; port < PORTS; port++) {
+    drn::FeConfig c;
+    c.clean_enable = true;
+    c.notch_enable = {true, true};
+    c.notch_pole = corners[port].pole;
+    c.notch_step = corners[port].step;
+    if (port == 2) {
+      c.blank_enable = true;
+      c.blank_settle = 100;
+    }
+    clean_setup(f, port, c);
+    synth[port].gain = 1.0;
+    synth[port].tones.push_back({2.1e6, corners[port].amplitude, 0.3});
+    if (port == 2)
+      for (int n = 0; n < 16; n++) synth[port].pulses.push_back({(30.0 + 47.0 * n) * 1e-6, 10.0, 2e5});
+  }
+  for (int chunk = 0; chunk < 4; chunk++) {
+    uint64_t start = f.bench.cycle + 5;
+    for (int port = 0; port < PORTS; port++) {
+      auto &source = synth[port];
+      if (chunk == 2) source.tones[0].frequency_hz = -0.7e6;
+      f.periodic(port, start + port, 2500, 10, [&source](int) { return source.next(); });
+    }
+    f.run_segment(format("notch corners chunk %d", chunk));
+  }
+  check_clean_state(f);
+  bool moved = false;
+  for (int port = 0; port < PORTS; port++)
+    for (const auto &notch : f.models[port].notches) moved = moved || notch.w_i != 0 || notch.w_q != 0;
+  f.check.expect(moved, "no notch zero moved");
+  f.finish(results, "notch_corners");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1507,6 +1552,7 @@ int main(int argc, char **argv) {
     clean_switching(fe, results, true, "clean_switching_notches");
     clean_field_switching(fe, results);
     signal_synth(fe, results);
+    notch_corners(fe, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
