@@ -19,6 +19,11 @@ void TimeModel::arm(uint64_t at, int64_t new_offset, uint64_t answer_cycle) {
 
 void TimeModel::cancel() { pending_ = false; }
 
+void TimeModel::cancel_at(uint64_t answer_cycle) {
+  cancel_pending_ = true;
+  cancel_cycle_ = answer_cycle;
+}
+
 void TimeModel::set_epochs(bool enable, uint64_t next, uint64_t period) {
   epoch_enable = enable;
   epoch_next = next;
@@ -45,7 +50,10 @@ void TimeModel::on_tick(uint64_t count) {
     adjustments_applied++;
   }
 
-  uint64_t receiver = count + uint64_t(offset);
+  // R(c) = c + offset as a signed value, so a negative receiver time is a whole second too
+  int64_t residue = offset % int64_t(SAMPLES_PER_SECOND);
+  if (residue < 0) residue += int64_t(SAMPLES_PER_SECOND);
+  uint64_t receiver = count % SAMPLES_PER_SECOND + uint64_t(residue);
   if (pps_enable_ && receiver % SAMPLES_PER_SECOND == 0) {
     rise_pending_ = true;
     rise_at_ = now + pps_delay_ + 3;
@@ -66,6 +74,10 @@ void TimeModel::on_tick(uint64_t count) {
 }
 
 void TimeModel::cycle(bool sample_valid, bool event_level) {
+  if (cancel_pending_ && now >= cancel_cycle_) {
+    cancel_pending_ = false;
+    pending_ = false;
+  }
   tick_valid = previous_valid_;
   epoch_valid = false;
   pps_event = false;

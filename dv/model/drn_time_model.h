@@ -24,6 +24,8 @@ class TimeModel {
 
   void arm(uint64_t at, int64_t new_offset, uint64_t answer_cycle);
   void cancel();
+  // a cancel answered in a given cycle, which wins over an adjustment applying in that cycle
+  void cancel_at(uint64_t answer_cycle);
   void set_epochs(bool enable, uint64_t next, uint64_t period);
   void set_pps(bool enable, uint32_t delay, uint32_t width);
   bool busy(uint64_t cycle_index) const;
@@ -64,6 +66,8 @@ class TimeModel {
   uint64_t adjust_at_ = 0;
   int64_t adjust_offset_ = 0;
   uint64_t arm_cycle_ = 0;
+  bool cancel_pending_ = false;
+  uint64_t cancel_cycle_ = 0;
 
   std::deque<std::pair<uint64_t, EventStamp>> announcements_;
   std::deque<std::pair<uint64_t, int64_t>> announcement_offsets_;

@@ -593,6 +593,95 @@ void reset_mid_traffic(Time &t, drn::Results &results) {
   t.finish(results, "reset_mid_traffic");
 }
 
+// whole seconds of a negative receiver time and offsets within a second of the 64-bit limits: the reduction of
+// ADJ_OFFSET modulo 61,380,000 for every sign, seen as a pps exactly on the planned sample and nowhere else
+void pps_offset_extremes(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 5, 9);
+  t.start_samples(2);
+  t.bench.step(400);
+  t.pps_seen.clear();
+
+  // offsets that put a whole second on the planned sample c0, as -c0 + k seconds
+  const __int128 second = SECOND;
+  const __int128 lowest = -(__int128(1) << 63);
+  const __int128 highest = (__int128(1) << 63) - 1;
+  enum Kind { ZERO, MINUS_ONE, MINUS_MANY, BOTTOM, TOP, PLUS_MANY };
+  int planned = 0;
+  for (Kind kind : {ZERO, MINUS_ONE, MINUS_MANY, BOTTOM, TOP, PLUS_MANY, MINUS_ONE}) {
+    uint64_t at = t.model.samples + 20;
+    __int128 target = at + 7;
+    __int128 k = 0;
+    if (kind == MINUS_ONE) k = -1;
+    if (kind == MINUS_MANY) k = -123456789;
+    if (kind == PLUS_MANY) k = 98765432109LL;
+    // the most negative and most positive multiples that keep the offset within 64 bits
+    if (kind == BOTTOM) {
+      k = (lowest + target) / second;
+      if (-target + k * second < lowest) k++;
+    }
+    if (kind == TOP) k = (highest + target) / second;
+    __int128 offset = -target + k * second;
+    t.check.expect(offset >= lowest && offset <= highest, format("case %d: offset outside 64 bits", int(kind)));
+    size_t before = t.pps_seen.size();
+    t.arm(at, int64_t(offset));
+    t.bench.step(10 * 60);
+    planned++;
+    t.check.expect(t.pps_seen.size() == before + 1,
+                   format("case %d (offset %lld): %zu pps pulses, 1 expected", int(kind), (long long)int64_t(offset),
+                          t.pps_seen.size() - before));
+    t.check.expect(int64_t(t.read64(OFFSET_LO)) == int64_t(offset), format("case %d: OFFSET not applied", int(kind)));
+  }
+
+  // an offset one sample short of the whole second: the pulse moves one sample later
+  uint64_t at = t.model.samples + 20;
+  int64_t offset = -int64_t(at + 7) - int64_t(SECOND) * 5 - 1;
+  size_t before = t.pps_seen.size();
+  t.arm(at, offset);
+  t.bench.step(10 * 60);
+  t.check.expect(t.pps_seen.size() == before + 1, "offset a sample short: no pps");
+  t.check.expect(t.pps_seen.size() == size_t(planned) + 1, format("%zu pps pulses in all, %d expected",
+                                                                   t.pps_seen.size(), planned + 1));
+  t.finish(results, "pps_offset_extremes");
+}
+
+// CANCEL answered from two cycles before to two cycles after the tick of ADJ_AT: up to the tick cycle the offset
+// in force is kept, after it the adjustment has applied and the cancel finds nothing to drop
+void cancel_at_apply(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 0, 3);
+  int applied = 0;
+  for (int shift = -2; shift <= 2; shift++) {
+    t.pause();
+    int64_t kept = int64_t(t.read64(OFFSET_LO));
+    uint64_t base = t.model.samples;
+    uint64_t first_tick = t.bench.cycle + 5 + 1;
+    t.start_samples(5);
+    uint64_t at = base + 30;
+    uint64_t tick_at = first_tick + 10 * (at - base);
+    int64_t offset = int64_t(3 * SECOND) - int64_t(at);
+    t.arm(at, offset);
+    uint64_t w = tick_at + uint64_t(int64_t(shift));
+    t.pps_seen.clear();
+    t.bench.step(w - 1 - t.bench.cycle);
+    t.model.cancel_at(w);
+    t.write(ADJ_CTRL, 2);
+    t.check.expect(t.bench.cycle - 1 == w, "cancel not answered at the planned cycle");
+    t.bench.step(10 * 20);
+    bool expect_applied = shift > 0;
+    applied += expect_applied;
+    int64_t now = int64_t(t.read64(OFFSET_LO));
+    t.check.expect(now == (expect_applied ? offset : kept),
+                   format("cancel %+d cycles from the tick: OFFSET %lld, expected %lld", shift, (long long)now,
+                          (long long)(expect_applied ? offset : kept)));
+    t.check.expect(t.pps_seen.size() == size_t(expect_applied),
+                   format("cancel %+d cycles from the tick: %zu pps pulses", shift, t.pps_seen.size()));
+    t.check.expect(t.read(ADJ_CTRL) == 0, format("cancel %+d cycles from the tick: ADJ_CTRL not 0", shift));
+  }
+  t.check.expect(t.model.adjustments_applied == uint64_t(applied), "model applied a cancelled adjustment");
+  t.finish(results, "cancel_at_apply");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -612,6 +701,8 @@ int main(int argc, char **argv) {
     pps_restart(time, results);
     event_stamps(time, results);
     reset_mid_traffic(time, results);
+    pps_offset_extremes(time, results);
+    cancel_at_apply(time, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
