@@ -165,4 +165,20 @@ std::vector<std::array<int, 6>> soft_from_received(const std::vector<double> &re
   return soft;
 }
 
+bool LdpcQueueModel::step(bool arrive, int id, bool take) {
+  bool full = int(jobs.size()) >= depth_;
+  if (take && !jobs.empty()) {
+    taken.push_back(jobs.front());
+    jobs.pop_front();
+  }
+  if (!arrive) return false;
+  arrivals++;
+  if (full) {
+    drop_full++;
+    return false;
+  }
+  jobs.push_back(id);
+  return true;
+}
+
 }  // namespace drn

@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 #include "drn_ldpc_code.h"
@@ -43,6 +44,24 @@ class EmsDecoder {
   const LdpcCode &code_;
   std::array<int, 324> partner_;
   std::array<bool, 324> second_;
+};
+
+// the job queue of drn_ldpc, stepped once per cycle. Occupancy is that of the start of the cycle, so a job
+// arriving while the head is taken from a full queue is dropped
+class LdpcQueueModel {
+ public:
+  explicit LdpcQueueModel(int depth) : depth_(depth) {}
+
+  // returns true when the arriving job is queued
+  bool step(bool arrive, int id, bool take);
+
+  std::deque<int> jobs;
+  std::vector<int> taken;
+  uint32_t arrivals = 0;
+  uint32_t drop_full = 0;
+
+ private:
+  int depth_;
 };
 
 // soft values as drn_fsync stores them for a received codeword

@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -115,6 +117,7 @@ class Ldpc : public drn::Agent {
     }
     if (offering_) {
       check.expect(top.job_ready, "job_ready low");
+      offer_log.push_back({bench.cycle, offers.front().second});
       offers.pop_front();
       jobs_offered++;
     }
@@ -143,6 +146,7 @@ class Ldpc : public drn::Agent {
 
       // requests of one job come in 162 consecutive cycles
       if (symbol == 0) {
+        read_starts.push_back(bench.cycle);
         read_symbol_ = 0;
         read_key_ = key;
         for (auto &expect : pending)
@@ -304,6 +308,8 @@ class Ldpc : public drn::Agent {
     jobs_offered = 0;
     drops = 0;
     max_latency = 0;
+    offer_log.clear();
+    read_starts.clear();
     frame_ready_percent = 100;
     latency_min = 4;
     latency_max = 4;
@@ -388,6 +394,9 @@ class Ldpc : public drn::Agent {
   int drops = 0;
   uint64_t max_latency = 0;
   uint64_t last_latency = 0;
+  // cycles in which jobs were offered and in which codeword reads began
+  std::vector<std::pair<uint64_t, Job>> offer_log;
+  std::vector<uint64_t> read_starts;
 
  private:
   bool offering_ = false;
@@ -821,6 +830,167 @@ void float_decodable(Ldpc &l, drn::Results &results) {
   l.finish(results, "float_decodable");
 }
 
+// soft symbol of drn_fsync for a prompt p at shift s: rounded half away from zero and clipped to 31
+int fsync_soft(int64_t p, int shift) {
+  int64_t magnitude = p < 0 ? -p : p;
+  int64_t rounded = shift == 0 ? magnitude : (magnitude + (int64_t(1) << (shift - 1))) >> shift;
+  int value = int(std::min<int64_t>(rounded, 31));
+  return p < 0 ? -value : value;
+}
+
+// SOFT_SHIFT and OFFSET pairs of the operating point chapter: a noise-free prompt of 10,240 scaled by 2^-s, and
+// OFFSET 3 at an amplitude of 10 scaled in proportion. Shifts 7 and 11 have no such 4-bit value and run with the
+// nearest listed one, 12 and 3. Noisy codewords decoded bit-exact against the model at every pair
+void offset_scale_pairs(Ldpc &l, drn::Results &results) {
+  l.begin();
+  auto &check = l.check;
+  constexpr double PROMPT = 10240.0;
+  constexpr int64_t PROMPT_LIMIT = (int64_t(1) << 23) - 1;
+
+  // the pairs follow from the proportion, and only shifts 8, 9 and 10 give a 4-bit integer
+  std::map<int, int> exact;
+  for (int shift = 0; shift <= 23; shift++) {
+    double amplitude = PROMPT / double(int64_t(1) << shift);
+    double ideal = 3.0 * amplitude / 10.0;
+    if (ideal == std::floor(ideal) && ideal >= 1.0 && ideal <= 15.0) exact[shift] = int(ideal);
+  }
+  check.expect(exact == std::map<int, int>{{8, 12}, {9, 6}, {10, 3}},
+               format("%zu shifts have a 4-bit OFFSET in proportion, the chapter lists 8/12, 9/6 and 10/3",
+                      exact.size()));
+  auto nearest_listed = [&exact](int shift) {
+    double ideal = 3.0 * PROMPT / double(int64_t(1) << shift) / 10.0;
+    int best = 0;
+    for (const auto &[s, offset] : exact)
+      if (!best || std::fabs(offset - ideal) < std::fabs(best - ideal)) best = offset;
+    return best;
+  };
+  check.expect(nearest_listed(7) == 12 && nearest_listed(11) == 3, "nearest listed OFFSET of shifts 7 and 11");
+
+  // OFFSET is four bits wide, so 24 cannot be written
+  auto wide = l.regs.write(DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(32u, 24u));
+  check.expect(wide.done && !wide.error && l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, 8u),
+               format("CONFIG reads %08x after writing OFFSET 24", l.reg(DRN_LDPC_CONFIG)));
+
+  struct Pair {
+    int shift;
+    int offset;
+  };
+  const Pair pairs[] = {{8, 12}, {9, 6}, {10, 3}, {7, nearest_listed(7)}, {11, nearest_listed(11)}};
+  std::mt19937 rng(4500);
+  int frames = 0;
+  for (const Pair &pair : pairs) {
+    l.run_out();
+    l.configure(32, pair.offset);
+    check.expect(l.reg(DRN_LDPC_CONFIG) == DRN_LDPC_CONFIG_WORD(32u, uint32_t(pair.offset)),
+                 format("CONFIG does not read OFFSET %d", pair.offset));
+    int converged_before = l.converged_seen;
+    for (double ebn0 : {1.5, 2.0, 2.5, 3.0}) {
+      drn::Symbols message(drn::LDPC_K);
+      for (auto &symbol : message) symbol = rng() & 63;
+      auto codeword = l.code.encode(message);
+      std::vector<double> received;
+      drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, rng, &received);
+      Soft soft(drn::LDPC_N);
+      for (int v = 0; v < drn::LDPC_N; v++)
+        for (int b = 0; b < 6; b++) {
+          int64_t prompt = std::llround(received[6 * v + (5 - b)] * PROMPT);
+          prompt = std::max(-PROMPT_LIMIT - 1, std::min(PROMPT_LIMIT, prompt));
+          soft[v][b] = fsync_soft(prompt, pair.shift);
+        }
+      Job job = l.make_job((frames * 17) % CHANNELS, uint16_t(700 + frames));
+      job.polarity = frames % 2;
+      if (job.polarity)
+        for (auto &symbol : soft)
+          for (auto &value : symbol) value = -value;
+      l.submit(job, soft, 5);
+      frames++;
+    }
+    l.run_out();
+    std::printf("  shift %d, offset %d: %d of 4 frames converged\n", pair.shift, pair.offset,
+                l.converged_seen - converged_before);
+  }
+  l.compare_counters(uint32_t(frames), 0, 0, 0, 0);
+  l.finish(results, "offset_scale_pairs");
+}
+
+// jobs offered in every cycle while the queue is full: the decoder takes the head once when it is enabled and once
+// when its first job ends, and in each case the job of the take cycle is dropped and the one after it queued
+void queue_full_head_take(Ldpc &l, drn::Results &results) {
+  l.begin();
+  auto &check = l.check;
+  l.configure(1, 3);
+  l.regs.write(DRN_LDPC_CTRL, 0);
+  Soft soft = l.random_soft();
+  for (int n = 0; n < CHANNELS; n++) l.submit(l.make_job(n, uint16_t(n)), soft, 1);
+  l.bench.step(CHANNELS + 20);
+  check.expect(DRN_LDPC_STATUS_QUEUE_COUNT(l.reg(DRN_LDPC_STATUS)) == CHANNELS, "queue not full before the stream");
+
+  // one job per cycle from the enable until well past the end of the first job
+  const int stream = 2300;
+  uint64_t first = l.bench.cycle + 2;
+  for (int n = 0; n < stream; n++) {
+    Job job = l.make_job(n % CHANNELS, uint16_t(1000 + n));
+    l.stored[{job.channel, job.seq}] = {soft, job.position, {}};
+    l.offers.push_back({first + uint64_t(n), job});
+  }
+  l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
+  l.bench.step(first + stream + 10 - l.bench.cycle);
+  check.expect(l.offers.empty(), "stream not offered in consecutive cycles");
+  check.expect(l.read_starts.size() == 2, format("%zu codeword reads began during the stream, 2 expected",
+                                                 l.read_starts.size()));
+
+  // the queue model stepped over every cycle of the fill and the stream, taking the head two cycles before a read
+  drn::LdpcQueueModel queue(CHANNELS);
+  std::map<uint64_t, int> arriving;
+  std::map<int, Job> by_seq;
+  for (const auto &[cycle, job] : l.offer_log) {
+    arriving[cycle] = job.seq;
+    by_seq[job.seq] = job;
+  }
+  std::set<uint64_t> takes;
+  for (uint64_t read : l.read_starts) takes.insert(read - 2);
+  uint64_t last = std::max(arriving.rbegin()->first, takes.empty() ? 0 : *takes.rbegin());
+  std::vector<int> queued_from_stream;
+  for (uint64_t cycle = arriving.begin()->first; cycle <= last; cycle++) {
+    auto arrival = arriving.find(cycle);
+    bool arrive = arrival != arriving.end();
+    if (queue.step(arrive, arrive ? arrival->second : -1, takes.count(cycle)) && arrival->second >= 1000)
+      queued_from_stream.push_back(arrival->second);
+  }
+  check.expect(queued_from_stream.size() == takes.size(),
+               format("%zu stream jobs queued by the model for %zu takes", queued_from_stream.size(), takes.size()));
+  for (size_t k = 0; k < queued_from_stream.size() && k < l.read_starts.size(); k++) {
+    uint64_t arrived = 0;
+    for (const auto &[cycle, job] : l.offer_log)
+      if (job.seq == queued_from_stream[k]) arrived = cycle;
+    check.expect(arrived == l.read_starts[k] - 1, format("take %zu: queued job arrived %lld cycles after the take",
+                                                         k, (long long)(arrived - (l.read_starts[k] - 2))));
+  }
+
+  // frames in the model's queue order: the filled jobs as submitted, then the stream jobs it queued
+  std::vector<int> order = queue.taken;
+  order.insert(order.end(), queue.jobs.begin(), queue.jobs.end());
+  bool filled_first = order.size() >= size_t(CHANNELS);
+  for (int n = 0; n < CHANNELS && filled_first; n++) filled_first = order[size_t(n)] == n;
+  check.expect(filled_first, "the model's queue does not start with the filled jobs");
+  l.model.offset = 3;
+  l.model.limit = 1;
+  for (size_t k = CHANNELS; k < order.size(); k++) {
+    Expected expect;
+    expect.job = by_seq[order[k]];
+    expect.result = l.model.decode(soft, expect.job.polarity);
+    l.pending.push_back(expect);
+  }
+  l.run_out(uint64_t(CHANNELS + 4) * 2000);
+  l.check.expect(l.frames_seen == int(order.size()), format("%d frames, the model queued %zu jobs", l.frames_seen,
+                                                            order.size()));
+  l.compare_counters(uint32_t(order.size()), queue.drop_full, 0, 0, 0);
+  check.expect(l.reg(DRN_LDPC_JOBS) == queue.arrivals, "JOBS differs from the model's arrivals");
+  check.expect(uint32_t(l.drops) == queue.drop_full, format("%d evt_drop pulses for %u drops", l.drops,
+                                                            queue.drop_full));
+  l.finish(results, "queue_full_head_take");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -843,6 +1013,8 @@ int main(int argc, char **argv) {
     flush(ldpc, results);
     reset_mid_traffic(ldpc, results);
     float_decodable(ldpc, results);
+    offset_scale_pairs(ldpc, results);
+    queue_full_head_take(ldpc, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
