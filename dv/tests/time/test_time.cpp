@@ -682,6 +682,88 @@ void cancel_at_apply(Time &t, drn::Results &results) {
   t.finish(results, "cancel_at_apply");
 }
 
+
+// a write of EPOCH_SKIP or EVT_OVERFLOW in the cycle of the event it counts leaves 1. For every request cycle of a
+// window, a read shows whether the event has counted yet, and a write in the same cycle must leave 1 exactly when
+// that read did not show it
+void counter_write_same_cycle(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(500);
+
+  // one skip: the schedule behind, a single sample, the access k cycles after its tick
+  auto skip_once = [&t](int k, bool writing, uint32_t &before) {
+    t.set_epochs(0, 1);
+    before = t.read(EPOCH_SKIP);
+    t.start_samples(5);
+    uint64_t tick = t.bench.cycle + 6;
+    t.bench.step(uint64_t(int64_t(tick) + k) - t.bench.cycle);
+    uint32_t seen = 0;
+    if (writing) {
+      t.write(EPOCH_SKIP, 0);
+    } else {
+      seen = t.read(EPOCH_SKIP);
+    }
+    t.sampling = false;
+    t.bench.step(20);
+    t.write(EPOCH_CTRL, 0);
+    t.model.epoch_enable = false;
+    return seen;
+  };
+
+  // one overflow: four stamps fill the fifo, the fifth edge is dropped, the access k cycles after that edge
+  auto overflow_once = [&t](int k, bool writing, uint32_t &before) {
+    before = t.read(EVT_OVERFLOW);
+    uint64_t edge = t.bench.cycle + 3;
+    for (int e = 0; e < 5; e++) {
+      t.event_changes[edge + 6 * e] = true;
+      t.event_changes[edge + 6 * e + 3] = false;
+    }
+    uint64_t fifth = edge + 24;
+    t.bench.step(fifth + uint64_t(k) - t.bench.cycle);
+    uint32_t seen = 0;
+    if (writing) {
+      t.write(EVT_OVERFLOW, 0);
+    } else {
+      seen = t.read(EVT_OVERFLOW);
+    }
+    t.bench.step(20);
+    while (!t.model.events.empty()) {
+      t.write(EVT_POP, 1);
+      t.model.pop_event();
+    }
+    return seen;
+  };
+
+  struct Probe {
+    const char *name;
+    uint16_t offset;
+    std::function<uint32_t(int, bool, uint32_t &)> once;
+    int first;
+    int last;
+  };
+  const Probe probes[] = {{"EPOCH_SKIP", EPOCH_SKIP, skip_once, -2, 3}, {"EVT_OVERFLOW", EVT_OVERFLOW, overflow_once, 0, 6}};
+  for (const Probe &probe : probes) {
+    bool zero = false;
+    bool one = false;
+    for (int k = probe.first; k <= probe.last; k++) {
+      uint32_t before = 0;
+      uint32_t seen = probe.once(k, false, before);
+      uint32_t now = t.read(probe.offset);
+      t.check.expect(now == before + 1, format("%s: %u after one event from %u", probe.name, now, before));
+      bool counted = seen != before;
+      probe.once(k, true, before);
+      uint32_t after = t.read(probe.offset);
+      uint32_t expect = counted ? 0 : 1;
+      (expect ? one : zero) = true;
+      t.check.expect(after == expect, format("%s written %d cycles from the event reads %u, expected %u", probe.name,
+                                             k, after, expect));
+    }
+    t.check.expect(zero && one, format("%s: the counting edge lies outside the window", probe.name));
+  }
+  t.finish(results, "counter_write_same_cycle");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -703,6 +785,7 @@ int main(int argc, char **argv) {
     reset_mid_traffic(time, results);
     pps_offset_extremes(time, results);
     cancel_at_apply(time, results);
+    counter_write_same_cycle(time, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
