@@ -764,6 +764,54 @@ void counter_write_same_cycle(Time &t, drn::Results &results) {
   t.finish(results, "counter_write_same_cycle");
 }
 
+
+// an adjustment cancelled at several points of its reduction, or cut by a reset, and a new one armed at once:
+// the new offset is reduced from scratch, shown by its pps on the planned sample and by OFFSET
+void adjust_restart_busy(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 2, 5);
+  t.start_samples(2);
+  t.bench.step(300);
+  std::mt19937_64 rng(77);
+  for (int wait : {1, 20, 40, 65, 66}) {
+    t.pps_seen.clear();
+    int64_t first = int64_t(rng() >> 1) * (wait % 2 ? 1 : -1);
+    t.arm(t.model.samples + 500, first);
+    t.bench.step(uint64_t(wait - 1));
+    t.write(ADJ_CTRL, 2);
+    t.model.cancel();
+    uint64_t at = t.model.samples + 20;
+    int64_t offset = -int64_t(at + 5) + int64_t(SECOND) * (wait - 40);
+    t.arm(at, offset);
+    t.bench.step(10 * 60);
+    t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, format("cancel after %d busy cycles: OFFSET", wait));
+    t.check.expect(t.pps_seen.size() == 1, format("cancel after %d busy cycles: %zu pps pulses", wait,
+                                                  t.pps_seen.size()));
+  }
+
+  // reset in the middle of a reduction
+  t.arm(t.model.samples + 500, -int64_t(rng() >> 2));
+  t.bench.step(30);
+  t.sampling = false;
+  t.bench.assert_reset();
+  t.bench.step(3);
+  t.bench.top.rst_n = 1;
+  t.model.reset();
+  t.model.now = t.bench.cycle;
+  t.check.expect(t.read(ADJ_CTRL) == 0 && t.read64(OFFSET_LO) == 0, "adjustment kept over a reset while busy");
+  t.set_pps(true, 2, 5);
+  t.start_samples(2);
+  t.bench.step(200);
+  t.pps_seen.clear();
+  uint64_t at = t.model.samples + 20;
+  int64_t offset = -int64_t(at + 5) - int64_t(SECOND) * 3;
+  t.arm(at, offset);
+  t.bench.step(10 * 60);
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "after reset: OFFSET");
+  t.check.expect(t.pps_seen.size() == 1, format("after reset: %zu pps pulses", t.pps_seen.size()));
+  t.finish(results, "adjust_restart_busy");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -786,6 +834,7 @@ int main(int argc, char **argv) {
     pps_offset_extremes(time, results);
     cancel_at_apply(time, results);
     counter_write_same_cycle(time, results);
+    adjust_restart_busy(time, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
