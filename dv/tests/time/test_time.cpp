@@ -593,6 +593,225 @@ void reset_mid_traffic(Time &t, drn::Results &results) {
   t.finish(results, "reset_mid_traffic");
 }
 
+// whole seconds of a negative receiver time and offsets within a second of the 64-bit limits: the reduction of
+// ADJ_OFFSET modulo 61,380,000 for every sign, seen as a pps exactly on the planned sample and nowhere else
+void pps_offset_extremes(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 5, 9);
+  t.start_samples(2);
+  t.bench.step(400);
+  t.pps_seen.clear();
+
+  // offsets that put a whole second on the planned sample c0, as -c0 + k seconds
+  const __int128 second = SECOND;
+  const __int128 lowest = -(__int128(1) << 63);
+  const __int128 highest = (__int128(1) << 63) - 1;
+  enum Kind { ZERO, MINUS_ONE, MINUS_MANY, BOTTOM, TOP, PLUS_MANY };
+  int planned = 0;
+  for (Kind kind : {ZERO, MINUS_ONE, MINUS_MANY, BOTTOM, TOP, PLUS_MANY, MINUS_ONE}) {
+    uint64_t at = t.model.samples + 20;
+    __int128 target = at + 7;
+    __int128 k = 0;
+    if (kind == MINUS_ONE) k = -1;
+    if (kind == MINUS_MANY) k = -123456789;
+    if (kind == PLUS_MANY) k = 98765432109LL;
+    // the most negative and most positive multiples that keep the offset within 64 bits
+    if (kind == BOTTOM) {
+      k = (lowest + target) / second;
+      if (-target + k * second < lowest) k++;
+    }
+    if (kind == TOP) k = (highest + target) / second;
+    __int128 offset = -target + k * second;
+    t.check.expect(offset >= lowest && offset <= highest, format("case %d: offset outside 64 bits", int(kind)));
+    size_t before = t.pps_seen.size();
+    t.arm(at, int64_t(offset));
+    t.bench.step(10 * 60);
+    planned++;
+    t.check.expect(t.pps_seen.size() == before + 1,
+                   format("case %d (offset %lld): %zu pps pulses, 1 expected", int(kind), (long long)int64_t(offset),
+                          t.pps_seen.size() - before));
+    t.check.expect(int64_t(t.read64(OFFSET_LO)) == int64_t(offset), format("case %d: OFFSET not applied", int(kind)));
+  }
+
+  // an offset one sample short of the whole second: the pulse moves one sample later
+  uint64_t at = t.model.samples + 20;
+  int64_t offset = -int64_t(at + 7) - int64_t(SECOND) * 5 - 1;
+  size_t before = t.pps_seen.size();
+  t.arm(at, offset);
+  t.bench.step(10 * 60);
+  t.check.expect(t.pps_seen.size() == before + 1, "offset a sample short: no pps");
+  t.check.expect(t.pps_seen.size() == size_t(planned) + 1, format("%zu pps pulses in all, %d expected",
+                                                                   t.pps_seen.size(), planned + 1));
+  t.finish(results, "pps_offset_extremes");
+}
+
+// CANCEL answered from two cycles before to two cycles after the tick of ADJ_AT: up to the tick cycle the offset
+// in force is kept, after it the adjustment has applied and the cancel finds nothing to drop
+void cancel_at_apply(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 0, 3);
+  int applied = 0;
+  for (int shift = -2; shift <= 2; shift++) {
+    t.pause();
+    int64_t kept = int64_t(t.read64(OFFSET_LO));
+    uint64_t base = t.model.samples;
+    uint64_t first_tick = t.bench.cycle + 5 + 1;
+    t.start_samples(5);
+    uint64_t at = base + 30;
+    uint64_t tick_at = first_tick + 10 * (at - base);
+    int64_t offset = int64_t(3 * SECOND) - int64_t(at);
+    t.arm(at, offset);
+    uint64_t w = tick_at + uint64_t(int64_t(shift));
+    t.pps_seen.clear();
+    t.bench.step(w - 1 - t.bench.cycle);
+    t.model.cancel_at(w);
+    t.write(ADJ_CTRL, 2);
+    t.check.expect(t.bench.cycle - 1 == w, "cancel not answered at the planned cycle");
+    t.bench.step(10 * 20);
+    bool expect_applied = shift > 0;
+    applied += expect_applied;
+    int64_t now = int64_t(t.read64(OFFSET_LO));
+    t.check.expect(now == (expect_applied ? offset : kept),
+                   format("cancel %+d cycles from the tick: OFFSET %lld, expected %lld", shift, (long long)now,
+                          (long long)(expect_applied ? offset : kept)));
+    t.check.expect(t.pps_seen.size() == size_t(expect_applied),
+                   format("cancel %+d cycles from the tick: %zu pps pulses", shift, t.pps_seen.size()));
+    t.check.expect(t.read(ADJ_CTRL) == 0, format("cancel %+d cycles from the tick: ADJ_CTRL not 0", shift));
+  }
+  t.check.expect(t.model.adjustments_applied == uint64_t(applied), "model applied a cancelled adjustment");
+  t.finish(results, "cancel_at_apply");
+}
+
+
+// a write of EPOCH_SKIP or EVT_OVERFLOW in the cycle of the event it counts leaves 1. For every request cycle of a
+// window, a read shows whether the event has counted yet, and a write in the same cycle must leave 1 exactly when
+// that read did not show it
+void counter_write_same_cycle(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(500);
+
+  // one skip: the schedule behind, a single sample, the access k cycles after its tick
+  auto skip_once = [&t](int k, bool writing, uint32_t &before) {
+    t.set_epochs(0, 1);
+    before = t.read(EPOCH_SKIP);
+    t.start_samples(5);
+    uint64_t tick = t.bench.cycle + 6;
+    t.bench.step(uint64_t(int64_t(tick) + k) - t.bench.cycle);
+    uint32_t seen = 0;
+    if (writing) {
+      t.write(EPOCH_SKIP, 0);
+    } else {
+      seen = t.read(EPOCH_SKIP);
+    }
+    t.sampling = false;
+    t.bench.step(20);
+    t.write(EPOCH_CTRL, 0);
+    t.model.epoch_enable = false;
+    return seen;
+  };
+
+  // one overflow: four stamps fill the fifo, the fifth edge is dropped, the access k cycles after that edge
+  auto overflow_once = [&t](int k, bool writing, uint32_t &before) {
+    before = t.read(EVT_OVERFLOW);
+    uint64_t edge = t.bench.cycle + 3;
+    for (int e = 0; e < 5; e++) {
+      t.event_changes[edge + 6 * e] = true;
+      t.event_changes[edge + 6 * e + 3] = false;
+    }
+    uint64_t fifth = edge + 24;
+    t.bench.step(fifth + uint64_t(k) - t.bench.cycle);
+    uint32_t seen = 0;
+    if (writing) {
+      t.write(EVT_OVERFLOW, 0);
+    } else {
+      seen = t.read(EVT_OVERFLOW);
+    }
+    t.bench.step(20);
+    while (!t.model.events.empty()) {
+      t.write(EVT_POP, 1);
+      t.model.pop_event();
+    }
+    return seen;
+  };
+
+  struct Probe {
+    const char *name;
+    uint16_t offset;
+    std::function<uint32_t(int, bool, uint32_t &)> once;
+    int first;
+    int last;
+  };
+  const Probe probes[] = {{"EPOCH_SKIP", EPOCH_SKIP, skip_once, -2, 3}, {"EVT_OVERFLOW", EVT_OVERFLOW, overflow_once, 0, 6}};
+  for (const Probe &probe : probes) {
+    bool zero = false;
+    bool one = false;
+    for (int k = probe.first; k <= probe.last; k++) {
+      uint32_t before = 0;
+      uint32_t seen = probe.once(k, false, before);
+      uint32_t now = t.read(probe.offset);
+      t.check.expect(now == before + 1, format("%s: %u after one event from %u", probe.name, now, before));
+      bool counted = seen != before;
+      probe.once(k, true, before);
+      uint32_t after = t.read(probe.offset);
+      uint32_t expect = counted ? 0 : 1;
+      (expect ? one : zero) = true;
+      t.check.expect(after == expect, format("%s written %d cycles from the event reads %u, expected %u", probe.name,
+                                             k, after, expect));
+    }
+    t.check.expect(zero && one, format("%s: the counting edge lies outside the window", probe.name));
+  }
+  t.finish(results, "counter_write_same_cycle");
+}
+
+
+// an adjustment cancelled at several points of its reduction, or cut by a reset, and a new one armed at once:
+// the new offset is reduced from scratch, shown by its pps on the planned sample and by OFFSET
+void adjust_restart_busy(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 2, 5);
+  t.start_samples(2);
+  t.bench.step(300);
+  std::mt19937_64 rng(77);
+  for (int wait : {1, 20, 40, 65, 66}) {
+    t.pps_seen.clear();
+    int64_t first = int64_t(rng() >> 1) * (wait % 2 ? 1 : -1);
+    t.arm(t.model.samples + 500, first);
+    t.bench.step(uint64_t(wait - 1));
+    t.write(ADJ_CTRL, 2);
+    t.model.cancel();
+    uint64_t at = t.model.samples + 20;
+    int64_t offset = -int64_t(at + 5) + int64_t(SECOND) * (wait - 40);
+    t.arm(at, offset);
+    t.bench.step(10 * 60);
+    t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, format("cancel after %d busy cycles: OFFSET", wait));
+    t.check.expect(t.pps_seen.size() == 1, format("cancel after %d busy cycles: %zu pps pulses", wait,
+                                                  t.pps_seen.size()));
+  }
+
+  // reset in the middle of a reduction
+  t.arm(t.model.samples + 500, -int64_t(rng() >> 2));
+  t.bench.step(30);
+  t.sampling = false;
+  t.bench.assert_reset();
+  t.bench.step(3);
+  t.bench.top.rst_n = 1;
+  t.model.reset();
+  t.model.now = t.bench.cycle;
+  t.check.expect(t.read(ADJ_CTRL) == 0 && t.read64(OFFSET_LO) == 0, "adjustment kept over a reset while busy");
+  t.set_pps(true, 2, 5);
+  t.start_samples(2);
+  t.bench.step(200);
+  t.pps_seen.clear();
+  uint64_t at = t.model.samples + 20;
+  int64_t offset = -int64_t(at + 5) - int64_t(SECOND) * 3;
+  t.arm(at, offset);
+  t.bench.step(10 * 60);
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "after reset: OFFSET");
+  t.check.expect(t.pps_seen.size() == 1, format("after reset: %zu pps pulses", t.pps_seen.size()));
+  t.finish(results, "adjust_restart_busy");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -612,6 +831,10 @@ int main(int argc, char **argv) {
     pps_restart(time, results);
     event_stamps(time, results);
     reset_mid_traffic(time, results);
+    pps_offset_extremes(time, results);
+    cancel_at_apply(time, results);
+    counter_write_same_cycle(time, results);
+    adjust_restart_busy(time, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
