@@ -198,8 +198,10 @@ Requests that meet
    * - Write of EPOCH_SKIP or EVT_OVERFLOW and an event of that counter in
        one cycle
      - The counter reads 1.
-   * - ADJ_CTRL.CANCEL in the cycle the adjustment would apply
-     - The adjustment is dropped and the offset in force is kept.
+   * - ADJ_CTRL.CANCEL answered from the tick of the adjustment's sample to
+       two cycles after it
+     - The adjustment is dropped and the offset in force is kept, also for
+       the PPS test of that sample. It is committed two cycles after the tick.
    * - ADJ_CTRL written with bits 1:0 = 3
      - Treated as CANCEL only.
    * - ARM, ADJ_AT or ADJ_OFFSET write while BUSY or ARMED

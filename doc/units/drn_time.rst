@@ -74,7 +74,9 @@ at ``ADJ_AT``, the arming write must therefore be answered at least 80
 cycles (8 samples) before the tick of ``ADJ_AT``. An adjustment whose
 ``ADJ_AT`` has already passed applies at the first tick in or after the
 last cycle of ``BUSY``. ``ADJ_CTRL.CANCEL`` drops a pending or busy
-adjustment. While ``BUSY`` or ``ARMED`` is set, writes to ``ADJ_AT``,
+adjustment. The adjustment is committed two cycles after the tick of its
+sample, so a cancel answered up to that cycle still drops it, and that
+sample then keeps the old offset for its PPS test as well. While ``BUSY`` or ``ARMED`` is set, writes to ``ADJ_AT``,
 ``ADJ_OFFSET`` and an ``ARM`` are refused with an error. The sample count,
 the ticks, the epoch schedule and every tag in the block are unaffected by
 an adjustment.
@@ -146,7 +148,8 @@ Soft controls
      - Effect
    * - ``ADJ_CTRL.CANCEL``
      - Clears ``BUSY`` and ``ARMED``. The offset in force is kept, also when
-       the cancel lands in the cycle the adjustment would apply.
+       the cancel is answered up to two cycles after the tick of the
+       adjustment's sample.
    * - ``EPOCH_CTRL.EN`` = 0
      - Stops announcements and skips. ``EPOCH_NEXT`` keeps its value.
    * - ``PPS_CTRL.EN`` = 0

@@ -45,9 +45,13 @@ bool TimeModel::pop_event() {
 void TimeModel::on_tick(uint64_t count) {
   // adjustment first, so the pps test of this sample already uses it
   if (pending_ && now + 1 >= arm_cycle_ + BUSY_CYCLES && count >= adjust_at_) {
-    offset = adjust_offset_;
     pending_ = false;
-    adjustments_applied++;
+    if (cancel_pending_ && cancel_cycle_ <= now + COMMIT_CYCLES) {
+      cancel_pending_ = false;
+    } else {
+      offset = adjust_offset_;
+      adjustments_applied++;
+    }
   }
 
   // R(c) = c + offset as a signed value, so a negative receiver time is a whole second too

@@ -66,6 +66,8 @@ class TimeModel {
   uint64_t adjust_at_ = 0;
   int64_t adjust_offset_ = 0;
   uint64_t arm_cycle_ = 0;
+  // an adjustment is committed this many cycles after its tick, and a cancel answered until then drops it
+  static constexpr uint64_t COMMIT_CYCLES = 2;
   bool cancel_pending_ = false;
   uint64_t cancel_cycle_ = 0;
 

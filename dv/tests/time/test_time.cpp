@@ -645,13 +645,13 @@ void pps_offset_extremes(Time &t, drn::Results &results) {
   t.finish(results, "pps_offset_extremes");
 }
 
-// CANCEL answered from two cycles before to two cycles after the tick of ADJ_AT: up to the tick cycle the offset
-// in force is kept, after it the adjustment has applied and the cancel finds nothing to drop
+// CANCEL answered from two cycles before to four cycles after the tick of ADJ_AT: until the adjustment is committed,
+// two cycles after the tick, the offset in force is kept, after it the cancel finds nothing to drop
 void cancel_at_apply(Time &t, drn::Results &results) {
   t.reset();
   t.set_pps(true, 0, 3);
   int applied = 0;
-  for (int shift = -2; shift <= 2; shift++) {
+  for (int shift = -2; shift <= 4; shift++) {
     t.pause();
     int64_t kept = int64_t(t.read64(OFFSET_LO));
     uint64_t base = t.model.samples;
@@ -663,12 +663,13 @@ void cancel_at_apply(Time &t, drn::Results &results) {
     t.arm(at, offset);
     uint64_t w = tick_at + uint64_t(int64_t(shift));
     t.pps_seen.clear();
-    t.bench.step(w - 1 - t.bench.cycle);
+    // the model learns of the cancel before the tick, because it decides at the tick
     t.model.cancel_at(w);
+    t.bench.step(w - 1 - t.bench.cycle);
     t.write(ADJ_CTRL, 2);
     t.check.expect(t.bench.cycle - 1 == w, "cancel not answered at the planned cycle");
     t.bench.step(10 * 20);
-    bool expect_applied = shift > 0;
+    bool expect_applied = shift > 2;
     applied += expect_applied;
     int64_t now = int64_t(t.read64(OFFSET_LO));
     t.check.expect(now == (expect_applied ? offset : kept),
