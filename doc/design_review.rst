@@ -473,7 +473,7 @@ the last column come from the make target of the suite named.
      - The decoder chapter lists the three pairs and states that any other
        ``SOFT_SHIFT`` runs with the nearest ``OFFSET``, outside the operating
        point at which the frame error rate is specified.
-     - not yet covered. ``ldpc``: ``offset_scale_pairs``.
+     - ``ldpc/offset_scale_pairs``
    * - R4-6
      - Row R3-9 is still open, and these changes alter both maps again.
        Region 6 gains ``RESULT_FINE`` at 0x0A4. Region 8 gains ``PL_HOLD`` at

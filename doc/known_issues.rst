@@ -247,7 +247,9 @@ Missed targets
   ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and in
   branches ``drn_trk.sv`` (1 of 2) and ``drn_trk_handover.sv`` (12 of 14).
   The points missed in them have not been read one by one, so the tests
-  that would reach them are not named yet.
+  that would reach them are not named yet. Tests written from the chapters
+  of ``drn_msg``, ``drn_time`` and the notches of ``drn_fe`` have been added
+  to ``msg``, ``time`` and ``fe`` since that run.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
   one VERIFIED search with handover, and ``abort_cmd_search``,
@@ -265,6 +267,9 @@ Missed targets
   backdoor (``make test-top_queue``). A job arriving in the cycle in which
   the decoder takes the head of a full queue, and a job overwritten while it
   waits behind an enabled but busy decoder, are not run at the top level.
+  The unit test ``ldpc/queue_full_head_take`` runs the first case and finds
+  the job dropped and counted in ``DROP_FULL``, as the decoder chapter
+  states.
 * The acquisition chapter gives a re-search no verification dwell, so the
   dwell runs at the top level only for a host search in ``top_dr``.
   ``top_dr/search_phases_centred`` holds the mean record offset of its four
@@ -463,15 +468,12 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-The gaps that the tests found have been settled in the chapters. Three of
-the settled rules have no test of their own.
+The gaps that the tests found have been settled in the chapters. A start
+clears ``adv`` and ``F`` of its correlator slot (``corr/start_clears_adv``),
+and ``snap_valid`` pulses three cycles apart are captured and replayed
+exactly (``snap/valid_spacing_three``). One settled rule has no test of its
+own.
 
-* A start clears ``adv`` and ``F`` of its correlator slot (correlator
-  chapter). Every suite that starts a channel relies on it, because the
-  first dump carries epoch 1, but no test checks the two fields directly.
-* Two ``snap_valid`` pulses of the selected input must be at least three
-  cycles apart (snapshot chapter). The front end's spacing of 30 cycles
-  meets it, and no test drives closer samples.
 * A duplicate re-search is accepted and dropped even in a cycle in which a
   host submit is queued (acquisition chapter, Requests). No test makes the
   two meet.

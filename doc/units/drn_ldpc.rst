@@ -375,7 +375,8 @@ for the metric of a symbol missing from a list, in the units of the soft
 values. Software that changes ``SOFT_SHIFT`` scales ``OFFSET`` in
 proportion to the noise-free soft amplitude (3 at 10). ``OFFSET`` is a 4-bit
 integer, so only ``SOFT_SHIFT`` 8, 9 and 10 have such an offset (12, 6 and
-3), and any other shift runs with the nearest one. Every combination
+3). Any other shift runs with the offset of the nearest of these three
+shifts, 12 below 8 and 3 above 10. Every combination
 decodes exactly as described under Arithmetic, but the frame error rate is
 specified for the operating point alone.
 
