@@ -526,6 +526,17 @@ to soft values (saturated at 31), or by 10, the chapter's operating point, in
        dropped (``DROP_FULL``, one ``evt_drop`` each) and no frame leaves.
        After re-enabling, the 80 jobs decode in order.
      - full queue
+   * - ``queue_full_head_take``
+     - One job offered per cycle against a full queue across both takes of
+       the head (the enable and the end of the first job): the job arriving
+       in the take cycle is dropped and counted, the next one is queued,
+       against a model of the queue.
+     - arrival meeting the take
+   * - ``offset_scale_pairs``
+     - Noisy codewords scaled by the frame sync's rounding, decoded bit-exact
+       at ``SOFT_SHIFT``/``OFFSET`` 8/12, 9/6 and 10/3, and at shifts 7 and 11
+       with the nearest listed offset.
+     - every listed pair
    * - ``stale_jobs``
      - Stale generation at start, channel 90, generation changed during
        decoding (no frame), generation changed while the frame waits in the
@@ -677,6 +688,16 @@ field, and every test ends by comparing the seven counters.
      - A start 5 cycles after acceptance makes the frame stale, a start in
        the decision cycle leaves it released, a start one cycle later too.
      - start and decision in one cycle
+   * - ``decision_order``, ``mask_write_timing``
+     - Frames with several faults at once counted under the first reason of
+       the chapter's order, and a ``TYPE_MASK`` write one cycle before, in
+       and after the decision cycle.
+     - mask write meeting a decision
+   * - ``start_meets_release``, ``counter_clear_meets_count``
+     - A start meeting a release leaves the SOW reference invalid, and a
+       clearing write meets each of the seven counters in its counting
+       cycle.
+     - clear meeting a count
    * - ``random_traffic``
      - 300 frames over 12 channels, random types, SOW steps, stale
        generations, CRC errors and non-converged frames, ``entry_ready`` high
@@ -1060,6 +1081,10 @@ with the model.
        chapter does not tie the count to a cycle of the pulse, so a write
        must leave the model's total less what a read in the same cycle
        returned, and the count must change inside the window.
+   * - ``notch_corners``
+     - ``POLE`` 0 with ``STEP`` 31, ``POLE`` 15 with ``STEP`` 0 on a tone near
+       full scale, and ``POLE`` 15 with ``STEP`` 31 behind the blanker, each
+       bit-exact against the model.
    * - ``clean_switching``
      - ``CLEAN_CTRL`` written 14 times while samples with a tone and pulses
        flow, each write answered 3 to 7 cycles after a tick, so it applies
@@ -1150,6 +1175,10 @@ acceptance and run without gaps.
        read in the same cycle of a like event shows whether it has counted
        yet, and the write must leave 1 exactly when the read did not. Both
        counters must count inside the window.
+   * - ``valid_spacing_three``
+     - A capture of N = 1 and then of N = 0 over it, with the selected
+       input's strobes exactly three cycles apart and the other inputs'
+       strobes in every cycle, replayed whole against the model.
 
 time
 ~~~~
@@ -1196,6 +1225,18 @@ The top is ``drn_time``. The model runs in step with the design and checks
      - Two whole seconds 10 samples apart: with a delay of 200 cycles the
        delay restarts and one pulse follows, with a width of 1,000 cycles the
        width restarts. ``evt_pps`` on the second rise is not checked.
+   * - ``pps_offset_extremes``
+     - PPS with a negative receiver time and offsets near both 64-bit limits.
+   * - ``cancel_at_apply``
+     - ``CANCEL`` answered from two cycles before to four cycles after the
+       tick of ``ADJ_AT``: the adjustment is dropped up to two cycles after
+       the tick, offset and PPS included, and applied after it.
+   * - ``counter_write_same_cycle``
+     - Writes of ``EPOCH_SKIP`` and ``EVT_OVERFLOW`` meeting the event they
+       count leave 1 exactly when a read in the same cycle did not show it.
+   * - ``adjust_restart_busy``
+     - An adjustment armed again after a cancel or a reset during its
+       modulo reduction applies with the new values.
    * - ``event_stamps``
      - An edge before the first tick, edges at every phase including
        saturation at 15, runs of seven edges against the four-entry FIFO,
@@ -1597,6 +1638,12 @@ channel and in order, and measurement entries in stream order.
        reads past the last channel's registers answer with ``pslverr``, the
        last channel's ``CHAN_STATUS`` is answered, a write past the last
        channel is refused.
+   * - ``start_clears_adv``
+     - Starts on a fresh slot and on slots left running, stopped or idle
+       after a late start, each with ``adv`` set and F at 6 beforehand: the
+       first dump, a measurement two samples after the start and
+       ``CHAN_STATUS`` from the chapter's rules and bit-exact against the
+       model.
 
 trk
 ~~~
