@@ -216,8 +216,9 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - DRIFT
      - 15:0
      - RW
-     - 0x15B2
-     - Signed code drift per half-bin, 2^-20 half-chips per millisecond (reset value 5,554).
+     - 0x4FEC
+     - Unsigned scale of the drift shift, the code drift of one window in half-chips per 2^36 units of the
+       code rate R (reset value 20,460, which fits the 118 carrier cycles per chip that R assumes).
    * - 0x048
      - VERIFY
      - 15:0

@@ -19,8 +19,8 @@ sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
 ``drn_acq_refine`` (frequency and code-phase refinement), ``drn_acq_eval`` (pass tests),
 ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
 ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
-``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM) and
-``drn_acq_detect``. Private types and constants are in ``drn_acq_pkg``.
+``drn_acq_fft_stage``, ``drn_acq_rate`` (code rates of the bins),
+``drn_acq_ncoh`` (noncoherent RAM) and ``drn_acq_detect``. Private types and constants are in ``drn_acq_pkg``.
 
 Requests
 --------
@@ -274,14 +274,21 @@ The noncoherent RAM holds L x 32 cells of 24 bits. In window w of a pass
 (w from 0), the output of lane j and bin b goes to address a = j + s(b, w)
 with
 
-``s(b, w) = clamp(((2k + 1) x D_w + 2^19) >> 20, -2, +2)``
+``s(b, w) = clamp((R_b x D_w + 2^35) >> 36, -2, +2)``
 
-where k is the signed bin, D_w = w x DRIFT is accumulated once per window,
-DRIFT is the signed register ``DRIFT`` in units of 2^-20 half-chips per
-millisecond per half-bin, and the shift is arithmetic. The reset value 5,554
-fits the B2b ratio of 118 carrier cycles per chip. An output whose address
-falls outside 0 to L - 1 is dropped. In window 0 every cell is written with c.
-In later windows a cell becomes min(cell + c, 16,777,215).
+where D_w = w x DRIFT is accumulated once per window and the shift is
+arithmetic. R_b is the code rate of the bin's own frequency F_b = F_c + k x
+43,733, with F_c the capture's ``nco_offset`` and k the signed bin, converted
+as in the propagation (Verification): R_b = (F_b x 853,079) >> 20, with F_b
+clamped to the 24-bit signed range. The code of a signal at F_b drifts by
+R_b x 2^-36 input samples per input sample, so R_b x DRIFT x 2^-36 is its
+drift in half-chips over one window when ``DRIFT`` holds 20,460, its reset
+value. The shift therefore follows the true frequency of the bin on a search,
+a re-search and a dwell alike. The 32 values of R_b are computed in the 36
+cycles after ``cap_req`` is accepted and are held until the next capture
+request. An output whose address falls outside 0 to L - 1 is dropped. In
+window 0 every cell is written with c. In later windows a cell becomes
+min(cell + c, 16,777,215).
 
 An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 +
 im^2 stays below 13.2 million, and with s_w of 3 or more (the reset value is
@@ -437,9 +444,29 @@ step below is exact integer arithmetic on unsigned 24-bit cells:
 #. The step q_c is 2 s_c when 64 D_c > 57 P', s_c when 64 D_c > 14 P' and
    not 64 D_c > 57 P', and 0 otherwise.
 
-The step goes into the record field ``code_fine`` and into
-``RESULT_FINE``, so the code's chip 0 starts on input sample
-``capture_count + 3 code_phase + code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
+The cells of a pass peak where the code lay on average over its windows,
+while the record names the start at the capture's reference count. Window w
+sees the code of bin b drift by (w + 1/2) x R_b x DRIFT x 2^-36 half-chips on
+average, of which s(b, w) has been taken out, so the step is corrected by the
+rounded mean of the remainder over the N windows of the pass, in input
+samples. With P = R_b x DRIFT, R_b from the capture of the pass and b the bin
+of the winning cell:
+
+#. Q = N^2 x P - 2^37 x (s(b, 0) + ... + s(b, N - 1)), which is 2^37 times
+   the sum of the remainders in half-chips.
+#. The correction c is +2 when Q >= N x 2^36, +1 when 3 Q >= N x 2^36 and
+   not Q >= N x 2^36, -2 when Q < -N x 2^36, -1 when 3 Q < -N x 2^36 and not
+   Q < -N x 2^36, and 0 otherwise. This is 3 Q / (N x 2^37) rounded half up,
+   limited to -2 to +2.
+#. ``code_fine`` is q_c + c, limited to -2 to +2, the range that drn_trk
+   accepts.
+
+For example, a cell at 9,800 Hz with N = 10 has shifts of 0 in windows 0 to 3
+and +1 in windows 4 to 9, a mean remainder of 0.69 input samples and c = +1.
+At 8,000 Hz the mean remainder is 0.23 samples with N = 10 and 0.61 samples
+with N = 3. ``code_fine`` goes into the record and into ``RESULT_FINE``, so the
+code's chip 0 starts on input sample ``capture_count + 3 code_phase +
+code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
 A host search without a dwell reports the step of its best pass, which is
 refined as soon as it becomes the best one. A dwell is centred on the
 unrefined candidate phase, and a verified search reports the step of its
@@ -524,8 +551,8 @@ itself. The record holds:
    * - ``code_phase``
      - phase of the reported cell
    * - ``code_fine``
-     - code-phase step q_c of the reported cell, in input samples, as a
-       3-bit two's complement value. The
+     - code-phase step of the reported cell with its drift correction, in
+       input samples, as a 3-bit two's complement value. The
        code's chip 0 starts on input sample ``capture_count + 3 code_phase +
        code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
    * - ``doppler``
@@ -688,7 +715,8 @@ Assertions
 Each module ends with concurrent assertions: stable requests on every
 outgoing handshake, one register answer per request, no push into a full
 queue, no overflow of the partial write queue or the block and pass queues,
-no transform block before its word group was written, at most one access per
+no transform block before its word group was written, no transform block or
+refinement while the bin rates are computed, at most one access per
 noncoherent bank per cycle, FFT lanes in different address parities, no
 replay sample outside a pass, a sorted peak list, and a code-phase step
 that is within -2 to +2 and settled when the refinement ends.
@@ -746,7 +774,10 @@ three-stage comparison to ``drn_acq_refine``, has not been synthesized
 either. The request queue has since become eight registers with the
 oldest entry in the first, so that a flush can keep the re-searches, and the
 pending flags have become pending generations. ``drn_acq_regs`` has not been
-synthesized in that form.
+synthesized in that form. The bin rate table, the drift shift taken from it
+(a table read registered ahead of a 24 x 21 product over two stages) and the
+drift correction of the code-phase step (a 24 x 17 product over two stages
+and one addition per window) have not been synthesized either.
 
 Not built
 ---------
