@@ -19,8 +19,8 @@ sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
 ``drn_acq_refine`` (frequency and code-phase refinement), ``drn_acq_eval`` (pass tests),
 ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
 ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
-``drn_acq_fft_stage``, ``drn_acq_rate`` (code rates of the bins),
-``drn_acq_ncoh`` (noncoherent RAM) and ``drn_acq_detect``. Private types and constants are in ``drn_acq_pkg``.
+``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM and the code rates
+of the bins) and ``drn_acq_detect``. Private types and constants are in ``drn_acq_pkg``.
 
 Requests
 --------
@@ -284,7 +284,7 @@ clamped to the 24-bit signed range. The code of a signal at F_b drifts by
 R_b x 2^-36 input samples per input sample, so R_b x DRIFT x 2^-36 is its
 drift in half-chips over one window when ``DRIFT`` holds 20,460, its reset
 value. The shift therefore follows the true frequency of the bin on a search,
-a re-search and a dwell alike. The 32 values of R_b are computed in the 36
+a re-search and a dwell alike. The 32 values of R_b are computed within 36
 cycles after ``cap_req`` is accepted and are held until the next capture
 request. An output whose address falls outside 0 to L - 1 is dropped. In
 window 0 every cell is written with c. In later windows a cell becomes
