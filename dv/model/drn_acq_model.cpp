@@ -148,10 +148,33 @@ int acq_bitrev5(int value) {
   return out;
 }
 
-int acq_shift(int bin, int window, int32_t drift) {
-  int64_t accumulated = int64_t(window) * drift;
-  int64_t value = ((2 * int64_t(acq_bin_index(bin)) + 1) * accumulated + (int64_t(1) << 19)) >> 20;
+int64_t acq_rate(uint32_t frequency) {
+  int64_t f = std::clamp<int64_t>(int32_t(frequency), -(int64_t(1) << 23), (int64_t(1) << 23) - 1);
+  return (f * 853079) >> 20;
+}
+
+int acq_shift(int64_t rate, int window, uint32_t drift) {
+  int64_t value = (rate * (int64_t(window) * drift) + (int64_t(1) << 35)) >> 36;
   return int(std::clamp<int64_t>(value, -2, 2));
+}
+
+int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift) {
+  int64_t product = rate * int64_t(drift);
+  int64_t shifts = 0;
+  for (int w = 0; w < noncoh; w++) shifts += acq_shift(rate, w, drift);
+  int64_t remainder = int64_t(noncoh) * noncoh * product - (shifts << 37);
+  int64_t half = int64_t(noncoh) << 36;
+  if (remainder >= half) return 2;
+  if (3 * remainder >= half) return 1;
+  if (remainder < -half) return -2;
+  if (3 * remainder < -half) return -1;
+  return 0;
+}
+
+int acq_code_fine(const AcqPass &pass, const AcqCell &cell) {
+  int64_t rate = acq_rate(pass.offset + uint32_t(acq_bin_index(cell.bin)) * ACQ_BIN_WORD);
+  int step = acq_code_step(pass, cell) + acq_drift_correction(rate, pass.noncoh, pass.drift);
+  return std::clamp(step, -2, 2);
 }
 
 bool acq_near(const AcqCell &a, const AcqCell &b) {
@@ -191,17 +214,27 @@ void AcqRaw::build_direct(const AcqSnapshot &samples, const std::vector<uint8_t>
   im_.assign(size_t(count) * partials, 0);
   size_t need = size_t(first_offset + count - 1) + size_t(ACQ_PARTIAL_SAMPLES) * partials;
   if (need > samples.size()) throw std::runtime_error("snapshot shorter than the pass");
+
+  // replica signs over two code periods and sample levels, so that the sums need no wrap or decode
+  std::vector<int8_t> signs(2 * size_t(ACQ_PHASES));
+  for (size_t h = 0; h < signs.size(); h++) signs[h] = int8_t(code_sign(chips, int(h % ACQ_PHASES)));
+  std::vector<int8_t> level_i(need - size_t(first_offset));
+  std::vector<int8_t> level_q(need - size_t(first_offset));
+  for (size_t k = 0; k < level_i.size(); k++) {
+    uint8_t code = samples[size_t(first_offset) + k];
+    level_i[k] = int8_t(snap_level(code >> 2));
+    level_q[k] = int8_t(snap_level(code & 3));
+  }
+
   for (int o = 0; o < count; o++) {
     for (int m = 0; m < partials; m++) {
       int sum_i = 0;
       int sum_q = 0;
-      int base = first_offset + o + ACQ_PARTIAL_SAMPLES * m;
-      int code_base = (ACQ_PARTIAL_SAMPLES * m) % ACQ_PHASES;
+      size_t base = size_t(o) + size_t(ACQ_PARTIAL_SAMPLES) * m;
+      const int8_t *sign = &signs[size_t((ACQ_PARTIAL_SAMPLES * m) % ACQ_PHASES)];
       for (int t = 0; t < ACQ_PARTIAL_SAMPLES; t++) {
-        uint8_t code = samples[base + t];
-        int sign = code_sign(chips, (code_base + t) % ACQ_PHASES);
-        sum_i += sign * snap_level(code >> 2);
-        sum_q += sign * snap_level(code & 3);
+        sum_i += sign[t] * level_i[base + t];
+        sum_q += sign[t] * level_q[base + t];
       }
       re_[size_t(o) * partials + m] = int16_t(sum_i);
       im_[size_t(o) * partials + m] = int16_t(sum_q);
@@ -257,13 +290,17 @@ void AcqRaw::build_fft(const AcqSnapshot &samples, const std::vector<uint8_t> &c
   }
 }
 
-AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, const AcqSettings &settings, bool dwell,
+AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, uint32_t offset, const AcqSettings &settings, bool dwell,
                  bool keep_partials) {
   const int lanes = settings.lanes;
   AcqPass pass;
   pass.tau0 = tau0;
   pass.noncoh = noncoh;
   pass.dwell = dwell;
+  pass.offset = offset;
+  pass.drift = settings.drift;
+  std::array<int64_t, ACQ_BINS> rates;
+  for (int bin = 0; bin < ACQ_BINS; bin++) rates[bin] = acq_rate(offset + uint32_t(acq_bin_index(bin)) * ACQ_BIN_WORD);
   pass.cells.assign(size_t(lanes) * ACQ_BINS, 0);
   if (keep_partials) pass.partials.assign(lanes, std::vector<uint16_t>(size_t(20) * noncoh, 0));
   if (!raw.covers(tau0, 20 * noncoh - 1) || !raw.covers(tau0 + lanes - 1, 20 * noncoh - 1))
@@ -291,7 +328,7 @@ AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, const AcqSettings &set
     for (int pair = 0; pair < lanes / 2; pair++) {
       for (int n = 0; n < 32; n++) {
         int bin = acq_bitrev5(n);
-        int shift = acq_shift(bin, window, settings.drift);
+        int shift = acq_shift(rates[bin], window, settings.drift);
         AcqCell written[2];
         for (int side = 0; side < 2; side++) {
           int lane = 2 * pair + side;
@@ -351,8 +388,7 @@ int acq_propagate(int tau_c, uint64_t s0, uint64_t s1, uint32_t frequency, bool 
   uint64_t dt = s1 - s0;
   *ok = dt < (uint64_t(1) << 32);
   if (!*ok) return 0;
-  int64_t f = std::clamp<int64_t>(int32_t(frequency), -(int64_t(1) << 23), (int64_t(1) << 23) - 1);
-  int64_t rate = (f * 853079) >> 20;
+  int64_t rate = acq_rate(frequency);
   int64_t drift = (int64_t(dt) * rate + (int64_t(1) << 35)) >> 36;
   int64_t e = (3 * int64_t(tau_c) - int64_t(dt) - drift) % ACQ_INPUT_PER_MS;
   if (e < 0) e += ACQ_INPUT_PER_MS;
@@ -390,7 +426,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
     AcqRaw raw;
     int tau0 = (centre - lanes / 2 + ACQ_PHASES) % ACQ_PHASES;
     raw_fn(fresh, raw, tau0, lanes, 20 * request.noncoh);
-    AcqPass pass = acq_pass(raw, tau0, request.noncoh, settings, false, options.keep_partials);
+    AcqPass pass = acq_pass(raw, tau0, request.noncoh, request.nco_offset, settings, false, options.keep_partials);
     pass.passed = pass.peak.valid && 256ull * pass.peak.value > uint64_t(request.alpha) * pass.floor &&
                   256ull * pass.peak.value > uint64_t(request.beta) * pass.second;
     if (pass.passed) {
@@ -402,7 +438,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
       result.outcome = ACQ_FOUND;
       result.handover = true;
       result.code_phase = result.candidate_phase;
-      result.code_fine = acq_code_step(pass, pass.peak);
+      result.code_fine = acq_code_fine(pass, pass.peak);
       result.doppler = result.candidate_frequency + uint32_t(refine_step(pass, pass.peak)) * ACQ_QUARTER_BIN_WORD;
       result.capture_count = fresh.start_count - 1;
       result.peak = pass.peak.value;
@@ -428,7 +464,8 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   for (int p = 0; p < passes; p++) {
     int tau0 = acq_pass_start(request, settings, p);
     raw_fn(search, raw, tau0, lanes, 20 * request.noncoh);
-    AcqPass pass = acq_pass(raw, tau0, request.noncoh, settings, false, options.keep_partials);
+    AcqPass pass = acq_pass(raw, tau0, request.noncoh, request.nco_offset + ACQ_HALF_BIN_WORD, settings, false,
+                            options.keep_partials);
     pass.passed = pass.peak.valid && 256ull * pass.peak.value > uint64_t(request.alpha) * pass.floor &&
                   256ull * pass.peak.value > uint64_t(request.beta) * pass.second;
     if (pass.passed && (result.candidate_pass < 0 || pass.peak.value > best.peak.value)) {
@@ -452,7 +489,7 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
   // the best pass is refined, and only a search without a dwell hands over the refined frequency
   if (!request.verify) {
     result.code_phase = result.candidate_phase;
-    result.code_fine = acq_code_step(best, best.peak);
+    result.code_fine = acq_code_fine(best, best.peak);
     result.doppler = result.candidate_frequency + uint32_t(refine_step(best, best.peak)) * ACQ_QUARTER_BIN_WORD;
     result.capture_count = search.start_count - 1;
     result.peak = best.peak.value;
@@ -486,13 +523,13 @@ AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, con
     if (dwell.propagated) {
       int tau0 = (dwell.centre - lanes / 2 + ACQ_PHASES) % ACQ_PHASES;
       raw_fn(fresh, raw, tau0, lanes, 20 * noncoh);
-      dwell.pass = acq_pass(raw, tau0, noncoh, settings, true, options.keep_partials);
+      dwell.pass = acq_pass(raw, tau0, noncoh, dwell.frequency, settings, true, options.keep_partials);
       const AcqCell &box = dwell.pass.box;
       dwell.passed = box.valid && 256ull * box.value > uint64_t(alpha) * dwell.pass.floor;
       result.saturated += dwell.pass.saturated;
       if (box.valid) {
         dwell.step = refine_step(dwell.pass, box);
-        dwell.fine = acq_code_step(dwell.pass, box);
+        dwell.fine = acq_code_fine(dwell.pass, box);
         dwell.refined = dwell.frequency + uint32_t(acq_bin_index(box.bin)) * ACQ_BIN_WORD +
                         uint32_t(dwell.step) * ACQ_QUARTER_BIN_WORD;
       }

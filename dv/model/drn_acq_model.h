@@ -43,7 +43,7 @@ struct AcqSettings {
   int lanes = 256;
   int partial_shift = 2;
   int power_shift = 5;
-  int32_t drift = 5554;
+  uint32_t drift = 20460;
   uint16_t verify_alpha = 0x0280;
   uint16_t edge_alpha = 0x0366;
   int edge_noncoh = 5;
@@ -87,6 +87,9 @@ struct AcqPass {
   int tau0 = 0;
   int noncoh = 0;
   bool dwell = false;
+  // nco_offset of the capture and DRIFT, which give the drift shift of every bin
+  uint32_t offset = 0;
+  uint32_t drift = 0;
   // scaled partials [lane][partial], I in the low byte
   std::vector<std::vector<uint16_t>> partials;
   // noncoherent RAM after the pass [address * 32 + bin]
@@ -104,11 +107,15 @@ struct AcqPass {
 
 int acq_bin_index(int bin);
 int acq_bitrev5(int value);
-int acq_shift(int bin, int window, int32_t drift);
+// code rate R of a frequency word, in 2^-36 input samples per input sample
+int64_t acq_rate(uint32_t frequency);
+int acq_shift(int64_t rate, int window, uint32_t drift);
+// rounded mean drift, in input samples, that the shifts of a bin leave over the windows of a pass
+int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift);
 void acq_fft32(std::array<int64_t, 32> &re, std::array<int64_t, 32> &im);
 bool acq_near(const AcqCell &a, const AcqCell &b);
 
-AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, const AcqSettings &settings, bool dwell,
+AcqPass acq_pass(const AcqRaw &raw, int tau0, int noncoh, uint32_t offset, const AcqSettings &settings, bool dwell,
                  bool keep_partials = false);
 
 struct AcqCapture {
@@ -192,8 +199,10 @@ struct AcqSearchOptions {
 int acq_pass_count(const AcqRequest &request, const AcqSettings &settings);
 int acq_pass_start(const AcqRequest &request, const AcqSettings &settings, int pass);
 int acq_propagate(int tau_c, uint64_t s0, uint64_t s1, uint32_t frequency, bool *ok);
-// code-phase step in input samples towards the stronger neighbour address of a winning cell of the pass
+// code-phase step in input samples towards the stronger neighbour address of a winning cell of the pass, without and
+// with the drift correction of its bin
 int acq_code_step(const AcqPass &pass, const AcqCell &cell);
+int acq_code_fine(const AcqPass &pass, const AcqCell &cell);
 AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, const AcqCaptureFn &capture,
                      const AcqRawFn &raw, const AcqSearchOptions &options);
 

@@ -89,6 +89,9 @@ module drn_acq
   logic [LANE_W-1:0] rd_addr;
   logic [BIN_W-1:0] rd_bin;
   logic [CELL_W-1:0] rd_value;
+  logic [BIN_W-1:0] rate_bin;
+  logic signed [RATE_W-1:0] rate_value;
+  logic rate_busy;
   logic ncoh_busy;
   logic cell_valid;
   cell_t [1:0] cells;
@@ -164,6 +167,8 @@ module drn_acq
       .rd_addr         (rd_addr),
       .rd_bin          (rd_bin),
       .rd_value        (rd_value),
+      .rate_bin        (rate_bin),
+      .rate_value      (rate_value),
       .ncoh_busy       (ncoh_busy),
       .detect_clear    (detect_clear),
       .det_valid       (det_valid),
@@ -290,6 +295,11 @@ module drn_acq
       .rd_addr       (rd_addr),
       .rd_bin        (rd_bin),
       .rd_value      (rd_value),
+      .rate_load     (cap_req_valid && cap_req_ready),
+      .rate_offset   (cap_req.nco_offset),
+      .rate_bin      (rate_bin),
+      .rate_value    (rate_value),
+      .rate_busy     (rate_busy),
       .cell_valid    (cell_valid),
       .cells         (cells),
       .cell_info     (cell_info),
@@ -321,6 +331,9 @@ module drn_acq
   a_job_pop_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_pop == (job_valid && !busy))
   else $error("drn_acq: request taken other than by an idle sequencer");
+  a_rates_before_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) block_valid |-> !rate_busy)
+  else $error("drn_acq: transform block while the bin rates are computed");
   a_desc_queue :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_push_ready)
   else $error("drn_acq: pass descriptor queue overflow");

@@ -52,6 +52,8 @@ module drn_acq_ctrl
     output logic            [LANE_W-1:0] rd_addr,
     output logic            [ BIN_W-1:0] rd_bin,
     input  logic            [CELL_W-1:0] rd_value,
+    output logic            [ BIN_W-1:0] rate_bin,
+    input  logic signed     [RATE_W-1:0] rate_value,
     input  logic                         ncoh_busy,
     output logic                         detect_clear,
     input  logic                         det_valid,
@@ -262,6 +264,9 @@ module drn_acq_ctrl
       .peak     (refine_hit.peak),
       .floor    (refine_hit.floor),
       .freq     (nco),
+      .rate     (rate_value),
+      .drift    (cfg.drift),
+      .noncoh   (noncoh),
       .rd_valid (rd_valid),
       .rd_addr  (rd_addr),
       .rd_bin   (rd_bin),
@@ -680,6 +685,7 @@ module drn_acq_ctrl
       (state == S_DWELL_DONE && !abort_pending && dwell[dwell_index].pass && !prop_too_old) ||
       (state == S_DECIDE && best.valid && job_q.req.research && !abort && !abort_pending);
   assign refine_hit = dwell_mode ? dwell[dwell_index].hit : best;
+  assign rate_bin = refine_hit.bin;
   assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&
       (dwell_mode || job_q.req.research);
   assign pass_start = (state == S_CAP_WAIT && cap_done && !abort_pending &&

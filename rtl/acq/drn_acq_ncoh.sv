@@ -20,6 +20,11 @@ module drn_acq_ncoh
     input  logic        [LANE_W-1:0]            rd_addr,
     input  logic        [ BIN_W-1:0]            rd_bin,
     output logic        [CELL_W-1:0]            rd_value,
+    input  logic                                rate_load,
+    input  logic        [      31:0]            rate_offset,
+    input  logic        [ BIN_W-1:0]            rate_bin,
+    output logic signed [RATE_W-1:0]            rate_value,
+    output logic                                rate_busy,
     output logic                                cell_valid,
     output cell_t       [       1:0]            cells,
     output block_info_t                         cell_info,
@@ -32,7 +37,15 @@ module drn_acq_ncoh
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned SQ_W = 2 * FFT_W;
   localparam int unsigned SUM_W = SQ_W + 1;
-  localparam int unsigned SHIFT_PROD_W = 6 + DRIFT_BASE_W;
+  localparam int unsigned BINS = 32;
+  localparam int unsigned RATE_WORD_W = 24;
+  localparam int unsigned FACTOR_W = 21;
+  localparam int unsigned RATE_PROD_W = RATE_WORD_W + FACTOR_W;
+  localparam logic signed [31:0] WORD_MAX = 32'sd8_388_607;
+  localparam logic signed [31:0] WORD_MIN = -32'sd8_388_608;
+  localparam logic [31:0] FIRST_OFFSET = 32'(BINS / 2) * BIN_WORD;
+  localparam int unsigned SHIFT_PROD_W = RATE_W + DRIFT_BASE_W + 1;
+  localparam int unsigned SHIFT_TOP_W = SHIFT_PROD_W - 34;
   localparam int unsigned ADDR_EXT_W = LANE_W + 2;
   localparam int unsigned STAGES = 8;
 
@@ -60,12 +73,25 @@ module drn_acq_ncoh
   logic fifo_valid;
   block_info_t fifo_head;
 
+  // code rates of the bins
+  logic [5:0] rate_left;
+  logic [31:0] rate_freq;
+  logic [BIN_W-1:0] rate_freq_bin;
+  logic rate_word_valid;
+  logic [BIN_W-1:0] rate_word_bin;
+  logic signed [RATE_WORD_W-1:0] rate_word;
+  logic [1:0] rate_prod_valid;
+  logic [1:0][BIN_W-1:0] rate_prod_bin;
+  logic [RATE_PROD_W-1:0] rate_prod;
+  logic signed [BINS-1:0][RATE_W-1:0] rates;
+
   // power and drift products
   logic [1:0][1:0][SQ_W-1:0] square;
+  logic signed [RATE_W-1:0] rate_q;
+  logic [DRIFT_BASE_W-1:0] drift_base_q;
   logic [SHIFT_PROD_W-1:0] shift_prod;
   logic [1:0][SUM_W-1:0] power_sum;
   logic [1:0][SUM_W-1:0] power_rounded;
-  logic signed [2:0] shift_q;
   logic signed [ADDR_EXT_W-1:0] addr_ext[2];
   lane_t lane5[2];
   lane_t lane6[2];
@@ -130,7 +156,7 @@ module drn_acq_ncoh
     end
   end
 
-  // squared magnitudes and s(k, w) = (2k + 1) x D_w
+  // squared magnitudes
   for (genvar f = 0; f < 2; f++) begin : g_power
     for (genvar c = 0; c < 2; c++) begin : g_part
       drn_mult #(
@@ -145,23 +171,90 @@ module drn_acq_ncoh
     end
   end
 
+  // bins -16 to +15, one frequency per cycle after each capture request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_left <= '0;
+      rate_freq <= '0;
+      rate_freq_bin <= '0;
+    end else if (rate_load) begin
+      rate_left <= 6'(BINS);
+      rate_freq <= rate_offset - FIRST_OFFSET;
+      rate_freq_bin <= BIN_W'(BINS / 2);
+    end else if (rate_left != '0) begin
+      rate_left <= rate_left - 1'b1;
+      rate_freq <= rate_freq + BIN_WORD;
+      rate_freq_bin <= rate_freq_bin + 1'b1;
+    end
+  end
+
+  // clamped to 24 bits as in the propagation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_word_valid <= 1'b0;
+      rate_word_bin <= '0;
+      rate_word <= '0;
+      rate_prod_valid <= '0;
+      rate_prod_bin <= '0;
+    end else begin
+      rate_word_valid <= rate_left != '0;
+      rate_word_bin   <= rate_freq_bin;
+      if ($signed(rate_freq) > WORD_MAX) begin
+        rate_word <= WORD_MAX[RATE_WORD_W-1:0];
+      end else if ($signed(rate_freq) < WORD_MIN) begin
+        rate_word <= WORD_MIN[RATE_WORD_W-1:0];
+      end else begin
+        rate_word <= rate_freq[RATE_WORD_W-1:0];
+      end
+      rate_prod_valid <= {rate_prod_valid[0], rate_word_valid};
+      rate_prod_bin   <= {rate_prod_bin[0], rate_word_bin};
+    end
+  end
+
   drn_mult #(
-      .A_W(6),
-      .B_W(DRIFT_BASE_W)
+      .A_W(RATE_WORD_W),
+      .B_W(FACTOR_W)
+  ) u_rate (
+      .clk(clk),
+      .a  (rate_word),
+      .b  (FACTOR_W'(RATE_FACTOR)),
+      .p  (rate_prod)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rate_prod_valid[1]) begin
+      rates[rate_prod_bin[1]] <= RATE_W'($signed(rate_prod) >>> 20);
+    end
+    rate_value <= rates[rate_bin];
+  end
+
+  assign rate_busy = rate_load || rate_left != '0 || rate_word_valid || rate_prod_valid != '0;
+
+  // s(b, w) = R_b x D_w, with the rate read a cycle ahead of the product
+  always_ff @(posedge clk) begin
+    rate_q <= rates[bin_now];
+    drift_base_q <= info_now.drift_base;
+  end
+
+  drn_mult #(
+      .A_W(RATE_W),
+      .B_W(DRIFT_BASE_W + 1)
   ) u_shift (
       .clk(clk),
-      .a  ({bin_now, 1'b1}),
-      .b  (info_now.drift_base),
+      .a  (rate_q),
+      .b  ({1'b0, drift_base_q}),
       .p  (shift_prod)
   );
 
+  // (p + 2^35) >> 36 needs only the bits from 35 up
   function automatic logic signed [2:0] clamp_shift(logic [SHIFT_PROD_W-1:0] product);
-    logic signed [SHIFT_PROD_W:0] rounded;
+    logic signed [SHIFT_TOP_W-1:0] rounded;
     logic signed [2:0] result;
-    rounded = ($signed({product[SHIFT_PROD_W-1], product}) + (SHIFT_PROD_W + 1)'(1 << 19)) >>> 20;
-    if (rounded > (SHIFT_PROD_W + 1)'(2)) begin
+    rounded = ($signed({product[SHIFT_PROD_W-1], product[SHIFT_PROD_W-1:35]}) + SHIFT_TOP_W'(1)) >>>
+        1;
+    if (rounded > SHIFT_TOP_W'(2)) begin
       result = 3'sd2;
-    end else if (rounded < -(SHIFT_PROD_W + 1)'(2)) begin
+    end else if (rounded < -SHIFT_TOP_W'(2)) begin
       result = -3'sd2;
     end else begin
       result = 3'(rounded);
@@ -180,7 +273,6 @@ module drn_acq_ncoh
     for (int unsigned f = 0; f < 2; f++) begin
       power_sum[f] <= SUM_W'(square[f][0]) + SUM_W'(square[f][1]);
     end
-    shift_q <= clamp_shift(shift_prod);
   end
 
   // stage 3 rounding and addresses
@@ -188,7 +280,10 @@ module drn_acq_ncoh
     for (int unsigned f = 0; f < 2; f++) begin
       power_rounded[f] <= power_sum[f] +
           ((power_shift == '0) ? '0 : SUM_W'(1) << (power_shift - 1'b1));
-      addr_ext[f] <= ADDR_EXT_W'({tag[2].info.pair, 1'b0}) + ADDR_EXT_W'(f) + ADDR_EXT_W'(shift_q);
+      addr_ext[f] <= ADDR_EXT_W'({tag[2].info.pair, 1'b0}) + ADDR_EXT_W'(f) +
+          ADDR_EXT_W'(clamp_shift(
+          shift_prod
+      ));
     end
   end
 
@@ -375,6 +470,12 @@ module drn_acq_ncoh
   a_readback_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !busy)
   else $error("drn_acq_ncoh: read-back while the pipeline runs");
+  a_rate_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_load |-> !busy && !rd_valid)
+  else $error("drn_acq_ncoh: bin rates reloaded while a pass or a read-back uses them");
+  a_rates_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) (fft_valid || rd_valid) |-> !rate_busy)
+  else $error("drn_acq_ncoh: transform output or read-back while the bin rates are computed");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -11,7 +11,7 @@ module drn_acq_pbuf
     input  logic                                     rst_n,
     input  logic                                     search_start,
     input  logic                                     flush,
-    input  logic signed [    DRIFT_W-1:0]            drift,
+    input  logic        [    DRIFT_W-1:0]            drift,
     input  logic                                     desc_valid,
     output logic                                     desc_ready,
     input  pass_desc_t                               desc,
@@ -49,7 +49,7 @@ module drn_acq_pbuf
   logic [GROUP_W-1:0] group;
   logic [2:0] pair;
   logic parity;
-  logic signed [DRIFT_BASE_W-1:0] drift_base;
+  logic [DRIFT_BASE_W-1:0] drift_base;
   logic [PROGRESS_W-1:0] progress;
   logic [PROGRESS_W-1:0] group_pos;
   logic group_ready;

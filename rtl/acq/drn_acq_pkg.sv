@@ -30,6 +30,7 @@ package drn_acq_pkg;
   localparam int unsigned WORD_W = 256;
   localparam int unsigned DRIFT_W = 16;
   localparam int unsigned DRIFT_BASE_W = 20;
+  localparam int unsigned RATE_W = 24;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned MAX_NONCOH = 10;
   localparam int unsigned PASS_OVERLAP = 8;
@@ -39,10 +40,13 @@ package drn_acq_pkg;
   localparam int unsigned CODE_ADDR_W = 10;
   localparam int unsigned PHASE_COUNTS = 61_380;
 
+  // code rate R = (F x 853079) >> 20, in 2^-36 input samples per input sample
+  localparam logic [19:0] RATE_FACTOR = 20'd853_079;
+
   // register reset values
   localparam logic [2:0] PARTIAL_SHIFT_RESET = 3'd2;
   localparam logic [4:0] POWER_SHIFT_RESET = 5'd5;
-  localparam logic [DRIFT_W-1:0] DRIFT_RESET = 16'd5_554;
+  localparam logic [DRIFT_W-1:0] DRIFT_RESET = 16'd20_460;
   localparam logic [15:0] SEARCH_ALPHA_RESET = 16'h0300;
   localparam logic [15:0] SEARCH_BETA_RESET = 16'h0100;
   localparam logic [15:0] VERIFY_ALPHA_RESET = 16'h0280;
@@ -78,7 +82,7 @@ package drn_acq_pkg;
     logic last_window;
     logic pass_end;
     logic [PAIR_W-1:0] pair;
-    logic signed [DRIFT_BASE_W-1:0] drift_base;
+    logic [DRIFT_BASE_W-1:0] drift_base;
   } block_info_t;
 
   typedef struct packed {

@@ -14,6 +14,9 @@ module drn_acq_refine
     input  logic        [     CELL_W-1:0] peak,
     input  logic        [     CELL_W-1:0] floor,
     input  logic        [           31:0] freq,
+    input  logic signed [     RATE_W-1:0] rate,
+    input  logic        [    DRIFT_W-1:0] drift,
+    input  logic        [            3:0] noncoh,
     output logic                          rd_valid,
     output logic        [     LANE_W-1:0] rd_addr,
     output logic        [      BIN_W-1:0] rd_bin,
@@ -34,6 +37,20 @@ module drn_acq_refine
   localparam int unsigned CODE_STAGES = 3;
   localparam logic signed [CODE_FINE_W-1:0] CODE_ONE = 1;
   localparam logic signed [CODE_FINE_W-1:0] CODE_TWO = 2;
+  localparam int unsigned SLOPE_W = RATE_W + DRIFT_W + 1;
+  localparam int unsigned SUM_W = 52;
+  localparam int unsigned SHIFT_SUM_W = 6;
+  localparam int unsigned SHIFT_TOP_W = SUM_W - 35;
+
+  typedef enum logic [2:0] {
+    D_IDLE,
+    D_PRODUCT,
+    D_WINDOWS,
+    D_REMAINDER,
+    D_TRIPLE,
+    D_ROUND,
+    D_SETTLED
+  } drift_state_e;
 
   typedef enum logic [3:0] {
     R_IDLE,
@@ -80,6 +97,20 @@ module drn_acq_refine
   logic code_one;
   logic code_two;
   logic signed [CODE_FINE_W-1:0] code_step;
+
+  // drift correction
+  drift_state_e drift_state;
+  logic [1:0] slope_wait;
+  logic [SLOPE_W-1:0] slope;
+  logic [3:0] window;
+  logic signed [SUM_W-1:0] drift_now;
+  logic signed [SUM_W-1:0] drift_total;
+  logic signed [SHIFT_SUM_W-1:0] shift_sum;
+  logic signed [SUM_W-1:0] remainder;
+  logic signed [SUM_W-1:0] remainder_3;
+  logic signed [SUM_W-1:0] half_step;
+  logic signed [CODE_FINE_W-1:0] correction;
+  logic signed [CODE_FINE_W:0] fine_sum;
 
   function automatic logic [CELL_W-1:0] above_floor(logic [CELL_W-1:0] value,
                                                     logic [CELL_W-1:0] level);
@@ -186,7 +217,7 @@ module drn_acq_refine
         end
 
         R_FREQ: begin
-          if (mul_ready) begin
+          if (mul_ready && drift_state == D_SETTLED) begin
             state <= R_IDLE;
           end
         end
@@ -250,6 +281,113 @@ module drn_acq_refine
     end
   end
 
+  // The cells peak where the code lay on average over the windows. Q = N^2 P - 2^37 x (sum of the
+  // shifts) is 2^37 times the drift that the shifts leave, with P = R x DRIFT from the table.
+  drn_mult #(
+      .A_W(RATE_W),
+      .B_W(DRIFT_W + 1)
+  ) u_slope (
+      .clk(clk),
+      .a  (rate),
+      .b  ({1'b0, drift}),
+      .p  (slope)
+  );
+
+  // (x + 2^35) >> 36 from the bits of x from 35 up
+  function automatic logic signed [SHIFT_SUM_W-1:0] window_shift(
+      logic signed [SHIFT_TOP_W-1:0] top);
+    logic signed [SHIFT_TOP_W-1:0] rounded;
+    rounded = (top + SHIFT_TOP_W'(1)) >>> 1;
+    if (rounded > SHIFT_TOP_W'(2)) begin
+      return SHIFT_SUM_W'(2);
+    end else if (rounded < -SHIFT_TOP_W'(2)) begin
+      return -SHIFT_SUM_W'(2);
+    end
+    return SHIFT_SUM_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_state <= D_IDLE;
+      slope_wait <= '0;
+      window <= '0;
+      drift_now <= '0;
+      drift_total <= '0;
+      shift_sum <= '0;
+      remainder <= '0;
+      remainder_3 <= '0;
+      half_step <= '0;
+      correction <= '0;
+    end else begin
+      case (drift_state)
+        // the rate of the bin is read in the cycle after the bin settles
+        D_IDLE: begin
+          if (state == R_RIGHT) begin
+            slope_wait  <= 2'd2;
+            drift_state <= D_PRODUCT;
+          end
+        end
+
+        D_PRODUCT: begin
+          slope_wait <= slope_wait - 1'b1;
+          if (slope_wait == 2'd1) begin
+            window <= '0;
+            drift_now <= '0;
+            drift_total <= '0;
+            shift_sum <= '0;
+            drift_state <= D_WINDOWS;
+          end
+        end
+
+        // window w adds (2w + 1) P and its shift
+        D_WINDOWS: begin
+          drift_now <= drift_now + SUM_W'($signed(slope));
+          drift_total <= drift_total + (drift_now <<< 1) + SUM_W'($signed(slope));
+          shift_sum <= shift_sum + window_shift(drift_now[SUM_W-1:35]);
+          window <= window + 1'b1;
+          if (window == noncoh - 1'b1) begin
+            drift_state <= D_REMAINDER;
+          end
+        end
+
+        D_REMAINDER: begin
+          remainder   <= drift_total - (SUM_W'(shift_sum) <<< 37);
+          half_step   <= SUM_W'(noncoh) << 36;
+          drift_state <= D_TRIPLE;
+        end
+
+        D_TRIPLE: begin
+          remainder_3 <= remainder + (remainder <<< 1);
+          drift_state <= D_ROUND;
+        end
+
+        // 3 Q / (N x 2^37) rounded half up and limited to two samples
+        D_ROUND: begin
+          if (remainder >= half_step) begin
+            correction <= CODE_TWO;
+          end else if (remainder_3 >= half_step) begin
+            correction <= CODE_ONE;
+          end else if (remainder < -half_step) begin
+            correction <= -CODE_TWO;
+          end else if (remainder_3 < -half_step) begin
+            correction <= -CODE_ONE;
+          end else begin
+            correction <= '0;
+          end
+          drift_state <= D_SETTLED;
+        end
+
+        D_SETTLED: begin
+          if (done) begin
+            drift_state <= D_IDLE;
+          end
+        end
+
+        default: drift_state <= D_IDLE;
+      endcase
+    end
+  end
+
   // multiplier operands
   always_comb begin
     mul_load = 1'b0;
@@ -297,9 +435,20 @@ module drn_acq_refine
   end
 
   assign busy = state != R_IDLE;
-  assign done = state == R_FREQ && mul_ready;
+  assign done = state == R_FREQ && mul_ready && drift_state == D_SETTLED;
   assign doppler = base + 32'(product);
-  assign code_fine = code_step;
+
+  // limited to the -2 to +2 that drn_trk takes
+  assign fine_sum = (CODE_FINE_W + 1)'(code_step) + (CODE_FINE_W + 1)'(correction);
+  always_comb begin
+    if (fine_sum > (CODE_FINE_W + 1)'(CODE_TWO)) begin
+      code_fine = CODE_TWO;
+    end else if (fine_sum < -(CODE_FINE_W + 1)'(CODE_TWO)) begin
+      code_fine = -CODE_TWO;
+    end else begin
+      code_fine = CODE_FINE_W'(fine_sum);
+    end
+  end
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -322,6 +471,13 @@ module drn_acq_refine
   assert property (@(posedge clk) disable iff (!rst_n)
       code_step >= -CODE_TWO && code_step <= CODE_TWO)
   else $error("drn_acq_refine: code step out of range");
+  a_drift_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> drift_state == D_IDLE)
+  else $error("drn_acq_refine: drift correction still running at start");
+  a_noncoh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_state == D_WINDOWS |-> noncoh != '0 && window < noncoh)
+  else $error("drn_acq_refine: drift correction past the windows of the pass");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -42,7 +42,7 @@ void registers(Acq &a, drn::Results &results) {
     uint32_t value;
   };
   const Expect resets[] = {{DRN_ID, DRN_ID_VALUE(DRN_REGION_ACQ)}, {DRN_VERSION, DRN_ACQ_VERSION_VALUE},     {DRN_ACQ_STATUS, 0},
-                           {DRN_ACQ_SCALE, 0x0502},         {DRN_ACQ_DRIFT, 0x15B2},           {DRN_ACQ_VERIFY, 0x03660280},
+                           {DRN_ACQ_SCALE, 0x0502},         {DRN_ACQ_DRIFT, 0x4FEC},           {DRN_ACQ_VERIFY, 0x03660280},
                            {DRN_ACQ_EDGE, 5},               {DRN_ACQ_MAX_AGE, 3069000},        {DRN_ACQ_RESEARCH, 4},
                            {DRN_ACQ_RESEARCH_THRESH, 0x01800800}, {DRN_ACQ_CYCLES, 0},         {DRN_ACQ_SEARCHES, 0},
                            {DRN_ACQ_DROPS, 0},              {DRN_ACQ_RESULT, 0}};
