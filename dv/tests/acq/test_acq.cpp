@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <functional>
 #include <map>
+#include <memory>
 #include <new>
 #include <string>
 #include <vector>
@@ -949,6 +950,88 @@ void research_duplicate_full(Acq &a, drn::Results &results) {
   results.check("research_duplicate_full", check.ok(), check.why());
 }
 
+// a duplicate re-search offered in the cycle of a queued host submit is accepted and dropped in that cycle
+void research_duplicate_host_submit(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  a.signal(0, 53, 0, 0, 0, 2201);
+  Search running = a.search(53, 1, 0, 1);
+  running.request.fresh = true;
+  a.env.clear_log();
+  check.expect(!a.submit(running).error, "first submit refused");
+  model_submit(queue, gen_list(a), 53, true);
+  check.expect(a.bench.wait_for([&] { return (a.regs.read(DRN_ACQ_STATUS).data & 1) != 0; }, 100), "never busy");
+
+  a.set_gen(18, 7);
+  Search s = research_search(a, 54, 18, 0.0);
+  drive_research(a, s, s.request.nco_offset);
+  model_research(queue, gen_list(a), s);
+
+  // the duplicate rises together with the CMD write, which takes effect in the cycle it is presented
+  Search host = a.search(55, 1, 0, 1);
+  a.stage(host);
+  uint64_t submit_cycle = 0;
+  uint64_t accept_cycle = 0;
+  bool accepted = false;
+  a.bench.at_edge = [&] {
+    Bits request = drn::from_port(a.bench.top.reg_req, drn::reg_req_layout().width());
+    const auto &layout = drn::reg_req_layout();
+    if (!submit_cycle && layout.get(request, "valid") && layout.get(request, "write") &&
+        layout.get(request, "addr") == DRN_ACQ_CMD)
+      submit_cycle = a.bench.cycle;
+    if (!accepted && a.bench.top.research_valid && a.bench.top.research_ready) {
+      accepted = true;
+      accept_cycle = a.bench.cycle;
+    }
+  };
+  a.bench.before_edge = [&] {
+    if (accepted) a.bench.top.research_valid = 0;
+  };
+  drn::to_port(a.bench.top.research, research_record(s, s.request.nco_offset));
+  a.bench.top.research_valid = 1;
+  auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
+  a.bench.wait_for([&] { return accepted; }, 20);
+  a.bench.step();
+  a.bench.at_edge = nullptr;
+  a.bench.before_edge = nullptr;
+  a.bench.top.research_valid = 0;
+
+  drn::AcqQueue::Cycle cycle;
+  cycle.submit = true;
+  cycle.host.tag = 55;
+  cycle.research_valid = true;
+  cycle.research = drn::AcqQueueEntry{true, 18, s.request.gen, s.request.prn};
+  queue.step(cycle, gen_list(a));
+  check.expect(cycle.submitted && cycle.duplicate && cycle.research_ready, "model does not take both");
+  check.expect(submitted.done && !submitted.error, "host submit refused");
+  check.expect(accepted && submit_cycle != 0 && accept_cycle == submit_cycle,
+               format("duplicate accepted %d in cycle %llu, submit in cycle %llu", accepted,
+                      (unsigned long long)accept_cycle, (unsigned long long)submit_cycle));
+  uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
+  uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size() && queue.size() == 2,
+               format("STATUS %08x, model queues %zu", status, queue.size()));
+  check.expect((now & 0xffff) - (drops & 0xffff) == 1 && (now >> 16) == (drops >> 16),
+               format("DROPS %08x after %08x, one duplicate expected", now, drops));
+
+  // the running search is aborted, the host request flushed and the re-search made stale, so the unit idles
+  a.set_gen(18, 8);
+  a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT | DRN_ACQ_CMD_FLUSH);
+  check.expect(a.bench.wait_for([&] {
+    uint32_t value = a.regs.read(DRN_ACQ_STATUS).data;
+    return (value & 1) == 0 && DRN_ACQ_STATUS_QUEUED(value) == 0;
+  }, 2'000'000), "unit never idle after the abort");
+  now = a.regs.read(DRN_ACQ_DROPS).data;
+  check.expect((now >> 16) - (drops >> 16) == 1 && (now & 0xffff) - (drops & 0xffff) == 1,
+               format("DROPS %08x after %08x, one stale and one duplicate expected", now, drops));
+  check.expect(a.env.evt_dones == 1 && a.env.handovers.empty(),
+               format("%d evt_done pulses and %zu records, only the aborted search expected", a.env.evt_dones,
+                      a.env.handovers.size()));
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_duplicate_host_submit", check.ok(), check.why());
+}
+
 // CMD.FLUSH with host requests and a re-search queued behind a running search
 void research_flush(Acq &a, drn::Results &results) {
   drn::Checker check;
@@ -1793,6 +1876,153 @@ void code_fine_edges(Acq &a, drn::Results &results) {
                           model.code_phase, model.code_fine, c.phase, expected));
       std::printf("  %s: phase %d, code_fine %d (model %d)\n", c.name, seen.phase, int32_t(seen.fine), model.code_fine);
     }
+    results.check(c.name, check.ok(), check.why());
+  }
+  a.env.plan_start = nullptr;
+  source.others.clear();
+}
+
+// model records at high Doppler with N = 10 against the synthesizer: verified searches and re-searches at +/-8,000 and
+// +/-9,800 Hz and host searches at the centres of bins 15 and -16, chip 0 placed 0.75 samples before and after the
+// epoch of a cell at the record's capture
+void code_fine_doppler(Acq &a, drn::Results &results) {
+  enum Kind { VERIFIED, RESEARCH, HOST };
+  struct Case {
+    Kind kind;
+    double hz;
+    const char *name;
+  };
+  const Case cases[] = {{VERIFIED, 8000.0, "verified +8000"},  {VERIFIED, -8000.0, "verified -8000"},
+                        {VERIFIED, 9800.0, "verified +9800"},  {VERIFIED, -9800.0, "verified -9800"},
+                        {RESEARCH, 8000.0, "research +8000"},  {RESEARCH, -8000.0, "research -8000"},
+                        {RESEARCH, 9800.0, "research +9800"},  {RESEARCH, -9800.0, "research -9800"},
+                        {HOST, 9687.5, "host bin 15"},         {HOST, -9687.5, "host bin -16"}};
+  const double offsets[] = {-0.75, 0.75};
+  const int noncoh = 10;
+  const int length = (noncoh + 1) * drn::ACQ_PHASES + LANES;
+  const double bound = 0.25;
+  drn::AcqSettings settings = a.settings;
+  settings.edge_noncoh = noncoh;
+  drn::Checker check;
+  int index = 0;
+  for (const auto &c : cases) {
+    std::string line;
+    for (double late : offsets) {
+      index++;
+      const int prn = 1 + (index * 13) % 63;
+      const int phase = 1500 + 577 * index;
+      const uint64_t first = 3'000'000 + 2'000'000 * uint64_t(index);
+      const uint64_t second = first + 1'000'000;
+      // the record comes from the dwell's capture on a verified search and from the first one otherwise
+      const double epoch = double(c.kind == VERIFIED ? second : first) + 3.0 * phase + 0.5 + late;
+      drn::Satellite sat = place_epoch(a.code(prn), 60.0, c.hz, epoch);
+      drn::AcqSignal source;
+      source.present = false;
+      source.noise_seed = 1500 + uint32_t(index);
+      source.others.push_back(sat);
+
+      // phase of the signal at a reference count, from its epochs one code period apart
+      auto phase_at = [&](uint64_t count) {
+        double chips = drn::SignalSynth::CHIP_RATE * (1.0 + c.hz / drn::SignalSynth::CARRIER_HZ);
+        double period = double(drn::ACQ_CODE_LENGTH) * drn::SignalSynth::SAMPLE_RATE / chips;
+        double ahead = std::fmod(epoch + 0.5 - double(count + drn::ACQ_EPOCH_OFFSET), period);
+        if (ahead < 0) ahead += period;
+        return int(std::lround(ahead / 3.0)) % drn::ACQ_PHASES;
+      };
+      int searched = phase_at(first - 1);
+      Search s = a.search(prn, noncoh, (searched - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES, 1);
+      s.request.handover = true;
+      s.request.fresh = true;
+      s.request.verify = c.kind == VERIFIED;
+      if (c.kind == RESEARCH) {
+        // the channel's phase is given one capture length before the new capture and propagated over it
+        s.request.research = true;
+        s.request.nco_offset = acq::hz_word(c.hz);
+        s.request.alpha = 0x0800;
+        s.request.beta = 0x0180;
+        s.request.phase_count = first - 1 - 3 * uint64_t(length);
+        s.request.centre_phase = phase_at(s.request.phase_count);
+      }
+      std::vector<std::unique_ptr<drn::AcqSnapshot>> snapshots;
+      auto capture = [&](uint32_t nco, int, bool) {
+        uint64_t start = snapshots.empty() ? first : second + 1'000'000 * uint64_t(snapshots.size() - 1);
+        snapshots.push_back(std::make_unique<drn::AcqSnapshot>(drn::acq_synthesize(source, start, nco, length)));
+        drn::AcqCapture served;
+        served.samples = snapshots.back().get();
+        served.start_count = start;
+        return served;
+      };
+      auto raw = [&](const drn::AcqCapture &served, drn::AcqRaw &table, int from, int count, int partials) {
+        drn::acq_raw_direct(served, s.request.chips, table, from, count, partials);
+      };
+      drn::AcqSearchOptions options;
+      drn::AcqResult model = drn::acq_search(s.request, settings, capture, raw, options);
+      int expected = c.kind == VERIFIED ? drn::ACQ_VERIFIED : drn::ACQ_FOUND;
+      if (!check.expect(model.outcome == expected && model.handover,
+                        format("%s, chip 0 %+.2f samples: outcome %d", c.name, late, model.outcome)))
+        continue;
+      double error = epoch_error(sat, model.capture_count, model.code_phase, model.code_fine);
+      double start_error = (0.5 - error) / 6.0;
+      line += format("  %+.2f: code_fine %+d, start error %+.3f chip", late, model.code_fine, start_error);
+      check.expect(std::fabs(start_error) <= bound,
+                   format("%s, chip 0 %+.2f samples from the cell: start error %+.3f chip (code_phase %d, code_fine "
+                          "%+d)",
+                          c.name, late, start_error, model.code_phase, model.code_fine));
+    }
+    std::printf("  %s:%s\n", c.name, line.c_str());
+  }
+  results.check("code_fine_doppler", check.ok(), check.why());
+}
+
+// host searches in bins 15 and -16 with N = 5 on the design, whose later windows shift by one address, against the
+// model cell for cell and against the synthesizer's start of chip 0
+void code_fine_doppler_rtl(Acq &a, drn::Results &results) {
+  const uint64_t start = a.env.count + 20000;
+  struct Case {
+    int prn;
+    int phase;
+    double hz;
+    double late;
+    const char *name;
+  };
+  const Case cases[] = {{51, 4100, 9687.5, 0.75, "code_fine_doppler_rtl_bin15"},
+                        {52, 14300, -9687.5, -0.75, "code_fine_doppler_rtl_bin_m16"}};
+  std::vector<drn::Satellite> satellites;
+  auto &source = a.env.signals[0];
+  source.present = false;
+  source.noise_seed = 1601;
+  source.others.clear();
+  for (const auto &c : cases) {
+    satellites.push_back(place_epoch(a.code(c.prn), 55.0, c.hz, double(start) + 3.0 * c.phase + 0.5 + c.late));
+    source.others.push_back(satellites.back());
+  }
+  a.env.plan_start = [start](int) { return start; };
+  for (size_t n = 0; n < std::size(cases); n++) {
+    const auto &c = cases[n];
+    drn::Checker check;
+    Search s = a.search(c.prn, 5, (c.phase - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES, 1);
+    s.request.fresh = n == 0;
+    s.request.handover = true;
+    s.request.channel = 12;
+    s.request.gen = a.gens[12];
+    drn::AcqResult model;
+    Seen seen;
+    if (run_search(a, s, check, model, seen)) {
+      check.expect(n == 0 || model.reused, "search did not reuse the capture");
+      acq::compare_cells(model.passes.back(), LANES, check);
+      if (check.expect(model.outcome == drn::ACQ_FOUND && a.env.handovers.size() == 1,
+                       format("outcome %d, %zu handovers", model.outcome, a.env.handovers.size()))) {
+        const auto &h = acq::handover_layout();
+        const Bits &record = a.env.handovers[0];
+        double error = epoch_error(satellites[n], h.get(record, "capture_count"), int(h.get(record, "code_phase")),
+                                   acq::code_fine(record));
+        double start_error = (0.5 - error) / 6.0;
+        std::printf("  %s: phase %d, code_fine %+d, start error %+.3f chip\n", c.name, int(h.get(record, "code_phase")),
+                    acq::code_fine(record), start_error);
+        check.expect(std::fabs(start_error) <= 0.25, format("start error %+.3f chip", start_error));
+      }
+    }
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
     results.check(c.name, check.ok(), check.why());
   }
   a.env.plan_start = nullptr;
@@ -2685,6 +2915,7 @@ int main(int argc, char **argv) {
     if (group("research_newer_gen")) research_generation(a, results);
     if (group("research_flush")) research_flush(a, results);
     if (group("research_duplicate_full")) research_duplicate_full(a, results);
+    if (group("research_duplicate_host_submit")) research_duplicate_host_submit(a, results);
     if (group("research_flush_offer")) flush_offer(a, results);
     if (group("research_leave_stale")) leave_stale(a, results);
     if (want("research_leave_run")) leave_running(a, results, begin);
@@ -2703,6 +2934,8 @@ int main(int argc, char **argv) {
     if (group("phase")) phase_accuracy(a, results);
     if (group("handover_start")) handover_start(a, results);
     if (group("code_fine_edges")) code_fine_edges(a, results);
+    if (group("code_fine_doppler")) code_fine_doppler(a, results);
+    if (group("code_fine_doppler_rtl")) code_fine_doppler_rtl(a, results);
     if (group("pass_wrap")) pass_wrap(a, results);
     if (group("partial_shift_zero")) partial_shift_zero(a, results);
     if (group("research_registers")) research_registers(a, results);
