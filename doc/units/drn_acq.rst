@@ -449,10 +449,10 @@ while the record names the start at the capture's reference count. Window w
 sees the code of bin b drift by (w + 1/2) x R_b x DRIFT x 2^-36 half-chips on
 average, of which s(b, w) has been taken out, so the step is corrected by the
 rounded mean of the remainder over the N windows of the pass, in input
-samples. With P = R_b x DRIFT, R_b from the capture of the pass and b the bin
+samples. With K = R_b x DRIFT, R_b from the capture of the pass and b the bin
 of the winning cell:
 
-#. Q = N^2 x P - 2^37 x (s(b, 0) + ... + s(b, N - 1)), which is 2^37 times
+#. Q = N^2 x K - 2^37 x (s(b, 0) + ... + s(b, N - 1)), which is 2^37 times
    the sum of the remainders in half-chips.
 #. The correction c is +2 when Q >= N x 2^36, +1 when 3 Q >= N x 2^36 and
    not Q >= N x 2^36, -2 when Q < -N x 2^36, -1 when 3 Q < -N x 2^36 and not
@@ -467,10 +467,11 @@ At 8,000 Hz the mean remainder is 0.23 samples with N = 10 and 0.61 samples
 with N = 3. ``code_fine`` goes into the record and into ``RESULT_FINE``, so the
 code's chip 0 starts on input sample ``capture_count + 3 code_phase +
 code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
-A host search without a dwell reports the step of its best pass, which is
-refined as soon as it becomes the best one. A dwell is centred on the
-unrefined candidate phase, and a verified search reports the step of its
-winning dwell. A re-search reports the step of its own pass.
+
+A host search without a dwell reports the ``code_fine`` of its best pass,
+which is refined as soon as it becomes the best one. A dwell is centred on the
+unrefined candidate phase, and a verified search reports the ``code_fine`` of
+its winning dwell. A re-search reports that of its own pass.
 
 The neighbours never reach the edge of a pass. A search peak lies at 4 <= a
 <= L - 5 and a dwell box at L/2 - 2 <= a <= L/2 + 2, so E and T lie at 3 <= a
