@@ -281,8 +281,8 @@ module drn_acq_refine
     end
   end
 
-  // The cells peak where the code lay on average over the windows. Q = N^2 P - 2^37 x (sum of the
-  // shifts) is 2^37 times the drift that the shifts leave, with P = R x DRIFT from the table.
+  // The cells peak where the code lay on average over the windows. Q = N^2 K - 2^37 x (sum of the
+  // shifts) is 2^37 times the drift that the shifts leave, with K = R x DRIFT from the table.
   drn_mult #(
       .A_W(RATE_W),
       .B_W(DRIFT_W + 1)
@@ -339,7 +339,7 @@ module drn_acq_refine
           end
         end
 
-        // window w adds (2w + 1) P and its shift
+        // window w adds (2w + 1) K and its shift
         D_WINDOWS: begin
           drift_now <= drift_now + SUM_W'($signed(slope));
           drift_total <= drift_total + (drift_now <<< 1) + SUM_W'($signed(slope));
