@@ -12,8 +12,9 @@ read as 0 and ignore writes.
 A gain register holds a mantissa in bits 15:0 and a shift in bits 20:16 and
 is applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is
 used while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
-values give a 10 Hz third-order PLL in both sets, a heavily damped
-second-order FLL of about 2.7 Hz in set 0 and no FLL in set 1. The set-0
+values give a 20 Hz third-order PLL in set 0 and a 10 Hz one in set 1, a
+first-order FLL of about 2.7 Hz in set 0 and no FLL in set 1, and a 4 Hz
+DLL in set 0 and a 1 Hz DLL in set 1 (unit chapter, Gains). The set-0
 FLL acts only while a channel pulls in and its FLL gate is on, which needs
 a C/N0 reading of at most 1 dB below ``WEAK_CN0`` to turn on and one of more
 than 3 dB below it to turn off (unit chapter, Gains). The FLL
@@ -48,19 +49,19 @@ uses them, so a write during an update can take effect within that update.
      - PLL_P0
      - 20:0
      - RW
-     - 34,251, shift 0
+     - 65,535, shift 0
      - PLL proportional gain, set 0.
    * - 0x014
      - PLL_W0
      - 20:0
      - RW
-     - 51,227, shift 8
+     - 51,227, shift 6
      - PLL gain into the frequency state, set 0.
    * - 0x018
      - PLL_A0
      - 20:0
      - RW
-     - 37,992, shift 14
+     - 37,992, shift 11
      - PLL gain into the rate state, set 0.
    * - 0x01C
      - FLL_W0
@@ -72,7 +73,7 @@ uses them, so a write during an update can take effect within that update.
      - FLL_A0
      - 20:0
      - RW
-     - 65,301, shift 15
+     - 0, shift 0
      - FLL gain into the rate state, set 0.
    * - 0x030
      - PLL_P1
@@ -108,8 +109,8 @@ uses them, so a write during an update can take effect within that update.
      - DLL_GAIN
      - 20:0
      - RW
-     - 35,826, shift 24
-     - DLL gain, set 0 (1 Hz first-order loop for a 1-chip early-late
+     - 35,826, shift 22
+     - DLL gain, set 0 (4 Hz first-order loop for a 1-chip early-late
        spacing).
    * - 0x054
      - DLL_GAIN1
@@ -151,7 +152,7 @@ uses them, so a write during an update can take effect within that update.
      - PL_CONFIRM
      - 7:0
      - RW
-     - 150
+     - 180
      - Updates in a row above PL_THRESH that declare phase lock, and the
        limit of the phase lock counter.
    * - 0x06C

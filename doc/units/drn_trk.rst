@@ -258,6 +258,21 @@ trusts the C/N0 averages, because an estimate primed from a few dumps can
 read high on a weak channel and let the FLL kick its frequency by tens of
 hertz.
 
+The reset values make set 0 a 20 Hz third-order PLL, set 1 a 10 Hz
+third-order PLL, the set-0 FLL a first-order loop of about 2.7 Hz and the
+set-0 DLL a 4 Hz first-order loop (register page). The set-0 proportional
+gain is the largest mantissa at shift 0 (about 58.5 Hz per cycle), a little
+below the usual third-order value for 20 Hz. The wide set-0 loop keeps the
+error of the pulling loop under an acceleration of 1 g along the line of
+sight near 20 degrees, and during the confirmation run its rate term picks
+up that acceleration, so the set-1 loop takes over with the rate already in
+A. The set-0 FLL has no rate term because its slow integration of a
+decaying frequency error wound a false rate of several hertz per second into
+A, which the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL
+removes a start error of a quarter chip within about 60 updates. Until then
+the prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the
+point at which its FLL gate turns off.
+
 Loop filter
 ~~~~~~~~~~~
 
@@ -364,6 +379,14 @@ lock bit from before this update:
 
 Lock is therefore declared only after C updates in a row with ``pl_ok``. A
 phase that turns slowly can still complete such a run (design review, R4-3).
+A start does not set the carrier phase of the replica, so a channel starts
+with a Costas phase error anywhere within a quarter cycle, and ``pl_ok``
+holds only once the PLL has pulled that error below about 35 degrees. The
+declaration therefore comes at update 2^(``PL_K`` + 1) + C at the earliest
+and later by the time the loop needs for that error. On the model of this
+chapter, a 48 dB-Hz host start on frequency with ``CN0_K`` and ``PL_K`` of 2,
+a C of 6 and the reset gains declares lock between updates 14 and 28 for
+every starting phase.
 Once declared, lock is dropped only after the ratio has
 stayed below ``PL_HOLD`` for C more updates than it has been above it. A
 ``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
