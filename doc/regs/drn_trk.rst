@@ -138,16 +138,16 @@ uses them, so a write during an update can take effect within that update.
      - FILTER
      - 3:0 CN0_K, 7:4 PL_K, 11:8 FL_K
      - RW
-     - 5, 5, 6
+     - 5, 4, 6
      - Filter shifts of the C/N0 averages, the phase lock filters and the
        false-lock filter.
    * - 0x064
      - PL_THRESH
      - 15:0
      - RW
-     - 19,661
+     - 16,384
      - Phase lock declaration threshold on lp_d / lp_p, units of 2^-16
-       (0.3).
+       (0.25).
    * - 0x068
      - PL_CONFIRM
      - 7:0

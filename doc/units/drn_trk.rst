@@ -271,7 +271,11 @@ decaying frequency error wound a false rate of several hertz per second into
 A, which the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL
 removes a start error of a quarter chip within about 60 updates. Until then
 the prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the
-point at which its FLL gate turns off.
+point at which its FLL gate turns off. A confirmation run starts while a few
+hertz of frequency error are left, and the rate term of the 20 Hz loop
+overshoots on it. The reset ``PL_CONFIRM`` of 180 gives that overshoot time
+to decay before set 1 takes over, because the narrow loop would otherwise
+carry it beyond 45 degrees.
 
 Loop filter
 ~~~~~~~~~~~
@@ -378,15 +382,17 @@ lock bit from before this update:
                      unchanged      otherwise
 
 Lock is therefore declared only after C updates in a row with ``pl_ok``. A
-phase that turns slowly can still complete such a run (design review, R4-3).
+phase that turns slowly can still complete such a run, and the true error at
+the declaration then lies beyond the angle at which ``pl_ok`` first failed by
+the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
+0.25 keep that error within 45 degrees for every constant rate.
 A start does not set the carrier phase of the replica, so a channel starts
 with a Costas phase error anywhere within a quarter cycle, and ``pl_ok``
-holds only once the PLL has pulled that error below about 35 degrees. The
-declaration therefore comes at update 2^(``PL_K`` + 1) + C at the earliest
-and later by the time the loop needs for that error. On the model of this
-chapter, a 48 dB-Hz host start on frequency with ``CN0_K`` and ``PL_K`` of 2,
-a C of 6 and the reset gains declares lock between updates 14 and 28 for
-every starting phase.
+holds only once the PLL has pulled that error below about 38 degrees at a
+high C/N0. The declaration therefore comes at update 2^(``PL_K`` + 1) + C at
+the earliest and later by the time the loop needs for that error. A 48 dB-Hz
+host start on frequency with ``CN0_K`` and ``PL_K`` of 2, a C of 6 and the
+reset gains declares lock by update 30 whatever its starting phase.
 Once declared, lock is dropped only after the ratio has
 stayed below ``PL_HOLD`` for C more updates than it has been above it. A
 ``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
