@@ -16,19 +16,19 @@ struct Gain {
 
 // register values of region 8, reset values by default
 struct TrkRegs {
-  std::array<Gain, 2> pll_p{{{34251, 0}, {34251, 0}}};
-  std::array<Gain, 2> pll_w{{{51227, 8}, {51227, 8}}};
-  std::array<Gain, 2> pll_a{{{37992, 14}, {37992, 14}}};
+  std::array<Gain, 2> pll_p{{{65535, 0}, {34251, 0}}};
+  std::array<Gain, 2> pll_w{{{51227, 6}, {51227, 8}}};
+  std::array<Gain, 2> pll_a{{{37992, 11}, {37992, 14}}};
   std::array<Gain, 2> fll_w{{{47791, 1}, {0, 0}}};
-  std::array<Gain, 2> fll_a{{{65301, 15}, {0, 0}}};
-  std::array<Gain, 2> dll{{{35826, 24}, {35826, 24}}};
+  std::array<Gain, 2> fll_a{{{0, 0}, {0, 0}}};
+  std::array<Gain, 2> dll{{{35826, 22}, {35826, 24}}};
   int weak_cn0 = 140;
   int cn0_k = 5;
-  int pl_k = 5;
+  int pl_k = 4;
   int fl_k = 6;
-  uint32_t pl_thresh = 19661;
+  uint32_t pl_thresh = 16384;
   uint32_t pl_hold = 8192;
-  int pl_confirm = 150;
+  int pl_confirm = 180;
   int cl_thresh = 104;
   int cl_limit = 200;
   int32_t fl_thresh = 131072;
