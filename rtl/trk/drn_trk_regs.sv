@@ -44,13 +44,13 @@ module drn_trk_regs
   localparam int unsigned GAIN_REGS = 5;
   localparam int unsigned GAIN_REG_W = SHIFT_W + MANT_W;
 
-  // shipped gains: 10 Hz PLL, FLL of about 2.7 Hz while pulling in and none in lock
+  // shipped gains: 20 Hz PLL and a 2.7 Hz FLL while unlocked, 10 Hz PLL and no FLL in lock
   localparam trk_gain_set_t GAINS_UNLOCKED = '{
-      pll_p: '{shift: 5'd0, mant: 16'd34251},
-      pll_w: '{shift: 5'd8, mant: 16'd51227},
-      pll_a: '{shift: 5'd14, mant: 16'd37992},
+      pll_p: '{shift: 5'd0, mant: 16'd65535},
+      pll_w: '{shift: 5'd6, mant: 16'd51227},
+      pll_a: '{shift: 5'd11, mant: 16'd37992},
       fll_w: '{shift: 5'd1, mant: 16'd47791},
-      fll_a: '{shift: 5'd15, mant: 16'd65301}
+      fll_a: '{shift: 5'd0, mant: 16'd0}
   };
   localparam trk_gain_set_t GAINS_LOCKED = '{
       pll_p: '{shift: 5'd0, mant: 16'd34251},
@@ -205,15 +205,15 @@ module drn_trk_regs
     if (!rst_n) begin
       cfg.gains[0] <= GAINS_UNLOCKED;
       cfg.gains[1] <= GAINS_LOCKED;
-      cfg.dll[0] <= '{shift: 5'd24, mant: 16'd35826};
+      cfg.dll[0] <= '{shift: 5'd22, mant: 16'd35826};
       cfg.dll[1] <= '{shift: 5'd24, mant: 16'd35826};
       cfg.weak_cn0 <= 8'd140;
       cfg.cn0_k <= 4'd5;
-      cfg.pl_k <= 4'd5;
+      cfg.pl_k <= 4'd4;
       cfg.fl_k <= 4'd6;
-      cfg.pl_thresh <= 16'd19661;
+      cfg.pl_thresh <= 16'd16384;
       cfg.pl_hold <= 16'd8192;
-      cfg.pl_confirm <= 8'd150;
+      cfg.pl_confirm <= 8'd180;
       cfg.cl_thresh <= 8'd104;
       cfg.cl_limit <= 10'd200;
       cfg.pull_limit <= 11'd2000;
