@@ -446,6 +446,19 @@ void lock_thresholds(Harness &h, uint32_t declare, uint32_t hold) {
   h.model.regs.pl_hold = hold;
 }
 
+// set 0 as it was before the 20 Hz pull-in loop: the set-1 PLL, an FLL rate term and a 1 Hz DLL
+void narrow_set0(Harness &h) {
+  const Gain narrow[4] = {{34251, 0}, {51227, 8}, {37992, 14}, {65301, 15}};
+  const uint16_t offsets[4] = {0x010, 0x014, 0x018, 0x020};
+  for (int k = 0; k < 4; k++) h.regs.write(offsets[k], (uint32_t(narrow[k].shift) << 16) | narrow[k].mantissa);
+  h.regs.write(0x050, (24u << 16) | 35826);
+  h.model.regs.pll_p[0] = narrow[0];
+  h.model.regs.pll_w[0] = narrow[1];
+  h.model.regs.pll_a[0] = narrow[2];
+  h.model.regs.fll_a[0] = narrow[3];
+  h.model.regs.dll[0] = Gain{35826, 24};
+}
+
 // runs the channels' dump streams for a number of epochs, one dump per channel per epoch
 void run_epochs(Harness &h, std::map<int, Track> &tracks, int epochs) {
   for (int k = 0; k < epochs; k++) {
@@ -843,10 +856,10 @@ void test_registers(Results &results, Harness &h) {
     uint16_t offset;
     uint32_t value;
   };
-  const Expect values[] = {{0x000, 0xD7A00008}, {0x004, DRN_TRK_VERSION_VALUE}, {0x010, 34251},
-                           {0x014, (8u << 16) | 51227}, {0x018, (14u << 16) | 37992}, {0x01C, (1u << 16) | 47791},
-                           {0x020, (15u << 16) | 65301}, {0x03C, 0}, {0x040, 0}, {0x050, (24u << 16) | 35826},
-                           {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x05C, 8192}, {0x060, 0x655}, {0x064, 19661}, {0x068, 150}, {0x06C, 104},
+  const Expect values[] = {{0x000, 0xD7A00008}, {0x004, DRN_TRK_VERSION_VALUE}, {0x010, 65535},
+                           {0x014, (6u << 16) | 51227}, {0x018, (11u << 16) | 37992}, {0x01C, (1u << 16) | 47791},
+                           {0x020, 0}, {0x03C, 0}, {0x040, 0}, {0x050, (22u << 16) | 35826},
+                           {0x054, (24u << 16) | 35826}, {0x058, 140}, {0x05C, 8192}, {0x060, 0x645}, {0x064, 16384}, {0x068, 180}, {0x06C, 104},
                            {0x070, 200}, {0x074, 131072}, {0x078, 50}, {0x07C, 3}, {0x080, 122760}, {0x084, 3},
                            {0x088, 715827883}, {0x08C, 2000}, {0x090, 0}, {0x0A0, 0}, {0x400, 0}, {0x400 + 4 * 79, 0}};
   for (const auto &v : values) {
@@ -1333,7 +1346,7 @@ void test_gain_sets(Results &results, Harness &h) {
   lock_thresholds(h, 0xFFFF, 0xFFFF);
   run_epochs(h, tracks, 200);
   check.expect(!t.locked, "phase lock bit held with PL_THRESH and PL_HOLD at 0xFFFF");
-  lock_thresholds(h, 19661, 8192);
+  lock_thresholds(h, 16384, 8192);
   run_epochs(h, tracks, 400);
   h.settle();
   check.expect(t.locked, "no phase lock after PL_THRESH and PL_HOLD returned to their reset values");
@@ -1899,6 +1912,7 @@ void test_fll_gate(Results &results, Harness &h) {
   h.restart();
   std::map<int, Track> tracks;
   connect(h, tracks);
+  narrow_set0(h);
   const double cn0[2] = {45, 32};
   const int channel[2] = {14, 15};
   for (int k = 0; k < 2; k++) {
@@ -1917,7 +1931,7 @@ void test_fll_gate(Results &results, Harness &h) {
   lock_thresholds(h, 0xFFFF, 0xFFFF);
   run_epochs(h, tracks, 200);
   check.expect(!tracks[14].locked && !tracks[15].locked, "phase lock held with PL_THRESH and PL_HOLD at 0xFFFF");
-  lock_thresholds(h, 19661, 8192);
+  lock_thresholds(h, 16384, 8192);
   run_epochs(h, tracks, 300);
   h.settle();
 
@@ -2102,7 +2116,7 @@ void test_fll_weak_gate(Results &results, Harness &h) {
   connect(h, tracks);
 
   // no phase lock, so every update pulls in; CN0_K at 8 puts the bound at 255
-  h.regs.write(0x060, 8 | (5 << 4) | (6 << 8));
+  h.regs.write(0x060, 8 | (4 << 4) | (6 << 8));
   h.model.regs.cn0_k = 8;
   lock_thresholds(h, 0xFFFF, 0xFFFF);
   h.regs.write(0x08C, 0);
@@ -2150,7 +2164,7 @@ void test_fll_gate_cn0_boundary(Results &results, Harness &h) {
   h.restart();
   std::map<int, Track> tracks;
   connect(h, tracks);
-  h.regs.write(0x060, 8 | (5 << 4) | (6 << 8));
+  h.regs.write(0x060, 8 | (4 << 4) | (6 << 8));
   h.model.regs.cn0_k = 8;
   lock_thresholds(h, 0xFFFF, 0xFFFF);
   h.regs.write(0x08C, 0);
@@ -2215,7 +2229,7 @@ void test_pull_in_rate(Results &results, Harness &h) {
   h.settle();
   run_epochs(h, tracks, 600);
   h.settle();
-  check.expect(h.modes.rate_held >= 64 && h.modes.rate_moved == 0 && h.modes.fll_counter > 0,
+  check.expect(h.modes.rate_held >= (1 << (h.model.regs.pl_k + 1)) && h.modes.rate_moved == 0 && h.modes.fll_counter > 0,
                format("%d pull-in updates, %d of them moved the rate state, %d confirmation updates",
                       h.modes.rate_held, h.modes.rate_moved, h.modes.fll_counter));
   check.expect(t.locked, "no phase lock in 600 epochs");
@@ -2278,12 +2292,12 @@ void test_phase_lock_run(Results &results, Harness &h) {
   check.expect(first_change(lock_bits(h, channel, from), 0) == 0, "lock declared with PL_THRESH at 0xFFFF");
 
   // a single update below the declaration threshold restarts the run
-  lock_thresholds(h, 19661, 8192);
+  lock_thresholds(h, 16384, 8192);
   run_epochs(h, tracks, confirm - 10);
   lock_thresholds(h, 0xFFFF, 8192);
   run_epochs(h, tracks, 1);
   from = h.seen.size();
-  lock_thresholds(h, 19661, 8192);
+  lock_thresholds(h, 16384, 8192);
   run_epochs(h, tracks, confirm + 20);
   h.settle();
   int declared = first_change(lock_bits(h, channel, from), 0);
@@ -2311,7 +2325,7 @@ void test_phase_lock_confirm(Results &results, Harness &h) {
   run_epochs(h, tracks, 600);
   check.expect(t.locked, "no phase lock at 45 dB-Hz after 600 epochs");
 
-  // the full count of 150 is first cut to 10, so ten updates below PL_HOLD drop the lock
+  // the full count of 180 is first cut to 10, so ten updates below PL_HOLD drop the lock
   h.regs.write(0x068, 10);
   h.model.regs.pl_confirm = 10;
   size_t from = h.seen.size();
@@ -2433,7 +2447,7 @@ void test_pull_limit_below_declaration(Results &results, Harness &h) {
   RegResult back = h.regs.read(0x08C);
   check.expect(back.data == uint32_t(limit), format("PULL_LIMIT reads %u after a write of %d", back.data, limit));
 
-  // shipped PL_K and PL_CONFIRM: the bound is 64 + 150
+  // shipped PL_K and PL_CONFIRM: the bound is 32 + 180
   Track &e = tracks[empty];
   e.gen = DumpGen(191);
   e.gen.cn0_dbhz = -100;
@@ -2444,12 +2458,12 @@ void test_pull_limit_below_declaration(Results &results, Harness &h) {
   h.command(host_start(empty, 38, 0, h.now + 10000));
   h.command(host_start(strong, 39, s.gen.doppler_hz, h.now + 10000));
   h.settle();
-  run_epochs(h, tracks, 300);
+  run_epochs(h, tracks, 330);
   h.settle();
   auto [updates, stops] = words_of(h, empty, 0);
-  check.expect(updates == 213 && stops == 1,
-               format("PL_K 5, PL_CONFIRM 150: %d update words and %d stops, 213 and 1 expected", updates, stops));
-  check.expect(s.lock_at >= 214 && s.lock_at <= 300 && h.model.channel(strong).active,
+  check.expect(updates == 211 && stops == 1,
+               format("PL_K 4, PL_CONFIRM 180: %d update words and %d stops, 211 and 1 expected", updates, stops));
+  check.expect(s.lock_at >= 212 && s.lock_at <= 330 && h.model.channel(strong).active,
                format("strong channel: lock after %d updates, active %d", s.lock_at,
                       int(h.model.channel(strong).active)));
 
@@ -2575,6 +2589,7 @@ void test_start_phase_error(Results &results, Harness &h) {
   h.model.regs.fl_k = 6;
   h.regs.write(0x068, 2);
   h.model.regs.pl_confirm = 2;
+  narrow_set0(h);
   const int channels[2] = {14, 15};
   const double phase[2] = {0.3, 0.0};
   for (int k = 0; k < 2; k++) {
@@ -2619,6 +2634,170 @@ void test_start_phase_error(Results &results, Harness &h) {
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("start_phase_error", check.ok(), check.why());
+}
+
+// host starts on frequency whose replica carrier phase is off by 0 to 0.45 cycle, at the lock settings of top_e2e
+void test_start_phase_pull_in(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  h.regs.write(0x060, 2 | (2 << 4) | (6 << 8));
+  h.model.regs.cn0_k = 2;
+  h.model.regs.pl_k = 2;
+  h.model.regs.fl_k = 6;
+  h.regs.write(0x068, 6);
+  h.model.regs.pl_confirm = 6;
+  const int first = 64;
+  const int count = 10;
+  for (int k = 0; k < count; k++) {
+    Track &t = tracks[first + k];
+    t.gen = DumpGen(240 + k);
+    t.gen.cn0_dbhz = 48;
+    t.gen.doppler_hz = -2340.0 + 170.0 * k;
+    t.gen.carrier_phase_cycles = 0.05 * k;
+    h.command(host_start(first + k, 20 + k, t.gen.doppler_hz, h.now + 10000));
+  }
+  h.settle();
+  run_epochs(h, tracks, 60);
+  h.settle();
+
+  std::string at;
+  for (int k = 0; k < count; k++) {
+    const Track &t = tracks[first + k];
+    std::vector<int> bits = lock_bits(h, first + k, 0);
+    int declared = first_change(bits, 0);
+    int dropped = declared > 0 ? first_change(std::vector<int>(bits.begin() + declared - 1, bits.end()), 1) : 0;
+    at += format(" %d", t.lock_at);
+    check.expect(t.lock_at >= 14 && t.lock_at <= 30,
+                 format("start %.2f cycle off: lock declared on update %d, 14 to 30 expected", 0.05 * k, t.lock_at));
+    check.expect(dropped == 0, format("start %.2f cycle off: lock dropped", 0.05 * k));
+  }
+  std::printf("  declarations on updates%s\n", at.c_str());
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("start_phase_pull_in", check.ok(), check.why());
+}
+
+// every code_fine step moves the replica's epoch by exactly that many input samples
+void test_handover_code_fine(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::mt19937 rng(83);
+  for (int trial = 0; trial < 2; trial++) {
+    const int code_phase = int(rng() % 20460);
+    const int32_t doppler = int32_t(rng() % 1400000) - 700000;
+    const uint64_t capture = h.now - 30000 - rng() % 200000;
+    double reference = 0.0;
+    bool have_reference = false;
+    for (int fine = -2; fine <= 2; fine++) {
+      const int channel = 40 + 5 * trial + fine + 2;
+      Handover ho;
+      ho.channel = channel;
+      ho.gen = h.generation(channel);
+      ho.prn = 3 + fine + 2;
+      ho.code = codes[size_t(fine + 2)];
+      ho.code_phase = code_phase;
+      ho.code_fine = fine;
+      ho.doppler = doppler;
+      ho.capture_count = capture;
+      size_t words = h.seen.size();
+      h.hand_over(ho);
+      h.settle();
+      if (!check.expect(h.seen.size() == words + 1 && h.seen.back().word.op == MBOX_START,
+                        format("code_fine %d started no channel", fine)))
+        continue;
+      const MboxWord &w = h.seen.back().word;
+
+      // replica epoch against E0 - 1/2 with E0 from the record's code_fine
+      const double e0 = double(capture + 3 * uint64_t(code_phase) + 2) + fine;
+      const double samples_per_chip = 4294967296.0 / double(w.code_word);
+      const double epoch = double(w.start_count + 3) - double(w.code_fraction) / 4294967296.0 * samples_per_chip;
+      const double d = double(std::clamp<int64_t>(doppler, -(1 << 23), (1 << 23) - 1));
+      const double period = 61380.0 - d * 798980.0 / 256.0 / 4294967296.0;
+      const double periods = std::round((epoch - (e0 - 0.5)) / period);
+      const double error = epoch - (e0 - 0.5) - periods * period;
+      check.expect(std::fabs(error) < 0.002 && periods >= 0,
+                   format("code_fine %d: epoch %.4f samples from E0 - 1/2 after %.0f periods", fine, error, periods));
+
+      // the same record with code_fine 0 fixes the grid, so the step is exact modulo the period
+      const double phase = std::fmod(epoch, period);
+      if (!have_reference) {
+        reference = phase - fine;
+        have_reference = true;
+      }
+      double step = std::remainder(phase - reference, period);
+      check.expect(std::fabs(step - fine) < 0.002,
+                   format("code_fine %d moved the epoch by %.4f samples", fine, step));
+    }
+  }
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("handover_code_fine", check.ok(), check.why());
+}
+
+// a noise-free prompt whose phase turns at a constant rate, with the loop opened so the replica stays put
+void test_pl_declare_turning_phase(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const uint16_t open_gains[6] = {0x010, 0x014, 0x018, 0x030, 0x034, 0x038};
+  for (uint16_t offset : open_gains) h.regs.write(offset, 0);
+  h.regs.write(0x01C, 0);
+  h.regs.write(0x078, 0);
+  h.regs.write(0x06C, 0);
+  h.regs.write(0x08C, 0);
+  h.model.regs.cl_thresh = 0;
+  h.model.regs.pull_limit = 0;
+  for (int set = 0; set < 2; set++) {
+    h.model.regs.pll_p[set] = Gain{};
+    h.model.regs.pll_w[set] = Gain{};
+    h.model.regs.pll_a[set] = Gain{};
+  }
+  h.model.regs.fll_w[0] = Gain{};
+  h.model.regs.fll_a[0] = Gain{};
+  h.model.regs.fl_confirm = 0;
+
+  const int count = 6;
+  const double rates[count] = {0.25, 0.6, 0.85, 1.0, 1.1, 1.15};
+  const int first = 60;
+  for (int k = 0; k < count; k++) {
+    Track &t = tracks[first + k];
+    t.gen = DumpGen(230 + k);
+    t.gen.noise = false;
+    t.gen.cn0_dbhz = 45;
+    t.gen.doppler_hz = 300.0 * k - 700.0;
+    t.gen.carrier_phase_cycles = 0.1 * k;
+    h.command(host_start(first + k, 50 + k, t.gen.doppler_hz - rates[k], h.now + 10000));
+  }
+  h.settle();
+
+  int declarations[count] = {};
+  double worst[count] = {};
+  bool was_locked[count] = {};
+  for (int n = 0; n < 1500; n++) {
+    run_epochs(h, tracks, 1);
+    for (int k = 0; k < count; k++) {
+      bool now = h.model.channel(first + k).phase_lock;
+      if (now && !was_locked[k]) {
+        double e = tracks[first + k].gen.phase_error_cycles;
+        double degrees = 360.0 * std::fabs(e - std::nearbyint(e * 2) / 2);
+        declarations[k]++;
+        worst[k] = std::max(worst[k], degrees);
+      }
+      was_locked[k] = now;
+    }
+  }
+  h.settle();
+  for (int k = 0; k < count; k++) {
+    std::printf("  %.2f Hz: %d declarations, largest true error at a declaration %.1f degrees\n", rates[k],
+                declarations[k], worst[k]);
+    check.expect(worst[k] <= 45.0, format("%.2f Hz: lock declared at %.1f degrees", rates[k], worst[k]));
+  }
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("pl_declare_turning_phase", check.ok(), check.why());
 }
 }  // namespace
 
@@ -2673,6 +2852,9 @@ int main(int argc, char **argv) {
     test_command_none(results, *h);
     test_soft_prompt(results, *h);
     test_start_phase_error(results, *h);
+    test_start_phase_pull_in(results, *h);
+    test_handover_code_fine(results, *h);
+    test_pl_declare_turning_phase(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
