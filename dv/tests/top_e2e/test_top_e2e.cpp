@@ -841,13 +841,15 @@ int main(int argc, char **argv) {
     e.run_ms(3.0);
     host_update(e, s, results);
 
-    // track until both channels are in phase lock, at most until 22 ms of samples
+    // track until both channels are in phase lock, at most 32 code periods after the host start, because the
+    // host channel's start phase error can delay its declaration to update 30
     auto locked = [&] {
       uint32_t lock_bits = DRN_TRK_CHAN_CODE_LOCK | DRN_TRK_CHAN_PHASE_LOCK;
       return (e.chan_status(HANDOVER_CHANNEL) & lock_bits) == lock_bits &&
              (e.chan_status(HOST_CHANNEL) & lock_bits) == lock_bits;
     };
-    while (e.samples.index[0] < 22 * SAMPLES_PER_MS && !locked()) e.run_ms(0.5);
+    uint64_t lock_deadline = e.driver_index(s.host_start_count + 32 * SAMPLES_PER_MS);
+    while (e.samples.index[0] < lock_deadline && !locked()) e.run_ms(0.5);
     e.progress("lock check");
     track_to_lock(e, s, results);
     saturation(e, s);
