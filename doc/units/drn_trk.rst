@@ -300,6 +300,13 @@ saturated once. An update whose step is not 0 writes the rate state back as
 while the loop sits on a sideband, and if it were kept it would pull the
 frequency away again after the step.
 
+An update that ends a confirmation run without a declaration writes the
+rate state back as 0 in the same way. Such an update has the phase lock bit
+at 0 before it, a phase lock counter above 0 before it and at 0 after it, and
+leaves the phase lock bit at 0. The rate that the third-order loop wound up
+during the failed run is not the signal's, and the pull-in that follows has
+no PLL rate term to remove it, so the next run would start from it.
+
 The code loop is a first-order DLL aided by the carrier:
 
 .. code-block:: text
