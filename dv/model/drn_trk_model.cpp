@@ -360,7 +360,6 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   int64_t f_new = sat(f1 + step, 48);
   int64_t c = sat(f_new + gain(regs.pll_p[set], phi), 48);
   int64_t d = sat(rnd(c, 24), 24);
-  ch.A = stepped ? 0 : a_new;
   ch.F = f_new;
   uint32_t carrier_word = regs.if_word[ch.input < 3 ? ch.input : 0] + uint32_t(int32_t(d));
 
@@ -400,6 +399,7 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     pl_hold = left > base * regs.pl_hold;
   }
   int confirm = regs.pl_confirm;
+  bool running = ch.pl_count != 0;
   ch.pl_count = std::min(ch.pl_count, confirm);
   if (!was_locked)
     ch.pl_count = pl_ok ? std::min(ch.pl_count + 1, confirm) : 0;
@@ -413,6 +413,10 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
     ch.pl_count = 0;
     ch.phase_lock = false;
   }
+
+  // a rate wound up in a failed confirmation run is not the signal's, and pulling in would keep it
+  bool run_failed = !was_locked && running && ch.pl_count == 0 && !ch.phase_lock;
+  ch.A = stepped || run_failed ? 0 : a_new;
   if (ch.phase_lock) ch.attempts = 0;
 
   // pull-in bound until the first declared lock, never below the earliest declaration
