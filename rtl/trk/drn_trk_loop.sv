@@ -119,6 +119,7 @@ module drn_trk_loop
   logic [CL_COUNT_W-1:0] cl_limit;
   logic phase_lock_next;
   logic false_lock;
+  logic run_failed;
   logic cn0_high;
   wide_t cn0_sum;
   logic pl_ok;
@@ -545,6 +546,10 @@ module drn_trk_loop
           fl_avg <= '0;
           rate_acc <= '0;
         end
+        // a failed confirmation run wound up a rate that pulling in would keep
+        if (run_failed) begin
+          rate_acc <= '0;
+        end
         if (!cn0_valid || cn0_sum < 0) begin
           cn0 <= '0;
         end else if (cn0_sum > wide_t'(8'hFF)) begin
@@ -622,6 +627,7 @@ module drn_trk_loop
 
   // the lock filters are primed from one dump as well
   assign settled_lock = (UPDATE_COUNT_W + 1)'(st.updates) >= settle_limit(cfg.pl_k);
+  assign run_failed = !phase_lock_q && st.pl_count != '0 && pl_count_next == '0 && !phase_lock_next;
 
   // pull-in fll gate with hysteresis on the previous cn0
   always_comb begin
@@ -654,6 +660,10 @@ module drn_trk_loop
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) update_start |-> step == S_IDLE)
   else $error("drn_trk_loop: job started while busy");
+
+  a_failed_run_clears_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) step == S_LOCKS && run_failed |=> rate_acc == '0)
+  else $error("drn_trk_loop: rate kept after a failed confirmation run");
 `endif
 
 endmodule
