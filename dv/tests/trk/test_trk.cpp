@@ -2679,6 +2679,48 @@ void test_start_phase_pull_in(Results &results, Harness &h) {
   results.check("start_phase_pull_in", check.ok(), check.why());
 }
 
+// a confirmation run that fails before the declaration writes the rate state back as 0
+void test_failed_run_rate(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int channel = 75;
+  Track &t = tracks[channel];
+  t.gen = DumpGen(251);
+  t.gen.cn0_dbhz = 45;
+  t.gen.doppler_hz = 1500;
+  t.gen.rate_hz_s = 30;
+  h.command(host_start(channel, 40, t.gen.doppler_hz, h.now + 10000));
+  h.settle();
+
+  // into a run far enough for the rate term to move, then one update below every threshold
+  int epochs = 0;
+  while (epochs < 400 && h.model.channel(channel).pl_count < 40) {
+    run_epochs(h, tracks, 1);
+    epochs++;
+  }
+  int64_t rate_before = h.model.channel(channel).A;
+  int count_before = h.model.channel(channel).pl_count;
+  lock_thresholds(h, 0xFFFF, 0xFFFF);
+  run_epochs(h, tracks, 1);
+  h.settle();
+  int64_t rate_after = h.model.channel(channel).A;
+  int count_after = h.model.channel(channel).pl_count;
+  lock_thresholds(h, 16384, 8192);
+  run_epochs(h, tracks, 300);
+  h.settle();
+
+  check.expect(count_before >= 40 && rate_before != 0,
+               format("run at %d with rate %lld before the failure", count_before, (long long)rate_before));
+  check.expect(count_after == 0 && rate_after == 0,
+               format("after the failed update: count %d, rate %lld", count_after, (long long)rate_after));
+  check.expect(t.locked, "no phase lock after the failed run");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("failed_run_rate", check.ok(), check.why());
+}
+
 // every code_fine step moves the replica's epoch by exactly that many input samples
 void test_handover_code_fine(Results &results, Harness &h) {
   Checker check;
@@ -2853,6 +2895,7 @@ int main(int argc, char **argv) {
     test_soft_prompt(results, *h);
     test_start_phase_error(results, *h);
     test_start_phase_pull_in(results, *h);
+    test_failed_run_rate(results, *h);
     test_handover_code_fine(results, *h);
     test_pl_declare_turning_phase(results, *h);
   } catch (const std::exception &e) {
