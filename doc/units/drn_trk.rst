@@ -392,7 +392,8 @@ Lock is therefore declared only after C updates in a row with ``pl_ok``. A
 phase that turns slowly can still complete such a run, and the true error at
 the declaration then lies beyond the angle at which ``pl_ok`` first failed by
 the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
-0.25 keep that error within 45 degrees for every constant rate.
+0.25 keep the filter short and the angle wide enough that this error stays
+below 45 degrees (design review, R4-3).
 A start does not set the carrier phase of the replica, so a channel starts
 with a Costas phase error anywhere within a quarter cycle, and ``pl_ok``
 holds only once the PLL has pulled that error below about 38 degrees at a
@@ -886,11 +887,12 @@ A slip here is a change of the true phase error by half a cycle or more.
 Known issues
 ------------
 
-The lock targets are not met. ``dv/scripts/run_loop_stats.sh`` (part of
-``make measure``) runs 200 handover starts per case on the model, with
-carrier errors within +/-160 Hz for 95 % of the starts and 160 to 250 Hz for
-the rest, code errors within +/-0.25 chip, and 5 s per run. The runs that
-declared phase lock within 1 s and then held it with no slip were:
+The lock targets are met at 40 and 45 dB-Hz and missed at 35 dB-Hz.
+``dv/scripts/run_loop_stats.sh`` (part of ``make measure``) runs 200 handover
+starts per case on the model, with carrier errors within +/-160 Hz for 95 %
+of the starts and 160 to 250 Hz for the rest, code errors within +/-0.25
+chip, and 5 s per run. The runs that declared phase lock within 1 s and then
+held it with no slip were:
 
 .. list-table::
    :header-rows: 1
@@ -900,25 +902,31 @@ declared phase lock within 1 s and then held it with no slip were:
      - Constant Doppler
      - 1 g along the line of sight
    * - 45 dB-Hz
-     - 191 (95.5 %)
-     - 135 (67.5 %)
+     - 200 (100.0 %)
+     - 199 (99.5 %)
    * - 40 dB-Hz
-     - 174 (87.0 %)
-     - 108 (54.0 %)
+     - 199 (99.5 %)
+     - 198 (99.0 %)
    * - 35 dB-Hz
-     - 65 (32.5 %)
-     - 21 (10.5 %)
+     - 173 (86.5 %)
+     - 162 (81.0 %)
 
-With constant Doppler no run set the lock bit beyond 45 degrees and none
-dropped lock without a slip. With 1 g, 3 runs per case set the bit beyond 45
-degrees, and 1, 9 and 24 runs at 35, 40 and 45 dB-Hz dropped lock without a
-slip. The rate state carries no rate when the PLL takes over from the FLL,
-so the third-order loop has to acquire 39.5 Hz/s during and after the
-confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens of
-hertz, so most static starts do not lock within 1 s. The RTL has not run
-these cases. The figures were taken before the FLL gate had its hysteresis
-and before a false-lock step cleared the rate state, and they have not been
-taken again since.
+No run set the lock bit beyond 45 degrees. One static run at 35 dB-Hz
+dropped its lock without a slip, against the target of none. Every failing
+run at 40 and 45 dB-Hz declares lock and keeps it, but 1.04 to 1.23 s after
+its start. At 35 dB-Hz, 54 of the 65 failing runs declare lock later than
+1 s, because the noise of the 0.5 ms FLL discriminator moves the frequency
+by tens of hertz while the channel pulls in. The others slip or drop after
+lock, or lose lock before declaring it. The RTL has not run these
+cases. ``make test-trk`` runs it bit-exact against the model on shorter
+ones.
+
+Settling for 10 s at 30 dB-Hz from the right frequency, which
+``run_loop_stats.sh`` also runs, is met on seeds 2 and 3 and missed on seed
+1, where the channel never declares lock and is stopped by ``PULL_LIMIT`` at
+2 s. It was met on all three seeds with the former 10 Hz set 0, ``PL_K`` of
+5 and ``PL_THRESH`` of 0.3. No slip there is a settling aim, not a stated
+target.
 
 ``drn_trk`` has been synthesized flat and timed at the slow corner before
 placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
