@@ -258,6 +258,25 @@ trusts the C/N0 averages, because an estimate primed from a few dumps can
 read high on a weak channel and let the FLL kick its frequency by tens of
 hertz.
 
+The reset values make set 0 a 20 Hz third-order PLL, set 1 a 10 Hz
+third-order PLL, the set-0 FLL a first-order loop of about 2.7 Hz and the
+set-0 DLL a 4 Hz first-order loop (register page). The set-0 proportional
+gain is the largest mantissa at shift 0 (about 58.5 Hz per cycle), a little
+below the usual third-order value for 20 Hz. The wide set-0 loop keeps the
+error of the pulling loop under an acceleration of 1 g along the line of
+sight near 20 degrees, and during the confirmation run its rate term picks
+up that acceleration, so the set-1 loop takes over with the rate already in
+A. The set-0 FLL has no rate term because its slow integration of a
+decaying frequency error wound a false rate of several hertz per second into
+A, which the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL
+removes a start error of a quarter chip within about 60 updates. Until then
+the prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the
+point at which its FLL gate turns off. A confirmation run starts while a few
+hertz of frequency error are left, and the rate term of the 20 Hz loop
+overshoots on it. The reset ``PL_CONFIRM`` of 180 gives that overshoot time
+to decay before set 1 takes over, because the narrow loop would otherwise
+carry it beyond 45 degrees.
+
 Loop filter
 ~~~~~~~~~~~
 
@@ -280,6 +299,13 @@ saturated once. An update whose step is not 0 writes the rate state back as
 0 instead of A', while its own F1 still uses A'. The rate state winds up
 while the loop sits on a sideband, and if it were kept it would pull the
 frequency away again after the step.
+
+An update that ends a confirmation run without a declaration writes the
+rate state back as 0 in the same way. Such an update has the phase lock bit
+at 0 before it, a phase lock counter above 0 before it and at 0 after it, and
+leaves the phase lock bit at 0. The rate that the third-order loop wound up
+during the failed run is not the signal's, and the pull-in that follows has
+no PLL rate term to remove it, so the next run would start from it.
 
 The code loop is a first-order DLL aided by the carrier:
 
@@ -363,7 +389,18 @@ lock bit from before this update:
                      unchanged      otherwise
 
 Lock is therefore declared only after C updates in a row with ``pl_ok``. A
-phase that turns slowly can still complete such a run (design review, R4-3).
+phase that turns slowly can still complete such a run, and the true error at
+the declaration then lies beyond the angle at which ``pl_ok`` first failed by
+the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
+0.25 keep the filter short and the angle wide enough that this error stays
+below 45 degrees (design review, R4-3).
+A start does not set the carrier phase of the replica, so a channel starts
+with a Costas phase error anywhere within a quarter cycle, and ``pl_ok``
+holds only once the PLL has pulled that error below about 38 degrees at a
+high C/N0. The declaration therefore comes at update 2^(``PL_K`` + 1) + C at
+the earliest and later by the time the loop needs for that error. A 48 dB-Hz
+host start on frequency with ``CN0_K`` and ``PL_K`` of 2, a C of 6 and the
+reset gains declares lock by update 30 whatever its starting phase.
 Once declared, lock is dropped only after the ratio has
 stayed below ``PL_HOLD`` for C more updates than it has been above it. A
 ``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
@@ -850,11 +887,12 @@ A slip here is a change of the true phase error by half a cycle or more.
 Known issues
 ------------
 
-The lock targets are not met. ``dv/scripts/run_loop_stats.sh`` (part of
-``make measure``) runs 200 handover starts per case on the model, with
-carrier errors within +/-160 Hz for 95 % of the starts and 160 to 250 Hz for
-the rest, code errors within +/-0.25 chip, and 5 s per run. The runs that
-declared phase lock within 1 s and then held it with no slip were:
+The lock targets are met at 40 and 45 dB-Hz and missed at 35 dB-Hz.
+``dv/scripts/run_loop_stats.sh`` (part of ``make measure``) runs 200 handover
+starts per case on the model, with carrier errors within +/-160 Hz for 95 %
+of the starts and 160 to 250 Hz for the rest, code errors within +/-0.25
+chip, and 5 s per run. The runs that declared phase lock within 1 s and then
+held it with no slip were:
 
 .. list-table::
    :header-rows: 1
@@ -864,25 +902,31 @@ declared phase lock within 1 s and then held it with no slip were:
      - Constant Doppler
      - 1 g along the line of sight
    * - 45 dB-Hz
-     - 191 (95.5 %)
-     - 135 (67.5 %)
+     - 200 (100.0 %)
+     - 199 (99.5 %)
    * - 40 dB-Hz
-     - 174 (87.0 %)
-     - 108 (54.0 %)
+     - 199 (99.5 %)
+     - 198 (99.0 %)
    * - 35 dB-Hz
-     - 65 (32.5 %)
-     - 21 (10.5 %)
+     - 173 (86.5 %)
+     - 162 (81.0 %)
 
-With constant Doppler no run set the lock bit beyond 45 degrees and none
-dropped lock without a slip. With 1 g, 3 runs per case set the bit beyond 45
-degrees, and 1, 9 and 24 runs at 35, 40 and 45 dB-Hz dropped lock without a
-slip. The rate state carries no rate when the PLL takes over from the FLL,
-so the third-order loop has to acquire 39.5 Hz/s during and after the
-confirmation run. At 35 dB-Hz the FLL noise moves the frequency by tens of
-hertz, so most static starts do not lock within 1 s. The RTL has not run
-these cases. The figures were taken before the FLL gate had its hysteresis
-and before a false-lock step cleared the rate state, and they have not been
-taken again since.
+No run set the lock bit beyond 45 degrees. One static run at 35 dB-Hz
+dropped its lock without a slip, against the target of none. Every failing
+run at 40 and 45 dB-Hz declares lock and keeps it, but 1.04 to 1.23 s after
+its start. At 35 dB-Hz, 54 of the 65 failing runs declare lock later than
+1 s, because the noise of the 0.5 ms FLL discriminator moves the frequency
+by tens of hertz while the channel pulls in. The others slip or drop after
+lock, or lose lock before declaring it. The RTL has not run these
+cases. ``make test-trk`` runs it bit-exact against the model on shorter
+ones.
+
+Settling for 10 s at 30 dB-Hz from the right frequency, which
+``run_loop_stats.sh`` also runs, is met on seeds 2 and 3 and missed on seed
+1, where the channel never declares lock and is stopped by ``PULL_LIMIT`` at
+2 s. It was met on all three seeds with the former 10 Hz set 0, ``PL_K`` of
+5 and ``PL_THRESH`` of 0.3. No slip there is a settling aim, not a stated
+target.
 
 ``drn_trk`` has been synthesized flat and timed at the slow corner before
 placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
