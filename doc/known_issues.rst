@@ -9,26 +9,15 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``top_e2e/track_to_lock`` passed before the phase lock detector got its
-  declaration run and the pull-in FLL its gate, and fails now (``make
-  test-top_e2e``). At its check, 22.24 ms of samples into the run and about
-  19 updates after the host start, the host-started channel 12 has code lock
-  and a C/N0 of 47.75 dB-Hz but no phase lock, while the handed-over
-  channel 3 has both. The same channel reads phase lock at the saturation
-  check at 26.24 ms, so it declares lock between 19 and 23 updates after its
-  start, against the earliest declaration of 14 updates that the test's
-  ``PL_K`` of 2 and ``PL_CONFIRM`` of 6 allow. Whether the host update of
-  ``host_update`` or the FLL gate's wait of 2^(``CN0_K`` + 1) updates delays
-  the declaration has not been located.
+No test fails, and ``dv/tests/known_failures.txt`` is empty.
 
 Missed targets
 --------------
 
-* The lock targets of the tracking chapter are missed in every case of the
-  pull-in statistic of ``make measure`` (``run_loop_stats.sh``, on the
-  model with the present lock detector, pull-in FLL gate, pull-in bound and
-  reset registers, 200 runs of 5 s per case, the same start errors in every
-  case).
+* The lock targets of the tracking chapter are met at 40 and 45 dB-Hz and
+  missed at 35 dB-Hz in the pull-in statistic of ``make measure``
+  (``run_loop_stats.sh`` run on its own, on the model with the present reset
+  registers, 200 runs of 5 s per case).
 
   .. list-table::
      :header-rows: 1
@@ -42,64 +31,59 @@ Missed targets
        - Runs stopped before the end
      * - 35
        - none
-       - 32.5 %
+       - 86.5 %
        - 0
+       - 1
        - 0
-       - 86
      * - 35
        - 1 g
-       - 10.5 %
-       - 3
-       - 1
-       - 88
+       - 81.0 %
+       - 0
+       - 0
+       - 2
      * - 40
        - none
-       - 87.0 %
+       - 99.5 %
        - 0
        - 0
        - 0
      * - 40
        - 1 g
-       - 54.0 %
-       - 3
-       - 9
-       - 5
+       - 99.0 %
+       - 0
+       - 0
+       - 0
      * - 45
        - none
-       - 95.5 %
+       - 100.0 %
        - 0
        - 0
        - 0
      * - 45
        - 1 g
-       - 67.5 %
-       - 3
-       - 24
+       - 99.5 %
+       - 0
+       - 0
        - 0
 
   The targets are 99 % at 40 and 45 dB-Hz, 95 % at 35 dB-Hz and no run in
-  the next two columns. Without Doppler rate every failing run at 40 and
-  45 dB-Hz declares lock, and holds it to the end, but only 1.0 to 1.7 s
-  after the start, because a pull-in by the FLL followed by a confirmation
-  run of ``PL_CONFIRM`` = 150 updates leaves little margin within 1 s. At
-  35 dB-Hz, 86 of the static runs never declare lock and are stopped by
-  ``PULL_LIMIT`` at 2 s, and 49 lock later than 1 s. With 1 g, typical
-  failing runs declare lock and then spend 130 to 160 locked updates with
-  the true error beyond 45 degrees (at most 55 to 61 degrees) while the
-  third-order PLL acquires the rate, after which the lock drops or the
-  phase slips. The chapter gives the same cause for its own scratch
-  figures. The failing runs are listed in ``pullin_failures.txt`` of the
-  script's output folder. The statistic has not been run again since the
-  false-lock step began to clear the rate state, the pull-in bound got its
-  floor and the pull-in FLL gate got its hysteresis. The floor leaves the
-  reset ``PULL_LIMIT`` of 2,000 unchanged.
-* Settling for 10 s at 35 dB-Hz from the right frequency, which passed
-  before the pull-in FLL gate, now slips 54 and 11 half cycles on seeds 1
-  and 3 of ``make measure`` (``run_loop_stats.sh``). Every slip comes
-  before the first phase lock (at 1.26 and 0.59 s), while the set-0 FLL
-  pulls in a channel that is already on frequency, and no lock is lost.
-  No slip is a settling aim of the verification plan, not a stated target.
-  This case has not been run again since the gate got its hysteresis.
+  the next two columns. At 35 dB-Hz, 54 of the 65 failing static runs
+  declare lock later than 1 s, because the noise of the 0.5 ms FLL
+  discriminator moves the frequency by tens of hertz during the pull-in,
+  and one static run drops its lock without a slip. The script draws the
+  start errors from a uniform stand-in for the acquisition's errors (95 %
+  within 160 Hz, the rest from 160 to 250 Hz, code within 0.25 chip), not
+  from the records of the acquisition statistic. The RTL has not run these
+  cases; ``make test-trk`` matches it with the model on shorter ones.
+* Settling for 10 s at 30 dB-Hz from the right frequency is missed on seed 1
+  of ``run_loop_stats.sh``: the channel never declares lock and is stopped
+  by ``PULL_LIMIT`` at 2 s. It was met on all three seeds with the former
+  10 Hz set 0, ``PL_K`` of 5 and ``PL_THRESH`` of 0.3, but that detector
+  declared lock at up to 46.8 degrees of true error on a turning phase (a
+  scratch model program, not a make target), against the 45-degree lock
+  target. No slip in settling is an aim of the verification plan, not a
+  stated target. Settling at 35 dB-Hz, missed on two seeds before, is met on
+  all three.
 * Acquisition detection between -10 and -8 kHz is 27 of 49 searches at
   40 dB-Hz, against 93.6 % over the whole range (``make measure``). The
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
@@ -406,25 +390,16 @@ Design weaknesses
   angle minus 0.277 cycle, so a locked channel with constant data symbols
   would get false-lock steps unless ``FL_CONFIRM`` is 0. This was found by
   reasoning and has not been run.
-* In ``top_dr`` the host-started channel 14 never declares phase lock in 16
-  ms, its carrier word staying 5 to 7 Hz below the truth, so the test asks
-  only for code lock on it. A run without the time steps gave the same code
-  phases and carrier words. ``trk/start_phase_error`` shows the cause at the
-  same settings (``CN0_K`` 1, ``PL_K`` 1, ``PL_CONFIRM`` 2, 50 dB-Hz,
-  started on the true frequency). A start with a Costas phase error of 0.2
-  cycle is closed by the PLL, which runs its carrier 2.5 to 6.3 Hz below the
-  truth in updates 2 to 16. The error is still 0.140 cycle at update 16,
-  above the 0.1 cycle at which ``PL_THRESH`` is met at 50 dB-Hz. With the
-  pull-in FLL gate the set-0 FLL pulls the frequency back towards the truth
-  while the PLL runs without its rate term, so the error then stays near
-  0.11 to 0.14 cycle (a model trace of a similar case), and in the test lock
-  comes only at update 197. A start on phase locks at update 6. ``top_dr``
-  prints channel 14's own start error from the synthesizer's carrier, 0.234
-  cycle, modulo half a cycle, in runs with the tracking RTL of the pull-in
-  bound and of the pull-in FLL gate (10 passed and the known failure). The
-  chapter supports this behaviour, so the lock is late, not wrong. It would
-  come within 16 updates only with a faster loop or a start phase taken from
-  the first prompt.
+* In ``top_dr`` the host-started channel 14, started with a Costas phase
+  error of 0.234 cycle, was seen to declare phase lock only at update 197
+  with the former 10 Hz set 0, so the test asks only for code lock on it.
+  ``trk/start_phase_error`` shows the cause with those gains: a start does
+  not set the replica's carrier phase, and the PLL first pulls in the start
+  phase error. ``trk/start_phase_pull_in`` gives the declaration update for
+  ten start phases with the present 20 Hz set 0 (updates 14 to 29 at 48
+  dB-Hz). The lock time of channel 14 with the present reset values has not
+  been read from ``top_dr``, and a start phase taken from the first prompt
+  is not built.
 * The blanker's saturation rule (clipped rows, and rare saturations while
   the saturation rate stays below 1/64) has been exercised only on
   synthesized Gaussian noise, Gaussian-envelope DME pairs and CW tones. At a
