@@ -422,8 +422,8 @@ the last column come from the make target of the suite named.
        record table of drn_acq states the field's width and encoding.
      - ``top_start/start_on_record`` and ``top_trk/research_start_on_truth``
        start channels from searched records and check each start with
-       ``code_fine``. ``trk/handover_code_fine``, which would give every
-       value of -2 to +2, is not yet written.
+       ``code_fine``. ``trk/handover_code_fine`` moves the start by each
+       value of -2 to +2.
    * - R4-3
      - The tracking chapter states that a phase which still turns slowly
        clears the declaration count before lock is confirmed. With the
@@ -437,21 +437,19 @@ the last column come from the make target of the suite named.
        target, and whether the closed loop turns this way at a declaration
        has not been run.
      - low
-     - The sentence is withdrawn from the tracking chapter, and the
-       threshold is not changed. On the detector alone a
-       ``PL_THRESH`` of 0.4 (26,214) keeps the error at declaration within
-       44 degrees for every rate from 0.05 to 2 Hz. Its effect at 30 dB-Hz,
-       where the ratio is about 0.5, and on the lock targets must be measured
-       before it is adopted.
-     - not yet covered. ``trk``: ``pl_declare_turning_phase`` must feed
-       dumps of a constant phase rate and check the phase error at every
-       declaration. The pull-in statistic of ``make measure`` counts the
-       runs that set the bit beyond 45 degrees of true error (3 of 200 in
-       each case with 1 g).
+     - The sentence is withdrawn from the tracking chapter. The reset
+       ``PL_K`` became 4 and ``PL_THRESH`` 0.25 (16,384), which keep the
+       error at declaration below 45 degrees on a turning phase, with a 20 Hz
+       set 0 that pulls in faster.
+     - ``trk/pl_declare_turning_phase`` (six rates from 0.25 to 1.15 Hz,
+       worst declaration at 43.3 degrees). In the pull-in statistic of
+       ``run_loop_stats.sh`` no run of 1,200 set the bit beyond 45 degrees.
    * - R4-4
      - Phase lock can be declared at update 2^(``PL_K`` + 1) +
        ``PL_CONFIRM`` at the earliest, update 214 with the shipped values
-       and update 510 with ``PL_K`` of 7 or more and ``PL_CONFIRM`` of 255.
+       and update 510 with ``PL_K`` of 7 or more and ``PL_CONFIRM`` of 255
+       (update 212 with the present ``PL_K`` of 4 and ``PL_CONFIRM`` of
+       180).
        ``PULL_LIMIT`` accepts 1 to 2,047 with no rule against these. With
        ``PULL_LIMIT`` 200 every channel loses lock at update 200 before it
        can lock, every loss spends a re-search attempt because only a
