@@ -1759,8 +1759,8 @@ channel, fed with the mailbox words of the design.
        phase lock bit rises twice and falls once. The model uses the FLL
        of each set at least once.
    * - ``fll_gate``
-     - A channel at 45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off,
-       for 600 epochs, then ``PL_THRESH`` and ``PL_HOLD`` at 0xFFFF for
+     - With the former 10 Hz set-0 gains written by the test, a channel at
+       45 dB-Hz and one at 32 dB-Hz, both started 4 Hz off, for 600 epochs, then ``PL_THRESH`` and ``PL_HOLD`` at 0xFFFF for
        200 epochs and back for 300. Every word bit-exact. Cover points in
        the model are updates without the FLL before 2^(CN0_K + 1) updates,
        with the set-0 FLL on the strong channel while it pulls in, without
@@ -1908,13 +1908,27 @@ channel, fed with the mailbox words of the design.
        symbol is bit-exact against the model.
    * - ``start_phase_error``
      - The lock settings of ``top_dr`` (``CN0_K`` 1, ``PL_K`` 1,
-       ``PL_CONFIRM`` 2) on two channels at 50 dB-Hz started on the true
+       ``PL_CONFIRM`` 2) with the former 10 Hz set-0 gains written by the
+       test, on two channels at 50 dB-Hz started on the true
        frequency, one with a Costas phase error of 0.2 cycle and one on
        phase. The first declares no phase lock in 16 updates, its carrier
        word stays 2 to 8 Hz below the truth in updates 2 to 16 while the
        loop closes the phase, its true error is still above 0.1 cycle at
        update 16, and lock follows before update 400. The second declares
        lock within 8 updates. Every word is bit-exact.
+   * - ``start_phase_pull_in``
+     - The settings of ``top_e2e`` at 48 dB-Hz with ten start phases from 0
+       to 0.45 cycle: each declares phase lock, on updates 14 to 29, bit-exact.
+   * - ``failed_run_rate``
+     - A confirmation run that ends without a declaration writes the rate
+       state back as 0.
+   * - ``handover_code_fine``
+     - Every ``code_fine`` from -2 to +2 on two records moves the start by
+       exactly that many input samples.
+   * - ``pl_declare_turning_phase``
+     - Dumps whose phase turns at six rates from 0.25 to 1.15 Hz with the
+       reset lock detector: the true phase error at every declaration stays
+       below 45 degrees.
 
 Mutants
 ~~~~~~~
@@ -3026,8 +3040,9 @@ so sample count n is synthesizer sample n.
        channel stays active.
      - update while tracking
    * - ``track_to_lock``
-     - Both channels active with code and phase lock by 22 ms of samples,
-       C/N0 within 4 dB of 48 dB-Hz, no loss of lock.
+     - Both channels active with code and phase lock, the host-started one
+       by 32 code periods after its start (the start phase error is pulled in
+       first), C/N0 within 4 dB of 48 dB-Hz, no loss of lock.
      - two channels in lock
    * - ``saturation_in_lock``
      - After the saturation and 4 ms more, both channels keep code and
