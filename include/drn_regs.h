@@ -28,7 +28,7 @@
 #define DRN_VERSION_VALUE 0x00010000u
 /* acquisition and tracking maps, revised */
 #define DRN_ACQ_VERSION_VALUE 0x00010001u
-#define DRN_TRK_VERSION_VALUE 0x00010001u
+#define DRN_TRK_VERSION_VALUE 0x00010002u
 #define DRN_REGION_VERSION(region) \
   ((region) == DRN_REGION_ACQ   ? DRN_ACQ_VERSION_VALUE \
    : (region) == DRN_REGION_TRK ? DRN_TRK_VERSION_VALUE \

@@ -7,7 +7,7 @@ Register map
 The APB space is 64 KB. Address bits 15:12 select a 4 KB region, one per unit
 (``drn_region_e``). Every region has an ID register at offset 0x000 reading
 0xD7A0_00nn, nn being the region number, and a VERSION register at offset
-0x004 reading 0x0001_0001 in regions 6 and 8 and 0x0001_0000 in the
+0x004 reading 0x0001_0002 in regions 6 and 8 and 0x0001_0000 in the
 others. Accesses to regions 12 to 15 and writes whose
 ``pstrb`` is not 0xF complete with PSLVERR and have no effect. All registers
 are 32 bits wide and word aligned. Address bits 1:0 are ignored.

@@ -43,8 +43,10 @@ uses them, so a write during an update can take effect within that update.
      - VERSION
      - 31:0
      - RO
-     - 0x0001_0001
-     - Register map version.
+     - 0x0001_0002
+     - Register map version. It was raised from 0x0001_0001 when the reset
+       values of the set-0 loop gains, ``DLL_GAIN``, ``FLL_A0``, ``FILTER``,
+       ``PL_THRESH`` and ``PL_CONFIRM`` changed.
    * - 0x010
      - PLL_P0
      - 20:0

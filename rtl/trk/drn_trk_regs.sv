@@ -15,7 +15,7 @@ module drn_trk_regs
 
   localparam int unsigned NUM_CHANNELS = Cfg.num_channels;
   localparam logic [31:0] ID_VALUE = 32'hD7A0_0000 | 32'(REGION_TRK);
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   localparam logic [REG_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [REG_ADDR_W-1:0] ADDR_VERSION = 12'h004;
