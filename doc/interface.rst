@@ -170,9 +170,10 @@ starts with an identification register and a version register.
      - ``drn_msg``
 
 Offset 0x000 of region nn reads ``0xD7A0_00nn``, and offset 0x004 reads the
-version of the region's map, ``0x0001_0001`` for ``drn_acq`` and ``drn_trk``
-and ``0x0001_0000`` for every other region. A region whose unit is absent
-(front ends 1 and 2 on the small build), regions 12 to 15 and unmapped
+version of the region's map, ``0x0001_0002`` for ``drn_acq``,
+``0x0001_0001`` for ``drn_trk`` and ``0x0001_0000`` for every other region.
+A region whose unit is absent (front ends 1 and 2 on the small build),
+regions 12 to 15 and unmapped
 offsets answer with ``pslverr``. Writes to read-only registers answer with
 ``pslverr`` and change nothing. The page of each region lists the outcome
 wherever a register access and a hardware update or another request meet on

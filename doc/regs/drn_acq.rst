@@ -36,8 +36,8 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - VERSION
      - 31:0
      - RO
-     - 0x0001_0001
-     - Register map version.
+     - 0x0001_0002
+     - Register map version. Version 0x0001_0002 rescaled ``DRIFT``.
    * - 0x008
      - CMD
      - 0
@@ -218,7 +218,9 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - RW
      - 0x4FEC
      - Unsigned scale of the drift shift, the code drift of one window in half-chips per 2^36 units of the
-       code rate R (reset value 20,460, which fits the 118 carrier cycles per chip that R assumes).
+       code rate R (reset value 20,460, which fits the 118 carrier cycles per chip that R assumes). The
+       field was rescaled in map version 0x0001_0002. The reset value of version 0x0001_0001 (5,554) is
+       no longer a usable value, because it takes out only about a quarter of the drift.
    * - 0x048
      - VERIFY
      - 15:0
@@ -380,4 +382,6 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 31:0
      - RO
      - 0
-     - Code-phase step of the result in input samples (q_c of the unit chapter), sign-extended. It belongs to the cell in ``RESULT_PHASE`` and equals ``code_fine`` of the handover record.
+     - Code-phase step of the result in input samples, sign-extended. This is ``code_fine`` of the unit
+       chapter, the step q_c plus its drift correction c, limited to -2 to +2. It belongs to the cell in ``RESULT_PHASE`` and equals
+       ``code_fine`` of the handover record.

@@ -286,7 +286,11 @@ drift in half-chips over one window when ``DRIFT`` holds 20,460, its reset
 value. The shift therefore follows the true frequency of the bin on a search,
 a re-search and a dwell alike. The 32 values of R_b are computed within 36
 cycles after ``cap_req`` is accepted and are held until the next capture
-request. An output whose address falls outside 0 to L - 1 is dropped. In
+request. The sequencer raises that request only after every window of the
+capture has been added and the refinement of its winning cell, drift
+correction included, has ended. The first dwell of an edge candidate is
+therefore shifted and corrected with its own rates, and the second dwell's
+``cap_req`` follows them. An output whose address falls outside 0 to L - 1 is dropped. In
 window 0 every cell is written with c. In later windows a cell becomes
 min(cell + c, 16,777,215).
 
@@ -453,7 +457,8 @@ samples. With K = R_b x DRIFT, R_b from the capture of the pass and b the bin
 of the winning cell:
 
 #. Q = N^2 x K - 2^37 x (s(b, 0) + ... + s(b, N - 1)), which is 2^37 times
-   the sum of the remainders in half-chips.
+   the sum of the remainders in half-chips. For a wrapped cell
+   (tau0 + a >= 20,460) 2 N K is added to Q.
 #. The correction c is +2 when Q >= N x 2^36, +1 when 3 Q >= N x 2^36 and
    not Q >= N x 2^36, -2 when Q < -N x 2^36, -1 when 3 Q < -N x 2^36 and not
    Q < -N x 2^36, and 0 otherwise. This is 3 Q / (N x 2^37) rounded half up,
@@ -464,7 +469,13 @@ of the winning cell:
 For example, a cell at 9,800 Hz with N = 10 has shifts of 0 in windows 0 to 3
 and +1 in windows 4 to 9, a mean remainder of 0.69 input samples and c = +1.
 At 8,000 Hz the mean remainder is 0.23 samples with N = 10 and 0.61 samples
-with N = 3. ``code_fine`` goes into the record and into ``RESULT_FINE``, so the
+with N = 3. A wrapped cell names phase tau0 + a - 20,460, whose chip 0 lies one code
+period before the pass's first replay sample. Its windows see the code one
+window later after that start than the windows of an unwrapped cell, so
+every remainder grows by K x 2^-36 half-chips and Q by 2 N K. The cell is
+wrapped exactly when its phase is below its address.
+
+``code_fine`` goes into the record and into ``RESULT_FINE``, so the
 code's chip 0 starts on input sample ``capture_count + 3 code_phase +
 code_fine + SNAP_GROUP_DELAY`` modulo 61,380.
 
@@ -719,8 +730,10 @@ queue, no overflow of the partial write queue or the block and pass queues,
 no transform block before its word group was written, no transform block or
 refinement while the bin rates are computed, at most one access per
 noncoherent bank per cycle, FFT lanes in different address parities, no
-replay sample outside a pass, a sorted peak list, and a code-phase step
-that is within -2 to +2 and settled when the refinement ends.
+replay sample outside a pass, a sorted peak list, a code-phase step
+that is within -2 to +2 and settled when the refinement ends, and no
+capture request while a window, a pass test or a refinement of the previous
+capture is still running.
 
 Synthesis
 ---------
