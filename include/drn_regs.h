@@ -27,7 +27,7 @@
 #define DRN_ID_VALUE(region) (0xD7A00000u | (region))
 #define DRN_VERSION_VALUE 0x00010000u
 /* acquisition and tracking maps, revised */
-#define DRN_ACQ_VERSION_VALUE 0x00010001u
+#define DRN_ACQ_VERSION_VALUE 0x00010002u
 #define DRN_TRK_VERSION_VALUE 0x00010001u
 #define DRN_REGION_VERSION(region) \
   ((region) == DRN_REGION_ACQ   ? DRN_ACQ_VERSION_VALUE \

@@ -158,11 +158,12 @@ int acq_shift(int64_t rate, int window, uint32_t drift) {
   return int(std::clamp<int64_t>(value, -2, 2));
 }
 
-int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift) {
+int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift, bool wrapped) {
   int64_t product = rate * int64_t(drift);
   int64_t shifts = 0;
   for (int w = 0; w < noncoh; w++) shifts += acq_shift(rate, w, drift);
   int64_t remainder = int64_t(noncoh) * noncoh * product - (shifts << 37);
+  if (wrapped) remainder += 2 * int64_t(noncoh) * product;
   int64_t half = int64_t(noncoh) << 36;
   if (remainder >= half) return 2;
   if (3 * remainder >= half) return 1;
@@ -173,7 +174,8 @@ int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift) {
 
 int acq_code_fine(const AcqPass &pass, const AcqCell &cell) {
   int64_t rate = acq_rate(pass.offset + uint32_t(acq_bin_index(cell.bin)) * ACQ_BIN_WORD);
-  int step = acq_code_step(pass, cell) + acq_drift_correction(rate, pass.noncoh, pass.drift);
+  bool wrapped = pass.tau0 + cell.address >= ACQ_PHASES;
+  int step = acq_code_step(pass, cell) + acq_drift_correction(rate, pass.noncoh, pass.drift, wrapped);
   return std::clamp(step, -2, 2);
 }
 

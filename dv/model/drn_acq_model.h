@@ -110,8 +110,9 @@ int acq_bitrev5(int value);
 // code rate R of a frequency word, in 2^-36 input samples per input sample
 int64_t acq_rate(uint32_t frequency);
 int acq_shift(int64_t rate, int window, uint32_t drift);
-// rounded mean drift, in input samples, that the shifts of a bin leave over the windows of a pass
-int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift);
+// rounded mean drift, in input samples, that the shifts of a bin leave over the windows of a pass; a wrapped cell
+// (tau0 + a >= 20,460) names a start one window before its first window
+int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift, bool wrapped = false);
 void acq_fft32(std::array<int64_t, 32> &re, std::array<int64_t, 32> &im);
 bool acq_near(const AcqCell &a, const AcqCell &b);
 

@@ -182,6 +182,7 @@ module drn_acq_ctrl
   logic signed [CODE_FINE_W-1:0] refine_code_fine;
   logic signed [CODE_FINE_W-1:0] best_code_fine;
   logic search_refine;
+  logic refine_wrapped;
 
   // pass evaluation
   logic eval_busy;
@@ -260,6 +261,7 @@ module drn_acq_ctrl
       .rst_n    (rst_n),
       .start    (refine_start),
       .addr     (LANE_W'(refine_hit.addr)),
+      .wrapped  (refine_wrapped),
       .bin      (refine_hit.bin),
       .peak     (refine_hit.peak),
       .floor    (refine_hit.floor),
@@ -686,6 +688,8 @@ module drn_acq_ctrl
       (state == S_DECIDE && best.valid && job_q.req.research && !abort && !abort_pending);
   assign refine_hit = dwell_mode ? dwell[dwell_index].hit : best;
   assign rate_bin = refine_hit.bin;
+  // phase (tau0 + a) mod 20460 falls below a only when the pass wrapped before the cell
+  assign refine_wrapped = refine_hit.phase < PHASE_W'(refine_hit.addr);
   assign prop_start = state == S_CAP_WAIT && cap_done && !abort_pending &&
       (dwell_mode || job_q.req.research);
   assign pass_start = (state == S_CAP_WAIT && cap_done && !abort_pending &&
@@ -806,6 +810,11 @@ module drn_acq_ctrl
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_done |-> state == S_CAP_WAIT || state == S_CAP_ABORT)
   else $error("drn_acq_ctrl: capture done without a capture");
+  // the bin rates of a capture serve its windows and the refinement of its winning cell
+  a_rates_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_req_valid |-> reader_idle && !lanes_busy && !ncoh_busy && !eval_busy && !refine_busy)
+  else $error("drn_acq_ctrl: capture request while the previous capture's rates are in use");
   a_count_settled :
   assert property (@(posedge clk) disable iff (!rst_n) prop_first |=> !count_fix)
   else $error("drn_acq_ctrl: propagation read the reference count before its high word");

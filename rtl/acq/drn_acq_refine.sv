@@ -10,6 +10,7 @@ module drn_acq_refine
     input  logic                          rst_n,
     input  logic                          start,
     input  logic        [     LANE_W-1:0] addr,
+    input  logic                          wrapped,
     input  logic        [      BIN_W-1:0] bin,
     input  logic        [     CELL_W-1:0] peak,
     input  logic        [     CELL_W-1:0] floor,
@@ -104,6 +105,8 @@ module drn_acq_refine
   logic [SLOPE_W-1:0] slope;
   logic [3:0] window;
   logic signed [SUM_W-1:0] drift_now;
+  logic signed [SUM_W-1:0] drift_extra;
+  logic wrapped_q;
   logic signed [SUM_W-1:0] drift_total;
   logic signed [SHIFT_SUM_W-1:0] shift_sum;
   logic signed [SUM_W-1:0] remainder;
@@ -312,6 +315,8 @@ module drn_acq_refine
       slope_wait <= '0;
       window <= '0;
       drift_now <= '0;
+      drift_extra <= '0;
+      wrapped_q <= 1'b0;
       drift_total <= '0;
       shift_sum <= '0;
       remainder <= '0;
@@ -323,6 +328,7 @@ module drn_acq_refine
         // the rate of the bin is read in the cycle after the bin settles
         D_IDLE: begin
           if (state == R_RIGHT) begin
+            wrapped_q   <= wrapped;
             slope_wait  <= 2'd2;
             drift_state <= D_PRODUCT;
           end
@@ -333,16 +339,20 @@ module drn_acq_refine
           if (slope_wait == 2'd1) begin
             window <= '0;
             drift_now <= '0;
+            drift_extra <= '0;
             drift_total <= '0;
             shift_sum <= '0;
             drift_state <= D_WINDOWS;
           end
         end
 
-        // window w adds (2w + 1) K and its shift
+        // window w adds (2w + 1) K and its shift, and 2 K more on a wrapped cell
         D_WINDOWS: begin
-          drift_now <= drift_now + SUM_W'($signed(slope));
+          drift_now   <= drift_now + SUM_W'($signed(slope));
           drift_total <= drift_total + (drift_now <<< 1) + SUM_W'($signed(slope));
+          if (wrapped_q) begin
+            drift_extra <= drift_extra + (SUM_W'($signed(slope)) <<< 1);
+          end
           shift_sum <= shift_sum + window_shift(drift_now[SUM_W-1:35]);
           window <= window + 1'b1;
           if (window == noncoh - 1'b1) begin
@@ -351,7 +361,7 @@ module drn_acq_refine
         end
 
         D_REMAINDER: begin
-          remainder   <= drift_total - (SUM_W'(shift_sum) <<< 37);
+          remainder   <= drift_total + drift_extra - (SUM_W'(shift_sum) <<< 37);
           half_step   <= SUM_W'(noncoh) << 36;
           drift_state <= D_TRIPLE;
         end

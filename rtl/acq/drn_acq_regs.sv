@@ -24,7 +24,7 @@ module drn_acq_regs
 );
 
   localparam logic [31:0] ID_VALUE = 32'hD7A0_0000 | 32'(REGION_ACQ);
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // register offsets

@@ -136,6 +136,8 @@ void doppler(Acq &a, drn::Results &results, double hz, const char *name, uint32_
     check.expect(std::fabs(error) <= 250.0,
                  format("handover frequency %.1f Hz for %.1f Hz", word_hz(seen.doppler), hz));
     check.expect(hz == 0 || (word_hz(seen.doppler) > 0) == (hz > 0), "wrong Doppler sign");
+    std::printf("  bin %d, %zu dwells, alias %d, code_fine %d\n", drn::acq_bin_index(model.candidate_bin),
+                model.dwells.size(), model.edge_alias, model.code_fine);
     double truth = drn::acq_true_phase(a.env.signals[0], seen.count);
     double phase_error = std::remainder(double(seen.phase) - truth, double(drn::ACQ_PHASES));
     check.expect(std::fabs(phase_error) <= 2.0,
@@ -2020,6 +2022,15 @@ void code_fine_doppler_rtl(Acq &a, drn::Results &results) {
         std::printf("  %s: phase %d, code_fine %+d, start error %+.3f chip\n", c.name, int(h.get(record, "code_phase")),
                     acq::code_fine(record), start_error);
         check.expect(std::fabs(start_error) <= 0.25, format("start error %+.3f chip", start_error));
+        // RESULT_FINE carries the drift correction too
+        const drn::AcqPass &pass = model.passes.back();
+        int64_t rate = drn::acq_rate(pass.offset + uint32_t(drn::acq_bin_index(pass.peak.bin)) * drn::ACQ_BIN_WORD);
+        int correction = drn::acq_drift_correction(rate, pass.noncoh, pass.drift,
+                                                   pass.tau0 + pass.peak.address >= drn::ACQ_PHASES);
+        std::printf("  %s: drift correction %+d, RESULT_FINE %d\n", c.name, correction, int32_t(seen.fine));
+        check.expect(correction != 0, "drift correction 0, a case with a correction expected");
+        check.expect(int32_t(seen.fine) == acq::code_fine(record),
+                     format("RESULT_FINE %d, record code_fine %d", int32_t(seen.fine), acq::code_fine(record)));
       }
     }
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
@@ -2027,6 +2038,304 @@ void code_fine_doppler_rtl(Acq &a, drn::Results &results) {
   }
   a.env.plan_start = nullptr;
   source.others.clear();
+}
+
+// One model record against the synthesizer, with the satellite's chip 0 placed late samples after the start that the
+// record's phase names. A verified record comes from the dwell's capture, a re-search's from its own capture, whose
+// centre is propagated over one capture length.
+enum RecordKind { RECORD_VERIFIED, RECORD_RESEARCH };
+
+struct RecordCase {
+  RecordKind kind = RECORD_VERIFIED;
+  double hz = 0.0;
+  // F0 of the search
+  double search_hz = 0.0;
+  int search_noncoh = 1;
+  int noncoh = 1;
+  int phase = 0;
+  double late = 0.0;
+  int prn = 1;
+  uint32_t seed = 1;
+  uint64_t first = 0;
+};
+
+struct RecordRun {
+  bool found = false;
+  drn::AcqResult model;
+  drn::Satellite sat;
+  // winning pass and cell of the record
+  const drn::AcqPass *pass = nullptr;
+  drn::AcqCell cell;
+  int64_t rate = 0;
+  double start_error = 0.0;
+  // start error with the drift correction of an unwrapped cell
+  int unwrapped_fine = 0;
+  double unwrapped_error = 0.0;
+};
+
+RecordRun model_record(Acq &a, const RecordCase &c, const drn::AcqSettings &settings) {
+  RecordRun run;
+  const int noncoh = std::max(c.search_noncoh, c.noncoh);
+  const int length = (noncoh + 1) * drn::ACQ_PHASES + LANES;
+  const uint64_t second = c.first + 1'000'000;
+  const double epoch = double(c.kind == RECORD_VERIFIED ? second : c.first) + 3.0 * c.phase + 0.5 + c.late;
+  run.sat = place_epoch(a.code(c.prn), 60.0, c.hz, epoch);
+  drn::AcqSignal source;
+  source.present = false;
+  source.noise_seed = c.seed;
+  source.others.push_back(run.sat);
+
+  auto phase_at = [&](uint64_t count) {
+    double chips = drn::SignalSynth::CHIP_RATE * (1.0 + c.hz / drn::SignalSynth::CARRIER_HZ);
+    double period = double(drn::ACQ_CODE_LENGTH) * drn::SignalSynth::SAMPLE_RATE / chips;
+    double ahead = std::fmod(epoch + 0.5 - double(count + drn::ACQ_EPOCH_OFFSET), period);
+    if (ahead < 0) ahead += period;
+    return int(std::lround(ahead / 3.0)) % drn::ACQ_PHASES;
+  };
+  Search s = a.search(c.prn, c.search_noncoh, (phase_at(c.first - 1) - LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES,
+                      1);
+  s.request.handover = true;
+  s.request.fresh = true;
+  s.request.verify = c.kind == RECORD_VERIFIED;
+  s.request.nco_offset = acq::hz_word(c.search_hz);
+  if (c.kind == RECORD_RESEARCH) {
+    s.request.research = true;
+    s.request.noncoh = c.noncoh;
+    s.request.nco_offset = acq::hz_word(c.hz);
+    s.request.alpha = 0x0800;
+    s.request.beta = 0x0180;
+    s.request.phase_count = c.first - 1 - 3 * uint64_t(length);
+    s.request.centre_phase = phase_at(s.request.phase_count);
+  }
+  std::vector<std::unique_ptr<drn::AcqSnapshot>> snapshots;
+  auto capture = [&](uint32_t nco, int, bool) {
+    uint64_t start = snapshots.empty() ? c.first : second + 1'000'000 * uint64_t(snapshots.size() - 1);
+    snapshots.push_back(std::make_unique<drn::AcqSnapshot>(drn::acq_synthesize(source, start, nco, length)));
+    drn::AcqCapture served;
+    served.samples = snapshots.back().get();
+    served.start_count = start;
+    return served;
+  };
+  auto raw = [&](const drn::AcqCapture &served, drn::AcqRaw &table, int from, int count, int partials) {
+    drn::acq_raw_direct(served, s.request.chips, table, from, count, partials);
+  };
+  drn::AcqSearchOptions options;
+  options.keep_passes = true;
+  run.model = drn::acq_search(s.request, settings, capture, raw, options);
+  int expected = c.kind == RECORD_VERIFIED ? drn::ACQ_VERIFIED : drn::ACQ_FOUND;
+  if (run.model.outcome != expected || !run.model.handover) return run;
+  run.found = true;
+  if (c.kind == RECORD_VERIFIED) {
+    const auto &won = run.model.dwells[run.model.edge_alias ? 1 : 0];
+    run.pass = &won.pass;
+    run.cell = won.pass.box;
+  } else {
+    run.pass = &run.model.passes.back();
+    run.cell = run.pass->peak;
+  }
+  run.rate = drn::acq_rate(run.pass->offset + uint32_t(drn::acq_bin_index(run.cell.bin)) * drn::ACQ_BIN_WORD);
+  run.unwrapped_fine = std::clamp(drn::acq_code_step(*run.pass, run.cell) +
+                                      drn::acq_drift_correction(run.rate, run.pass->noncoh, run.pass->drift, false),
+                                  -2, 2);
+  auto start_error = [&](int fine) {
+    return (0.5 - epoch_error(run.sat, run.model.capture_count, run.model.code_phase, fine)) / 6.0;
+  };
+  run.start_error = start_error(run.model.code_fine);
+  run.unwrapped_error = start_error(run.unwrapped_fine);
+  return run;
+}
+
+// VERSION of the rescaled DRIFT, and model dwells at 9,800 Hz with N = 10 against the synthesizer at the reset value
+// of DRIFT, at half of it and at the reset value of the earlier map, which leaves records beyond the bound
+void drift_scale(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  auto version = a.regs.read(DRN_VERSION);
+  check.expect(version.done && !version.error && version.data == 0x00010002u,
+               format("VERSION %08x, 0x00010002 expected", version.data));
+  const double offsets[] = {-1.0, -0.5, 0.0, 0.5, 1.0};
+  const uint32_t drifts[] = {20460, 10230, 5554};
+  for (uint32_t drift : drifts) {
+    drn::AcqSettings settings = a.settings;
+    settings.drift = drift;
+    // 9,800 Hz falls in bin 15 of the search, so its dwells are edge dwells
+    settings.edge_noncoh = 10;
+    int over = 0;
+    double worst = 0.0;
+    int index = 0;
+    for (double late : offsets) {
+      index++;
+      RecordCase c;
+      c.kind = RECORD_VERIFIED;
+      c.hz = 9800.0;
+      c.search_noncoh = 10;
+      c.noncoh = 10;
+      c.phase = 2300 + 1711 * index;
+      c.late = late;
+      c.prn = 3 + 7 * index;
+      c.seed = 1700 + uint32_t(index);
+      c.first = 4'000'000 + 3'000'000 * uint64_t(index);
+      RecordRun run = model_record(a, c, settings);
+      if (!check.expect(run.found, format("DRIFT %u, chip 0 %+.2f samples: outcome %d", drift, late,
+                                          run.model.outcome)))
+        continue;
+      worst = std::max(worst, std::fabs(run.start_error));
+      if (std::fabs(run.start_error) > 0.25) over++;
+      if (drift == 20460)
+        check.expect(std::fabs(run.start_error) <= 0.25,
+                     format("DRIFT %u, chip 0 %+.2f samples: start error %+.3f chip (code_fine %+d)", drift, late,
+                            run.start_error, run.model.code_fine));
+    }
+    std::printf("  DRIFT %u: %d of %zu records beyond 1/4 chip, largest start error %.3f chip\n", drift, over,
+                std::size(offsets), worst);
+    if (drift == 5554) check.expect(over > 0, "DRIFT 5554 kept every record within the bound");
+  }
+  results.check("drift_scale", check.ok(), check.why());
+}
+
+// Edge candidate in bin -16 of a search at F0 = 0, satellite at -9,800 Hz: the first dwell at -9,687.5 Hz wins, and
+// its record meets the start bound with EDGE.NONCOH at 5 and 10 on the model
+void edge_first_dwell_wins(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  const double offsets[] = {-0.75, 0.0, 0.75};
+  const int edge_windows[] = {5, 10};
+  int index = 0;
+  for (int windows : edge_windows) {
+    drn::AcqSettings settings = a.settings;
+    settings.edge_noncoh = windows;
+    std::string line;
+    for (double late : offsets) {
+      index++;
+      RecordCase c;
+      c.kind = RECORD_VERIFIED;
+      c.hz = -9800.0;
+      c.search_noncoh = 2;
+      c.noncoh = windows;
+      c.phase = 1900 + 1303 * index;
+      c.late = late;
+      c.prn = 5 + 5 * index;
+      c.seed = 1800 + uint32_t(index);
+      c.first = 5'000'000 + 3'000'000 * uint64_t(index);
+      RecordRun run = model_record(a, c, settings);
+      if (!check.expect(run.found, format("EDGE.NONCOH %d, chip 0 %+.2f samples: outcome %d", windows, late,
+                                          run.model.outcome)))
+        continue;
+      int correction = drn::acq_drift_correction(run.rate, windows, settings.drift);
+      check.expect(run.model.candidate_bin == 16 && !run.model.edge_alias && run.model.dwells.size() == 2,
+                   format("EDGE.NONCOH %d: bin %d, alias %d, %zu dwells", windows,
+                          drn::acq_bin_index(run.model.candidate_bin), run.model.edge_alias,
+                          run.model.dwells.size()));
+      if (windows == 5)
+        check.expect(correction == -1, format("EDGE.NONCOH 5: drift correction %+d, -1 expected", correction));
+      check.expect(std::fabs(run.start_error) <= 0.25,
+                   format("EDGE.NONCOH %d, chip 0 %+.2f samples: start error %+.3f chip (code_fine %+d)", windows,
+                          late, run.start_error, run.model.code_fine));
+      line += format("  %+.2f: c %+d, code_fine %+d, start error %+.3f chip", late, correction, run.model.code_fine,
+                     run.start_error);
+    }
+    std::printf("  EDGE.NONCOH %d:%s\n", windows, line.c_str());
+  }
+  results.check("edge_first_dwell_wins", check.ok(), check.why());
+}
+
+// Records whose cell lies past the wrap of its pass (phase below L/2 at the capture), dwells and re-searches at
+// +/-10,000 Hz with N = 4 on the model, and one re-search on the design
+void code_fine_wrap(Acq &a, drn::Results &results) {
+  {
+    drn::Checker check;
+    drn::AcqSettings settings = a.settings;
+    settings.edge_noncoh = 4;
+    const RecordKind kinds[] = {RECORD_VERIFIED, RECORD_RESEARCH};
+    const double dopplers[] = {10000.0, -10000.0};
+    const double offsets[] = {-0.75, 0.0, 0.75};
+    // chip 0 lies at most 3/4 sample from a whole sample, so an exact record is within 1/8 chip
+    const double tight = 0.125 + 1e-6;
+    int index = 0;
+    int wrapped = 0;
+    int before_over = 0;
+    for (RecordKind kind : kinds) {
+      for (double hz : dopplers) {
+        std::string line;
+        for (double late : offsets) {
+          index++;
+          RecordCase c;
+          c.kind = kind;
+          c.hz = hz;
+          // bins 14 and -15 of the search, so that a dwell is no edge dwell
+          c.search_hz = hz > 0 ? 937.5 : -937.5;
+          c.search_noncoh = 4;
+          c.noncoh = 4;
+          c.phase = 10 + 9 * index;
+          c.late = late;
+          c.prn = 2 + 5 * index;
+          c.seed = 1900 + uint32_t(index);
+          c.first = 6'000'000 + 3'000'000 * uint64_t(index);
+          RecordRun run = model_record(a, c, settings);
+          if (!check.expect(run.found, format("%+.0f Hz, chip 0 %+.2f samples: outcome %d", hz, late,
+                                              run.model.outcome)))
+            continue;
+          bool wrap = run.pass->tau0 + run.cell.address >= drn::ACQ_PHASES;
+          wrapped += wrap;
+          if (std::fabs(run.unwrapped_error) > tight) before_over++;
+          check.expect(std::fabs(run.start_error) <= tight,
+                       format("%s %+.0f Hz, chip 0 %+.2f samples: start error %+.3f chip (phase %d, code_fine %+d)",
+                              kind == RECORD_VERIFIED ? "dwell" : "re-search", hz, late, run.start_error,
+                              run.model.code_phase, run.model.code_fine));
+          line += format("\n    %+.2f: phase %d, tau0 %d, address %d, alias %d, code_fine %+d (%+d unwrapped), start "
+                         "error %+.3f (%+.3f) chip",
+                         late, run.model.code_phase, run.pass->tau0, run.cell.address, run.model.edge_alias,
+                         run.model.code_fine, run.unwrapped_fine, run.start_error, run.unwrapped_error);
+        }
+        std::printf("  %s %+.0f Hz:%s\n", kind == RECORD_VERIFIED ? "dwell" : "re-search", hz, line.c_str());
+      }
+    }
+    std::printf("  %d of %d records from wrapped cells, %d beyond 1/8 chip with the correction of an unwrapped cell\n",
+                wrapped, index, before_over);
+    check.expect(wrapped == index, format("%d of %d records from wrapped cells", wrapped, index));
+    results.check("code_fine_wrap", check.ok(), check.why());
+  }
+
+  // re-search at -10,000 Hz with N = 4 whose propagated centre is 100
+  {
+    drn::Checker check;
+    const uint64_t start = a.env.count + 20000;
+    const double hz = -10000.0;
+    const int phase = 100;
+    const double epoch = double(start) + 3.0 * phase + 0.5;
+    drn::Satellite sat = place_epoch(a.code(57), 55.0, hz, epoch);
+    auto &source = a.env.signals[0];
+    source.present = false;
+    source.noise_seed = 1913;
+    source.others.assign(1, sat);
+    a.env.plan_start = [start](int) { return start; };
+    a.set_gen(14, 2);
+    Search s = research_search(a, 57, 14, hz);
+    s.request.noncoh = 4;
+    s.request.phase_count = start - 1 - 600'000;
+    double chips = drn::SignalSynth::CHIP_RATE * (1.0 + hz / drn::SignalSynth::CARRIER_HZ);
+    double period = double(drn::ACQ_CODE_LENGTH) * drn::SignalSynth::SAMPLE_RATE / chips;
+    double ahead = std::fmod(epoch + 0.5 - double(s.request.phase_count + drn::ACQ_EPOCH_OFFSET), period);
+    s.request.centre_phase = int(std::lround(ahead / 3.0)) % drn::ACQ_PHASES;
+    drn::AcqResult model;
+    Seen seen;
+    if (run_research(a, s, check, model, seen)) {
+      if (check.expect(model.outcome == drn::ACQ_FOUND && a.env.handovers.size() == 1,
+                       format("outcome %d, %zu handovers", model.outcome, a.env.handovers.size()))) {
+        const auto &h = acq::handover_layout();
+        const Bits &record = a.env.handovers[0];
+        int code_phase = int(h.get(record, "code_phase"));
+        double error = epoch_error(sat, h.get(record, "capture_count"), code_phase, acq::code_fine(record));
+        double start_error = (0.5 - error) / 6.0;
+        std::printf("  design re-search: phase %d, code_fine %+d, start error %+.3f chip\n", code_phase,
+                    acq::code_fine(record), start_error);
+        check.expect(code_phase < LANES / 2, format("phase %d, a cell past the wrap expected", code_phase));
+        check.expect(std::fabs(start_error) <= 0.125 + 1e-6, format("start error %+.3f chip", start_error));
+      }
+    }
+    check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+    results.check("code_fine_wrap_rtl", check.ok(), check.why());
+    a.env.plan_start = nullptr;
+    source.others.clear();
+  }
 }
 
 // abort written in every cycle near the end of a search, and once while the handover record waits
@@ -2936,6 +3245,9 @@ int main(int argc, char **argv) {
     if (group("code_fine_edges")) code_fine_edges(a, results);
     if (group("code_fine_doppler")) code_fine_doppler(a, results);
     if (group("code_fine_doppler_rtl")) code_fine_doppler_rtl(a, results);
+    if (group("code_fine_wrap")) code_fine_wrap(a, results);
+    if (group("drift_scale")) drift_scale(a, results);
+    if (group("edge_first_dwell_wins")) edge_first_dwell_wins(a, results);
     if (group("pass_wrap")) pass_wrap(a, results);
     if (group("partial_shift_zero")) partial_shift_zero(a, results);
     if (group("research_registers")) research_registers(a, results);
