@@ -383,5 +383,5 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - RO
      - 0
      - Code-phase step of the result in input samples, sign-extended. This is ``code_fine`` of the unit
-       chapter, the step q_c plus its drift correction c, limited to -2 to +2. It belongs to the cell in ``RESULT_PHASE`` and equals
-       ``code_fine`` of the handover record.
+       chapter, the half-sample step h plus the drift correction, rounded once and limited to -2 to +2.
+       It belongs to the cell in ``RESULT_PHASE`` and equals ``code_fine`` of the handover record.

@@ -435,8 +435,9 @@ Code-phase refinement
 
 Every handed-over code phase is refined in the same three cases as the
 frequency, and from the same winning cell (value P, address a, bin b) and
-floor F. The refinement chooses a step q_c of -2 to +2 input samples towards
-the stronger of the two cells beside the winning cell in code phase. The
+floor F. The refinement chooses a step h of -4 to +4 half input samples
+towards the stronger of the two cells beside the winning cell in code phase.
+The
 cells E at address a - 1 and T at address a + 1, both in bin b, are read back
 from the noncoherent RAM after the pass, together with L and R. A neighbour
 address outside 0 to L - 1 is not read and its value is taken as F. Every
@@ -445,28 +446,29 @@ step below is exact integer arithmetic on unsigned 24-bit cells:
 #. P' = max(P - F, 0), E' = max(E - F, 0) and T' = max(T - F, 0).
 #. D_c = |T' - E'|, with the sign s_c = +1 when T' > E' and s_c = -1
    otherwise.
-#. The step q_c is 2 s_c when 64 D_c > 57 P', s_c when 64 D_c > 14 P' and
-   not 64 D_c > 57 P', and 0 otherwise.
+#. The step h is s_c times the number of the limits 7 P', 22 P', 43 P' and
+   74 P' that 64 D_c exceeds.
 
 The cells of a pass peak where the code lay on average over its windows,
 while the record names the start at the capture's reference count. Window w
 sees the code of bin b drift by (w + 1/2) x R_b x DRIFT x 2^-36 half-chips on
 average, of which s(b, w) has been taken out, so the step is corrected by the
-rounded mean of the remainder over the N windows of the pass, in input
-samples. With K = R_b x DRIFT, R_b from the capture of the pass and b the bin
-of the winning cell:
+mean of the remainder over the N windows of the pass, in input samples, and
+the sum is rounded once. With K = R_b x DRIFT, R_b from the capture of the
+pass and b the bin of the winning cell:
 
 #. Q = N^2 x K - 2^37 x (s(b, 0) + ... + s(b, N - 1)), which is 2^37 times
    the sum of the remainders in half-chips. For a wrapped cell
    (tau0 + a >= 20,460) 2 N K is added to Q.
-#. The correction c is +2 when Q >= N x 2^36, +1 when 3 Q >= N x 2^36 and
-   not Q >= N x 2^36, -2 when Q < -N x 2^36, -1 when 3 Q < -N x 2^36 and not
-   Q < -N x 2^36, and 0 otherwise. This is 3 Q / (N x 2^37) rounded half up,
-   limited to -2 to +2.
-#. ``code_fine`` is q_c + c, limited to -2 to +2, the range that drn_trk
-   accepts.
+#. X = h x N x 2^36 + 3 Q, which is N x 2^37 times h / 2 + 3 Q / (N x 2^37),
+   the step plus the mean remainder in input samples.
+#. ``code_fine`` is +2 when X >= 3 N x 2^36, +1 when N x 2^36 <= X < 3 N x
+   2^36, 0 when -N x 2^36 <= X < N x 2^36, -1 when -3 N x 2^36 <= X < -N x
+   2^36, and -2 otherwise. This is the sum rounded half up and limited to -2
+   to +2, the range that drn_trk accepts.
 
-For example, a cell at 9,800 Hz with N = 10 has shifts of 0 in windows 0 to 3
+The drift correction c of a cell is the same rounding with h = 0. For
+example, a cell at 9,800 Hz with N = 10 has shifts of 0 in windows 0 to 3
 and +1 in windows 4 to 9, a mean remainder of 0.69 input samples and c = +1.
 At 8,000 Hz the mean remainder is 0.23 samples with N = 10 and 0.61 samples
 with N = 3. A wrapped cell names phase tau0 + a - 20,460, whose chip 0 lies one code
@@ -503,8 +505,11 @@ winning lane sees d and its neighbours see d - 3 and d + 3, so D_c / P' is 0
 at d = 0, 0.48 at |d| = 1 and 1.5 at |d| = 2, the last being a lane that lost
 to noise. Code Doppler moves the start during a window, which interpolates
 the amplitude between whole samples, and D_c / P' is then 0.225 at |d| = 0.5
-and 0.889 at |d| = 1.5. These give the thresholds 14 / 64 and 57 / 64, so
-q_c is the whole-sample step nearest to d and has the sign of d. The 2-bit
+and 0.889 at |d| = 1.5. Between whole samples it is 0.109, 0.348, 0.665 and
+1.163 at |d| = 0.25, 0.75, 1.25 and 1.75, which give the limits 7 / 64, 22 /
+64, 43 / 64 and 74 / 64, so h / 2 is the half-sample step nearest to d and
+has the sign of d. Rounding the step and the drift once, rather than each to
+whole samples, keeps their two rounding errors from adding. The 2-bit
 quantizer and the loss of an off-centre bin scale every lane alike and leave
 the ratio unchanged at acquisition signal levels.
 
@@ -730,8 +735,9 @@ queue, no overflow of the partial write queue or the block and pass queues,
 no transform block before its word group was written, no transform block or
 refinement while the bin rates are computed, at most one access per
 noncoherent bank per cycle, FFT lanes in different address parities, no
-replay sample outside a pass, a sorted peak list, a code-phase step
-that is within -2 to +2 and settled when the refinement ends, and no
+replay sample outside a pass, a sorted peak list, a step h within -4 to
++4 and a ``code_fine`` within -2 to +2, both settled when the refinement
+ends, and no
 capture request while a window, a pass test or a refinement of the previous
 capture is still running.
 
@@ -791,7 +797,9 @@ pending flags have become pending generations. ``drn_acq_regs`` has not been
 synthesized in that form. The bin rate table, the drift shift taken from it
 (a table read registered ahead of a 24 x 21 product over two stages) and the
 drift correction of the code-phase step (a 24 x 17 product over two stages
-and one addition per window) have not been synthesized either.
+and one addition per window) have not been synthesized either, nor have the
+four half-sample limits of the code-phase step and the single rounding of
+``code_fine``.
 
 Not built
 ---------
