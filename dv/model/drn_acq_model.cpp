@@ -123,7 +123,7 @@ int refine_step(const AcqPass &pass, const AcqCell &peak) {
 
 }  // namespace
 
-int acq_code_step(const AcqPass &pass, const AcqCell &cell) {
+int acq_code_half_step(const AcqPass &pass, const AcqCell &cell) {
   const int lanes = int(pass.cells.size() / ACQ_BINS);
   auto above = [&](uint32_t value) { return int64_t(value > pass.floor ? value - pass.floor : 0); };
   auto neighbour = [&](int address) {
@@ -135,9 +135,10 @@ int acq_code_step(const AcqPass &pass, const AcqCell &cell) {
   int64_t centre = above(cell.value);
   int64_t difference = std::abs(late - early);
   int sign = late > early ? 1 : -1;
-  if (64 * difference > 57 * centre) return 2 * sign;
-  if (64 * difference > 14 * centre) return sign;
-  return 0;
+  int steps = 0;
+  for (int64_t limit : {7, 22, 43, 74})
+    if (64 * difference > limit * centre) steps++;
+  return sign * steps;
 }
 
 int acq_bin_index(int bin) { return bin < 16 ? bin : bin - 32; }
@@ -158,25 +159,34 @@ int acq_shift(int64_t rate, int window, uint32_t drift) {
   return int(std::clamp<int64_t>(value, -2, 2));
 }
 
-int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift, bool wrapped) {
+int64_t acq_drift_remainder(int64_t rate, int noncoh, uint32_t drift, bool wrapped) {
   int64_t product = rate * int64_t(drift);
   int64_t shifts = 0;
   for (int w = 0; w < noncoh; w++) shifts += acq_shift(rate, w, drift);
   int64_t remainder = int64_t(noncoh) * noncoh * product - (shifts << 37);
   if (wrapped) remainder += 2 * int64_t(noncoh) * product;
-  int64_t half = int64_t(noncoh) << 36;
-  if (remainder >= half) return 2;
-  if (3 * remainder >= half) return 1;
-  if (remainder < -half) return -2;
-  if (3 * remainder < -half) return -1;
-  return 0;
+  return remainder;
+}
+
+int acq_fine_round(int half_step, int64_t remainder, int noncoh) {
+  int64_t unit = int64_t(noncoh) << 36;
+  int64_t sum = half_step * unit + 3 * remainder;
+  if (sum >= 3 * unit) return 2;
+  if (sum >= unit) return 1;
+  if (sum >= -unit) return 0;
+  if (sum >= -3 * unit) return -1;
+  return -2;
+}
+
+int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift, bool wrapped) {
+  return acq_fine_round(0, acq_drift_remainder(rate, noncoh, drift, wrapped), noncoh);
 }
 
 int acq_code_fine(const AcqPass &pass, const AcqCell &cell) {
   int64_t rate = acq_rate(pass.offset + uint32_t(acq_bin_index(cell.bin)) * ACQ_BIN_WORD);
   bool wrapped = pass.tau0 + cell.address >= ACQ_PHASES;
-  int step = acq_code_step(pass, cell) + acq_drift_correction(rate, pass.noncoh, pass.drift, wrapped);
-  return std::clamp(step, -2, 2);
+  return acq_fine_round(acq_code_half_step(pass, cell), acq_drift_remainder(rate, pass.noncoh, pass.drift, wrapped),
+                        pass.noncoh);
 }
 
 bool acq_near(const AcqCell &a, const AcqCell &b) {

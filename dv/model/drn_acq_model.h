@@ -110,8 +110,12 @@ int acq_bitrev5(int value);
 // code rate R of a frequency word, in 2^-36 input samples per input sample
 int64_t acq_rate(uint32_t frequency);
 int acq_shift(int64_t rate, int window, uint32_t drift);
-// rounded mean drift, in input samples, that the shifts of a bin leave over the windows of a pass; a wrapped cell
+// Q, 2^37 times the drift in half-chips that the shifts of a bin leave over the windows of a pass; a wrapped cell
 // (tau0 + a >= 20,460) names a start one window before its first window
+int64_t acq_drift_remainder(int64_t rate, int noncoh, uint32_t drift, bool wrapped = false);
+// h / 2 + 3 Q / (N x 2^37) rounded half up and limited to -2 to +2, in input samples
+int acq_fine_round(int half_step, int64_t remainder, int noncoh);
+// the rounded drift alone (h = 0)
 int acq_drift_correction(int64_t rate, int noncoh, uint32_t drift, bool wrapped = false);
 void acq_fft32(std::array<int64_t, 32> &re, std::array<int64_t, 32> &im);
 bool acq_near(const AcqCell &a, const AcqCell &b);
@@ -200,9 +204,9 @@ struct AcqSearchOptions {
 int acq_pass_count(const AcqRequest &request, const AcqSettings &settings);
 int acq_pass_start(const AcqRequest &request, const AcqSettings &settings, int pass);
 int acq_propagate(int tau_c, uint64_t s0, uint64_t s1, uint32_t frequency, bool *ok);
-// code-phase step in input samples towards the stronger neighbour address of a winning cell of the pass, without and
-// with the drift correction of its bin
-int acq_code_step(const AcqPass &pass, const AcqCell &cell);
+// code-phase step h in half input samples towards the stronger neighbour address of a winning cell of the pass, and
+// code_fine, the step with the drift correction of its bin
+int acq_code_half_step(const AcqPass &pass, const AcqCell &cell);
 int acq_code_fine(const AcqPass &pass, const AcqCell &cell);
 AcqResult acq_search(const AcqRequest &request, const AcqSettings &settings, const AcqCaptureFn &capture,
                      const AcqRawFn &raw, const AcqSearchOptions &options);

@@ -11,9 +11,11 @@ package drn_acq_pkg;
   localparam int unsigned REFINE_QUARTER = 13;
   localparam int unsigned REFINE_HALF = 44;
 
-  // code-phase refinement thresholds on 64 |T' - E'| in units of P'
-  localparam int unsigned CODE_REFINE_ONE = 14;
-  localparam int unsigned CODE_REFINE_TWO = 57;
+  // code-phase refinement thresholds on 64 |T' - E'| in units of P', one per half sample
+  localparam int unsigned CODE_REFINE_1 = 7;
+  localparam int unsigned CODE_REFINE_2 = 22;
+  localparam int unsigned CODE_REFINE_3 = 43;
+  localparam int unsigned CODE_REFINE_4 = 74;
 
   // widths
   localparam int unsigned LANE_ACC_W = 13;

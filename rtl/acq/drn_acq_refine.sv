@@ -38,6 +38,7 @@ module drn_acq_refine
   localparam int unsigned CODE_STAGES = 3;
   localparam logic signed [CODE_FINE_W-1:0] CODE_ONE = 1;
   localparam logic signed [CODE_FINE_W-1:0] CODE_TWO = 2;
+  localparam int unsigned HALF_STEP_W = 4;
   localparam int unsigned SLOPE_W = RATE_W + DRIFT_W + 1;
   localparam int unsigned SUM_W = 52;
   localparam int unsigned SHIFT_SUM_W = 6;
@@ -49,6 +50,7 @@ module drn_acq_refine
     D_WINDOWS,
     D_REMAINDER,
     D_TRIPLE,
+    D_SUM,
     D_ROUND,
     D_SETTLED
   } drift_state_e;
@@ -92,12 +94,18 @@ module drn_acq_refine
   logic [CELL_W-1:0] code_diff;
   logic code_up;
   logic [COMPARE_W-1:0] code_scaled;
-  logic [COMPARE_W-1:0] near_limit;
-  logic [COMPARE_W-1:0] far_part;
-  logic [COMPARE_W-1:0] far_limit;
-  logic code_one;
-  logic code_two;
-  logic signed [CODE_FINE_W-1:0] code_step;
+  logic [COMPARE_W-1:0] limit_1;
+  logic [COMPARE_W-1:0] limit_2;
+  logic [COMPARE_W-1:0] limit_3;
+  logic [COMPARE_W-1:0] limit_4;
+  logic [COMPARE_W-1:0] part_2;
+  logic [COMPARE_W-1:0] part_3;
+  logic [COMPARE_W-1:0] part_3_low;
+  logic [COMPARE_W-1:0] part_4;
+  logic [3:0] beyond_limits;
+  logic [2:0] half_count;
+  logic code_ready;
+  logic signed [HALF_STEP_W-1:0] half_step;
 
   // drift correction
   drift_state_e drift_state;
@@ -111,9 +119,11 @@ module drn_acq_refine
   logic signed [SHIFT_SUM_W-1:0] shift_sum;
   logic signed [SUM_W-1:0] remainder;
   logic signed [SUM_W-1:0] remainder_3;
-  logic signed [SUM_W-1:0] half_step;
-  logic signed [CODE_FINE_W-1:0] correction;
-  logic signed [CODE_FINE_W:0] fine_sum;
+  logic signed [SUM_W-1:0] unit;
+  logic signed [SUM_W-1:0] unit_3;
+  logic signed [SUM_W-1:0] step_size;
+  logic signed [SUM_W-1:0] fine_total;
+  logic signed [CODE_FINE_W-1:0] fine_rounded;
 
   function automatic logic [CELL_W-1:0] above_floor(logic [CELL_W-1:0] value,
                                                     logic [CELL_W-1:0] level);
@@ -239,18 +249,23 @@ module drn_acq_refine
     end
   end
 
-  // code-phase step, while the frequency waits for the multiplier
+  // code-phase step h in half samples, while the frequency waits for the multiplier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_stage <= '0;
       code_diff <= '0;
       code_up <= 1'b0;
-      near_limit <= '0;
-      far_part <= '0;
-      far_limit <= '0;
-      code_one <= 1'b0;
-      code_two <= 1'b0;
-      code_step <= '0;
+      limit_1 <= '0;
+      limit_2 <= '0;
+      limit_3 <= '0;
+      limit_4 <= '0;
+      part_2 <= '0;
+      part_3 <= '0;
+      part_3_low <= '0;
+      part_4 <= '0;
+      beyond_limits <= '0;
+      code_ready <= 1'b0;
+      half_step <= '0;
     end else begin
       code_stage <= {code_stage[CODE_STAGES-2:0], state == R_DIFF};
 
@@ -258,34 +273,49 @@ module drn_acq_refine
         code_up <= late_clear > early_clear;
         code_diff <= (late_clear > early_clear) ? late_clear - early_clear :
             early_clear - late_clear;
-        // 14 P' here, and 57 P' over this stage and the next
-        near_limit <= (COMPARE_W'(peak_clear) << 4) - (COMPARE_W'(peak_clear) << 1);
-        far_part <= (COMPARE_W'(peak_clear) << 6) - (COMPARE_W'(peak_clear) << 3);
+        // 7 P' here, and 22, 43 and 74 P' over this stage and the next
+        limit_1 <= (COMPARE_W'(peak_clear) << 3) - COMPARE_W'(peak_clear);
+        part_2 <= (COMPARE_W'(peak_clear) << 4) + (COMPARE_W'(peak_clear) << 2);
+        part_3 <= (COMPARE_W'(peak_clear) << 5) + (COMPARE_W'(peak_clear) << 3);
+        part_3_low <= (COMPARE_W'(peak_clear) << 1) + COMPARE_W'(peak_clear);
+        part_4 <= (COMPARE_W'(peak_clear) << 6) + (COMPARE_W'(peak_clear) << 3);
       end
 
       if (code_stage[0]) begin
-        far_limit <= far_part + COMPARE_W'(peak_clear);
+        limit_2 <= part_2 + (COMPARE_W'(peak_clear) << 1);
+        limit_3 <= part_3 + part_3_low;
+        limit_4 <= part_4 + (COMPARE_W'(peak_clear) << 1);
       end
 
       if (code_stage[1]) begin
-        code_one <= code_scaled > near_limit;
-        code_two <= code_scaled > far_limit;
+        beyond_limits <= {
+          code_scaled > limit_4, code_scaled > limit_3, code_scaled > limit_2, code_scaled > limit_1
+        };
+      end
+
+      if (state == R_LEFT) begin
+        code_ready <= 1'b0;
+      end else if (code_stage[2]) begin
+        code_ready <= 1'b1;
       end
 
       if (code_stage[2]) begin
-        if (code_two) begin
-          code_step <= code_up ? CODE_TWO : -CODE_TWO;
-        end else if (code_one) begin
-          code_step <= code_up ? CODE_ONE : -CODE_ONE;
-        end else begin
-          code_step <= '0;
-        end
+        half_step <= code_up ? HALF_STEP_W'(half_count) : -HALF_STEP_W'(half_count);
       end
+    end
+  end
+
+  // the limits rise, so the count of limits passed is the step size
+  always_comb begin
+    half_count = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      half_count = half_count + 3'(beyond_limits[i]);
     end
   end
 
   // The cells peak where the code lay on average over the windows. Q = N^2 K - 2^37 x (sum of the
   // shifts) is 2^37 times the drift that the shifts leave, with K = R x DRIFT from the table.
+  // code_fine is h / 2 + 3 Q / (N x 2^37) rounded once, compared in units of N x 2^36.
   drn_mult #(
       .A_W(RATE_W),
       .B_W(DRIFT_W + 1)
@@ -321,8 +351,10 @@ module drn_acq_refine
       shift_sum <= '0;
       remainder <= '0;
       remainder_3 <= '0;
-      half_step <= '0;
-      correction <= '0;
+      unit <= '0;
+      unit_3 <= '0;
+      fine_total <= '0;
+      fine_rounded <= '0;
     end else begin
       case (drift_state)
         // the rate of the bin is read in the cycle after the bin settles
@@ -362,27 +394,36 @@ module drn_acq_refine
 
         D_REMAINDER: begin
           remainder   <= drift_total + drift_extra - (SUM_W'(shift_sum) <<< 37);
-          half_step   <= SUM_W'(noncoh) << 36;
+          unit        <= SUM_W'(noncoh) << 36;
           drift_state <= D_TRIPLE;
         end
 
         D_TRIPLE: begin
           remainder_3 <= remainder + (remainder <<< 1);
-          drift_state <= D_ROUND;
+          unit_3 <= unit + (unit <<< 1);
+          drift_state <= D_SUM;
         end
 
-        // 3 Q / (N x 2^37) rounded half up and limited to two samples
+        // a short pass reaches this state before the code step is known
+        D_SUM: begin
+          if (code_ready) begin
+            fine_total  <= (half_step < 0) ? remainder_3 - step_size : remainder_3 + step_size;
+            drift_state <= D_ROUND;
+          end
+        end
+
+        // rounded half up and limited to two samples
         D_ROUND: begin
-          if (remainder >= half_step) begin
-            correction <= CODE_TWO;
-          end else if (remainder_3 >= half_step) begin
-            correction <= CODE_ONE;
-          end else if (remainder < -half_step) begin
-            correction <= -CODE_TWO;
-          end else if (remainder_3 < -half_step) begin
-            correction <= -CODE_ONE;
+          if (fine_total >= unit_3) begin
+            fine_rounded <= CODE_TWO;
+          end else if (fine_total >= unit) begin
+            fine_rounded <= CODE_ONE;
+          end else if (fine_total >= -unit) begin
+            fine_rounded <= '0;
+          end else if (fine_total >= -unit_3) begin
+            fine_rounded <= -CODE_ONE;
           end else begin
-            correction <= '0;
+            fine_rounded <= -CODE_TWO;
           end
           drift_state <= D_SETTLED;
         end
@@ -448,17 +489,19 @@ module drn_acq_refine
   assign done = state == R_FREQ && mul_ready && drift_state == D_SETTLED;
   assign doppler = base + 32'(product);
 
-  // limited to the -2 to +2 that drn_trk takes
-  assign fine_sum = (CODE_FINE_W + 1)'(code_step) + (CODE_FINE_W + 1)'(correction);
+  // |h| x N x 2^36
   always_comb begin
-    if (fine_sum > (CODE_FINE_W + 1)'(CODE_TWO)) begin
-      code_fine = CODE_TWO;
-    end else if (fine_sum < -(CODE_FINE_W + 1)'(CODE_TWO)) begin
-      code_fine = -CODE_TWO;
-    end else begin
-      code_fine = CODE_FINE_W'(fine_sum);
-    end
+    case (half_step < 0 ? -half_step : half_step)
+      HALF_STEP_W'(1): step_size = unit;
+      HALF_STEP_W'(2): step_size = unit <<< 1;
+      HALF_STEP_W'(3): step_size = unit_3;
+      HALF_STEP_W'(4): step_size = unit <<< 2;
+      default: step_size = '0;
+    endcase
   end
+
+  // limited to the -2 to +2 that drn_trk takes
+  assign code_fine = fine_rounded;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -474,13 +517,19 @@ module drn_acq_refine
   else $error("drn_acq_refine: code step not settled at done");
   a_code_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      code_stage[1] |-> near_limit == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_ONE) &&
-      far_limit == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_TWO))
+      code_stage[1] |-> limit_1 == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_1) &&
+      limit_2 == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_2) &&
+      limit_3 == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_3) &&
+      limit_4 == COMPARE_W'(peak_clear) * COMPARE_W'(CODE_REFINE_4))
   else $error("drn_acq_refine: code thresholds differ from their constants");
   a_code_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      code_step >= -CODE_TWO && code_step <= CODE_TWO)
+      half_step >= -HALF_STEP_W'(4) && half_step <= HALF_STEP_W'(4))
   else $error("drn_acq_refine: code step out of range");
+  a_code_fine_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_fine >= -CODE_TWO && code_fine <= CODE_TWO)
+  else $error("drn_acq_refine: code_fine out of range");
   a_drift_settled :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> drift_state == D_IDLE)
   else $error("drn_acq_refine: drift correction still running at start");

@@ -2134,9 +2134,9 @@ RecordRun model_record(Acq &a, const RecordCase &c, const drn::AcqSettings &sett
     run.cell = run.pass->peak;
   }
   run.rate = drn::acq_rate(run.pass->offset + uint32_t(drn::acq_bin_index(run.cell.bin)) * drn::ACQ_BIN_WORD);
-  run.unwrapped_fine = std::clamp(drn::acq_code_step(*run.pass, run.cell) +
-                                      drn::acq_drift_correction(run.rate, run.pass->noncoh, run.pass->drift, false),
-                                  -2, 2);
+  run.unwrapped_fine = drn::acq_fine_round(drn::acq_code_half_step(*run.pass, run.cell),
+                                           drn::acq_drift_remainder(run.rate, run.pass->noncoh, run.pass->drift),
+                                           run.pass->noncoh);
   auto start_error = [&](int fine) {
     return (0.5 - epoch_error(run.sat, run.model.capture_count, run.model.code_phase, fine)) / 6.0;
   };
@@ -2336,6 +2336,67 @@ void code_fine_wrap(Acq &a, drn::Results &results) {
     a.env.plan_start = nullptr;
     source.others.clear();
   }
+}
+
+// Re-searches at (-8,000 Hz, N = 3), (+9,800 Hz, N = 10) and (-10,000 Hz, N = 4) on the model, with chip 0 at 12
+// offsets spread evenly over one input sample around the start that the cell names. The mean start error of each set
+// is within 0.03 chip. The same records with the step and the drift each rounded to whole samples are printed beside.
+void code_fine_round(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  struct Set {
+    double hz;
+    int noncoh;
+  };
+  const Set sets[] = {{-8000.0, 3}, {9800.0, 10}, {-10000.0, 4}};
+  const int offsets = 12;
+  int index = 0;
+  for (const auto &set : sets) {
+    ErrorStats once;
+    ErrorStats separate;
+    for (int i = 0; i < offsets; i++) {
+      index++;
+      RecordCase c;
+      c.kind = RECORD_RESEARCH;
+      c.hz = set.hz;
+      c.noncoh = set.noncoh;
+      c.phase = 700 + 1531 * index;
+      c.late = -0.5 + (i + 0.5) / offsets;
+      c.prn = 1 + (index * 17) % 63;
+      c.seed = 2000 + uint32_t(index);
+      c.first = 7'000'000 + 3'000'000 * uint64_t(index);
+      RecordRun run = model_record(a, c, a.settings);
+      if (!check.expect(run.found, format("%+.0f Hz, chip 0 %+.3f samples: outcome %d", set.hz, c.late,
+                                          run.model.outcome)))
+        continue;
+      once.values.push_back(run.start_error);
+
+      // whole-sample step at 14 / 64 and 57 / 64 plus the drift rounded alone
+      const auto &pass = *run.pass;
+      const int lanes = int(pass.cells.size() / drn::ACQ_BINS);
+      auto above = [&](int address) {
+        uint32_t value = address < 0 || address >= lanes ? pass.floor
+                                                          : pass.cells[size_t(address) * drn::ACQ_BINS + run.cell.bin];
+        return int64_t(value > pass.floor ? value - pass.floor : 0);
+      };
+      int64_t early = above(run.cell.address - 1);
+      int64_t late = above(run.cell.address + 1);
+      int64_t centre = above(run.cell.address);
+      int64_t difference = std::abs(late - early);
+      int step = 64 * difference > 57 * centre ? 2 : 64 * difference > 14 * centre ? 1 : 0;
+      if (late <= early) step = -step;
+      bool wrapped = pass.tau0 + run.cell.address >= drn::ACQ_PHASES;
+      int fine = std::clamp(step + drn::acq_drift_correction(run.rate, pass.noncoh, pass.drift, wrapped), -2, 2);
+      separate.values.push_back(
+          (0.5 - epoch_error(run.sat, run.model.capture_count, run.model.code_phase, fine)) / 6.0);
+    }
+    std::printf("  %+.0f Hz, N = %d: mean start error %+.4f chip, largest %.4f (rounded separately: mean %+.4f, "
+                "largest %.4f)\n",
+                set.hz, set.noncoh, once.mean(), once.worst(), separate.mean(), separate.worst());
+    check.expect(once.values.size() == size_t(offsets), format("%zu of %d records", once.values.size(), offsets));
+    check.expect(std::fabs(once.mean()) <= 0.03,
+                 format("%+.0f Hz, N = %d: mean start error %+.4f chip", set.hz, set.noncoh, once.mean()));
+  }
+  results.check("code_fine_round", check.ok(), check.why());
 }
 
 // abort written in every cycle near the end of a search, and once while the handover record waits
@@ -3248,6 +3309,7 @@ int main(int argc, char **argv) {
     if (group("code_fine_wrap")) code_fine_wrap(a, results);
     if (group("drift_scale")) drift_scale(a, results);
     if (group("edge_first_dwell_wins")) edge_first_dwell_wins(a, results);
+    if (group("code_fine_round")) code_fine_round(a, results);
     if (group("pass_wrap")) pass_wrap(a, results);
     if (group("partial_shift_zero")) partial_shift_zero(a, results);
     if (group("research_registers")) research_registers(a, results);
