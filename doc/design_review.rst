@@ -7,7 +7,8 @@ row below is a case that broke the plan, with the change made and the test or
 run that covers it. A second reading of the plan produced rows R2-1 to R2-6, and a review of the
 changed handover between acquisition and tracking produced rows R3-1 to R3-9.
 A review of the code-phase refinement, the per-channel soft scale and the
-lock detector produced rows R4-1 onward.
+lock detector produced rows R4-1 to R4-7. A review of the drift shift taken
+from each bin's own frequency produced rows R5-1 onward.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -399,11 +400,10 @@ the last column come from the make target of the suite named.
        window included, so that the record names the start at the capture's
        reference count. Worked through the chapter's correlation shape (not
        on the model), this leaves starts at +/-8,000 and +/-9,800 Hz with N
-       = 3 to 10 within half a sample. Not yet applied.
-     - not yet covered. ``acq``: ``code_fine_doppler`` must check verified
-       searches and re-searches at +/-8,000 and +/-9,800 Hz with N = 10, and
-       host searches at bins 15 and -16 with N = 10, against the Start
-       convention's bound.
+       = 3 to 10 within half a sample. Applied.
+     - ``acq``: ``code_fine_doppler`` (model, 20 records within 0.125 chip,
+       16 of 20 over the bound before the fix), ``code_fine_doppler_rtl_bin15``
+       and ``code_fine_doppler_rtl_bin_m16``
    * - R4-2
      - The tracking chapter still takes the start from ``E0 = capture_count
        + 3 code_phase + SNAP_GROUP_DELAY``, and its Start convention bounds
@@ -504,3 +504,99 @@ the last column come from the make target of the suite named.
        ``WEAK_CN0`` - 4, and state the reading range of a 35 dB-Hz channel
        consistently with the threshold.
      - ``trk/fll_gate_cn0_boundary``
+   * - R5-1
+     - ``DRIFT`` changed meaning (the scale of a shift taken from each bin's
+       own frequency, reset value 20,460), but ``VERSION`` of region 6 stayed
+       0x0001_0001. Software written for that map writes the old reset value
+       5,554. At +9,800 Hz with N = 10 the record then names chip 0 two
+       samples early at 27 of 60 start positions, up to 0.333 chip against
+       the 1/4 chip bound. These figures were worked out by the reader, not
+       by a make target.
+     - medium
+     - ``VERSION`` of region 6 reads 0x0001_0002, stated in the register
+       page, the interface chapter and ``include/drn_regs.h``. The ``DRIFT``
+       row states that the field was rescaled, is unsigned, and that 5,554
+       is no longer a usable value.
+     - ``acq/registers``, ``top_large/id_registers`` and
+       ``top_smoke/id_registers`` (expected value from the header), and
+       ``acq/drift_scale``: VERSION on the design, and model dwells at
+       9,800 Hz with N = 10 (0 of 5 records beyond the bound at 20,460, 4 of
+       5 at 5,554, up to 0.333 chip). The dwell with ``DRIFT`` at 10,230 runs
+       on the model only (1 of 5 beyond the bound), because ten windows on
+       the design take well over 30 s of processor time.
+   * - R5-2
+     - The rate table of a capture is held only until the next capture
+       request. For an edge candidate in bin -16 with the satellite at
+       -9,800 Hz and ``EDGE.NONCOH`` 5, dwell 1 runs at -9,687.5 Hz (F_c
+       -677,862, R_b -551,482) and should get shifts 0, 0, 0, 0, -1 and c =
+       -1. If dwell 2's request (at +10,312.5 Hz, R_b 587,059) were accepted
+       before dwell 1's correction, c would be +2, and during dwell 1's last
+       transform that window would be shifted by +1. The record would then
+       name chip 0 two or three samples late, up to 0.53 chip. These figures
+       were worked out by the reader.
+     - medium
+     - The sequencer already orders this: dwell 2's ``cap_req`` is raised
+       only after dwell 1's pass result, refinement and drift correction
+       have ended. The chapter now states the order, and ``a_rates_held`` in
+       ``drn_acq_ctrl`` checks that no capture request is raised while the
+       lanes, the partial buffer reader, the transforms and noncoherent RAM,
+       a pass test or a refinement are busy.
+     - ``acq/edge_first_dwell_wins`` (model, ``EDGE.NONCOH`` 5 and 10, three
+       starts each: the first dwell wins with c = -1, every start error
+       within 0.042 chip). ``acq/doppler_m9800`` runs the same case on the
+       design with ``EDGE.NONCOH`` 5 and the assertion, against the model.
+   * - R5-3
+     - A wrapped cell (tau0 + a >= 20,460) names a start one code period
+       before the pass's first replay sample, so its windows see one window
+       more drift than the correction assumes (0.51 input samples at
+       10 kHz). A re-search at -10,000 Hz with N = 4 and a propagated centre
+       of 100 on the small build (tau0 20,432, a = 128) names chip 0 one
+       sample late (start error -0.167 chip), where an unwrapped cell gives 0.
+       These figures were worked out by the reader.
+     - low
+     - 2 N K is added to Q for a wrapped cell, which is one whose phase is
+       below its address.
+     - ``acq/code_fine_wrap`` (model, 12 dwells and re-searches at
+       +/-10,000 Hz with N = 4, all from wrapped cells and within 0.125
+       chip. With the correction of an unwrapped cell 8 of the 12 exceed
+       0.125 chip when the step and the drift are rounded separately, and 4
+       when they are rounded once) and ``acq/code_fine_wrap_rtl`` (the
+       re-search above on the design, against the model, start error 0).
+   * - R5-4
+     - q_c and c were rounded separately. A re-search at -8,000 Hz with N =
+       3 whose chip 0 starts 0.35 samples after the lane's sample gets q_c =
+       +1 and c = -1, so the step is 0 and the error +0.142 chip instead of
+       -0.025. The mean start errors were +0.065, -0.051 and -0.047 chip at
+       -8,000 Hz with N = 3, +9,800 Hz with N = 10 and -10,000 Hz with N = 4.
+       These figures were worked out by the reader.
+     - low
+     - The step h is formed on a half-sample grid (64 D_c against 7, 22, 43
+       and 74 times P'), and h / 2 + 3 Q / (N x 2^37) is rounded once and
+       limited to -2 to +2.
+     - ``acq/code_fine_round`` (model, 12 re-searches at each of the three
+       points, starts spread over one sample: mean start errors +0.0139,
+       -0.0003 and +0.0113 chip, against +0.0556, -0.0419 and -0.0304 with
+       separate rounding). ``acq/handover_start`` now gives a mean of -0.0026
+       chip, a standard deviation of 0.0692 and a largest error of 0.2096
+       (-0.0078, 0.0788 and 0.2305 before). ``code_fine_edges``,
+       ``code_fine_doppler_rtl_bin15``, ``code_fine_doppler_rtl_bin_m16`` and
+       ``code_fine_wrap_rtl`` match the model on the design.
+   * - R5-5
+     - The register page still described ``RESULT_FINE`` as q_c of the unit
+       chapter, without its drift correction.
+     - low
+     - ``RESULT_FINE`` is described as ``code_fine`` of the unit chapter.
+     - ``acq/code_fine_doppler_rtl_bin15`` and ``_bin_m16`` compare
+       ``RESULT_FINE`` with the record's ``code_fine`` with drift corrections
+       of +1 and -1. ``code_fine_doppler`` runs on the model only and reads
+       no register.
+   * - R5-6
+     - Row R4-1 still read as not applied and not covered, and the
+       verification chapter had no rows for ``code_fine_doppler``,
+       ``code_fine_doppler_rtl_bin15``, ``code_fine_doppler_rtl_bin_m16`` and
+       ``research_duplicate_host_submit``.
+     - low
+     - Row R4-1 is updated, and the verification chapter lists every acq
+       test added by the drift change and by this review.
+     - No test. The rows were compared with the groups of ``acq`` by
+       reading.

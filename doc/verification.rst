@@ -2416,6 +2416,13 @@ loaded host both take more than the default 1,800 s of wall time.
        ``HO_REJECTED``, the request's channel, generation, input, PRN and
        code and every other field 0, without ``evt_handover`` or
        ``RESULT.HANDED_OVER``.
+   * - ``research_duplicate_host_submit``
+     - A re-search is queued behind a running search, and its duplicate is
+       offered in the cycle in which a host submit is presented. The
+       duplicate is accepted and dropped in that cycle, the host request is
+       queued, and ``STATUS`` and ``DROPS`` match the queue model. After an
+       abort with flush and a new generation, the unit idles with one stale
+       and one duplicate drop and no record.
    * - ``research_newer_gen``, ``research_duplicate_full``
      - A stale re-search waits behind a host request when a re-search of a
        newer generation for the same channel arrives. The newer one is
@@ -2524,6 +2531,47 @@ loaded host both take more than the default 1,800 s of wall time.
        chip, and every record names the first sample of chip 0 to within
        one sample. The mean, standard deviation and largest error are printed
        with and without ``code_fine``.
+   * - ``code_fine_doppler``
+     - Model only. Verified searches and re-searches at +/-8,000 and
+       +/-9,800 Hz and host searches at the centres of bins 15 and -16, all
+       with N = 10 and 60 dB-Hz, chip 0 placed 0.75 samples before and
+       after a cell's start (20 records). Every start error is within the
+       Start convention's 1/4 chip.
+   * - ``code_fine_doppler_rtl_bin15``, ``code_fine_doppler_rtl_bin_m16``
+     - Host searches with N = 5 at +/-9,687.5 Hz on the design, whose later
+       windows shift by one address. Cells, result and record against the
+       model, start error within 1/4 chip, a drift correction other than 0
+       (+1 and -1), and ``RESULT_FINE`` equal to the record's ``code_fine``.
+   * - ``code_fine_wrap``
+     - Model only. Verified searches (bins 14 and -15, so no edge dwell) and
+       re-searches at +/-10,000 Hz with N = 4 whose record phase is below
+       L/2, so that the winning cell lies past the wrap of its pass, chip 0
+       placed -0.75, 0 and +0.75 samples from the cell's start. All 12
+       records come from wrapped cells and have start errors within 1/8
+       chip.
+   * - ``code_fine_wrap_rtl``
+     - A re-search at -10,000 Hz with N = 4 on the design, centre propagated
+       over 600,000 samples to phase 100. Result against the model, a phase
+       below L/2 and a start error within 1/8 chip.
+   * - ``code_fine_round``
+     - Model only. Re-searches at -8,000 Hz with N = 3, +9,800 Hz with N =
+       10 and -10,000 Hz with N = 4, 12 each with chip 0 spread evenly over
+       one input sample. The mean start error of each set is within 0.03
+       chip. The means with the step and the drift each rounded to whole
+       samples are printed beside.
+   * - ``edge_first_dwell_wins``
+     - Model only. A satellite at -9,800 Hz gives an edge candidate in bin
+       -16 of a search at F0 = 0. With ``EDGE.NONCOH`` 5 and 10 (three
+       starts each) both dwells run, the first wins, its drift correction is
+       -1 at ``EDGE.NONCOH`` 5, and every start error is within 1/4 chip.
+       ``doppler_m9800`` runs the same case on the design.
+   * - ``drift_scale``
+     - VERSION reads 0x0001_0002 on the design. On the model, dwells at
+       9,800 Hz with N = 10 and five starts keep every start error within
+       1/4 chip at ``DRIFT`` 20,460, and at least one exceeds it at 5,554,
+       the reset value of the earlier map. The figures at 10,230 are
+       printed. The design is not run with another ``DRIFT``, because ten
+       windows take well over 30 s of processor time.
    * - ``old_capture_stale``, ``old_capture_verified``
      - With ``MAX_AGE`` at 100,000 samples, a PRN found on a reused capture
        older than that ends STALE without a handover, and with verification
