@@ -2288,10 +2288,15 @@ values of ``REQ_THRESH`` and ``VERIFY`` are the statistics settings.
 acq
 ~~~
 
-The suite's last run (``make test-acq``, 107 passed, 0 failed, on the RTL
-with the code-phase refinement) took 2,176 s of processor time, 104 s of them
-for the build, and 46 minutes of wall time on a host at a load average of
-about 17. The run before the code-phase and queue tests were added took
+The suite's last run (``make test-acq``, 116 passed, 0 failed, on the RTL
+with the half-sample code-phase step) took 2,871 s of processor time, 84 s
+of them for the build, and 919 s of wall time with three jobs on a host at a
+load average of about 22. Of the groups added with it, ``code_fine_wrap``
+takes 46 s of processor time (most of it the re-search on the design),
+``drift_scale`` 20 s, ``code_fine_round`` 10 s and ``edge_first_dwell_wins``
+6 s. An earlier run (107 passed, 0 failed, on the RTL with the code-phase
+refinement) took 2,176 s of processor time, 104 s of them for the build, and
+46 minutes of wall time at a load average of about 17. The run before the code-phase and queue tests were added took
 2,400 s (78 s for the build) and 68 minutes at a load average of about 19,
 so the difference lies within the variation of the shared host. Run alone
 through the suite's binary, ``code_fine_edges`` takes about 11 s of
