@@ -558,9 +558,10 @@ the last column come from the make target of the suite named.
        below its address.
      - ``acq/code_fine_wrap`` (model, 12 dwells and re-searches at
        +/-10,000 Hz with N = 4, all from wrapped cells and within 0.125
-       chip. With the correction of an unwrapped cell 8 of the 12 exceed
-       0.125 chip when the step and the drift are rounded separately, and 4
-       when they are rounded once) and ``acq/code_fine_wrap_rtl`` (the
+       chip. With the correction of an unwrapped cell 4 of the 12 exceed
+       0.125 chip. With the step and the drift rounded separately it was 8
+       of 12, in a run of the suite's binary before R5-4, not a make target)
+       and ``acq/code_fine_wrap_rtl`` (the
        re-search above on the design, against the model, start error 0).
    * - R5-4
      - q_c and c were rounded separately. A re-search at -8,000 Hz with N =
