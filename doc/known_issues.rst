@@ -118,17 +118,19 @@ Missed targets
   ``top_e2e``). The model's clocked blocks take about 75 % of the run and
   the sampled values of the concurrent assertions about 10 %, so only fewer
   simulated cycles would reach the aim.
-* The refinement figures of ``make measure`` were measured on the present
-  model by a shorter run of its ``acq_stats`` program (230 searches at
-  40 dB-Hz and 210 at 55 dB-Hz, no noise searches), not by the target. At
-  40 dB-Hz 219 searches were detected, all within 250 Hz and 214 (97.7 %)
-  within 160 Hz. At 55 dB-Hz all 210 were detected and within 160 Hz. No
-  decision read a cell at its limit in either run. No run was made at
-  35 dB-Hz. The start-error statistic that ``make measure`` now prints has
-  not been measured by the target either. One run of the program with 40
-  searches at each level gave a mean start error of -0.002 chip at 40
-  dB-Hz and -0.018 chip at 55 dB-Hz, with the largest 0.47 chip and 0.45
-  chip (see the drift shift under Design weaknesses).
+* The acquisition figures of ``make measure`` come from one run of its
+  ``acq_stats`` program alone (500 searches per level, 3 threads), not from
+  the target, on the model with the drift shift taken from each bin's own
+  frequency but before the code-phase step was rounded once with its drift
+  correction. Detection at 40 dB-Hz was 93.6 % with 0.4 % false alarms, 99.6 %
+  of the detected searches were handed over within 250 Hz and 97.2 % within
+  160 Hz, all 250 searches at 55 dB-Hz within 160 Hz with no decision at a
+  cell's limit, and the start error was +0.0006 chip on average (at most
+  0.276 chip) at 40 dB-Hz and -0.0076 chip (at most 0.165 chip) at 55 dB-Hz.
+  No run was made at 35 dB-Hz. ``make measure`` was started once on the
+  present RTL and stopped after 20 minutes, because with synthesis running
+  beside it the 20 searches of the RTL match would not have ended in the
+  time available.
 * ``make synth`` passed on the large build (README) on the RTL before the
   code-phase refinement, the per-channel soft prompt scale, the new phase
   lock detector, the pull-in bound and the pull-in FLL gate. Those changes
@@ -347,32 +349,26 @@ Design weaknesses
   sample of chip 0 when its lane and both neighbours are read without noise,
   and noise or the drift within a pass leaves it one sample off now and
   then. The 64 model records of ``acq/handover_start`` (one pass, N = 1,
-  50 dB-Hz) have a start error of -0.008 chip on average, a standard
-  deviation of 0.079 chip and at most 0.231 chip, against 0.146 chip and
-  0.254 chip without the step (``make test-acq``). The dwell and re-search
-  records are weaker (see the drift shift below).
+  50 dB-Hz) have a start error of -0.003 chip on average, a standard
+  deviation of 0.069 chip and at most 0.210 chip, and the 20 records of
+  ``acq/code_fine_doppler`` (N = 10, dwells, re-searches and edge bins at
+  8,000 to 9,800 Hz) lie within 0.042 chip (``make test-acq``).
 * A re-search has no verification dwell. Its bins are centred on the
   channel's frequency and span -10,312.5 Hz to +9,687.5 Hz around it, so a
   satellite that returns more than about 9.7 kHz above its old Doppler
   aliases into the lowest bins. This was found by reasoning and has no test.
-* The drift shift of the noncoherent accumulation takes the bin relative to
-  the capture's ``nco_offset``, which matches the code drift only on a
-  search capture, whose bins lie near their true frequency. A dwell or a
-  re-search captures at the candidate's frequency, so the satellite lies in
-  bin 0 or -1 and the shift stays 0 whatever its Doppler. The code then
-  drifts by 0.17 half-chip per window at 10 kHz, and the cells peak near the
-  middle of the pass instead of at the capture's start, about
-  (N - 1) / 2 windows of drift away. At N = 10 that is 0.76 half-chip
-  (0.38 chip) at 10 kHz, against the Doppler's sign. ``code_fine`` is read
-  from the same cells and does not remove it. This was found by reasoning
-  and seen in one run of the ``acq_stats`` program with 40 searches at 40
-  dB-Hz and 40 at 55 dB-Hz, not ``make measure``. At 55 dB-Hz 8 of the 40
-  verified records had a start error within 0.1 chip and the largest was
-  0.45 chip. The errors grew with the Doppler by 0.039 chip per kHz (fitted
-  by least squares, against 0.038 chip per kHz by the reasoning above), and
-  with that term removed 36 of the 40 were within 0.1 chip. At 40 dB-Hz 9
-  of 37 were within 0.1 chip, the largest 0.47 chip. No test checks the
-  start error of a dwell or a re-search at high Doppler.
+* The drift shift is limited to two addresses, which the shift of a bin
+  beyond about 16 kHz reaches within ten windows (a search whose capture
+  is more than about 6 kHz off 0), and the correction of at most two samples
+  cannot then take out the remainder. This was found by reasoning and has
+  no test.
+* Some acquisition tests run on the model only, because ten windows on the
+  design cost too much CPU time: ``acq/drift_scale`` (a dwell at 9,800 Hz
+  with ``DRIFT`` written as 10,230), ``acq/code_fine_doppler`` and
+  ``acq/edge_first_dwell_wins``. The design is compared with the model at
+  high Doppler by ``code_fine_doppler_rtl_bin15`` and ``_bin_m16`` (N = 5,
+  50 s of CPU time), ``code_fine_wrap_rtl`` (46 s with its model part) and
+  ``doppler_m9800``, above the aim of 30 s per test.
 * The returning satellite of ``top_trk`` sits a quarter bin above its
   channel's frequency and is handed over on it only because the refinement
   steps. The refinement decides on noisy cells, so on some draws of noise a
