@@ -149,11 +149,11 @@ RTL.
 | Target | Requirement | Measured | Target run |
 |---|---|---|---|
 | Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,170 cycles; 4,581,695 with an edge-bin candidate | `make test-acq_cycles` |
-| Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm, on the model before its cells were widened to 24 bits and its refinement replaced (not rerun) | `make measure` |
+| Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm, on the model with the drift shift of each bin's own frequency, before the step was rounded once with its drift correction | `acq_stats` of `make measure`, run alone |
 | RTL against the model on 20 of the 500 searches, large build | bit for bit | 20 of 20 bit for bit, on earlier states of the RTL (not rerun) | `make measure` |
-| Handed-over frequency at 40 dB-Hz, Doppler uniform over the search range (model) | 99 % within 250 Hz, 95 % within 160 Hz, at least 200 detected searches | 219 of 230 detected: 100 % within 250 Hz, 97.7 % within 160 Hz, worst 198.7 Hz | `acq_stats` of `make measure`, run alone with 230 searches |
-| Handed-over frequency and saturation at 55 dB-Hz (model) | no decision saturated | 210 of 210 detected, all within 160 Hz, no cell at its limit (largest peak 835,766 of 16,777,215) | `acq_stats` of `make measure`, run alone with 210 searches |
-| Mean start error of a handover, 64 records over a half-chip (model) | within 0.03 chip | -0.0078 chip, largest 0.231 chip | `make test-acq` (`handover_start`) |
+| Handed-over frequency at 40 dB-Hz, Doppler uniform over the search range (model) | 99 % within 250 Hz, 95 % within 160 Hz, at least 200 detected searches | 468 of 500 detected: 99.6 % within 250 Hz, 97.2 % within 160 Hz, same model as above | `acq_stats` of `make measure`, run alone |
+| Handed-over frequency and saturation at 55 dB-Hz (model) | no decision saturated | 250 of 250 detected, all within 160 Hz, no decision at a cell's limit, same model as above | `acq_stats` of `make measure`, run alone |
+| Mean start error of a handover, 64 records over a half-chip (model) | within 0.03 chip | -0.003 chip, largest 0.210 chip | `make test-acq` (`handover_start`) |
 | Mean start error of 16 handovers at the top level (RTL) | within 0.08 chip, every start within 0.35 chip | -0.004 chip, largest 0.081 chip | `make test-top_start` |
 | PLL jitter at 10 Hz, 30 to 45 dB-Hz (model) | within 20 % of theory | 1.00 to 1.11 times theory | `make measure` |
 | Cycle slips in 10 s at 35 dB-Hz, 5 % DME pulses through the blanker model (model, 3 seeds) | none | none, 7.6 % of samples blanked | `make measure` |
