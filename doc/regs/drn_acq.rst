@@ -385,3 +385,37 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - Code-phase step of the result in input samples, sign-extended. This is ``code_fine`` of the unit
        chapter, the half-sample step h plus the drift correction, rounded once and limited to -2 to +2.
        It belongs to the cell in ``RESULT_PHASE`` and equals ``code_fine`` of the handover record.
+
+Requests that meet
+------------------
+
+A ``CMD`` write meets the unit in the cycle in which it is presented on
+``reg_req``, one cycle before its answer (cycle t of the unit chapter).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - ``CMD.SUBMIT`` and a re-search in one cycle
+     - The host request is queued and the re-search waits with
+       ``research_ready`` low. A duplicate re-search is accepted and dropped
+       in the same cycle.
+   * - ``CMD.SUBMIT`` with ``FLUSH`` in one write
+     - Refused with an error, nothing queued or removed.
+   * - ``CMD.ABORT`` with ``FLUSH`` in one write
+     - Both take effect.
+   * - ``CMD.ABORT`` in a cycle in which a record is offered, the result is
+       written or the unit is idle
+     - Ignored.
+   * - ``CMD.FLUSH`` and the head leaving the queue, or a re-search
+       offered, in one cycle
+     - The head leaves and runs as without the flush. The offered
+       re-search is checked as in any other cycle and, when queued, goes
+       behind the kept re-searches.
+   * - A write to ``DRIFT`` while a search runs
+     - Takes effect at once, also in the middle of the search, which may
+       then use both values. Software changes it only while the unit is
+       idle.
+

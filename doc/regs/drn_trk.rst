@@ -283,6 +283,11 @@ uses them, so a write during an update can take effect within that update.
 Counters saturate at 0xFFFF_FFFF. A write of any value to a counter clears
 it. If the counter is incremented in the same cycle, the clear wins.
 
+The unit chapter gives the order of channel commands, handovers and dumps
+that meet on one channel (Outcomes when requests meet): a stop runs before a
+waiting start, a host start before a handover of the same channel, which is
+then stale, and a command before a dump of the same channel.
+
 CHAN_STATUS fields:
 
 .. list-table::
