@@ -35,6 +35,12 @@ endif
 ifeq ($(DRN_DESIGN),drn_snap)
 export DRN_IO_LATENCY = 350
 endif
+# drn_host_msg_ring takes the 174 to 202 ps that the tree of drn_cgen measured
+# after clock tree synthesis, because its 4,096 FIFO bits are all written
+# from input ports and each would otherwise need a hold buffer.
+ifeq ($(DRN_DESIGN),drn_host_msg_ring)
+export DRN_IO_LATENCY = 200
+endif
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
