@@ -37,16 +37,25 @@ if [ "$drc" != "?" ] && [ "$drc" != 0 ]; then
   fail "$drc router DRC violations"
 fi
 if [ ! -f "$results/5_2_route.odb" ] || grep -q "unrouted nets" "$logs/5_2_route.log"; then
-  fail "nets left unrouted"
+  fail "nets left unrouted by the router"
 fi
 
-# every line of the corner report is a corner, a check and a slack
+# every line of the corner report is a corner, a check and a slack, except
+# the count of signal nets without wires
 corners="$reports/6_corners.rpt"
 figures=""
+unrouted="?"
 if [ ! -f "$corners" ]; then
   fail "no corner report"
 else
   while read -r line; do
+    if [[ "$line" =~ ^nets\ ([0-9]+)\ unrouted\ ([0-9]+)$ ]]; then
+      unrouted=${BASH_REMATCH[2]}
+      if [ "$unrouted" != 0 ]; then
+        fail "$unrouted of ${BASH_REMATCH[1]} signal nets unrouted"
+      fi
+      continue
+    fi
     if [[ ! "$line" =~ ^([A-Z]+)\ (setup|hold)\ (-?[0-9]+\.[0-9])$ ]]; then
       fail "unparsed line in 6_corners.rpt: '$line'"
       continue
@@ -61,8 +70,11 @@ else
       fail "$expected missing from 6_corners.rpt"
     fi
   done
+  if [ "$unrouted" = "?" ]; then
+    fail "net count missing from 6_corners.rpt"
+  fi
 fi
 
-echo "pnr $block: cells $cells macros $macros area_um2 $area drc $drc slack_ps$figures"
+echo "pnr $block: cells $cells macros $macros area_um2 $area drc $drc unrouted $unrouted slack_ps$figures"
 [ "$status" -eq 0 ] && echo "PASS pnr $block"
 exit $status

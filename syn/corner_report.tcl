@@ -1,4 +1,5 @@
-# worst setup and hold slack at each corner, read by syn/check_pnr.sh
+# worst setup and hold slack at each corner, and the nets left without
+# wires, read by syn/check_pnr.sh
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup -max hold -min} {
@@ -12,4 +13,21 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# signal nets
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "nets $nets unrouted $unrouted"
 close $report
