@@ -188,44 +188,61 @@ Missed targets
   within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out only ``drn_cgen`` and ``drn_time``
-  (``syn/blocks.txt``), and both pass: every net routed, no router DRC
-  violation, and setup and hold met at both corners (``drn_cgen`` +48.4 ps
-  setup and +6.9 ps hold, 1,505 um^2; ``drn_time`` +164.9 ps and +2.3 ps,
-  1,378 um^2). Those figures are the worst over both corners, from runs
-  before ``syn/check_pnr.sh`` read a report per corner. ``drn_cgen`` is
+  (``syn/blocks.txt``). Both were rerun with the present settings and pass
+  ``syn/check_pnr.sh`` at both corners (README, Layouts). ``drn_cgen`` is
   laid out with its own port budget of 15 % of the period, which is what its
   ports have inside the correlator engine (``syn/constraints.sdc`` gives the
-  figures). The two layouts ran on copies in which ``drn_time`` resumed from
-  the placement of a run without the hold margin of ``syn/config.mk``, which
-  changes only the stages from clock tree synthesis on. They have not been
-  run again since the ports moved to the port clock of
-  ``syn/constraints.sdc``, whose latency is 0 for both blocks, which gives
-  the same constraints as before (reasoned, not rerun).
+  figures).
+* ``drn_cgen`` and ``drn_time`` have no port latency in ``syn/config.mk``,
+  so after clock tree synthesis the registers fed by input ports missed hold
+  by up to 186 ps (``drn_cgen``) and 172 ps (``drn_time``). The hold repair
+  inserted 1,607 and 627 buffers, most of the 1,943 and 1,112 repair
+  buffers of the two layouts. Setting their insertion delay as port latency
+  would remove these buffers, but it has not been run.
 * The other units, and the whole design at reduced size, have not been laid
-  out to the end, so the release check of ``make pnr`` is not met.
-  ``drn_msg`` (35,347 cells after synthesis at 80 channels) was laid out
+  out to the end, so the release check of ``make pnr`` is not met. README
+  (Layouts) gives how each unit past 40,000 cells divides into blocks.
+* ``drn_host_msg_ring``, the message ring of ``drn_host`` (23,148 cells
+  after synthesis), was laid out once with a port latency of 200 ps, taken
+  from the 174 to 202 ps tree of ``drn_cgen``. Its own tree measured 228 to
+  287 ps, so 4,127 endpoints missed hold by up to 80 ps after clock tree
+  synthesis and took 1,455 buffers, and global routing added 857 more. It
+  met setup (+50.1 ps) and hold (+7.5 ps) after global routing and was
+  stopped in the first iteration of detailed routing for lack of time, so
+  it is not in ``syn/blocks.txt``. A latency of about 250 ps suits its tree
+  better and has not been run.
+* ``drn_msg`` (35,347 cells after synthesis at 80 channels) was laid out
   twice with ``syn/run_pnr.sh``. In the first run the ports were timed on
   the ideal clock edge, and after clock tree synthesis 2,473 registers fed
   by input ports missed hold by up to 312 ps, because the tree delays their
   clock while the port data arrive 20 ps after the edge. The hold repair was
   still adding buffers after 1,090 iterations (3,411 buffers) when the run
   was stopped. The ports are now timed against a virtual clock whose
-  latency is the block's insertion delay (300 ps for ``drn_msg``), as the
-  neighbouring units' registers sit at the same depth of the chip's tree.
-  In the second run the clock tree stage met setup and fixed 995 hold
-  misses with 708 buffers, and global routing met setup after resizing one
-  cell and fixed 688 hold misses with 518 buffers. The run ended in detailed
-  routing without a report, so ``drn_msg`` is not in ``syn/blocks.txt``.
+  latency is the block's insertion delay (300 ps for ``drn_msg``). In the
+  second run the clock tree stage met setup and fixed 995 hold misses with
+  708 buffers, and global routing met setup after resizing one cell and
+  fixed 688 hold misses with 518 buffers. The run ended in detailed routing
+  without a report, so ``drn_msg`` is not in ``syn/blocks.txt``.
 * A layout of ``drn_snap`` with a 2 um macro halo stopped in power grid
   generation (PDN-0179, an unstrapped channel between two RAMs). The second,
   with the 5 um halo of ``syn/config.mk``, stopped its setup repair at
   clock tree synthesis at -618 ps (the ``desc`` and ``cap_ctl`` registers)
   with 2,581 endpoints short of the hold margin. These match the port clock
-  problem of ``drn_msg`` (reasoned from the two logs), so ``syn/config.mk`` gives
-  ``drn_snap`` a port latency of 350 ps, an estimate for its larger
+  problem of ``drn_msg`` (reasoned from the two logs), so ``syn/config.mk``
+  gives ``drn_snap`` a port latency of 350 ps, an estimate for its larger
   floorplan, not a measurement. This third layout has not been run.
-  ``drn_fsync`` and ``drn_fe`` (42,091 cells, past the 40,000 cells of a
-  single layout, to be laid out as its submodules) have not been laid out.
+* ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
+  cells and 48 RAM macros after synthesis) has not been laid out.
+* ``drn_ldpc_check``, ``drn_ldpc_core`` and both ``drn_ldpc_select``
+  modules are past 40,000 cells on their own and have no submodules, so
+  ``drn_ldpc`` cannot be laid out in blocks of that size without a change of
+  RTL. ``drn_acq`` at 64 lanes is still past 113,000 cells and ``drn_trk``
+  at 20 channels past 81,000, so both need submodule blocks. ``drn_corr``
+  (980,923 cells) has not been divided.
+* With ``NUM_CORES=3`` on this shared machine, detailed routing took
+  54 minutes for ``drn_cgen`` and 35 minutes for ``drn_time``, both under
+  12,000 cells, so a block of 20,000 cells or more does not finish in an
+  hour.
 * ``make coverage`` meets its targets over the whole RTL (README), but some
   files stay below 90 % on their own. In the last run of ``.ci/run`` these
   were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),

@@ -261,22 +261,55 @@ memory (`doc/known_issues.rst`).
 ### Layouts
 
 `make pnr` lays out each block of `syn/blocks.txt` with `syn/run_pnr.sh`
-from the one `syn/config.mk` and `syn/constraints.sdc`, and
-`syn/check_pnr.sh` passes a block when every net is routed, the router
-reports no DRC violation and the worst setup and hold slacks are positive
-at both the WC and BC corners. `syn/run_pnr.sh <folder> <block>` lays out a
-block that is not listed. The ports of a block are timed against a virtual
-clock that arrives with the block's own clock insertion delay
-(`DRN_IO_LATENCY` in `syn/config.mk`, 0 where it is not set), because the
-registers of the neighbouring units sit at the same depth of the chip's
-clock tree.
+from the one `syn/config.mk` and `syn/constraints.sdc`. `syn/check_pnr.sh`
+passes a block when the router reports no DRC violation, no signal net of
+the final layout is without wires, and neither the setup nor the hold slack
+is negative at the WC or the BC corner. It reads these figures from the
+flow's reports and from `6_corners.rpt`, which `syn/corner_report.tcl`
+writes at the end of the flow, and it fails on a missing report or figure
+and on any line it cannot parse. `syn/run_pnr.sh <folder> <block>` lays out
+a block that is not listed.
 
-| Block | Configuration | Cells | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Result |
-|---|---|---|---|---|---|---|---|
-| `drn_cgen` | | | 1,505 | +48.4 / +6.9, worst over both corners | | 0 | passed |
-| `drn_time` | | | 1,378 | +164.9 / +2.3, worst over both corners | | 0 | passed |
-| `drn_msg` | large, 80 channels | 35,347 after synthesis | | | | | ended in detailed routing without a report |
-| `drn_snap` | large | 13,655 after synthesis | | | | | not run with the present settings |
+The ports of a block are timed against a virtual clock that arrives with
+the block's own clock insertion delay (`DRN_IO_LATENCY` in
+`syn/config.mk`, 0 where it is not set), because the registers of the
+neighbouring units sit at the same depth of the chip's clock tree. Every
+port has a maximum input or output delay of 30 % of the period (15 % for
+`drn_cgen`, the budget its ports have inside the correlator engine) and a
+minimum of 20 ps against that clock.
 
-The first two rows come from runs before `syn/check_pnr.sh` read a report
-per corner. `doc/known_issues.rst` gives the state of the other units.
+A unit past 40,000 cells after synthesis is laid out at a reduced
+configuration or as its largest submodules. The thin tops for this are in
+`syn/blocks/`, one per block, named after the block.
+
+| Block | Configuration | Cells after synthesis / layout | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Run time (min) | Result |
+|---|---|---|---|---|---|---|---|---|
+| `drn_cgen` | 10 slots, as in a correlator engine | 9,310 / 11,180 | 1,505 | +48.4 / +62.2 | +585.6 / +6.9 | 0 | 70 | passed |
+| `drn_time` | same in every build | 8,015 / 10,615 | 1,377 | +154.4 / +55.7 | +666.9 / +2.2 | 0 | 51 | passed |
+| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | stopped in detailed routing |
+| `drn_msg` | large, 80 channels | 35,347 / | | | | | | ended in detailed routing without a report |
+| `drn_snap` | large | 13,655 / | | | | | | not run with the present settings |
+
+The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
+`NUM_CORES=3` on this 8-core machine while other work kept its load
+between 8 and 17. The cell count after layout includes the tap cells, the
+clock tree and the repair buffers, and the area is that of the standard
+cells. `doc/known_issues.rst` gives the state of the other units.
+
+The units past 40,000 cells divide as follows. A figure is the cell count
+after the synthesis step of `syn/run_pnr.sh` (the flow's `synth` target
+alone) unless the row says otherwise, and it counts a module with its
+submodules.
+
+| Unit | Cells | Blocks for layout |
+|---|---|---|
+| `drn_fe` | 41,845 | `drn_fe_notch` with its four multipliers (17,207), `drn_fe_blank` (7,278), `drn_fe_stats` (7,110), `drn_fe_snap` (5,151) and the rest of `drn_fe` (5,099). Every front end is built alike, so the configuration struct cannot make it smaller. |
+| `drn_host` | 50,515 | `drn_host_msg_ring` (23,148), the measurement ring (14,162), `drn_host_axi` (6,588), `drn_host_regs` (4,487) and `drn_host_apb` (1,776). The entry FIFOs are sized in `drn_host_pkg`, not by the configuration struct. |
+| `drn_trk` | 101,978 (large), 81,692 (20 channels) | At 20 channels `drn_trk_loop` with its submodules is 49,183 cells, so it goes in two blocks, its own logic with the lock detector and soft multiplier (26,321) and `drn_trk_ops` with the CORDIC and its multiplier (22,862). |
+| `drn_ldpc` | 320,929 | `drn_ldpc_table` (18,778) is the only large submodule under 40,000. `drn_ldpc_check` (115,629), `drn_ldpc_core` (69,490 without its submodules) and each `drn_ldpc_select` (52,863 and 53,311) are past it and have no submodules. Module figures from a run of `make synth-gate`, whose configuration gives these modules the same logic as the large build. |
+| `drn_acq` | 521,266 | At 64 lanes and 10 channels (`make synth-gate`) its distinct modules still add up to more than 113,000 cells, mostly `drn_acq_regs` (38,320), `drn_acq_lanes` (26,206) and `drn_acq_ncoh` (20,355). |
+| `drn_corr` | 980,923 | not divided yet |
+
+`drn_fsync` (37,424 cells in the large build) is under 40,000 cells. Its
+small-build top `drn_fsync_small` (20 channels) has 24,160 cells and 48
+RAM macros.
