@@ -8,7 +8,9 @@ run that covers it. A second reading of the plan produced rows R2-1 to R2-6, and
 changed handover between acquisition and tracking produced rows R3-1 to R3-9.
 A review of the code-phase refinement, the per-channel soft scale and the
 lock detector produced rows R4-1 to R4-7. A review of the drift shift taken
-from each bin's own frequency produced rows R5-1 onward.
+from each bin's own frequency produced rows R5-1 to R5-6, and a review of
+the 20 Hz set-0 loop, the lock detector values and the rate clear of a
+failed confirmation run produced rows R6-1 onward.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -599,3 +601,62 @@ the last column come from the make target of the suite named.
        test added by the drift change and by this review.
      - No test. The rows were compared with the groups of ``acq`` by
        reading.
+   * - R6-1
+     - The Results section of the verification chapter still gave the loop
+       figures of the former reset registers (pull-in 95.5 % and 67.5 % at
+       45 dB-Hz, settling at 30 dB-Hz met, at 35 dB-Hz missed), while the
+       README, the known issues and the tracking chapter gave the new ones.
+     - medium
+     - The Targets table and its last-run paragraph give the run of
+       ``run_loop_stats.sh`` with the present reset registers.
+     - ``run_loop_stats.sh`` of ``make measure``, run on its own; the target
+       has not been run whole.
+   * - R6-2
+     - The verification chapter said that ``trk/pull_limit_below_declaration``
+       stops a channel without signal by update 214, the figure for
+       ``PL_K`` 5 and ``PL_CONFIRM`` 150. With 4 and 180 the bound is
+       32 + 180 = 212.
+     - low
+     - The chapter gives 211 words and the stop by update 212, as the test
+       checks.
+     - ``trk/pull_limit_below_declaration``
+   * - R6-3
+     - On a phase that turns at a constant rate, the detector with ``PL_K``
+       4 and ``PL_THRESH`` 0.25 declares with at most 44.0 degrees of true
+       error without noise (1.165 Hz, above the 1.15 Hz of the test). With
+       noise, 19 of 148 declarations at 45 dB-Hz and 29 of 129 at 40 dB-Hz
+       (1.18 Hz) lie beyond 45 degrees, at most 49.1. Floating-point copy of
+       the chapter's rules, not a make target.
+     - low
+     - The chapter states the noise-free bound and the noisy tail. No change
+       of the detector.
+     - not yet covered. ``trk``: ``pl_declare_turning_phase`` extended to
+       1.16 to 1.17 Hz and ``pl_declare_turning_phase_noise`` (40 dB-Hz,
+       1.18 Hz, fixed seeds). The pull-in statistic saw no declaration
+       beyond 45 degrees in 1,200 runs.
+   * - R6-4
+     - After set 1 takes over, a noise-free run under 1 g that starts
+       4.75 Hz off with a quarter cycle of Costas error peaks at 43.9 degrees
+       (66.0 with ``PL_CONFIRM`` 150, 25.8 with 220). With noise 10 of 30
+       seeds at 45 dB-Hz pass 45 degrees after the declaration (at most
+       48.7) without a drop or slip. Floating-point copy, not a make target.
+     - low
+     - The chapter states the small margin. Raising ``PL_CONFIRM`` or holding
+       confirmation runs until the FLL gate bound has not been measured.
+     - not yet covered. ``trk``: ``takeover_overshoot_1g`` on the model.
+   * - R6-5
+     - The chapter said that a 48 dB-Hz host start declares lock by update 30
+       whatever its phase. A scratch loop with noise gave later declarations
+       (update 32 at 0.25 cycle on 4 of 40 seeds, update 37 at 0.24 cycle on
+       1 of 40), and the test runs one seed per phase.
+     - low
+     - The chapter gives the result of the ten runs of the test instead of a
+       bound.
+     - ``trk/start_phase_pull_in`` (one seed per phase)
+   * - R6-6
+     - The chapter said that the 4 Hz set-0 DLL removes a quarter chip of
+       start error within about 60 updates. Its time constant is 62.5
+       updates, so 0.096 chip is left after 60 and 0.025 chip after 144.
+     - low
+     - The chapter gives the time constant and the residual errors.
+     - not yet covered. ``trk``: ``dll_set0_settle``.

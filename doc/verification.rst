@@ -1891,7 +1891,7 @@ channel, fed with the mailbox words of the design.
      - ``PULL_LIMIT`` at 100, below the earliest declaration, with
        ``CL_THRESH`` and ``MAX_ATTEMPTS`` at 0. The register reads back 100.
        With the reset ``PL_K`` and ``PL_CONFIRM`` a channel without signal
-       writes 213 update words and is stopped by its update 214, while a
+       writes 211 update words and is stopped by its update 212, while a
        channel at 45 dB-Hz declares phase lock and runs on. With ``PL_K`` 8
        and ``PL_CONFIRM`` 20 the channel without signal is stopped by its
        update 275, and with ``PULL_LIMIT`` 290 by its update 290. Three
@@ -2085,7 +2085,7 @@ disagreement is open.
      - 0
      -
    * - ``trk``
-     - 44
+     - 48
      - 0
      -
 
@@ -2122,37 +2122,34 @@ disagreement is open.
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 30 dB-Hz from the right frequency
      - no slip, lock held
-     - no slip and lock held on seeds 1, 2 and 3, phase lock from 0.26 to
-       0.58 s
+     - no slip and lock held on seeds 2 and 3; seed 1 never declares lock
+       and is stopped by ``PULL_LIMIT`` at 2 s (missed)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Settling for 10 s at 35 dB-Hz from the right frequency
      - no slip, lock held
-     - 54 and 11 half-cycle slips on seeds 1 and 3, all before the first
-       phase lock (at 1.26 and 0.59 s), none on seed 2 (lock at 0.33 s),
-       no loss of lock (missed)
+     - no slip and lock held on seeds 1, 2 and 3
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Handover pull-in at 45 dB-Hz, runs that declare phase lock within
        1 s and keep it with no slip
      - 99 %
-     - 95.5 % without Doppler rate, 67.5 % with 1 g (missed)
+     - 100.0 % without Doppler rate, 99.5 % with 1 g
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - The same at 40 dB-Hz
      - 99 %
-     - 87.0 % and 54.0 % (missed)
+     - 99.5 % and 99.0 %
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - The same at 35 dB-Hz
      - 95 %
-     - 32.5 % and 10.5 % (missed)
+     - 86.5 % and 81.0 % (missed)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Pull-in runs with an update that sets the phase lock bit while the
        true error exceeds 45 degrees
      - none
-     - none without Doppler rate, 3 of 200 in each case with 1 g (missed)
+     - none of 1,200
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Pull-in runs that drop a declared lock with no slip
      - none
-     - none without Doppler rate, 1, 9 and 24 of 200 with 1 g at 35, 40
-       and 45 dB-Hz (missed)
+     - one static run at 35 dB-Hz (missed), none in the other cases
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
@@ -2163,13 +2160,14 @@ disagreement is open.
      - 6,960 cycles
      - ``make test-trk``
 
-The last run of ``dv/scripts/run_loop_stats.sh`` ended with 11 passed,
-8 failed (the two settling misses at 35 dB-Hz and the six pull-in cases)
-and took 18 min 44 s of wall time and 11 min 15 s of processor time with
-two processes, of which the pull-in statistic alone took 57 s of processor
-time. ``make measure`` runs its three scripts in turn and stops at the first
-that fails, so while the loop statistic fails, ``dv/scripts/run_ldpc_fer.sh``
-has to be run on its own. Run so, it ended with 3 passed, 0 failed in
+The last run of ``dv/scripts/run_loop_stats.sh``, run on its own with the
+present reset registers, ended with 16 passed, 3 failed (the settling miss
+at 30 dB-Hz and the two pull-in cases at 35 dB-Hz), and every figure of this
+table comes from it. An earlier run, with the former reset registers, took
+18 min 44 s of wall time and 11 min 15 s of processor time with two
+processes. ``make measure`` runs its three scripts in turn and fails when
+any of them fails. ``dv/scripts/run_ldpc_fer.sh`` was last run on its own.
+It ended with 3 passed, 0 failed in
 16 min of wall time and 28 min of processor time with two threads, and its
 comparison with the floating-point decoder repeated the figures above
 (0.207 dB, 95 % interval 0.172 to 0.244 dB). The jitter, slip and settling figures come from the model and the dump

@@ -269,13 +269,17 @@ up that acceleration, so the set-1 loop takes over with the rate already in
 A. The set-0 FLL has no rate term because its slow integration of a
 decaying frequency error wound a false rate of several hertz per second into
 A, which the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL
-removes a start error of a quarter chip within about 60 updates. Until then
+has a time constant of about 62 updates, so a start error of a quarter chip
+falls to about 0.1 chip in 60 updates and to 0.025 chip in about 145. Until then
 the prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the
 point at which its FLL gate turns off. A confirmation run starts while a few
 hertz of frequency error are left, and the rate term of the 20 Hz loop
 overshoots on it. The reset ``PL_CONFIRM`` of 180 gives that overshoot time
 to decay before set 1 takes over, because the narrow loop would otherwise
-carry it beyond 45 degrees.
+carry it beyond 45 degrees. The margin is small: a noise-free run under 1 g
+that starts 4.75 Hz off with a quarter cycle of phase error peaks at about 44
+degrees after set 1 takes over, and with noise some runs pass 45 degrees
+after the declaration without losing lock (design review, R6-4).
 
 Loop filter
 ~~~~~~~~~~~
@@ -393,14 +397,17 @@ phase that turns slowly can still complete such a run, and the true error at
 the declaration then lies beyond the angle at which ``pl_ok`` first failed by
 the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
 0.25 keep the filter short and the angle wide enough that this error stays
-below 45 degrees (design review, R4-3).
+below 45 degrees on a noise-free phase (at most 44 degrees, at 1.165 Hz).
+With noise a small share of declarations on a phase turning near 1.2 Hz
+lies beyond 45 degrees (design review, R6-3).
 A start does not set the carrier phase of the replica, so a channel starts
 with a Costas phase error anywhere within a quarter cycle, and ``pl_ok``
 holds only once the PLL has pulled that error below about 38 degrees at a
 high C/N0. The declaration therefore comes at update 2^(``PL_K`` + 1) + C at
 the earliest and later by the time the loop needs for that error. A 48 dB-Hz
 host start on frequency with ``CN0_K`` and ``PL_K`` of 2, a C of 6 and the
-reset gains declares lock by update 30 whatever its starting phase.
+reset gains declared lock on updates 14 to 29 in the ten start phases of
+``trk/start_phase_pull_in``, one run each.
 Once declared, lock is dropped only after the ratio has
 stayed below ``PL_HOLD`` for C more updates than it has been above it. A
 ``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
