@@ -346,6 +346,16 @@ Missed targets
 Design weaknesses
 -----------------
 
+* The phase lock detector (``PL_K`` 4, ``PL_THRESH`` 0.25) declares with at
+  most 44 degrees of true error on a noise-free phase that turns at a
+  constant rate, but with noise some declarations on a phase turning near
+  1.2 Hz lie beyond 45 degrees (19 of 148 at 45 dB-Hz, up to 49 degrees),
+  and after set 1 takes over under 1 g the error can pass 45 degrees
+  without a loss of lock (10 of 30 seeds at 45 dB-Hz from one hard start).
+  Both figures come from a floating-point copy of the chapter's rules
+  (review rows R6-3 and R6-4), not from a make target, and the pull-in
+  statistic saw no declaration beyond 45 degrees. The tests that the two
+  rows and R6-6 name are not written.
 * A unit answer that comes after the APB time-out of 16 cycles, while a new
   request to the same region is pending, is taken as the answer to the new
   request, because the front end samples a region's ready only while that
