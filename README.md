@@ -215,10 +215,29 @@ the tracking state RAM (18 levels).
 
 The slack of a unit is the worst at its registers, macro inputs and, for the
 top, the output ports, so a path from another unit counts where it ends.
-`make synth-small` last passed on an earlier state of the RTL: 964,708 cells, 224,324 um^2, 118 macros and
-+75.8 ps (`drn_host`, the measurement ring's `issue_index`). Neither target
-has been run on the RTL of this release, whose acquisition and tracking
-changes are listed in `doc/known_issues.rst` as not synthesized.
+`NUM_CORES=3 make synth-small` passed on the RTL with the drift shift of
+each bin's own frequency and the present tracking loop, but before the
+code-phase step was rounded once with its drift correction and before
+`VERSION` of the tracking region was raised: 1,077,179 cells,
+232,056 um^2 and 134 macros, worst setup slack +191.8 ps and no failing
+endpoint, in 75 minutes beside other work. The worst path runs from the
+read index of the measurement ring to the issue index of the message ring in
+`drn_host` (30 levels), and the next ones from the lock shift of
+`drn_trk_loop` into its multiplier.
+
+| Unit (small build) | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
+|---|---|---|---|---|
+| `drn_fe` | 41,861 | 5,805 | 0 | +253.5 |
+| `drn_snap` | 14,024 | 40,245 | 14 | +616.9 |
+| `drn_acq` | 258,466 | 56,572 | 38 | +403.1 |
+| `drn_corr` | 249,769 | 39,229 | 0 | +673.3 |
+| `drn_trk` | 81,593 | 15,366 | 3 | +193.9 |
+| `drn_fsync` | 24,574 | 11,151 | 48 | +349.3 |
+| `drn_ldpc` | 329,688 | 52,862 | 31 | +260.4 |
+| `drn_msg` | 18,621 | 2,507 | 0 | +349.4 |
+| `drn_time` | 8,257 | 1,231 | 0 | +592.9 |
+| `drn_host` | 50,319 | 7,087 | 0 | +191.8 |
+| reset synchronizer and top | 7 | 1 | 0 | +797.9 |
 
 ### Gate-level checks
 
