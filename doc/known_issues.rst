@@ -89,15 +89,13 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` at 1,024 lanes met 613.8 MHz with +437.9 ps inside the whole
-  large build in ``make synth`` (README), with its 24-bit noncoherent cells,
-  the frequency refinement, the comparison stage of ``drn_acq_eval`` and the
-  request queue of eight registers. The code-phase refinement has not been
-  synthesized. As a unit of its own, with its ports budgeted by
-  ``syn/constraints.sdc``, it missed by 5.6 ps on an earlier state of the
-  RTL. None of the units except ``drn_cgen`` and ``drn_time`` has been
-  placed, and placement can take thin margins such as the +49.4 ps of
-  ``drn_trk``.
+* ``drn_acq`` at 1,024 lanes met 613.8 MHz with +376.9 ps inside the whole
+  large build in ``make synth`` (README), with the bin rate table and the
+  drift correction of the code-phase step. As a unit of its own, with its
+  ports budgeted by ``syn/constraints.sdc``, it missed by 5.6 ps on an
+  earlier state of the RTL. None of the units except ``drn_cgen`` and
+  ``drn_time`` has been placed, and placement can take thin margins such as
+  the +47.2 ps of ``drn_trk``.
 * CI misses its limits of 30 minutes of wall time on 8 cores and 3 hours
   of CPU time. The last run of ``.ci/run`` on a clean clone, on an otherwise
   idle 8-core host, passed in 31 min 10 s and 186.7 minutes of CPU time
@@ -131,14 +129,16 @@ Missed targets
   present RTL and stopped after 20 minutes, because with synthesis running
   beside it the 20 searches of the RTL match would not have ended in the
   time available.
-* ``make synth`` passed on the large build (README) on the RTL before the
-  code-phase refinement, the per-channel soft prompt scale, the new phase
-  lock detector, the pull-in bound and the pull-in FLL gate. Those changes
-  have not been synthesized, and ``make synth-small`` last ran on an older
-  state of the RTL, so neither target has reported on the RTL of this
-  release. The thinnest margins of the large build are +49.4 ps (``drn_trk``
-  sequencer to the tracking state RAM through the correlator's slot logic)
-  and +76.3 ps (the measurement ring of ``drn_host``), before placement.
+* ``make synth`` and ``make synth-small`` passed on one state of the RTL
+  (README), which had the drift shift of each bin's own frequency and the
+  present tracking loop, but not the code-phase step rounded once with its
+  drift correction (one more state and four comparisons in
+  ``drn_acq_refine``, a wrapped cell's extra window) nor the raised
+  ``VERSION`` of the tracking region. Those changes have not been
+  synthesized, so neither target has reported on the RTL of this release.
+  The thinnest margin of the large build is +47.2 ps (``drn_trk`` sequencer
+  to the tracking state RAM through the correlator's slot logic), before
+  placement.
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
   engine, 10 channels, 64 lanes, README), not on the small or large build.
   ``make synth-gate`` synthesized its 130 distinct modules into a netlist

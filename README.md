@@ -188,29 +188,30 @@ elaborated logic is the same are merged before synthesis, while modules that
 differ only in a constant, such as a correlator engine's index, stay
 distinct. On the small build the 230 elaborated modules gave 134 jobs.
 
-`NUM_CORES=4 make synth`, run on a copy of the tree, passed on the large
-build's RTL as it stood before the code-phase refinement, the per-channel
-soft prompt scale and the new lock detector (the state in which the
-handover record gained its outcome field): 2,195,383 cells, 453,295 um^2
-and 150 macros, worst setup slack +49.4 ps and no failing endpoint. The whole
-run took 93 minutes on this 8-core machine while other work kept its load
-between 10 and 19 (elaboration and split 2 minutes, module jobs 70 minutes,
-timing 22 minutes). The worst path starts at `action` of `drn_trk_seq`,
-passes through the correlator's slot logic and ends at the chip enable of
-the tracking state RAM (18 levels).
+`NUM_CORES=3 make synth`, run on a copy of the tree, passed on the large
+build's RTL with the drift shift of each bin's own frequency and the present
+tracking loop, but before the code-phase step was rounded once with its
+drift correction and before `VERSION` of the tracking region was raised
+(the same state as `make synth-small` below): 2,219,230 cells,
+456,565 um^2 and 150 macros, worst setup slack +47.2 ps and no failing
+endpoint. The whole run took 104 minutes on this 8-core machine while other
+work, the small build's synthesis and CI among it, kept its load between 10
+and 23. The worst path starts at `action` of `drn_trk_seq`, passes through
+the correlator's slot logic and ends at the chip enable of the tracking
+state RAM (18 levels).
 
 | Unit | Instance | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|---|
-| `drn_fe` | `g_fe[0]` to `g_fe[2]` | 41,726 to 41,778 each | 5,788 to 5,791 each | 0 | +206.2 |
-| `drn_snap` | `u_snap` | 13,790 | 40,227 | 14 | +754.2 |
-| `drn_acq` | `u_acq` | 521,266 | 123,664 | 38 | +437.9 |
-| `drn_corr` | `u_corr` | 980,923 | 153,937 | 0 | +515.3 |
-| `drn_trk` | `u_trk` | 101,978 | 16,161 | 9 | +49.4 |
-| `drn_fsync` | `u_fsync` | 37,424 | 36,852 | 56 | +210.7 |
-| `drn_ldpc` | `u_ldpc` | 320,929 | 51,985 | 33 | +225.6 |
+| `drn_fe` | `g_fe[0]` to `g_fe[2]` | 41,861 to 41,913 each | 5,805 to 5,812 each | 0 | +253.5 |
+| `drn_snap` | `u_snap` | 13,806 | 40,230 | 14 | +713.7 |
+| `drn_acq` | `u_acq` | 540,323 | 126,265 | 38 | +376.9 |
+| `drn_corr` | `u_corr` | 980,735 | 153,920 | 0 | +570.6 |
+| `drn_trk` | `u_trk` | 107,653 | 16,867 | 9 | +47.2 |
+| `drn_fsync` | `u_fsync` | 37,328 | 36,842 | 56 | +214.4 |
+| `drn_ldpc` | `u_ldpc` | 319,944 | 51,919 | 33 | +282.0 |
 | `drn_msg` | `u_msg` | 35,000 | 4,775 | 0 | +305.0 |
 | `drn_time` | `u_time` | 8,257 | 1,231 | 0 | +592.9 |
-| `drn_host` | `u_host` | 50,540 | 7,094 | 0 | +76.3 |
+| `drn_host` | `u_host` | 50,525 | 7,093 | 0 | +191.8 |
 | reset synchronizer and top | | 8 | 1 | 0 | +797.9 |
 
 The slack of a unit is the worst at its registers, macro inputs and, for the
