@@ -788,18 +788,12 @@ The split sequencer (``drn_acq_ctrl`` with its submodules) has been
 synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
 that product, and every endpoint outside the product has at least +206.3 ps.
 None of these runs includes the 24-bit noncoherent cells, the comparison
-stage of ``drn_acq_eval`` or the present refinement, which have not been
-synthesized. The code-phase refinement, which adds two read-back cycles and a
-three-stage comparison to ``drn_acq_refine``, has not been synthesized
-either. The request queue has since become eight registers with the
-oldest entry in the first, so that a flush can keep the re-searches, and the
-pending flags have become pending generations. ``drn_acq_regs`` has not been
-synthesized in that form. The bin rate table, the drift shift taken from it
-(a table read registered ahead of a 24 x 21 product over two stages) and the
-drift correction of the code-phase step (a 24 x 17 product over two stages
-and one addition per window) have not been synthesized either, nor have the
-four half-sample limits of the code-phase step and the single rounding of
-``code_fine``.
+stage of ``drn_acq_eval``, the code-phase refinement, the request queue of
+eight registers, the bin rate table or the drift correction of the
+code-phase step. All of these are in the whole large build of ``make
+synth`` (README), in which the unit met 613.8 MHz with +376.9 ps. The four
+half-sample limits of the code-phase step and the single rounding of
+``code_fine`` came after that run and have not been synthesized.
 
 Not built
 ---------

@@ -942,7 +942,10 @@ delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
 every path inside the unit had more than +180 ps. The loop processor keeps
 single-cycle additions of up to 50 bits. It has not been placed or routed.
 That run predates the soft prompt multiplier, the hold threshold, the
-pull-in bound and the present FLL gate, which have not been synthesized.
+pull-in bound and the present FLL gate. Inside the whole large build of
+``make synth`` (README), with all of these and the rate clear of a failed
+confirmation run, the unit met 613.8 MHz with +47.2 ps, on the path from the
+sequencer through the correlator's slot logic to the state RAM enable.
 
 Not built
 ---------
