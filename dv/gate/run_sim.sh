@@ -100,8 +100,12 @@ else
       xargs -P "$jobs" -I{} bash -c 'build_block {}' || fail "block build"
     for block in $(awk -v wave="$wave" '$1 == wave { print $2 }' dv/gate/blocks.txt); do
       # The wrapper renames a port that is a C library name (abort becomes
-      # __SYM__abort), so the netlist's name is put back for the instance.
-      sed -i 's/\b__SYM__\([A-Za-z_]\)/\1/g' "$mdir/$block/$block.sv"
+      # __SYM__abort), and the C++ of a DPI call then reads the library
+      # function instead of the argument. The port takes its netlist name
+      # back and the DPI arguments get a name of their own.
+      sed -i -e '1,/import "DPI-C"/ s/\b__SYM__//g' \
+        -e '/import "DPI-C"/,$ { /\blogic\b/ s/\b__SYM__\([A-Za-z0-9_]*\)/\1__V/g }' \
+        -e 's/\b__SYM__//g' "$mdir/$block/$block.sv"
       echo "$mdir/$block/$block.sv" >>"$mdir/wrappers.txt"
       archives+=("$mdir/$block/lib$block.a")
     done
