@@ -56,8 +56,8 @@ else
   # The netlist gives over a gigabyte of C++, more than one Verilator run can
   # hold in 10 GB, so the units of dv/gate/blocks.txt are verilated and
   # compiled on their own as libraries, wave by wave, each with the wrappers
-  # of the waves before it. This is what --hierarchical does, but its first
-  # run keeps the whole netlist in memory while the blocks are built.
+  # of the waves before it. --hierarchical does the same, but its first run
+  # holds the whole netlist while every block run reads all of it again.
   # Objects are compiled at -O0, and with clang where it is installed, which
   # takes about two thirds of the time of g++ on this code. Clang takes the
   # coroutines of --timing from C++20.
@@ -66,6 +66,7 @@ else
   if [ -n "$cxx" ]; then
     make_vars+=("CXX=$cxx" "LINK=$cxx" "CFG_CXXFLAGS_COROUTINES=")
   fi
+
   # a block library is kept while the netlist, the RAM models, the options
   # and its wave stay the same
   key="$(md5sum "$netlist" "$root/dv/gate/drn_gate_macros.v" | cut -d' ' -f1 | tr '\n' ' ')"
