@@ -140,18 +140,20 @@ Missed targets
   to the tracking state RAM through the correlator's slot logic), before
   placement.
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
-  engine, 10 channels, 64 lanes, README), not on the small or large build.
-  ``make synth-gate`` synthesized its 130 distinct modules into a netlist
-  of 809,609 standard cells, and its closing timing of the whole netlist was stopped
-  before it reported, to free memory for the simulations, so the reduced top
-  has no timing figure. ``make gate-reset`` passed on that netlist (7 passed,
-  0 failed, Icarus at about 9 GB while compiling). ``make gate-sim-rtl``
-  passed on the RTL (4 passed, 0 failed, 2.53 million cycles in 216 s).
-  ``make gate-sim`` was stopped while Verilator was still elaborating the
-  netlist, after 50 minutes at 8.5 GB, so the register, search and handover,
-  and code lock tests have not run at gate level. The netlist
-  run uses the platform's cell models, whose flops Verilator 5.052 runs
-  through their primitive tables.
+  engine, 10 channels, 64 lanes, README), not on the small or large build,
+  and its netlist was synthesized from the RTL before the drift shift of
+  each bin's own frequency and the present tracking loop. ``make
+  synth-gate`` and ``make gate-reset`` pass on that 871,532-cell netlist
+  (README). The ``make gate-sim`` model builds as one library per unit in
+  about 104 minutes on a loaded host, in three parts, against an aim of 40.
+  Its longest part is ``drn_corr`` (127,480 cells, 16 minutes of
+  verilation), and a clean build in one run has not been timed. In the run,
+  ``registers`` passed, and ``code_lock`` had not ended after 51 minutes
+  (below about 125 cycles per second of CPU time, against the 318,845 cycles
+  that the RTL needs to reach code lock), so ``code_lock`` and
+  ``search_handover`` have not run at gate level. Flops run through the
+  cell models' primitive tables, and paths between units go through the
+  calls of Verilator's library wrappers.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
   searches chosen (every 25th from 12) on the large build. Searches 12 to 337
   ran on the RTL before the acquisition controller was split, 362 to 487 on

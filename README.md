@@ -186,7 +186,7 @@ unit, and the script fails on a missing section or on negative slack.
 Slang gives every instance a module of its own, so instances whose
 elaborated logic is the same are merged before synthesis, while modules that
 differ only in a constant, such as a correlator engine's index, stay
-distinct. On the small build the 230 elaborated modules gave 134 jobs.
+distinct. On the small build the 232 elaborated modules gave 134 jobs, and on the large build 359 gave 156.
 
 `NUM_CORES=3 make synth`, run on a copy of the tree, passed on the large
 build's RTL with the drift shift of each bin's own frequency and the present
@@ -255,13 +255,24 @@ small build's netlist could not be simulated, because Icarus used more than
 |---|---|
 | `make synth-gate` | bottom-up synthesis of `drn_top_gate` with `syn/run_synth.sh`, netlist in `synth/drn_top_gate/drn_top_gate.v` of the build folder |
 | `make gate-reset` | Icarus on that netlist with the platform's `*RVT*.v` and `empty.v` cell models and the RAM models of `dv/gate/drn_gate_macros.v`: every flop and RAM word starts unknown, and each control output (`pready`, `pslverr`, `awvalid`, `wvalid`, `bready`, `irq`, `pps_out`) must be 0 or 1 in the last reset cycle and in the 64 cycles after it |
-| `make gate-sim` | the top-level test `dv/gate/test_gate_top.cpp` in Verilator on the same netlist and models, run with `+verilator+rand+reset+2` |
+| `make gate-sim` | the top-level test `dv/gate/test_gate_top.cpp` in Verilator on the same netlist and models, built as one library per unit of `dv/gate/blocks.txt`, run with `+verilator+rand+reset+2` |
 | `make gate-sim-rtl` | the same test on the RTL of `drn_top_gate` |
 
 `GATE_NETLIST` selects another netlist. The Verilator model is built with
 `--cc --exe --timing --x-assign unique --x-initial unique` rather than
 `--binary`, because the testbench is the C++ harness of the top-level
-suites with its signal synthesizer and model. Its tests are:
+suites with its signal synthesizer and model. The netlist is too large for
+one Verilator run within 10 GB, so `dv/gate/run_sim.sh` splits it into one
+file per module and verilates each unit of `dv/gate/blocks.txt` on its own
+as a library (`--lib-create`). The units are built in waves, a unit that
+contains others is built with their wrappers, and the rest of the top is
+verilated with the wrappers and linked with the libraries. The netlist is
+not changed. Objects are compiled at `-O0`, with clang where it is installed
+(`GATE_CXX` selects another compiler), and a library is kept while the
+netlist, the RAM models, the options and its wave are unchanged. The wrapper
+that Verilator writes renames a port whose name is a C library function
+(`abort` becomes `__SYM__abort`), so the script gives the port its netlist
+name back and renames the DPI arguments. Its tests are:
 
 | Test | Checks |
 |---|---|
@@ -269,14 +280,19 @@ suites with its signal synthesizer and model. Its tests are:
 | `code_lock` | a host start on a PRN cut to 511 chips at 54 dB-Hz, with `CL_THRESH` 140 and `CN0_K` 2, reaches code lock within 14 code periods of the start command |
 | `search_handover` | a fresh search of one pass of 64 lanes (32 chips) centred on a 50 dB-Hz satellite with a full code, FOUND within 2 half-chips of the synthesizer's phase, in its Doppler bin or a quarter bin from it, handed over to channel 6 and started there in generation 1 |
 
-`make synth-gate` (`NUM_CORES=2`) synthesized the 130 distinct modules of
-`drn_top_gate` in 72 minutes into a netlist of 809,609 standard cells. Its
-timing of the whole netlist was stopped before it reported, so the reduced
-top has no timing figure. `make gate-reset` passed on that netlist with
-7 passed, 0 failed. `make gate-sim-rtl` passed with 4 passed, 0 failed
-(2.53 million cycles). `make gate-sim` has not run to its end: its
-Verilator build of the netlist was stopped after 50 minutes at 8.5 GB of
-memory (`doc/known_issues.rst`).
+`NUM_CORES=3 make synth-gate`, on the RTL as it stood before the drift shift
+of each bin's own frequency and the present tracking loop, passed in 49
+minutes: 131 distinct modules, 871,532 standard cells, 75 macros,
+193,203 um^2 and a worst setup slack of +192.3 ps with no failing endpoint
+(the read index of the measurement ring to the issue index of the message
+ring in `drn_host`, 30 levels). `make gate-reset` passed on that netlist
+with 7 passed, 0 failed (6 min 17 s, Icarus at 9.3 GB). `make gate-sim-rtl`
+passed with 4 passed, 0 failed (2.53 million cycles in 68 s). `make
+gate-sim` built its model in about 104 minutes on a loaded host and passed
+`registers`, but `code_lock` had not ended after 51 minutes, below about 125
+simulated cycles per second of CPU time, and the run was stopped, so
+`code_lock` and `search_handover` have not run at gate level
+(`doc/known_issues.rst`).
 
 ### Layouts
 
