@@ -250,11 +250,11 @@ Missed targets
   were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),
   ``drn_trk_lock.sv`` (11 of 13), ``drn_msg.sv`` (35 of 41),
   ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and in
-  branches ``drn_trk.sv`` (1 of 2) and ``drn_trk_handover.sv`` (12 of 14).
-  The points missed in them have not been read one by one, so the tests
-  that would reach them are not named yet. Tests written from the chapters
-  of ``drn_msg``, ``drn_time`` and the notches of ``drn_fe`` have been added
-  to ``msg``, ``time`` and ``fe`` since that run.
+  branches ``drn_time_mod.sv`` (15 of 16) and ``drn_trk_lock.sv`` (11 of
+  12). The tests added from the chapters of ``drn_msg``, ``drn_time`` and
+  the notches of ``drn_fe`` did not reach the missed lines of those files.
+  The points missed have not been read one by one, so the tests that would
+  reach them are not named yet.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
   one VERIFIED search with handover, and ``abort_cmd_search``,
