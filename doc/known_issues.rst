@@ -249,9 +249,8 @@ Missed targets
   files stay below 90 % on their own. In the last run of ``.ci/run`` these
   were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),
   ``drn_trk_lock.sv`` (11 of 13), ``drn_msg.sv`` (35 of 41),
-  ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and in
-  branches ``drn_time_mod.sv`` (15 of 16) and ``drn_trk_lock.sv`` (11 of
-  12). The tests added from the chapters of ``drn_msg``, ``drn_time`` and
+  ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and
+  no file was below 90 % in branches. The tests added from the chapters of ``drn_msg``, ``drn_time`` and
   the notches of ``drn_fe`` did not reach the missed lines of those files.
   The points missed have not been read one by one, so the tests that would
   reach them are not named yet.
