@@ -470,9 +470,7 @@ Specification gaps found by the tests
 The gaps that the tests found have been settled in the chapters. A start
 clears ``adv`` and ``F`` of its correlator slot (``corr/start_clears_adv``),
 and ``snap_valid`` pulses three cycles apart are captured and replayed
-exactly (``snap/valid_spacing_three``). One settled rule has no test of its
-own.
-
-* A duplicate re-search is accepted and dropped even in a cycle in which a
-  host submit is queued (acquisition chapter, Requests). No test makes the
-  two meet.
+exactly (``snap/valid_spacing_three``). A duplicate re-search is accepted
+and dropped even in a cycle in which a host submit is queued
+(``acq/research_duplicate_host_submit``). Every settled rule now has a test
+of its own.

@@ -2777,8 +2777,10 @@ suite.
 Not tested: a re-search of another code length whose generation is also
 stale, a host request with handover that leaves the queue in the cycle in
 which a re-search of its channel arrives, a host
-submit and a re-search in the same cycle, and ``DRIFT`` and ``SCALE`` values
-other than their reset values and ``PARTIAL_SHIFT`` of 0. The model reads
+submit and a re-search that is not a duplicate in the same cycle, and
+``SCALE`` values other than the reset value. ``DRIFT`` other than its reset
+value runs on the model only (``drift_scale``), and ``PARTIAL_SHIFT`` of 0
+has its own group. The model reads
 "the pass is centred on" for a re-search as for a dwell, tau0 = (tau' - L/2)
 mod 20,460. The noise-only tests use three seeds and say nothing about the
 false-alarm rate, which only the statistics run measures.
