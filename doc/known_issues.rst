@@ -98,17 +98,19 @@ Missed targets
   the +47.2 ps of ``drn_trk``.
 * CI misses its limits of 30 minutes of wall time on 8 cores and 3 hours
   of CPU time. The last run of ``.ci/run`` on a clean clone, on an otherwise
-  idle 8-core host, passed in 31 min 10 s and 186.7 minutes of CPU time
-  (README), the best figures so far for both. The shared job pool, the
-  ``acq`` groups and the code that runs once compiled at ``-O0`` cut the
-  wall time from 39 min 35 s in the run before them, but the suites added
-  since kept the CPU time close to the 193 minutes of that run. The
-  wall time is set by the mutant rows, the longest of them M19 (662 s,
-  killed only by the first full search of ``acq_cycles``), and by the
-  coverage build of ``drn_top_small`` followed by the coverage run of
-  ``top_e2e`` (1,592 s). A job that waits for a model that another job is building
-  holds its slot meanwhile, and a model build runs four compiler processes
-  in one slot.
+  idle 8-core host, passed in 37 min 21 s and 233.0 minutes of CPU time
+  (README), against 31 min 10 s and 186.7 minutes in the landing before.
+  The coverage run grew from 8,047 s to 10,069 s of user CPU time and the
+  mutant rows from 2,466 s to 3,123 s, mostly in the suites that simulate
+  ``drn_acq`` with its new bin rate table and drift correction (the 49
+  ``acq`` groups took 3,251 s of run time in a run on a loaded host, the
+  longest ``abort_end`` with 903 s) and in the new groups that compare the
+  design at high Doppler. At this CPU time a 2-core host would take about
+  two hours, at its 120-minute limit. The wall time is set by the coverage
+  run of ``top_e2e`` and the mutant row M19, which is killed only by the
+  first full search of ``acq_cycles``. A job that waits for a model that
+  another job is building holds its slot meanwhile, and a model build runs
+  four compiler processes in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s
   of wall time and 1,113 s of CPU time for ``make test-top_e2e`` on the
   shared host, of which 944 s is the run. ``-O2`` and a testbench step with

@@ -107,27 +107,32 @@ limit. Both are missed. The last run, on a clean clone of this tree on the
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-It closed with `470 passed, 0 failed` in 31 min 10 s of wall time and
-186.7 minutes of CPU time (181 min 47 s user, 4 min 55 s system). The
-coverage run gave `tests: 386 passed, 0 failed` (the one listed known
-failure, `top_e2e/track_to_lock`, is not counted), 97.2 % of lines
-(1,420 of 1,461) and 98.1 % of branches (1,715 of 1,748) over `rtl/`, and
-all 42 cover points hit. `make mutants` gave 28 passed (M09 and M18 waived,
-M30 proved equivalent) and `make formal` 10 passed.
+It closed with `510 passed, 0 failed` in 37 min 21 s of wall time and
+233.0 minutes of CPU time (227 min 11 s user, 5 min 49 s system) on the
+8-core host with nothing else running. Against the previous landing's
+31 min 10 s and 186.7 minutes, the CPU time grew mostly in the suites that
+simulate `drn_acq`, whose bin rate table and drift correction add two
+multipliers, and in the new `acq` groups. At this CPU time a 2-core host
+would need about two hours, at its limit. The
+coverage run gave `tests: 426 passed, 0 failed` (no test is listed as a
+known failure), 97.1 % of lines (1,449 of 1,493) and 98.1 % of branches
+(1,741 of 1,774) over `rtl/`, and all 42 cover points hit. `make mutants`
+gave 28 passed (M09 and M18 waived, M30 proved equivalent) and `make
+formal` 10 passed.
 
 | Target | Wall | User CPU | System CPU |
 |---|---|---|---|
-| `make coverage` | 1,598 s | 8,047 s | 129 s |
-| `make mutants` | 1,835 s | 2,466 s | 150 s |
-| `make formal` | 64 s | 51 s | 3 s |
-| `make lint` | 117 s | 82 s | 1 s |
-| `make elab` | 305 s | 228 s | 8 s |
+| `make coverage` | 2,201 s | 10,069 s | 158 s |
+| `make mutants` | 1,939 s | 3,123 s | 173 s |
+| `make formal` | 91 s | 56 s | 5 s |
+| `make lint` | 156 s | 94 s | 2 s |
+| `make elab` | 354 s | 253 s | 9 s |
 
 The longest chains are the mutant rows, led by M19, whose kill needs the
 first full search of `acq_cycles` (662 s), and the coverage build of
 `drn_top_small` followed by the coverage run of `top_e2e` (50 ms of samples,
 1,592 s). The CPU time is led by
-`acq` (42 groups), `top_e2e`, `acq_cycles`, `top_sideband`, `top_large` and
+`acq` (49 groups), `top_e2e`, `acq_cycles`, `top_dr`, `top_sideband`, `top_large` and
 the 30 mutant rows. Without coverage, `make test-top_e2e` takes about
 16 to 25 minutes of wall time, depending on the load of the host
 (`doc/known_issues.rst`), against an aim of 10.
