@@ -319,8 +319,8 @@ Missed targets
   ``top_trk/research_start_on_truth`` and ``top_dr/late_start_on_truth``
   check 0.25 chip, the bound without its drift term, and
   ``top_start/start_accuracy`` checks 0.35 chip. The start errors of the
-  last run of ``top_start``, with ``code_fine``, lay within 0.081 chip, so
-  they meet the bound whatever its drift term.
+  last run of ``top_start`` lay within 0.218 chip, so they meet the bound
+  whatever its drift term.
 * ``CHAN_STATUS.OUTSTANDING`` and ``HO_ABORTED`` records are tested at the
   unit only (``trk``: ``research_aborted``, ``research_held``). No
   top-level test aborts a running re-search, and no test makes a request's

@@ -159,7 +159,7 @@ RTL.
 | Handed-over frequency at 40 dB-Hz, Doppler uniform over the search range (model) | 99 % within 250 Hz, 95 % within 160 Hz, at least 200 detected searches | 468 of 500 detected: 99.6 % within 250 Hz, 97.2 % within 160 Hz, same model as above | `acq_stats` of `make measure`, run alone |
 | Handed-over frequency and saturation at 55 dB-Hz (model) | no decision saturated | 250 of 250 detected, all within 160 Hz, no decision at a cell's limit, same model as above | `acq_stats` of `make measure`, run alone |
 | Mean start error of a handover, 64 records over a half-chip (model) | within 0.03 chip | -0.003 chip, largest 0.210 chip | `make test-acq` (`handover_start`) |
-| Mean start error of 16 handovers at the top level (RTL) | within 0.08 chip, every start within 0.35 chip | -0.004 chip, largest 0.081 chip | `make test-top_start` |
+| Mean start error of 16 handovers at the top level (RTL) | within 0.08 chip, every start within 0.35 chip | -0.014 chip, largest 0.218 chip | `top_start` in `make coverage` of `.ci/run` |
 | PLL jitter at 10 Hz, 30 to 45 dB-Hz (model) | within 20 % of theory | 1.00 to 1.11 times theory | `make measure` |
 | Cycle slips in 10 s at 35 dB-Hz, 5 % DME pulses through the blanker model (model, 3 seeds) | none | none, 7.6 % of samples blanked | `make measure` |
 | Settling for 10 s at 30 dB-Hz from the right frequency (model, 3 seeds) | no slip (not a stated target) | met on seeds 2 and 3; seed 1 never declares lock and is stopped at 2 s (missed) | `make measure` (`run_loop_stats.sh` run alone) |
