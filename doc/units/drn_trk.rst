@@ -3,14 +3,14 @@ drn_trk
 
 ``drn_trk`` closes the carrier and code loops of every channel and owns every
 channel command. One loop processor serves all channels. It runs a fixed
-sequence of steps for each correlator dump on a datapath made of one
-pipelined CORDIC, one two-stage multiplier (``drn_mult``, 24 x 24 bits
-signed, which reduces its partial products to a carry-save pair in the first
-stage and adds the pair in the second) and a few adders, and it keeps the
-loop state of each channel in a single-port RAM of one word per channel. The same sequencer executes channel
-commands between dump updates, so the loop-state RAM, the generations and the
-mailbox writes have a single owner. A small converter with a multiplier of
-its own turns acquisition handovers into armed starts.
+sequence of steps for each correlator dump on a datapath made of one pipelined
+CORDIC, one two-stage multiplier (``drn_mult``, 24 x 24 bits signed, which
+reduces its partial products to a carry-save pair in the first stage and adds
+the pair in the second) and a few adders, and it keeps the loop state of each
+channel in a single-port RAM of one word per channel. The same sequencer
+executes channel commands between dump updates, so the loop-state RAM, the
+generations and the mailbox writes have a single owner. A small converter with
+a multiplier of its own turns acquisition handovers into armed starts.
 
 Ports
 -----
@@ -81,13 +81,13 @@ Channel state
 Each channel has a few bits in reset flops and one word in the loop-state RAM.
 The flops are the generation (8 bits, 0 after reset), the active bit, the code
 lock and phase lock bits, the carrier sense bit, the latest C/N0, the
-re-search attempt count, a re-search pending bit, a re-search outstanding
-bit, a loss pending bit, the outcome of the last re-search (a ``drn_ho_status_e``), a released bit and a
-two-bit count of mailbox words written but not yet acknowledged. All of them
-are 0 after reset. The RAM word is read only while the active bit is set or
-the re-search pending bit is set, and both are set only by a step that has
-written the word first, so no RAM content from before reset or from an older
-assignment is ever used.
+re-search attempt count, a re-search pending bit, a re-search outstanding bit,
+a loss pending bit, the outcome of the last re-search (a ``drn_ho_status_e``),
+a released bit and a two-bit count of mailbox words written but not yet
+acknowledged. All of them are 0 after reset. The RAM word is read only while
+the active bit is set or the re-search pending bit is set, and both are set
+only by a step that has written the word first, so no RAM content from before
+reset or from an older assignment is ever used.
 
 The RAM word holds the input, PRN, code parameters and spacing of the
 assignment, the loop filter state, the C/N0 and lock filters, the lock
@@ -120,10 +120,10 @@ the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
 after the mailbox accepts it, so an update with ``mbox_ready`` high takes 87
 cycles. That is well inside the budget of 1,000 cycles per update, and 80
 dumps of one epoch clear in 6,960 cycles when the mailboxes do not stall
-(deadline test of ``make test-trk``).
-The square root of the normalized Costas error takes one cycle per result
-bit and runs on every update, whether or not its result is used, so the
-length does not depend on the lock state. A stale dump takes one cycle.
+(deadline test of ``make test-trk``). The square root of the normalized Costas
+error takes one cycle per result bit and runs on every update, whether or not
+its result is used, so the length does not depend on the lock state. A stale
+dump takes one cycle.
 
 The lowest pending channel of a loss or re-search job is registered in the
 job's first cycle, and the job acts on it from the next cycle. A loss job
@@ -164,10 +164,10 @@ second half of the prompt is ``i2 = ip - ip_half`` and ``q2 = qp - qp_half``
 The CORDIC (section CORDIC) gives:
 
 * ``phi = angle_costas(ip, qp)``, the Costas phase error, 20 bits in units of
-  2^-20 cycle, within +/-0.25 cycle;
+  2^-20 cycle, within +/-0.25 cycle,
 * ``t1 = angle(ip_half, qp_half)`` and ``t2 = angle(i2, q2)``, four-quadrant
-  angles, 20 bits in units of 2^-20 cycle;
-* ``me = mag(ie, qe)`` and ``ml = mag(il, ql)``, magnitudes;
+  angles, 20 bits in units of 2^-20 cycle,
+* ``me = mag(ie, qe)`` and ``ml = mag(il, ql)``, magnitudes,
 * ``dll = ratio((me - ml) >>> 1, (me + ml) >>> 1)``, 20 bits in units of
   2^-16, the normalized early-minus-late envelope. When ``me + ml`` is 0,
   ``dll`` is 0.
@@ -237,49 +237,48 @@ new gate bit g' is written back and:
 
 The sums ``c + 4`` and ``c + 12`` are taken at 9 bits.
 
-A channel pulls in from its first update until the phase lock detector
-starts a confirmation run, and again whenever a run fails before lock is
-declared. While it pulls in, the set-0 FLL draws the frequency in, and the
-PLL acts with its proportional and frequency terms only, so it cannot wind
-the rate state up while it still slips cycles. During a confirmation run
-the FLL is out and the full third-order PLL settles alone, because the
-noise of the 0.5 ms FLL discriminator would disturb a loop that is close to
-lock. The set-1 FLL gains are 0 at reset, so no FLL acts while phase lock
-holds. A channel whose gate bit is off pulls in with the PLL alone, because
-near 30 dB-Hz the FLL noise moves the frequency by tens of hertz and keeps
-the PLL from locking even when the start is on frequency. The gate turns on
-when the C/N0 reads at most 1 dB below ``WEAK_CN0`` and off only when it
-reads more than 3 dB below it, so a channel near the threshold does not switch the FLL on and off from
-one update to the next. With the reset ``WEAK_CN0`` of 35 dB-Hz the gate
-turns on at 34 dB-Hz and off below 32 dB-Hz. The estimate of a 35 dB-Hz
-channel reads 32 to 35 dB-Hz, so such a channel keeps the FLL once its gate
-is on. The gate stays off for B updates, the bound from which code lock
-trusts the C/N0 averages, because an estimate primed from a few dumps can
-read high on a weak channel and let the FLL kick its frequency by tens of
-hertz.
+A channel pulls in from its first update until the phase lock detector starts
+a confirmation run, and again whenever a run fails before lock is declared.
+While it pulls in, the set-0 FLL draws the frequency in, and the PLL acts with
+its proportional and frequency terms only, so it cannot wind the rate state up
+while it still slips cycles. During a confirmation run the FLL is out and the
+full third-order PLL settles alone, because the noise of the 0.5 ms FLL
+discriminator would disturb a loop that is close to lock. The set-1 FLL gains
+are 0 at reset, so no FLL acts while phase lock holds. A channel whose gate
+bit is off pulls in with the PLL alone, because near 30 dB-Hz the FLL noise
+moves the frequency by tens of hertz and keeps the PLL from locking even when
+the start is on frequency. The gate turns on when the C/N0 reads at most 1 dB
+below ``WEAK_CN0`` and off only when it reads more than 3 dB below it, so a
+channel near the threshold does not switch the FLL on and off from one update
+to the next. With the reset ``WEAK_CN0`` of 35 dB-Hz the gate turns on at 34
+dB-Hz and off below 32 dB-Hz. The estimate of a 35 dB-Hz channel reads 32 to
+35 dB-Hz, so such a channel keeps the FLL once its gate is on. The gate stays
+off for B updates, the bound from which code lock trusts the C/N0 averages,
+because an estimate primed from a few dumps can read high on a weak channel
+and let the FLL kick its frequency by tens of hertz.
 
-The reset values make set 0 a 20 Hz third-order PLL, set 1 a 10 Hz
-third-order PLL, the set-0 FLL a first-order loop of about 2.7 Hz and the
-set-0 DLL a 4 Hz first-order loop (register page). The set-0 proportional
-gain is the largest mantissa at shift 0 (about 58.5 Hz per cycle), a little
-below the usual third-order value for 20 Hz. The wide set-0 loop keeps the
-error of the pulling loop under an acceleration of 1 g along the line of
-sight near 20 degrees, and during the confirmation run its rate term picks
-up that acceleration, so the set-1 loop takes over with the rate already in
-A. The set-0 FLL has no rate term because its slow integration of a
-decaying frequency error wound a false rate of several hertz per second into
-A, which the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL
-has a time constant of about 62 updates, so a start error of a quarter chip
-falls to about 0.1 chip in 60 updates and to 0.025 chip in about 145. Until then
-the prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the
-point at which its FLL gate turns off. A confirmation run starts while a few
-hertz of frequency error are left, and the rate term of the 20 Hz loop
-overshoots on it. The reset ``PL_CONFIRM`` of 180 gives that overshoot time
-to decay before set 1 takes over, because the narrow loop would otherwise
-carry it beyond 45 degrees. The margin is small: a noise-free run under 1 g
-that starts 4.75 Hz off with a quarter cycle of phase error peaks at about 44
-degrees after set 1 takes over, and with noise some runs pass 45 degrees
-after the declaration without losing lock (design review, R6-4).
+The reset values make set 0 a 20 Hz third-order PLL, set 1 a 10 Hz third-order
+PLL, the set-0 FLL a first-order loop of about 2.7 Hz and the set-0 DLL a 4 Hz
+first-order loop (register page). The set-0 proportional gain is the largest
+mantissa at shift 0 (about 58.5 Hz per cycle), a little below the usual
+third-order value for 20 Hz. The wide set-0 loop keeps the error of the
+pulling loop under an acceleration of 1 g along the line of sight near 20
+degrees, and during the confirmation run its rate term picks up that
+acceleration, so the set-1 loop takes over with the rate already in A. The
+set-0 FLL has no rate term because its slow integration of a decaying
+frequency error wound a false rate of several hertz per second into A, which
+the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL has a time
+constant of about 62 updates, so a start error of a quarter chip falls to
+about 0.1 chip in 60 updates and to 0.025 chip in about 145. Until then the
+prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the point
+at which its FLL gate turns off. A confirmation run starts while a few hertz
+of frequency error are left, and the rate term of the 20 Hz loop overshoots on
+it. The reset ``PL_CONFIRM`` of 180 gives that overshoot time to decay before
+set 1 takes over, because the narrow loop would otherwise carry it beyond 45
+degrees. The margin is small. A noise-free run under 1 g that starts 4.75 Hz
+off with a quarter cycle of phase error peaks at about 44 degrees after set 1
+takes over, and with noise some runs pass 45 degrees after the declaration
+without losing lock.
 
 Loop filter
 ~~~~~~~~~~~
@@ -399,34 +398,34 @@ the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
 0.25 keep the filter short and the angle wide enough that this error stays
 below 45 degrees on a noise-free phase (at most 44 degrees, at 1.165 Hz).
 With noise a small share of declarations on a phase turning near 1.2 Hz
-lies beyond 45 degrees (design review, R6-3).
+lies beyond 45 degrees.
+
 A start does not set the carrier phase of the replica, so a channel starts
-with a Costas phase error anywhere within a quarter cycle, and ``pl_ok``
-holds only once the PLL has pulled that error below about 38 degrees at a
-high C/N0. The declaration therefore comes at update 2^(``PL_K`` + 1) + C at
-the earliest and later by the time the loop needs for that error. A 48 dB-Hz
-host start on frequency with ``CN0_K`` and ``PL_K`` of 2, a C of 6 and the
-reset gains declared lock on updates 14 to 29 in the ten start phases of
-``trk/start_phase_pull_in``, one run each.
-Once declared, lock is dropped only after the ratio has
-stayed below ``PL_HOLD`` for C more updates than it has been above it. A
-``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0 exactly when no
-confirmation is under way, which the FLL gate uses (section Gains).
+with a Costas phase error anywhere within a quarter cycle, and ``pl_ok`` holds
+only once the PLL has pulled that error below about 38 degrees at a high C/N0.
+The declaration therefore comes at update 2^(``PL_K`` + 1) + C at the earliest
+and later by the time the loop needs for that error. A 48 dB-Hz host start on
+frequency with ``CN0_K`` and ``PL_K`` of 2, a C of 6 and the reset gains
+declared lock on updates 14 to 29 in the ten start phases of
+``trk/start_phase_pull_in``, one run each. Once declared, lock is dropped only
+after the ratio has stayed below ``PL_HOLD`` for C more updates than it has
+been above it. A ``PL_CONFIRM`` of 0 keeps the bit set. The counter is 0
+exactly when no confirmation is under way, which the FLL gate uses (section
+Gains).
 
 Code lock uses the cn0 of this update and the update count u (8 bits, the
 number of earlier updates of this assignment, saturating at 255). Because the
-averages are primed from a single dump, cn0 counts as high only when
-``cn0 >= CL_THRESH`` and u is at least ``2^(CN0_K + 1)`` (255 when ``CN0_K``
-is 7 or more). When it is high, the code lock bit is set and the low C/N0
-counter (10 bits) is cleared. The counter also stays 0 while u is below that
-bound. Otherwise the counter is incremented (saturating at 1,023), and when
-it is at or above ``CL_LIMIT`` the channel has lost lock (section Loss of
-lock). A channel is therefore stopped by the first run of ``CL_LIMIT``
-updates in a row whose cn0 counts as low, and one whose cn0 never counts as
-high is stopped after ``2^(CN0_K + 1) + CL_LIMIT`` updates.
-A ``CL_LIMIT`` of 0 is treated as 1. The
-code lock bit stays set until the channel stops. u is incremented at the end
-of every update.
+averages are primed from a single dump, cn0 counts as high only when ``cn0 >=
+CL_THRESH`` and u is at least ``2^(CN0_K + 1)`` (255 when ``CN0_K`` is 7 or
+more). When it is high, the code lock bit is set and the low C/N0 counter (10
+bits) is cleared. The counter also stays 0 while u is below that bound.
+Otherwise the counter is incremented (saturating at 1,023), and when it is at
+or above ``CL_LIMIT`` the channel has lost lock (section Loss of lock). A
+channel is therefore stopped by the first run of ``CL_LIMIT`` updates in a row
+whose cn0 counts as low, and one whose cn0 never counts as high is stopped
+after ``2^(CN0_K + 1) + CL_LIMIT`` updates. A ``CL_LIMIT`` of 0 is treated as
+1. The code lock bit stays set until the channel stops. u is incremented at
+the end of every update.
 
 On noise alone the C/N0 estimate reaches ``CL_THRESH`` now and then and
 clears the low C/N0 counter, so that rule alone gives no fixed bound. A
@@ -521,10 +520,10 @@ An update that does not end in a loss of lock writes one mailbox word
 (``MBOX_UPDATE`` with channel, generation, input, code, ``carrier_word``,
 ``code_word``, spacing, cn0 and lock, with ``start_count`` and
 ``code_fraction`` 0), and in the cycle that the mailbox accepts it the RAM
-word is written back and ``sym_valid`` pulses with ``prompt =
-soft_prompt``, the new lock state and ``epoch_count`` of the dump. The lock field is bit 0 code lock,
-bit 1 phase lock. The status flops (cn0, lock bits) take the new values in
-the same cycle.
+word is written back and ``sym_valid`` pulses with ``prompt = soft_prompt``,
+the new lock state and ``epoch_count`` of the dump. The lock field is bit 0
+code lock, bit 1 phase lock. The status flops (cn0, lock bits) take the new
+values in the same cycle.
 
 Channel commands
 ----------------
@@ -541,17 +540,17 @@ Start
 ~~~~~
 
 A host start bumps the channel's generation, sets the active bit, clears the
-lock bits, the carrier sense bit, the cn0, the attempt count, the
-re-search pending and outstanding bits and the loss pending bit, and writes the RAM word with the
-assignment from the command and an initial loop state: ``F`` from the
-command's carrier word as in host update folding, ``A = 0``, every filter
-and counter 0, held bit 0, FLL gate bit 0, primed 0, ``code_word`` from the
-command and the last epoch equal to ``start_count``. It then pulses ``init_valid`` (channel, new
-generation, PRN) and writes an ``MBOX_START`` word with the command's
-carrier word, code word, start count, code fraction, code and spacing. The
-command completes when the slot acknowledges that word: ``CMD_OK``, or
-``CMD_START_LATE`` when ``mbox_ack.late`` is 1, in which case the active bit
-is cleared.
+lock bits, the carrier sense bit, the cn0, the attempt count, the re-search
+pending and outstanding bits and the loss pending bit, and writes the RAM word
+with the assignment from the command and an initial loop state: ``F`` from the
+command's carrier word as in host update folding, ``A = 0``, every filter and
+counter 0, held bit 0, FLL gate bit 0, primed 0, ``code_word`` from the
+command and the last epoch equal to ``start_count``. It then pulses
+``init_valid`` (channel, new generation, PRN) and writes an ``MBOX_START``
+word with the command's carrier word, code word, start count, code fraction,
+code and spacing. The command completes when the slot acknowledges that word,
+with ``CMD_OK``, or with ``CMD_START_LATE`` when ``mbox_ack.late`` is 1, in
+which case the active bit is cleared.
 
 A start retires a pending host update of the same channel with
 ``CMD_STALE``, which can only happen for a handover because the host holds
@@ -561,10 +560,10 @@ Stop
 ~~~~
 
 A host stop bumps the generation, clears the active bit, the lock bits, the
-cn0, the re-search pending and outstanding bits and the loss pending bit
-and writes ``MBOX_STOP`` (channel
-and new generation, other fields 0). It completes with ``CMD_OK`` when the slot acknowledges that
-word. A stop of a channel that is not running does the same.
+cn0, the re-search pending and outstanding bits and the loss pending bit and
+writes ``MBOX_STOP`` (channel and new generation, other fields 0). It
+completes with ``CMD_OK`` when the slot acknowledges that word. A stop of a
+channel that is not running does the same.
 
 Update
 ~~~~~~
@@ -593,8 +592,8 @@ A handover record with status ``HO_FOUND`` is a start. Records with any
 other status are failed re-searches (section Re-search outcomes). When the
 sequencer picks a record, it discards it if any of these holds:
 
-* the channel number is out of range;
-* the generation differs from the channel's generation;
+* the channel number is out of range,
+* the generation differs from the channel's generation,
 * the status is not ``HO_FOUND`` and the channel is active.
 
 A discarded record is counted in ``HO_DISCARDED`` and reported on
@@ -609,14 +608,12 @@ counted in ``HO_TOO_OLD``.
 A ``HO_FOUND`` record that passes both checks becomes a start as above, with
 these values:
 
-* ``code_phase``, ``code_fine`` and ``capture_count`` name the first sample
-  of the code's chip 0, at sample count
-  ``E0 = capture_count + 3 code_phase + code_fine + SNAP_GROUP_DELAY``
-  (64 bits). ``code_fine`` is a 3-bit two's complement step of -2 to +2
-  input samples, sign-extended.
-  ``capture_count`` is one less than the capture's start count (drn_acq,
-  Passes). The code epoch is taken half a sample before it (section Start
-  convention).
+* ``code_phase``, ``code_fine`` and ``capture_count`` name the first sample of
+  the code's chip 0, at sample count ``E0 = capture_count + 3 code_phase +
+  code_fine + SNAP_GROUP_DELAY`` (64 bits). ``code_fine`` is a 3-bit two's
+  complement step of -2 to +2 input samples, sign-extended. ``capture_count``
+  is one less than the capture's start count (drn_acq, Passes). The code epoch
+  is taken half a sample before it (section Start convention).
 * ``d = sat(doppler, 24)``, ``carrier_word = (IF[input] + doppler) mod
   2^32`` and ``code_word = (CODE_NOMINAL + rnd(d * 35,545, 22)) mod 2^32``.
 * The code period in samples, in units of 2^-32 sample, is
@@ -669,7 +666,8 @@ of chip 0 lowers the start error by k/6 chip.
 A record's phase lies on the half-chip lane grid, and its code-phase step
 moves the named sample to the whole input sample nearest to the first sample
 of chip 0 (acquisition chapter, Code-phase refinement). Noise and the code
-drift within a pass leave k at -1, 0 or 1. The start error e of one handover is therefore bounded by:
+drift within a pass leave k at -1, 0 or 1. The start error e of one handover
+is therefore bounded by
 
 .. code-block:: text
 
@@ -688,17 +686,27 @@ the noise-free lane, the mean start error is 0 apart from the drift term.
 Outcomes when requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A stop and a start for the same channel waiting together: the stop runs
-  first, then the start (the start gets the generation after the stop's).
-* A host start and a handover for the same channel: the host start runs
-  first and bumps the generation, so the handover is then discarded as
-  stale.
-* A dump and a command for the same channel: the command runs first, so the
-  dump is stale if the command changed the generation.
-* A slip and an update of the same channel in one cycle: the slip toggles the
-  sense flop and the update does not use it, so the order is free.
-* An acknowledge completion and a sequencer completion in one cycle: the
-  acknowledge completion goes out first and the other one cycle later.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A stop and a start for the same channel wait together
+     - The stop runs first, then the start, which gets the generation after
+       the stop's.
+   * - A host start and a handover for the same channel
+     - The host start runs first and bumps the generation, so the handover
+       is then discarded as stale.
+   * - A dump and a command for the same channel
+     - The command runs first, so the dump is stale if the command changed
+       the generation.
+   * - A slip and an update of the same channel in one cycle
+     - The slip toggles the sense flop and the update does not use it, so
+       the order is free.
+   * - An acknowledge completion and a sequencer completion in one cycle
+     - The acknowledge completion goes out first and the other one cycle
+       later.
 
 Loss of lock and re-search
 --------------------------
@@ -726,8 +734,8 @@ to the last epoch minus ``SNAP_GROUP_DELAY``. The last epoch is the
 been processed. A code epoch of the signal is expected there, and in the
 snapshot convention of the handover (code epoch at ``capture_count + 3
 code_phase + SNAP_GROUP_DELAY``) that is a centre phase of 0 at
-``phase_count``. A start or stop of the channel clears
-the re-search pending bit, so a request is never sent for an older
+``phase_count``. A start or stop of the channel clears the re-search pending
+bit, so a request is never sent for an older
 assignment. The resulting handover carries the generation of the request and
 therefore matches unless the channel was commanded in between.
 
@@ -754,13 +762,13 @@ Handover). A record with any other status is a failed attempt:
 refused the request, and ``HO_ABORTED`` when ``drn_acq`` aborted the
 search. A failed record that is not discarded (section Handover) is
 applied by the sequencer in the cycle in which it picks it, without a job
-and without a ``cmd_done`` report:
+and without a ``cmd_done`` report.
 
-* the channel's outcome takes the record's status;
-* with ``HO_NOT_FOUND`` or ``HO_ABORTED``, if the attempt count is below
+* The channel's outcome takes the record's status.
+* With ``HO_NOT_FOUND`` or ``HO_ABORTED``, if the attempt count is below
   ``MAX_ATTEMPTS``, the count is incremented and the re-search pending bit
-  is set, so a new request goes out;
-* otherwise the channel is released (``evt_released``, ``RELEASES``).
+  is set, so a new request goes out.
+* Otherwise the channel is released (``evt_released``, ``RELEASES``).
 
 A ``HO_REJECTED`` record therefore releases the channel at once, whatever
 its attempt count. A rejection depends only on the request (its code length,
@@ -800,7 +808,7 @@ so a result appears 17 cycles after its operands. It works on 30-bit signed
 x and y. An input (at most 26 bits signed) enters as ``x0 = X << 2`` and
 ``y0 = Y << 2``.
 
-Circular vectoring: the input stage turns a vector with ``x0 < 0`` by half a
+In circular vectoring the input stage turns a vector with ``x0 < 0`` by half a
 cycle (``x0 = -x0``, ``y0 = -y0``) and starts the angle at ``z0 = -2^19``
 (0.5 cycle), or at 0 for the Costas angle, which ignores the half cycle. It
 starts at ``z0 = 0`` when ``x0 >= 0``. Iteration i (0 to 15) then does, with
@@ -833,17 +841,16 @@ the pending update, the sequencer, the output valids and the counters, and
 sets the registers to their reset values. RAM content is kept but never read
 before it is written again. ``cmd_ready``, ``handover_ready`` and
 ``dump_ready`` are low while ``rst_n`` is low and go high after the first
-clock edge that follows its release, so that edge accepts nothing. The
-latched sample count is 0 after reset, and ``handover_ready`` also stays low
-until the first ``tick.valid`` after reset has been latched, because the age
-and the start of a handover are taken against that count. A handover
-offered earlier waits at the port, is taken in the cycle after that tick at
-the earliest and is then executed like any other, so it either starts its
-channel or completes with one of the outcomes of section Handover. It is
-never dropped and never checked against the count of 0. Host commands and
-dumps do not wait for a tick. A register
-request is answered in the cycle after it is first seen, also right after
-reset.
+clock edge that follows its release, so that edge accepts nothing. The latched
+sample count is 0 after reset, and ``handover_ready`` also stays low until the
+first ``tick.valid`` after reset has been latched, because the age and the
+start of a handover are taken against that count. A handover offered earlier
+waits at the port, is taken in the cycle after that tick at the earliest and
+is then executed like any other, so it either starts its channel or completes
+with one of the outcomes of section Handover. It is never dropped and never
+checked against the count of 0. Host commands and dumps do not wait for a
+tick. A register request is answered in the cycle after it is first seen, also
+right after reset.
 
 Assertions
 ----------
@@ -851,13 +858,13 @@ Assertions
 The RTL checks these properties in simulation:
 
 * every mailbox word is written by the sequencer with the channel's current
-  generation and is held stable until accepted;
+  generation and is held stable until accepted,
 * an update's mailbox word is accepted before the sample count reaches the
-  dump's ``epoch_count`` plus 61,380 (the channel's next epoch);
+  dump's ``epoch_count`` plus 61,380 (the channel's next epoch),
 * ``cmd_valid`` and ``handover_valid`` payloads are stable until accepted,
-  and the research output is stable until accepted;
+  and the research output is stable until accepted,
 * ``cmd_done_valid`` is never raised for a host command that is not in
-  flight.
+  flight,
 * no channel is active while its re-search outstanding bit is set.
 
 Lock targets
