@@ -16,11 +16,12 @@ dwell on a fresh capture, and the result is handed to drn_trk as a
 The unit is built from these modules: ``drn_acq_regs`` (registers and request
 queue), ``drn_acq_ctrl`` (search sequence) with ``drn_acq_pass`` (pass
 sequencer), ``drn_acq_prop`` (phase propagation to a new capture) and
-``drn_acq_refine`` (frequency and code-phase refinement), ``drn_acq_eval`` (pass tests),
-``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane correlators),
-``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft`` with
-``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM and the code rates
-of the bins) and ``drn_acq_detect``. Private types and constants are in ``drn_acq_pkg``.
+``drn_acq_refine`` (frequency and code-phase refinement), ``drn_acq_eval``
+(pass tests), ``drn_acq_code`` (code RAM fill), ``drn_acq_lanes`` (lane
+correlators), ``drn_acq_pbuf`` (partial buffer and FFT feed), ``drn_acq_fft``
+with ``drn_acq_fft_stage``, ``drn_acq_ncoh`` (noncoherent RAM and the code
+rates of the bins) and ``drn_acq_detect``. Private types and constants are in
+``drn_acq_pkg``.
 
 Requests
 --------
@@ -280,19 +281,18 @@ where D_w = w x DRIFT is accumulated once per window and the shift is
 arithmetic. R_b is the code rate of the bin's own frequency F_b = F_c + k x
 43,733, with F_c the capture's ``nco_offset`` and k the signed bin, converted
 as in the propagation (Verification): R_b = (F_b x 853,079) >> 20, with F_b
-clamped to the 24-bit signed range. The code of a signal at F_b drifts by
-R_b x 2^-36 input samples per input sample, so R_b x DRIFT x 2^-36 is its
-drift in half-chips over one window when ``DRIFT`` holds 20,460, its reset
-value. The shift therefore follows the true frequency of the bin on a search,
-a re-search and a dwell alike. The 32 values of R_b are computed within 36
-cycles after ``cap_req`` is accepted and are held until the next capture
-request. The sequencer raises that request only after every window of the
-capture has been added and the refinement of its winning cell, drift
-correction included, has ended. The first dwell of an edge candidate is
-therefore shifted and corrected with its own rates, and the second dwell's
-``cap_req`` follows them. An output whose address falls outside 0 to L - 1 is dropped. In
-window 0 every cell is written with c. In later windows a cell becomes
-min(cell + c, 16,777,215).
+clamped to the 24-bit signed range. The code of a signal at F_b drifts by R_b
+x 2^-36 input samples per input sample, so R_b x DRIFT x 2^-36 is its drift in
+half-chips over one window when ``DRIFT`` holds 20,460, its reset value. The
+shift therefore follows the true frequency of the bin on a search, a re-search
+and a dwell alike. The 32 values of R_b are computed within 36 cycles after
+``cap_req`` is accepted and are held until the next capture request. The
+sequencer raises that request only after every window of the capture has been
+added and the refinement of its winning cell, drift correction included, has
+ended. The first dwell of an edge candidate is therefore shifted and corrected
+with its own rates, and the second dwell's ``cap_req`` follows them. An output
+whose address falls outside 0 to L - 1 is dropped. In window 0 every cell is
+written with c. In later windows a cell becomes min(cell + c, 16,777,215).
 
 An FFT output sums 20 partials of magnitude at most 128 x sqrt(2), so re^2 +
 im^2 stays below 13.2 million, and with s_w of 3 or more (the reset value is
@@ -330,11 +330,11 @@ cycle (addresses a and a + 1 of one bin).
   near when their addresses differ by at most 2 and their bins by at most 1
   modulo 32. At each entry:
 
-  - an empty entry takes the cell and the cell stops;
+  - an empty entry takes the cell and the cell stops,
   - a near entry keeps the larger of the two (the entry on a tie) and the
-    cell stops;
+    cell stops,
   - an entry smaller than the cell is swapped with it and the former entry
-    goes on;
+    goes on,
   - otherwise the cell goes on.
 
   A cell or entry that leaves E3 is discarded. The hardware pipelines the
@@ -437,11 +437,10 @@ Every handed-over code phase is refined in the same three cases as the
 frequency, and from the same winning cell (value P, address a, bin b) and
 floor F. The refinement chooses a step h of -4 to +4 half input samples
 towards the stronger of the two cells beside the winning cell in code phase.
-The
-cells E at address a - 1 and T at address a + 1, both in bin b, are read back
-from the noncoherent RAM after the pass, together with L and R. A neighbour
-address outside 0 to L - 1 is not read and its value is taken as F. Every
-step below is exact integer arithmetic on unsigned 24-bit cells:
+The cells E at address a - 1 and T at address a + 1, both in bin b, are read
+back from the noncoherent RAM after the pass, together with L and R. A
+neighbour address outside 0 to L - 1 is not read and its value is taken as F.
+Every step below is exact integer arithmetic on unsigned 24-bit cells:
 
 #. P' = max(P - F, 0), E' = max(E - F, 0) and T' = max(T - F, 0).
 #. D_c = |T' - E'|, with the sign s_c = +1 when T' > E' and s_c = -1
@@ -467,15 +466,15 @@ pass and b the bin of the winning cell:
    2^36, and -2 otherwise. This is the sum rounded half up and limited to -2
    to +2, the range that drn_trk accepts.
 
-The drift correction c of a cell is the same rounding with h = 0. For
-example, a cell at 9,800 Hz with N = 10 has shifts of 0 in windows 0 to 3
-and +1 in windows 4 to 9, a mean remainder of 0.69 input samples and c = +1.
-At 8,000 Hz the mean remainder is 0.23 samples with N = 10 and 0.61 samples
-with N = 3. A wrapped cell names phase tau0 + a - 20,460, whose chip 0 lies one code
-period before the pass's first replay sample. Its windows see the code one
-window later after that start than the windows of an unwrapped cell, so
-every remainder grows by K x 2^-36 half-chips and Q by 2 N K. The cell is
-wrapped exactly when its phase is below its address.
+The drift correction c of a cell is the same rounding with h = 0. For example,
+a cell at 9,800 Hz with N = 10 has shifts of 0 in windows 0 to 3 and +1 in
+windows 4 to 9, a mean remainder of 0.69 input samples and c = +1. At 8,000 Hz
+the mean remainder is 0.23 samples with N = 10 and 0.61 samples with N = 3. A
+wrapped cell names phase tau0 + a - 20,460, whose chip 0 lies one code period
+before the pass's first replay sample. Its windows see the code one window
+later after that start than the windows of an unwrapped cell, so every
+remainder grows by K x 2^-36 half-chips and Q by 2 N K. The cell is wrapped
+exactly when its phase is below its address.
 
 ``code_fine`` goes into the record and into ``RESULT_FINE``, so the
 code's chip 0 starts on input sample ``capture_count + 3 code_phase +
@@ -634,10 +633,11 @@ cycle of ``cap_req_valid`` up to and including the cycle of ``cap_done``, or
 up to the cycle before ``cap_abort`` of an aborted capture), and every cycle
 in which a record is offered (``handover_valid`` high, the cycle of
 acceptance included). A re-search rejected for its code length therefore
-counts only the cycle in which it leaves the queue (``CYCLES`` = 1). The
-requirement for a full search on the large build is 4.6 million cycles with
-verification, against which the plan budgets 4,566,704 cycles for a non-edge
-candidate and 4,584,111 cycles for an edge candidate.
+counts only the cycle in which it leaves the queue (``CYCLES`` = 1).
+
+A full search with verification on the large build must end within 4.6
+million cycles. Its cycle budget is 4,566,704 cycles for a non-edge candidate
+and 4,584,111 cycles for an edge candidate.
 
 Soft controls and reset
 -----------------------
@@ -677,10 +677,10 @@ refused by the same rules as in any other cycle. A queued one goes behind the
 kept re-searches. The running search is not affected. A write with both
 ABORT and FLUSH does both, and one with SUBMIT and FLUSH is refused.
 
-``rst_n`` clears the queue, the pending generations, the controller, the counters
-and the result registers. ``research_ready`` is low during reset and in the
-first cycle after it. RAM contents are not reset and every RAM word a search
-reads has been written earlier in the same search.
+``rst_n`` clears the queue, the pending generations, the controller, the
+counters and the result registers. ``research_ready`` is low during reset and
+in the first cycle after it. RAM contents are not reset and every RAM word a
+search reads has been written earlier in the same search.
 
 Ports
 -----
@@ -729,17 +729,16 @@ Ports
 Assertions
 ----------
 
-Each module ends with concurrent assertions: stable requests on every
-outgoing handshake, one register answer per request, no push into a full
-queue, no overflow of the partial write queue or the block and pass queues,
-no transform block before its word group was written, no transform block or
-refinement while the bin rates are computed, at most one access per
-noncoherent bank per cycle, FFT lanes in different address parities, no
-replay sample outside a pass, a sorted peak list, a step h within -4 to
-+4 and a ``code_fine`` within -2 to +2, both settled when the refinement
-ends, and no
-capture request while a window, a pass test or a refinement of the previous
-capture is still running.
+Each module ends with concurrent assertions: stable requests on every outgoing
+handshake, one register answer per request, no push into a full queue, no
+overflow of the partial write queue or the block and pass queues, no transform
+block before its word group was written, no transform block or refinement
+while the bin rates are computed, at most one access per noncoherent bank per
+cycle, FFT lanes in different address parities, no replay sample outside a
+pass, a sorted peak list, a step h within -4 to +4 and a ``code_fine`` within
+-2 to +2, both settled when the refinement ends, and no capture request while
+a window, a pass test or a refinement of the previous capture is still
+running.
 
 Synthesis
 ---------
@@ -761,20 +760,21 @@ placement can still take that margin.
      - Status
    * - Peak list to the second peak of the pass result (``drn_acq_detect``)
      - +1.6
-     - The nearness tests are now registered in the cycle before the result,
+     - The nearness tests are registered in the cycle before the result,
        when the list is already final, so the result cycle keeps only a
        maximum of four values. Synthesized alone in the same way,
        ``drn_acq_detect`` has +697.6 ps at this endpoint, against +54.5 ps
-       before the change. ``drn_acq`` has not been synthesized again.
+       without that register stage. ``drn_acq`` has not been synthesized
+       again as its own top.
    * - Read pointer of the request queue through the generation check of the
        head and back to the pointer (``drn_acq_regs``)
      - +6.3
-     - The pop is now formed from the sequencer's ``busy`` inside
+     - The pop is formed from the sequencer's ``busy`` inside
        ``drn_acq_regs``, which takes the loop of ``job_valid`` and ``job_pop``
        through ``drn_acq_ctrl`` out of this path. The lookup of the head's
-       generation is unchanged. Synthesized alone after the change,
-       ``drn_acq_regs`` has +392.2 ps on the read pointer. It was not
-       synthesized alone before the change.
+       generation is unchanged. Synthesized alone with this pop,
+       ``drn_acq_regs`` has +392.2 ps on the read pointer. No run of
+       ``drn_acq_regs`` alone exists with the earlier pop.
    * - Product of the shared 34 x 34 multiplier of the sequencer
        (``drn_acq_ctrl``)
      - +83.1
