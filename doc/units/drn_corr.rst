@@ -47,8 +47,8 @@ Ports
      - Carrier sense bit of channel c from ``drn_trk``, the value in force.
    * - ``mbox_valid``, ``mbox_ready``, ``mbox``
      - in, out, in
-     - Mailbox writes from ``drn_trk``. ``mbox_ready`` depends combinationally on
-       ``mbox.channel``.
+     - Mailbox writes from ``drn_trk``. ``mbox_ready`` depends combinationally
+       on ``mbox.channel``.
    * - ``mbox_ack_valid``, ``mbox_ack``
      - out
      - One acknowledge per mailbox entry read by a slot, one-cycle pulse.
@@ -66,12 +66,12 @@ Slot schedule
 -------------
 
 In the cycle ``tick.valid`` is high each engine latches the samples of every
-input, the sample count, the noise chip and the epoch flag of the tick.
-Cycle 0 is the next cycle. Slot s enters the pipeline (stage 0) in cycle s and is
+input, the sample count, the noise chip and the epoch flag of the tick. Cycle
+0 is the next cycle. Slot s enters the pipeline (stage 0) in cycle s and is
 written back in stage 9, in cycle s + 9. The pipeline has one slot in each
-stage, so the write-back of slot s lands before its next read in cycle
-s + 10 and no bypass exists. Ticks must be at least 10 cycles apart. When the
-sample port pauses, the engines stop after slot 9 and wait for the next tick.
+stage, so the write-back of slot s lands before its next read in cycle s + 10
+and no bypass exists. Ticks must be at least 10 cycles apart. When the sample
+port pauses, the engines stop after slot 9 and wait for the next tick.
 
 ``drn_corr_engine`` holds the sweep, the register file, the mailboxes and the
 stage registers. The logic between the registers is placed in three modules:
@@ -332,12 +332,12 @@ above the build's channel count or its mailbox is empty, and it is low during
 reset and in the first cycle after it. A write fills the entry. An entry
 written in cycle w (``mbox_valid`` and ``mbox_ready`` high) is read by the
 first visit of its slot whose stage 0 falls in cycle w + 1 or later, and the
-entry becomes acknowledging. Two cycles later the acknowledge (channel, generation of the
-entry, op, late) enters the engine's acknowledge queue, and a round robin over
-the engines sends one acknowledge per cycle on ``mbox_ack_valid``. The entry
-is empty again in the cycle its acknowledge is presented, so a channel has at
-most one mailbox entry outstanding. The acknowledge follows the read by at
-least 4 cycles.
+entry becomes acknowledging. Two cycles later the acknowledge (channel,
+generation of the entry, op, late) enters the engine's acknowledge queue, and
+a round robin over the engines sends one acknowledge per cycle on
+``mbox_ack_valid``. The entry is empty again in the cycle its acknowledge is
+presented, so a channel has at most one mailbox entry outstanding. The
+acknowledge follows the read by at least 4 cycles.
 
 A mailbox entry whose channel is at or above the build's channel count is
 accepted, counted in ``DISCARD_COUNT`` and dropped without an acknowledge.
@@ -383,8 +383,8 @@ Every entry read by a slot is acknowledged, including discarded ones. Only a
 late start sets ``late``.
 
 A start must name a sample S at least one sample after the sample the slot
-processes when it reads the entry. Note that the start aligns the early chip:
-at sample S the generator stands at chip 0 with the code fraction of the
+processes when it reads the entry. Note that the start aligns the early chip.
+At sample S the generator stands at chip 0 with the code fraction of the
 entry, and the prompt replica reaches chip 0 d samples later.
 
 Measurement epochs
@@ -413,10 +413,10 @@ in which it latches, and when the bit is set it adds half a cycle to the
 
    {K_m, theta_m} = {K, theta} + sense x 2^31   (modulo 2^64)
 
-so ``theta_m = theta xor (sense << 31)`` and ``K_m = K + (sense and theta[31])``.
-A slip that toggles the bit after that cycle affects the next epoch only, so
-the correction of an entry always belongs to its own sample S. The entry does
-not carry the bit, which ``drn_trk`` shows in ``CHAN_STATUS``.
+so ``theta_m = theta xor (sense << 31)`` and ``K_m = K + (sense and
+theta[31])``. A slip that toggles the bit after that cycle affects the next
+epoch only, so the correction of an entry always belongs to its own sample S.
+The entry does not carry the bit, which ``drn_trk`` shows in ``CHAN_STATUS``.
 
 When the last slot has latched, the epoch is streamed from the buffer. The
 stream sends one ``drn_meas_t`` per channel of the build, in channel order,
@@ -530,9 +530,8 @@ against a reference counted from the tick). ``drn_corr_mbox`` checks that a
 mailbox is written only when empty and that the acknowledge queue never
 overflows, ``drn_corr_accum`` that the dump FIFO never overflows, and
 ``drn_corr_meas`` that every slot latched the same sample count for an epoch.
-``drn_corr`` checks that the
-engines latch an epoch in the same cycle, that an epoch is announced ahead of
-its sample and that held outputs stay stable.
+``drn_corr`` checks that the engines latch an epoch in the same cycle, that an
+epoch is announced ahead of its sample and that held outputs stay stable.
 
 The exclusivity of the register file is also proved with SymbiYosys on one
 engine with a single input (``dv/formal/corr_slot``). The harness keeps its
