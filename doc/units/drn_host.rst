@@ -162,7 +162,7 @@ Three 16-bit free-running indices describe each ring:
      - Published write index. Entries below W are in memory.
    * - R
      - ``READ``
-     - Written by software: the index of the next entry it will read.
+     - Written by software, the index of the next entry it will read.
 
 Entry n is stored at ``BASE + (n mod 2^SIZE) x entry size``. Software reads
 entries R to W - 1 and then writes the new R. The ring is full when
@@ -190,8 +190,8 @@ Issue
 
 In every cycle the entry at the head of a FIFO is checked in this order:
 
-#. Measurement ring only: the record's ``count`` differs from the current
-   epoch. The entry is dropped and counted in ``DROP_OVERRUN``.
+#. The record's ``count`` differs from the current epoch (measurement ring
+   only). The entry is dropped and counted in ``DROP_OVERRUN``.
 #. The ring is not running. The entry is dropped and counted in
    ``DROP_OFF``.
 #. The ring is full. The entry is dropped and counted in ``DROP_FULL``.
@@ -213,15 +213,14 @@ AXI master
 ~~~~~~~~~~
 
 The master grants one burst at a time to the two rings in round-robin order,
-starting with the message ring after reset. A grant needs the address
-channel to be free (or its address accepted in this cycle), the data channel
-to be free (or its last beat accepted in this cycle) and fewer than four
-bursts outstanding over both rings. A granted entry leaves its FIFO and I
-increments.
+starting with the message ring after reset. A grant needs the address channel
+to be free (or its address accepted in this cycle), the data channel to be
+free (or its last beat accepted in this cycle) and fewer than four bursts
+outstanding over both rings. A granted entry leaves its FIFO and I increments.
 While ``awready`` and ``wready`` stay high and fewer than four bursts are
 outstanding, every entry is granted or dropped within 4 x (16 + 8 + 2) = 104
-cycles of entering its FIFO, and a granted entry's address and first data
-beat are valid in the next cycle.
+cycles of entering its FIFO, and a granted entry's address and first data beat
+are valid in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -435,9 +434,9 @@ first cycle after reset the APB front end can already take a transfer, also
 one whose setup phase fell in reset (it is taken in its access phase).
 ``msg_ready``, ``meas_ready`` and ``bready`` rise one cycle later.
 
-The AXI interconnect and memory must be reset together with ``rst_n``: a
-reset between an address and its last data beat leaves a burst incomplete
-that the host will never finish.
+The AXI interconnect and memory must be reset together with ``rst_n``,
+because a reset between an address and its last data beat leaves a burst
+incomplete that the host will never finish.
 
 Ordering where requests meet
 ----------------------------
