@@ -4,10 +4,10 @@ drn_ldpc: LDPC decoder
 drn_ldpc is one extended min-sum (EMS) decoder for the LDPC(162,81) code over
 GF(64), shared by every channel. drn_fsync queues a job for every complete
 frame. The decoder takes jobs in order, reads the 162 codeword symbols back
-from drn_fsync, stores their soft values, and runs flooding
-iterations until the hard decisions satisfy every parity check or the
-iteration limit is reached. The 81 message symbols are then handed to drn_msg
-as a ``drn_frame_t``, whether the decoder converged or not.
+from drn_fsync, stores their soft values, and runs flooding iterations until
+the hard decisions satisfy every parity check or the iteration limit is
+reached. The 81 message symbols are then handed to drn_msg as a
+``drn_frame_t``, whether the decoder converged or not.
 
 The parity-check table is loaded by software. Messages between variable and
 check nodes are lists of 16 (symbol, metric) entries, where a metric is a
@@ -73,15 +73,15 @@ the small build) in arrival order. Every job accepted (``job_valid`` and
 occupancy is that of the start of the cycle, so a job that arrives in the
 cycle in which the decoder takes the head of a full queue is still dropped.
 
-A job is taken from the queue when the decoder is idle, ``CTRL.ENABLE`` is
-1 and the table is ready (``STATUS.TABLE_READY``). Its generation is compared
-with ``chan_gen`` of its channel in the cycle after it leaves the queue. A
-job whose generation differs, or whose channel is ``Cfg.num_channels`` or
-above, is dropped and counted in ``DROP_STALE``, and the next job can be taken
-in the following cycle.
-A job at the head of the queue is taken in the first cycle in which the
-decoder is idle and enabled with its table ready, and unless it is stale or
-flushed the decoder is reading its codeword two cycles after that cycle.
+A job is taken from the queue when the decoder is idle, ``CTRL.ENABLE`` is 1
+and the table is ready (``STATUS.TABLE_READY``). Its generation is compared
+with ``chan_gen`` of its channel in the cycle after it leaves the queue. A job
+whose generation differs, or whose channel is ``Cfg.num_channels`` or above,
+is dropped and counted in ``DROP_STALE``, and the next job can be taken in the
+following cycle. A job at the head of the queue is taken in the first cycle in
+which the decoder is idle and enabled with its table ready, and unless it is
+stale or flushed the decoder is reading its codeword two cycles after that
+cycle.
 
 For a current job the decoder issues 162 requests in 162 consecutive cycles,
 for symbols 0 to 161. Every request carries the job's channel, ``seq`` and
@@ -137,12 +137,12 @@ Each write of ``CTRL.ENABLE`` from 0 to 1 starts a table check as soon as the
 decoder is idle. The check reads entries 0 to 323 in index order, one per
 cycle, and its result shows in ``STATUS`` within 330 cycles of the write. The
 table is accepted when every entry has been written since reset and every
-column appears in exactly two entries (the two may be in the same row). For each column, the entry with the lower index
-is its first edge and the other its second edge. An accepted table sets
-``STATUS.TABLE_READY``. A rejected table sets ``STATUS.TABLE_ERROR``, and no
-job is started until the table is fixed and ``CTRL.ENABLE`` is written 0 and
-then 1 again. Jobs still queue while the table is not ready, and a full
-queue drops them.
+column appears in exactly two entries (the two may be in the same row). For
+each column, the entry with the lower index is its first edge and the other
+its second edge. An accepted table sets ``STATUS.TABLE_READY``. A rejected
+table sets ``STATUS.TABLE_ERROR``, and no job is started until the table is
+fixed and ``CTRL.ENABLE`` is written 0 and then 1 again. Jobs still queue
+while the table is not ready, and a full queue drops them.
 
 The check starts in the first cycle in which the decoder is idle, at the
 earliest two cycles after the write, and ``STATUS.CHECKING`` reads 1 for the
@@ -153,7 +153,7 @@ or a third entry of one column, so ``TABLE_ERROR`` can read 1 while
 ``CHECKING`` is still 1. It is never cleared again before the next check, so
 a check that has set it always ends rejected. A column with only one entry
 is found after the last entry has been read. Both bits are final from the
-third cycle after the first cycle in which ``CHECKING`` reads 0: from then
+third cycle after the first cycle in which ``CHECKING`` reads 0. From then
 exactly one of ``TABLE_READY`` and ``TABLE_ERROR`` is set, unless
 ``CTRL.ENABLE`` was written 0 during the check, which leaves
 ``TABLE_READY`` at 0. Software waits for one of the two bits rather than for
@@ -242,7 +242,7 @@ Decision and stopping
 When C(t, e) is produced for the second edge e of column c, with first edge
 f, the decision for c is made:
 
-* P(x) = min(I(x) + E(C(t, f))(x) + E(C(t, e))(x), 127);
+* P(x) = min(I(x) + E(C(t, f))(x) + E(C(t, e))(x), 127),
 * the decision is the symbol x with the smallest P(x), the smallest such x
   on a tie.
 
@@ -267,8 +267,8 @@ codeword response latency of L cycles, it is 166 + L + 1,375 N. With the
 4-cycle latency of drn_fsync the worst case (N = 32) is 44,170 cycles, within
 the specification's limit of 60,000 cycles. The test ldpc/latency_worst_case
 (``make test-ldpc``) measures this figure in RTL on input that does not
-converge. A stall on ``frame_ready`` adds to this. Before the
-first request, two cycles are spent taking the job from the queue.
+converge. A stall on ``frame_ready`` adds to this. Before the first request,
+two cycles are spent taking the job from the queue.
 
 Soft controls
 -------------
@@ -370,15 +370,14 @@ every channel from that channel's own amplitude, and the reset
 ``SOFT_SHIFT`` of drn_fsync puts the result at 10 (tracking chapter, Soft
 prompt), so ``OFFSET`` is left at 3 in operation.
 
-``OFFSET`` and the scale are chosen together, because the offset stands
-for the metric of a symbol missing from a list, in the units of the soft
-values. Software that changes ``SOFT_SHIFT`` scales ``OFFSET`` in
-proportion to the noise-free soft amplitude (3 at 10). ``OFFSET`` is a 4-bit
-integer, so only ``SOFT_SHIFT`` 8, 9 and 10 have such an offset (12, 6 and
-3). Any other shift runs with the offset of the nearest of these three
-shifts, 12 below 8 and 3 above 10. Every combination
-decodes exactly as described under Arithmetic, but the frame error rate is
-specified for the operating point alone.
+``OFFSET`` and the scale are chosen together, because the offset stands for
+the metric of a symbol missing from a list, in the units of the soft values.
+Software that changes ``SOFT_SHIFT`` scales ``OFFSET`` in proportion to the
+noise-free soft amplitude (3 at 10). ``OFFSET`` is a 4-bit integer, so only
+``SOFT_SHIFT`` 8, 9 and 10 have such an offset (12, 6 and 3). Any other shift
+runs with the offset of the nearest of these three shifts, 12 below 8 and 3
+above 10. Every combination decodes exactly as described under Arithmetic, but
+the frame error rate is specified for the operating point alone.
 
 Synthesis
 ---------
@@ -395,8 +394,6 @@ buffered by ``repair_design`` and only data pins were timed.
 Not built
 ---------
 
-All functions above are built. The following are open:
-
-* No make target of the repository measures the frame error rate with at
-  least 100 frame errors at the two points that bracket 10^-2, so the target
-  above is not yet shown to be met.
+All functions above are built. No make target of the repository measures the
+frame error rate with at least 100 frame errors at the two points that bracket
+10^-2, so the target above is not yet shown to be met.
