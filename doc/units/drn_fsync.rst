@@ -45,7 +45,7 @@ Ports
      - Half-cycle slip, one-cycle pulse with channel and generation.
    * - ``evt_sync``, ``evt_slip``
      - out
-     - One-cycle interrupt events: sync confirmed, slip detected.
+     - One-cycle interrupt events for a confirmed sync and a detected slip.
    * - ``reg_req``, ``reg_rsp``
      - in, out
      - Register region 9.
@@ -72,9 +72,9 @@ its channel's own amplitude, so that a noise-free prompt has the magnitude
 shift s in ``SOFT_SHIFT`` (0 to 23) with rounding half away from zero and
 saturation to the symmetric range of -31 to +31:
 
-* m = \|p\| (exact, so p = -2^23 gives m = 2^23);
-* r = m for s = 0, otherwise r = floor((m + 2^(s-1)) / 2^s);
-* q = min(r, 31);
+* m = \|p\| (exact, so p = -2^23 gives m = 2^23),
+* r = m for s = 0, otherwise r = floor((m + 2^(s-1)) / 2^s),
+* q = min(r, 31),
 * soft = -q when p < 0, otherwise q.
 
 The code -32 is never produced. The hard decision is 1 when soft is negative
@@ -98,10 +98,10 @@ While the channel is searching, a match at count n opens a candidate with
 its ring index n mod 1,000 and its polarity (0 upright, 1 inverted). No
 candidate is opened when:
 
-* n is less than 15 (fewer than 16 symbols since the start);
+* n is less than 15 (fewer than 16 symbols since the start),
 * a candidate is open, and is being checked, at this ring index and matches
-  with its own polarity (the channel confirms instead, see below);
-* the ring index equals the excluded index (see Results);
+  with its own polarity (the channel confirms instead, see below),
+* the ring index equals the excluded index (see Results),
 * four candidates are already open.
 
 A candidate is checked at its own ring index exactly 1,000 symbols later. If
@@ -184,11 +184,11 @@ current epoch count and L the stored low 26 bits. This is exact as long as
 no more than 2^26 samples (1.09 s) pass between the first sync symbol and the
 job, which holds for symbols 1 ms apart.
 
-The job first passes a four-entry queue and a two-entry output register
-shared with the ring writes, so it leaves after every ring word written before
-it, including the last word of its own codeword. The output register drives
-the ring RAM address from flops. It then enters a four-entry job FIFO towards drn_ldpc. A
-job that finds the job FIFO full is dropped and counted in
+The job first passes a four-entry queue and a two-entry output register shared
+with the ring writes, so it leaves after every ring word written before it,
+including the last word of its own codeword. The output register drives the
+ring RAM address from flops. It then enters a four-entry job FIFO towards
+drn_ldpc. A job that finds the job FIFO full is dropped and counted in
 ``JOB_DROP_COUNT``. drn_ldpc keeps ``job_ready`` high in normal operation.
 
 Codeword reads
@@ -225,7 +225,7 @@ a request, because it drops jobs of an out-of-range channel before reading.
 The ring is two single-port RAM banks, one for even and one for odd words.
 Word 124 is kept in both banks, so the two words of any request are always in
 different banks and a request reads both in the same cycle. A read has
-priority: a ring write waits until a cycle in which no read uses the RAM.
+priority, so a ring write waits until a cycle in which no read uses the RAM.
 When a write and a read of the same word meet in one cycle, the read returns
 the word before the write. The invalidation of a codeword takes effect before
 the overwriting word reaches the RAM, so a response with ``intact`` at 1
@@ -334,6 +334,6 @@ described under Codeword reads. Symbols are lost only if more than eight of
 them arrive while writes are held back and the ring queue is full.
 
 The ring address of a bank fans out to every macro of that bank. A
-synthesis of the unit before the output register was added failed timing at
-the slow corner on paths from the write queue's read pointer to these
-addresses. The unit has not been synthesized again since.
+synthesis of the unit without the output register failed timing at the slow
+corner on paths from the write queue's read pointer to these addresses. The
+unit has not been synthesized alone with the output register.
