@@ -7,6 +7,33 @@ with 10 slots and advance each slot by at most one chip per visit. The
 acquisition engine uses it with one slot and one chip per cycle to fill its
 code RAM.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - Core clock and asynchronous active-low reset.
+   * - ``slot``
+     - in
+     - Slot of this cycle, ``SLOTS`` slots in all.
+   * - ``load``, ``code``
+     - in
+     - Load of the slot's parameters (``drn_code_t``).
+   * - ``advance``
+     - in
+     - Advance of the slot by one chip.
+   * - ``chip``, ``index``, ``last``
+     - out
+     - Chip, chip index and last-chip flag of the selected slot,
+       combinational.
+
 Code parameters
 ---------------
 

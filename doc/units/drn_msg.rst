@@ -166,11 +166,11 @@ Ordering
 --------
 
 A start and a decision for the same channel in the same cycle are both
-applied: the decision uses the generation from before the start, and the
+applied. The decision uses the generation from before the start, and the
 reference is left invalid. A frame whose channel is started again while the
 frame is being checked is decided with the new generation and dropped as
-stale. A mask write takes effect for decisions from the cycle in which the write
-is answered. The order of the per-channel state and the frames of other
+stale. A mask write takes effect for decisions from the cycle in which the
+write is answered. The order of the per-channel state and the frames of other
 channels is free.
 
 Reset and soft controls

@@ -32,7 +32,7 @@ Ports
        port reads 0 where it is left unconnected.
    * - ``cap_ctl``
      - out
-     - Capture start to the front ends: ``start`` pulses in the tick cycle
+     - Capture start to the front ends. ``start`` pulses in the tick cycle
        of the first sample, with ``input_sel`` and ``nco_offset``.
    * - ``cap_req_valid``, ``cap_req_ready``, ``cap_req``
      - in, out, in
@@ -57,14 +57,13 @@ Ports
 Capture description
 -------------------
 
-The unit keeps one description of the stored capture: valid, input, N,
-length, NCO offset and start count. It is cleared by reset, by
-``cap_abort``, by ``CTRL.INVALIDATE``, by a write of its input's
-``IF_WORD`` and at the start of every capture, and becomes valid when a
-capture completes. Beside it the unit keeps a 64-bit
-map of the PRNs served from the capture and the capture's age, the number of
-ticks since its first sample (``tick.count`` - start, saturating at
-2^32 - 1).
+The unit keeps one description of the stored capture: valid, input, N, length,
+NCO offset and start count. It is cleared by reset, by ``cap_abort``, by
+``CTRL.INVALIDATE``, by a write of its input's ``IF_WORD`` and at the start of
+every capture, and becomes valid when a capture completes. Beside it the unit
+keeps a 64-bit map of the PRNs served from the capture and the capture's age,
+the number of ticks since its first sample (``tick.count`` - start, saturating
+at 2^32 - 1).
 
 Capture requests
 ----------------

@@ -76,7 +76,8 @@ cycles (8 samples) before the tick of ``ADJ_AT``. An adjustment whose
 last cycle of ``BUSY``. ``ADJ_CTRL.CANCEL`` drops a pending or busy
 adjustment. The adjustment is committed two cycles after the tick of its
 sample, so a cancel answered up to that cycle still drops it, and that
-sample then keeps the old offset for its PPS test as well. While ``BUSY`` or ``ARMED`` is set, writes to ``ADJ_AT``,
+sample then keeps the old offset for its PPS test as well. While ``BUSY`` or
+``ARMED`` is set, writes to ``ADJ_AT``,
 ``ADJ_OFFSET`` and an ``ARM`` are refused with an error. The sample count,
 the ticks, the epoch schedule and every tag in the block are unaffected by
 an adjustment.
