@@ -284,8 +284,8 @@ module drn_acq_ctrl
       .code_fine(refine_code_fine)
   );
 
-  // The pass counters load from the registered job in the cycle after the pop, which
-  // keeps them off the path from the queue head through the generation check.
+  // the pass counters load from the registered job in the cycle after the pop, which
+  // keeps them off the path from the queue head through the generation check
   drn_acq_pass #(
       .Cfg(Cfg)
   ) u_pass (
@@ -645,8 +645,8 @@ module drn_acq_ctrl
         default: state <= S_IDLE;
       endcase
 
-      // An abort seen after the last pass or dwell still ends the search, up to the cycle in
-      // which the outcome would be written or its handover offered.
+      // an abort seen after the last pass or dwell still ends the search, up to the cycle in
+      // which the outcome would be written or its handover offered
       if ((abort || abort_pending) && state inside {S_DECIDE, S_FREQ, S_CHOOSE, S_AGE_LOW,
                                                      S_AGE_HIGH, S_FINISH}) begin
         state <= S_DRAIN;
@@ -678,8 +678,8 @@ module drn_acq_ctrl
   end
 
   assign job_pop = state == S_IDLE && job_valid;
-  // A host search refines each pass that becomes the best one at once, because the next pass
-  // overwrites its cells. The read-back falls in the gap before the next pass's first transform.
+  // a host search refines each pass that becomes the best one at once, because the next pass
+  // overwrites its cells, and the read-back falls in the gap before its first transform
   assign search_refine = !dwell_mode && !job_q.req.research;
   assign refine_start = (state == S_PASSES && search_refine && eval_done &&
                          eval_kind == PASS_SEARCH && eval_pass &&

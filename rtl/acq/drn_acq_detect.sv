@@ -195,8 +195,8 @@ module drn_acq_detect
   assign finish = drain[DRAIN-1];
   assign reference = (kind_q == PASS_VERIFY) ? box_best : entry[0];
 
-  // The list is final one cycle before finish, so the nearness tests are registered in that
-  // cycle and the second peak is only a maximum of four values in the finish cycle.
+  // the list is final one cycle before finish, so the nearness tests are registered in that
+  // cycle and the second peak is only a maximum of four values in the finish cycle
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < LIST; i++) begin
       apart[i] <= entry[i].valid && reference.valid && !near(entry[i], reference);

@@ -313,9 +313,9 @@ module drn_acq_refine
     end
   end
 
-  // The cells peak where the code lay on average over the windows. Q = N^2 K - 2^37 x (sum of the
-  // shifts) is 2^37 times the drift that the shifts leave, with K = R x DRIFT from the table.
-  // code_fine is h / 2 + 3 Q / (N x 2^37) rounded once, compared in units of N x 2^36.
+  // cells peak where the code lay on average over the windows, and Q = N^2 K - 2^37 x (sum of the
+  // shifts) is 2^37 times the drift that the shifts leave, with K = R x DRIFT from the table
+  // code_fine is h / 2 + 3 Q / (N x 2^37) rounded once, compared in units of N x 2^36
   drn_mult #(
       .A_W(RATE_W),
       .B_W(DRIFT_W + 1)

@@ -61,7 +61,7 @@ module drn_acq_regs
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_AGE = 12'h0A0;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_FINE = 12'h0A4;
 
-  // CMD bits
+  // CMD fields
   localparam int unsigned CMD_SUBMIT = 0;
   localparam int unsigned CMD_ABORT = 1;
   localparam int unsigned CMD_FLUSH = 2;
@@ -189,8 +189,8 @@ module drn_acq_regs
       queue_head.req.gen != chan_gen[queue_head.req.channel];
   assign job_valid = queue_valid && !head_stale;
   assign job = queue_head;
-  // The sequencer takes the head whenever it is idle and the head is current, so the pop
-  // is formed here from busy rather than from job_pop, which would loop through drn_acq_ctrl.
+  // the sequencer takes the head whenever it is idle and the head is current, so the pop
+  // is formed here from busy rather than from job_pop, which would loop through drn_acq_ctrl
   assign queue_pop = queue_valid && (head_stale || !busy);
 
   // queue, oldest entry in slot 0
@@ -210,8 +210,8 @@ module drn_acq_regs
     end
   end
 
-  // The flush is resolved from the slots alone and the pop only picks a result at the end,
-  // because the pop comes late through the generation check of the head.
+  // the flush is resolved from the slots alone and the pop only picks a result at the end,
+  // because the pop comes late through the generation check of the head
   assign head_kept = queue_valid && slots[0].req.research && !queue_pop;
 
   always_comb begin
@@ -262,8 +262,8 @@ module drn_acq_regs
   end
 
   // pending re-search generation per channel
-  // A leaving entry clears only its own generation, so a newer re-search queued behind an
-  // older one of the same channel stays pending. An arrival in the same cycle wins.
+  // a leaving entry clears only its own generation, so a newer re-search queued behind an
+  // older one of the same channel stays pending, and an arrival in the same cycle wins
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid <= '0;

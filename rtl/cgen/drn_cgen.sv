@@ -56,7 +56,7 @@ module drn_cgen
     return result;
   endfunction
 
-  // Fibonacci registers shift towards bit 0 and the feedback enters at the top stage
+  // fibonacci registers shift towards bit 0 and the feedback enters at the top stage
   function automatic logic [LFSR_W-1:0] shift(logic [LFSR_W-1:0] value, logic feedback,
                                               logic [LFSR_W-1:0] taps);
     // the register length is the position of the highest tap

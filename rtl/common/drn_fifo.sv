@@ -57,8 +57,8 @@ module drn_fifo #(
     T head;
     logic [PTR_W-1:0] head_ptr;
 
-    // The head is kept in its own register, so a read leaves no multiplexer on the
-    // output. It takes the word that rd_ptr will point at, or the word being written there.
+    // the head has its own register, so a read leaves no multiplexer on the
+    // output, and it takes the word that rd_ptr will point at or the word written there
     assign head_ptr = pop ? next_ptr(rd_ptr) : rd_ptr;
 
     always_ff @(posedge clk) begin

@@ -238,9 +238,9 @@ module drn_fe
     end
   end
 
-  // The notches and the blanker output work one sample ahead of the output select, so
-  // CLEAN_CTRL taken with sample n governs sample n + 1 and is passed along with it. Every
-  // stage of one sample then sees the same settings, whenever the register is written.
+  // the notches and the blanker output work one sample ahead of the output select, so
+  // CLEAN_CTRL taken with sample n governs sample n + 1 and is passed along with it, and every
+  // stage of one sample then sees the same settings whenever the register is written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_next <= '0;
@@ -311,8 +311,8 @@ module drn_fe
       .zero      (notch_zero)
   );
 
-  // The cleaned sample is taken one cycle before the next DC-removed sample, after the
-  // notches have finished, so the path delay is a whole number of samples at any period.
+  // the cleaned sample is taken one cycle before the next dc-removed sample, after the
+  // notches have finished, so the path delay is a whole number of samples at any period
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_i <= '0;
@@ -389,8 +389,8 @@ module drn_fe
       .evt_sat    (evt_sat)
   );
 
-  // The snapshot path starts two cycles after sample_valid, after the tick, so a capture
-  // start issued on the tick applies to the sample of that tick.
+  // the snapshot path starts two cycles after sample_valid, after the tick, so a capture
+  // start issued on the tick applies to the sample of that tick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_delay <= '0;

@@ -60,8 +60,8 @@ module drn_fe_align
     end
   end
 
-  // The window of a master strobe covers that cycle and the nine after it. Only a strobe
-  // inside it is paired with the tick, so the reset phase cannot shift the pairing.
+  // the window of a master strobe covers that cycle and the nine after it, and only a strobe
+  // inside it is paired with the tick, so the reset phase cannot shift the pairing
   assign in_window = master_strobe || (win_open && win_age < AGE_W'(SAMPLE_PERIOD));
   assign pop = win_open && win_age == AGE_W'(SAMPLE_PERIOD);
   assign evt_stale = strobe && !in_window;

@@ -274,8 +274,8 @@ module drn_fe_blank
     end
   end
 
-  // The output belongs to the next step, so it needs that step's enable as well as this
-  // one's, whose clear of the pulse history is not visible until the next cycle.
+  // the output belongs to the next step, so it needs that step's enable as well as this
+  // one's, whose clear of the pulse history is not visible until the next cycle, and
   // a clipped pulse also blanks the saturated samples before it that are still in the line
   always_comb begin
     for (int unsigned k = 0; k < DEPTH; k++) begin
@@ -286,8 +286,8 @@ module drn_fe_blank
   assign blank = out_enable && enable &&
       (|(pulses & pre_mask) || reach_back[DEPTH-1] || post_left != '0);
 
-  // The output leaves as a new sample enters, so it only uses decisions of earlier
-  // samples and is never waiting on the multiplier.
+  // the output leaves as a new sample enters, so it only uses decisions of earlier
+  // samples and is never waiting on the multiplier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       post_left <= '0;

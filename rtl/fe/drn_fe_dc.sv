@@ -30,8 +30,8 @@ module drn_fe_dc
   assign step_i = y_i >>> shift;
   assign step_q = y_q >>> shift;
 
-  // First-order estimate, held at zero while disabled. It is updated in the cycle after
-  // the difference is registered, which splits the loop over two cycles.
+  // first-order estimate, held at zero while disabled and updated in the cycle after
+  // the difference is registered, which splits the loop over two cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_i <= '0;

@@ -156,9 +156,9 @@ module drn_fe_notch
     end
   end
 
-  // Shared complex multiplier. Cycles 0 and 1 form the pole terms of notch 0 and 1
+  // shared complex multiplier, whose cycles 0 and 1 form the pole terms of notch 0 and 1
   // (w times f), cycles 2 and 3 the squared magnitudes of their trial zeros, cycles 4
-  // and 5 their gradients (conj(f) times v).
+  // and 5 their gradients (conj(f) times v)
   always_comb begin
     op_f = state[0];
     op_b = coef[0];
@@ -271,8 +271,8 @@ module drn_fe_notch
     end
   end
 
-  // The new state is clamped a cycle after its add. Each gradient reads its notch's
-  // state from before this update, so the clamp can wait.
+  // the new state is clamped a cycle after its add, which is safe because each gradient reads its
+  // notch's state from before this update
   always_ff @(posedge clk) begin
     if (stage[3] || stage[4]) begin
       sum_f_i <= (P_W + 1)'(stage[3] ? first_in.i : second_in.i) + (P_W + 1)'(step_i);
@@ -280,9 +280,9 @@ module drn_fe_notch
     end
   end
 
-  // The step of one sample is applied after the next sample has been filtered. The
+  // the step of one sample is applied after the next sample has been filtered, and the
   // trial zero is squared on the shared multiplier and kept only inside the unit
-  // circle, which bounds the pole radius by rho.
+  // circle, which bounds the pole radius by rho
   assign in_circle = sum_i <= UNIT_NORM;
 
   // filter state, zero and pending step, cleared while bypassed

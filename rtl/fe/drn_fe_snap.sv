@@ -274,8 +274,8 @@ module drn_fe_snap
     neg_q <= filtered_q < 0;
   end
 
-  // Each two-bit code v stands for the level 2v + 1, so a magnitude at or above the
-  // threshold gives 01 (+3) or 10 (-3) and a smaller one 00 (+1) or 11 (-1).
+  // each two-bit code v stands for the level 2v + 1, so a magnitude at or above the
+  // threshold gives 01 (+3) or 10 (-3) and a smaller one 00 (+1) or 11 (-1)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fired <= '0;

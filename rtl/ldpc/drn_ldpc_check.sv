@@ -83,9 +83,9 @@ module drn_ldpc_check
     end
   end
 
-  // The accumulators load only while their slot carries a row. The entry that
+  // the accumulators load only while their slot carries a row, and the entry that
   // closes a slot is combined again into the stage registers at start, where
-  // synthesis merges the two copies.
+  // synthesis merges the two copies
   always_ff @(posedge clk) begin
     if (fwd_valid) begin
       acc_a <= combine(acc_a, first, fwd_shift[0][0], fwd_dense1);

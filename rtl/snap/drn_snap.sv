@@ -148,8 +148,8 @@ module drn_snap
   assign request_input = (int'(cap_req.input_sel) < NUM_INPUTS) ? cap_req.input_sel : '0;
   assign request_noncoh = (cap_req.noncoh > 4'(MAX_NONCOH)) ? 4'(MAX_NONCOH) : cap_req.noncoh;
 
-  // Capture and replay share the RAM port and never overlap. A request waits for the
-  // other activity to end, and a capture request wins a tie with a replay request.
+  // capture and replay share the RAM port and never overlap, so a request waits for the
+  // other activity to end, and a capture request wins a tie with a replay request
   assign cap_req_ready = running && state == ST_IDLE && !replay_busy && !cap_abort;
   assign replay_req_ready = running && state == ST_IDLE && !replay_busy && !cap_abort
       && !cap_req_valid;
@@ -321,8 +321,8 @@ module drn_snap
     end
   end
 
-  // The RAM has no write mask, so the last word is read back before its first sample
-  // arrives and its lanes past the capture's end are written with their old contents.
+  // the RAM has no write mask, so the last word is read back before its first sample
+  // arrives and its lanes past the capture's end are written with their old contents
   assign last_word = WORD_ADDR_W'((desc.length - 1'b1) >> LANE_W);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -80,8 +80,8 @@ module drn_snap_replay
       .count     (level)
   );
 
-  // Streaming starts only with two words in hand (or every word of a short replay), so a
-  // start near the end of a word cannot leave a gap.
+  // streaming starts only with two words in hand (or every word of a short replay), so a
+  // start near the end of a word cannot leave a gap
   assign stream_go = head_valid && (level == LEVEL_W'(PREFETCH) || (fetch_left == '0 && !rd_valid));
   assign take = !abort && remaining != '0 && (streaming || stream_go);
   assign word_done = lane == LANE_W'(LANES - 1) || remaining == SNAP_ADDR_W'(1);

@@ -136,8 +136,8 @@ module drn_time
   logic [31:0] count_hi_latch;
   logic [31:0] offset_hi_latch;
 
-  // Tick and count. The count carries in two halves in the cycles after a tick, which
-  // leaves it settled long before the next sample.
+  // tick and count, the count carrying in two halves in the cycles after a tick, which
+  // leaves it settled long before the next sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick <= '0;

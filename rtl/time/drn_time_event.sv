@@ -65,8 +65,8 @@ module drn_time_event
 
   assign now = '{count: tick.count, phase: tick.valid ? 4'd0 : phase_run};
 
-  // An edge is seen two cycles after the cycle in which the pin was sampled high,
-  // so the stamp is taken from two cycles back.
+  // an edge is seen two cycles after the cycle in which the pin was sampled high,
+  // so the stamp is taken from two cycles back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       past <= '0;

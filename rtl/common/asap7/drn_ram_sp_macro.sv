@@ -21,9 +21,9 @@ module drn_ram_sp_macro #(
   endfunction
 
   // smallest tiled bit count among the kinds that tile the array in at most
-  // MAX_TILES macros, then fewest macros. Above that count the address and
-  // write data fan out to too many macro pins for one cycle, so a larger kind
-  // that wastes bits is taken instead.
+  // MAX_TILES macros, then fewest macros, because above that count the address and
+  // write data fan out to too many macro pins for one cycle and a larger kind
+  // that wastes bits is taken instead
   localparam int unsigned MAX_TILES = 24;
 
   function automatic int unsigned tile_count(int unsigned k);
