@@ -43,19 +43,23 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 0
      - WO
      - 0
-     - SUBMIT. Writing 1 queues the staged request. Refused with an error when the queue is full, when FLUSH is set in the same write, or when a staged field fails the checks of the unit chapter.
+     - SUBMIT. Writing 1 queues the staged request. Refused with an error when
+       the queue is full, when FLUSH is set in the same write, or when a
+       staged field fails the checks of the unit chapter.
    * -
      -
      - 1
      - WO
      - 0
-     - ABORT. Writing 1 ends the running search (ignored while idle or while a handover waits).
+     - ABORT. Writing 1 ends the running search (ignored while idle or while a
+       handover waits).
    * -
      -
      - 2
      - WO
      - 0
-     - FLUSH. Writing 1 removes every host request from the queue. Queued re-searches stay, with their pending generations.
+     - FLUSH. Writing 1 removes every host request from the queue. Queued
+       re-searches stay, with their pending generations.
    * - 0x00C
      - STATUS
      - 0
@@ -121,7 +125,8 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 30:24
      - RW
      - 0
-     - Channel for the handover. Its generation is taken when the request is queued.
+     - Channel for the handover. Its generation is taken when the request is
+       queued.
    * - 0x014
      - REQ_RANGE
      - 14:0
@@ -139,7 +144,8 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 31:0
      - RW
      - 0
-     - Centre frequency of the search (F0), in units of 2^-32 cycles per sample at 61.38 MS/s.
+     - Centre frequency of the search (F0), in units of 2^-32 cycles per
+       sample at 61.38 MS/s.
    * - 0x01C
      - REQ_THRESH
      - 15:0
@@ -217,10 +223,12 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 15:0
      - RW
      - 0x4FEC
-     - Unsigned scale of the drift shift, the code drift of one window in half-chips per 2^36 units of the
-       code rate R (reset value 20,460, which fits the 118 carrier cycles per chip that R assumes). The
-       field was rescaled in map version 0x0001_0002. The reset value of version 0x0001_0001 (5,554) is
-       no longer a usable value, because it takes out only about a quarter of the drift.
+     - Unsigned scale of the drift shift, the code drift of one window in
+       half-chips per 2^36 units of the code rate R (reset value 20,460, which
+       fits the 118 carrier cycles per chip that R assumes). The field was
+       rescaled in map version 0x0001_0002. The reset value of version
+       0x0001_0001 (5,554) is no longer a usable value, because it takes out
+       only about a quarter of the drift.
    * - 0x048
      - VERIFY
      - 15:0
@@ -238,7 +246,8 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 3:0
      - RW
      - 5
-     - Noncoherent count of each edge dwell, 1 to 10. A write of 0 stores 1 and a write above 10 stores 10, and the stored value is read back.
+     - Noncoherent count of each edge dwell, 1 to 10. A write of 0 stores 1
+       and a write above 10 stores 10, and the stored value is read back.
    * - 0x050
      - MAX_AGE
      - 31:0
@@ -250,7 +259,9 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 3:0
      - RW
      - 4
-     - Noncoherent count of a re-search, 1 to 10, taken when the re-search is queued. A write of 0 stores 1 and a write above 10 stores 10, and the stored value is read back.
+     - Noncoherent count of a re-search, 1 to 10, taken when the re-search is
+       queued. A write of 0 stores 1 and a write above 10 stores 10, and the
+       stored value is read back.
    * - 0x058
      - RESEARCH_THRESH
      - 15:0
@@ -280,7 +291,8 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 15:0
      - RO
      - 0
-     - DUPLICATE. Re-searches dropped because their generation was their channel's pending generation, saturating.
+     - DUPLICATE. Re-searches dropped because their generation was their
+       channel's pending generation, saturating.
    * -
      -
      - 31:16
@@ -364,7 +376,8 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 31:0
      - RO
      - 0
-     - Reference count of the result (its capture's start count minus one, as in the handover record), low word.
+     - Reference count of the result (its capture's start count minus one, as
+       in the handover record), low word.
    * - 0x09C
      - RESULT_COUNT_HI
      - 31:0
@@ -382,9 +395,11 @@ apply to the outcome (the phase of NOT_FOUND, for example) read 0.
      - 31:0
      - RO
      - 0
-     - Code-phase step of the result in input samples, sign-extended. This is ``code_fine`` of the unit
-       chapter, the half-sample step h plus the drift correction, rounded once and limited to -2 to +2.
-       It belongs to the cell in ``RESULT_PHASE`` and equals ``code_fine`` of the handover record.
+     - Code-phase step of the result in input samples, sign-extended. This is
+       ``code_fine`` of the unit chapter, the half-sample step h plus the
+       drift correction, rounded once and limited to -2 to +2. It belongs to
+       the cell in ``RESULT_PHASE`` and equals ``code_fine`` of the handover
+       record.
 
 Requests that meet
 ------------------

@@ -58,9 +58,9 @@ are at most one sample period old.
      - 31:0
      - RW
      - 0
-     - Mailbox entries discarded: updates of an idle slot or of another
-       generation, op ``MBOX_NONE``, and entries for a channel beyond the
-       build. A write of any value clears it. Wraps at 2^32.
+     - Mailbox entries discarded, which are updates of an idle slot or of
+       another generation, op ``MBOX_NONE``, and entries for a channel
+       beyond the build. A write of any value clears it. Wraps at 2^32.
    * - 0x014
      - LATE_COUNT
      - 31:0

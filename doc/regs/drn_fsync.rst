@@ -35,23 +35,22 @@ happens.
      - Right shift s from the scaled prompt to the soft symbol, one value
        for every channel. The reset value puts a noise-free prompt at 10. A
        write of a value above 23 is refused with an error and changes
-       nothing. Bits 31:5 read 0 and
-       must be written 0.
+       nothing. Bits 31:5 read 0 and must be written 0.
    * - 0x00C
      - ``LIMITS``
      - 3:0
      - RW
      - 3
-     - ``MISS_LIMIT``: consecutive missed syncs that return a synced channel
-       to searching. 0 acts as 1.
+     - ``MISS_LIMIT``, the consecutive missed syncs that return a synced
+       channel to searching. 0 acts as 1.
    * -
      -
      - 11:8
      - RW
      - 3
-     - ``FAIL_LIMIT``: consecutive failed frame results that return a synced
-       channel to searching and exclude its position. 0 acts as 1. Other
-       bits read 0 and are ignored on write.
+     - ``FAIL_LIMIT``, the consecutive failed frame results that return a
+       synced channel to searching and exclude its position. 0 acts as 1.
+       Other bits read 0 and are ignored on write.
    * - 0x010
      - ``SYNC_COUNT``
      - 31:0

@@ -7,10 +7,10 @@ Register map
 The APB space is 64 KB. Address bits 15:12 select a 4 KB region, one per unit
 (``drn_region_e``). Every region has an ID register at offset 0x000 reading
 0xD7A0_00nn, nn being the region number, and a VERSION register at offset
-0x004 reading 0x0001_0002 in regions 6 and 8 and 0x0001_0000 in the
-others. Accesses to regions 12 to 15 and writes whose
-``pstrb`` is not 0xF complete with PSLVERR and have no effect. All registers
-are 32 bits wide and word aligned. Address bits 1:0 are ignored.
+0x004 reading 0x0001_0002 in regions 6 and 8 and 0x0001_0000 in the others.
+Accesses to regions 12 to 15 and writes whose ``pstrb`` is not 0xF complete
+with PSLVERR and have no effect. All registers are 32 bits wide and word
+aligned. Address bits 1:0 are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -138,13 +138,15 @@ and have no effect. Bits not listed read as 0 and ignore writes.
      - 31:0
      - RO
      - 0
-     - Register accesses to other regions that were not answered within 16 cycles. Wraps.
+     - Register accesses to other regions that were not answered within 16
+       cycles. Wraps.
    * - 0x010
      - IRQ_RAW
      - 17:0
      - RW1C
      - 0
-     - Raw interrupt status, one bit per ``drn_irq_e`` value. Writing 1 clears a bit. A set in the same cycle wins.
+     - Raw interrupt status, one bit per ``drn_irq_e`` value. Writing 1 clears
+       a bit. A set in the same cycle wins.
    * - 0x014
      - IRQ_ENABLE
      - 17:0
@@ -178,13 +180,14 @@ and have no effect. Bits not listed read as 0 and ignore writes.
      - 0
      - RO
      - 0
-     - BUSY: a command has been sent and its completion has not arrived.
+     - BUSY. A command has been sent and its completion has not arrived.
    * -
      -
      - 1
      - RO
      - 0
-     - DONE: the last command sent has completed. Cleared when a command is sent.
+     - DONE. The last command sent has completed. Cleared when a command is
+       sent.
    * -
      -
      - 6:4
@@ -333,8 +336,8 @@ Ring blocks
 The message ring block is at 0x100 and the measurement ring block at 0x200.
 Both have the layout below (offsets relative to the block). Entry n of a
 ring is written at BASE + (n mod 2^SIZE) x entry size, with entry sizes of
-128 bytes (message) and 64 bytes (measurement). Offsets from
-+0x44 to +0xFC are unmapped.
+128 bytes (message) and 64 bytes (measurement). Offsets from +0x44 to +0xFC
+are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -358,31 +361,32 @@ ring is written at BASE + (n mod 2^SIZE) x entry size, with entry sizes of
      - 1
      - W1S
      - 0
-     - RESET: writing 1 requests a ring reset. Reads 1 while the reset is pending.
+     - RESET. Writing 1 requests a ring reset. Reads 1 while the reset is
+       pending.
    * -
      -
      - 2
      - W1
      - 0
-     - RESUME: writing 1 clears STATUS.HALTED. Reads 0.
+     - RESUME. Writing 1 clears STATUS.HALTED. Reads 0.
    * - +0x04
      - STATUS
      - 0
      - RO
      - 0
-     - RUNNING: entries are being issued.
+     - RUNNING. Entries are being issued.
    * -
      -
      - 1
      - RO
      - 0
-     - HALTED: an error response stopped the ring.
+     - HALTED. An error response stopped the ring.
    * -
      -
      - 2
      - RO
      - 1
-     - IDLE: no burst of this ring is outstanding.
+     - IDLE. No burst of this ring is outstanding.
    * -
      -
      - 3
@@ -394,13 +398,13 @@ ring is written at BASE + (n mod 2^SIZE) x entry size, with entry sizes of
      - 4
      - RO
      - 0
-     - DRAINING: responses are being retired after an error.
+     - DRAINING. Responses are being retired after an error.
    * -
      -
      - 5
      - RO
      - 0
-     - FULL: (I - R) mod 2^16 is at least 2^SIZE.
+     - FULL. Set while (I - R) mod 2^16 is at least 2^SIZE.
    * -
      -
      - 10:8
@@ -418,19 +422,22 @@ ring is written at BASE + (n mod 2^SIZE) x entry size, with entry sizes of
      - 31:0
      - RW
      - 0
-     - Ring base address, bits 31:0. Bits below the entry size (6:0 message, 5:0 measurement) read 0. Writes refused while ENABLE is set.
+     - Ring base address, bits 31:0. Bits below the entry size (6:0 message,
+       5:0 measurement) read 0. Writes refused while ENABLE is set.
    * - +0x0C
      - BASE_HI
      - AW-33:0
      - RW
      - 0
-     - Ring base address, bits AW-1:32 (AW = ``axi_addr_width``, 40 in both builds). Writes refused while ENABLE is set.
+     - Ring base address, bits AW-1:32 (AW = ``axi_addr_width``, 40 in both
+       builds). Writes refused while ENABLE is set.
    * - +0x10
      - SIZE
      - 3:0
      - RW
      - 0
-     - Log2 of the number of entries (0 to 15). Writes refused while ENABLE is set.
+     - Log2 of the number of entries (0 to 15). Writes refused while ENABLE is
+       set.
    * - +0x14
      - WMARK
      - 15:0
@@ -487,25 +494,29 @@ ring is written at BASE + (n mod 2^SIZE) x entry size, with entry sizes of
      - 31:0
      - RO
      - 0
-     - Entries dropped while the ring was not running (disabled, halted, draining, resetting).
+     - Entries dropped while the ring was not running (disabled, halted,
+       draining, resetting).
    * - +0x38
      - DROP_FIFO
      - 31:0
      - RO
      - 0
-     - Entries dropped on a full entry FIFO (message ring only, 0 on the measurement ring).
+     - Entries dropped on a full entry FIFO (message ring only, 0 on the
+       measurement ring).
    * - +0x3C
      - DROP_BUS
      - 31:0
      - RO
      - 0
-     - Entries dropped by an error response, the failed one and every later outstanding one.
+     - Entries dropped by an error response, the failed one and every later
+       outstanding one.
    * - +0x40
      - DROP_OVERRUN
      - 31:0
      - RO
      - 0
-     - Entries of an old epoch dropped when a new epoch arrived (measurement ring only, 0 on the message ring).
+     - Entries of an old epoch dropped when a new epoch arrived (measurement
+       ring only, 0 on the message ring).
 
 Software writes ``READ`` with the free-running index of the next entry it will
 read, so after reading entries R to W - 1 it writes W. The ring reset sets I,

@@ -34,7 +34,7 @@ an error and have no effect. Bits not listed read as 0 and ignore writes.
      - 0
      - WO
      - n/a
-     - INVALIDATE: writing 1 clears the description and the PRN map.
+     - INVALIDATE. Writing 1 clears the description and the PRN map.
        Refused while a capture or reuse decision is in progress. Reads
        return an error.
    * - 0x00C

@@ -85,14 +85,14 @@ an error and have no effect. Bits not listed read as 0 and ignore writes.
      - 0
      - RW
      - 0
-     - Read: ARMED. Write 1 with bit 1 = 0: ARM, refused while BUSY or
-       ARMED.
+     - ARMED when read. Writing 1 with bit 1 = 0 is ARM, refused while
+       BUSY or ARMED.
    * -
      -
      - 1
      - RW
      - 0
-     - Read: BUSY. Write 1: CANCEL, always accepted.
+     - BUSY when read. Writing 1 is CANCEL, always accepted.
    * - 0x030
      - EPOCH_CTRL
      - 0

@@ -3,25 +3,24 @@ drn_trk registers
 
 The tracking region is region 8 (APB addresses 0x8000 to 0x8FFF). Offsets
 below are byte offsets within the region. Every access is answered in the
-cycle after the request is first seen, and a write takes effect in that
-cycle. A read of an unmapped offset, a write to a
-read-only register and any access to a channel status register at or above
-the build's channel count returns an error and has no effect. Bits not listed
-read as 0 and ignore writes.
+cycle after the request is first seen, and a write takes effect in that cycle.
+A read of an unmapped offset, a write to a read-only register and any access
+to a channel status register at or above the build's channel count returns an
+error and has no effect. Bits not listed read as 0 and ignore writes.
 
-A gain register holds a mantissa in bits 15:0 and a shift in bits 20:16 and
-is applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is
-used while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
+A gain register holds a mantissa in bits 15:0 and a shift in bits 20:16 and is
+applied as ``rnd(x * mantissa, shift)`` (see the unit chapter). Set 0 is used
+while a channel's phase lock bit is 0 and set 1 while it is 1. The reset
 values give a 20 Hz third-order PLL in set 0 and a 10 Hz one in set 1, a
-first-order FLL of about 2.7 Hz in set 0 and no FLL in set 1, and a 4 Hz
-DLL in set 0 and a 1 Hz DLL in set 1 (unit chapter, Gains). The set-0
-FLL acts only while a channel pulls in and its FLL gate is on, which needs
-a C/N0 reading of at most 1 dB below ``WEAK_CN0`` to turn on and one of more
-than 3 dB below it to turn off (unit chapter, Gains). The FLL
-discriminator works on half an integration (0.5 ms), so its noise is high,
-and any FLL gain in lock raises the PLL phase jitter above the
-thermal-noise figure. Registers are read by the loop processor when it
-uses them, so a write during an update can take effect within that update.
+first-order FLL of about 2.7 Hz in set 0 and no FLL in set 1, and a 4 Hz DLL
+in set 0 and a 1 Hz DLL in set 1 (unit chapter, Gains). The set-0 FLL acts
+only while a channel pulls in and its FLL gate is on, which needs a C/N0
+reading of at most 1 dB below ``WEAK_CN0`` to turn on and one of more than 3
+dB below it to turn off (unit chapter, Gains). The FLL discriminator works on
+half an integration (0.5 ms), so its noise is high, and any FLL gain in lock
+raises the PLL phase jitter above the thermal-noise figure. Registers are read
+by the loop processor when it uses them, so a write during an update can take
+effect within that update.
 
 .. list-table::
    :header-rows: 1
@@ -284,11 +283,11 @@ Counters saturate at 0xFFFF_FFFF. A write of any value to a counter clears
 it. If the counter is incremented in the same cycle, the clear wins.
 
 The unit chapter gives the order of channel commands, handovers and dumps
-that meet on one channel (Outcomes when requests meet): a stop runs before a
+that meet on one channel (Outcomes when requests meet). A stop runs before a
 waiting start, a host start before a handover of the same channel, which is
 then stale, and a command before a dump of the same channel.
 
-CHAN_STATUS fields:
+The fields of CHAN_STATUS are these.
 
 .. list-table::
    :header-rows: 1

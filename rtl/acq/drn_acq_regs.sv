@@ -247,7 +247,7 @@ module drn_acq_regs
     end
   end
 
-  // entries need no reset: only slots below the count are read
+  // entries need no reset, because only slots below the count are read
   always_ff @(posedge clk) begin
     slots <= next_slots;
   end

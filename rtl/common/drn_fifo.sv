@@ -74,7 +74,7 @@ module drn_fifo #(
     assign pop_data = mem[rd_ptr];
   end
 
-  // storage needs no reset: only words written since reset are read
+  // storage needs no reset, because only words written since reset are read
   always_ff @(posedge clk) begin
     if (push && !flush) begin
       mem[wr_ptr] <= push_data;

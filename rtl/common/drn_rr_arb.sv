@@ -33,7 +33,7 @@ module drn_rr_arb #(
     end
   end
 
-  // requests above the last grant go first; reset acts as a grant of N - 1
+  // requests above the last grant go first, and reset acts as a grant of N - 1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       above_last <= '0;

@@ -417,7 +417,7 @@ module drn_fe
       .threshold     (snap_thresh)
   );
 
-  // error counters; a write clears, keeping an event of the same cycle
+  // error counters, cleared by a write that keeps an event of the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_count <= '0;

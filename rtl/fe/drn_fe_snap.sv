@@ -133,7 +133,7 @@ module drn_fe_snap
     return value < 0 ? ABS_W'(-value) : ABS_W'(value);
   endfunction
 
-  // stage valids; the era bit marks samples taken before the latest restart
+  // stage valids, whose era bit marks samples taken before the latest restart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage <= '0;

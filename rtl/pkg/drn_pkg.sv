@@ -202,8 +202,8 @@ package drn_pkg;
     logic research;
   } drn_acq_req_t;
 
-  // outcome of a handover record; a re-search that ends without a satellite
-  // still returns a record so that drn_trk can count the attempt
+  // outcome of a handover record, also sent when a re-search ends without a satellite
+  // so that drn_trk can count the attempt
   typedef enum logic [1:0] {
     HO_FOUND     = 2'd0,
     HO_NOT_FOUND = 2'd1,

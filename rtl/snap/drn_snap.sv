@@ -385,7 +385,7 @@ module drn_snap
       .replay_sample(replay_sample)
   );
 
-  // counters; a write clears, keeping an event of the same cycle
+  // counters, cleared by a write that keeps an event of the same cycle
   assign count_capture = state == ST_FINISH && !write_word && !cap_abort;
   assign count_reuse   = state == ST_RESOLVE && reuse && !if_write_request && !cap_abort;
 

@@ -41,7 +41,7 @@ module drn_snap_replay
 
   assign busy = remaining != '0 || fetch_left != '0 || rd_valid || head_valid;
 
-  // prefetch: a read is issued only while its word has a free FIFO entry
+  // prefetch, a read issued only while its word has a free fifo entry
   assign reserved = (LEVEL_W + 1)'(level) + (LEVEL_W + 1)'(rd_valid);
   assign rd_en = !abort && fetch_left != '0 && reserved < (LEVEL_W + 1)'(PREFETCH);
   assign rd_word = fetch_word;

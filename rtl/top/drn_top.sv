@@ -54,7 +54,7 @@ module drn_top
   logic core_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  // register bus; the host region and absent front-end regions leave requests unused
+  // register bus, whose requests to the host region and absent front ends go unused
   /* verilator lint_off UNUSEDSIGNAL */
   drn_reg_req_t [NUM_REGIONS-1:0] reg_req;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -157,7 +157,7 @@ module drn_top
       .rst_n      (core_rst_n)
   );
 
-  // front ends; input 0 is the timing master
+  // front ends, input 0 the timing master
   for (genvar n = 0; n < NUM_INPUTS; n++) begin : g_fe
     drn_fe #(
         .Cfg  (Cfg),

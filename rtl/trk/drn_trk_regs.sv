@@ -44,7 +44,7 @@ module drn_trk_regs
   localparam int unsigned GAIN_REGS = 5;
   localparam int unsigned GAIN_REG_W = SHIFT_W + MANT_W;
 
-  // shipped gains: 20 Hz PLL and a 2.7 Hz FLL while unlocked, 10 Hz PLL and no FLL in lock
+  // reset gains give a 20 Hz pll and 2.7 Hz fll unlocked, a 10 Hz pll and no fll in lock
   localparam trk_gain_set_t GAINS_UNLOCKED = '{
       pll_p: '{shift: 5'd0, mant: 16'd65535},
       pll_w: '{shift: 5'd6, mant: 16'd51227},
@@ -265,7 +265,7 @@ module drn_trk_regs
     end
   end
 
-  // counters saturate; a write clears and wins over an increment
+  // counters saturate, and a write clears and wins over an increment
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter <= '0;
