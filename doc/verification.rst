@@ -1972,8 +1972,8 @@ bugs. Each was applied to a copy of the tree, located by its text, and
      - killed
      - ``command_errors``
 
-The unit was split into smaller modules after the table was drawn. M05 is
-still on its recorded line of ``drn_trk_chan.sv``. The other five rows now
+The table was drawn before the unit was split into smaller modules. M05 is
+still on its recorded line of ``drn_trk_chan.sv``. The other five rows
 sit in ``drn_trk_seq.sv`` (M12 on line 234, M02 on 239, M15 on 402, M13 on
 443 and M06 on 528) and were found by the lines around them in the version
 of ``drn_trk.sv`` from which the table was drawn, because the text of M12
@@ -4064,7 +4064,7 @@ Limits of ``top_dr``
   driven by the dump generator at the same settings and started with a
   carrier phase error of 0.16 to 0.34 cycle, declared phase lock only after
   14 to 26 updates and was 3 to 6 Hz off at update 16, so a slow pull-in
-  near a quarter cycle is expected. ``trk/start_phase_error`` now tests
+  near a quarter cycle is expected. ``trk/start_phase_error`` tests
   this at the same settings, and ``top_dr`` prints channel 14's own start
   error, 0.234 cycle modulo half a cycle in its last run.
 * Four searches give a coarse test of bias. Their records name input
