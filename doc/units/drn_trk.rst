@@ -278,7 +278,8 @@ set 1 takes over, because the narrow loop would otherwise carry it beyond 45
 degrees. The margin is small. A noise-free run under 1 g that starts 4.75 Hz
 off with a quarter cycle of phase error peaks at about 44 degrees after set 1
 takes over, and with noise some runs pass 45 degrees after the declaration
-without losing lock.
+without losing lock. These figures come from a floating-point copy of the
+rules of this chapter, not from a make target (known issues chapter).
 
 Loop filter
 ~~~~~~~~~~~
@@ -398,7 +399,7 @@ the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
 0.25 keep the filter short and the angle wide enough that this error stays
 below 45 degrees on a noise-free phase (at most 44 degrees, at 1.165 Hz).
 With noise a small share of declarations on a phase turning near 1.2 Hz
-lies beyond 45 degrees.
+lies beyond 45 degrees (known issues chapter).
 
 A start does not set the carrier phase of the replica, so a channel starts
 with a Costas phase error anywhere within a quarter cycle, and ``pl_ok`` holds
