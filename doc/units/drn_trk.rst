@@ -278,8 +278,8 @@ set 1 takes over, because the narrow loop would otherwise carry it beyond 45
 degrees. The margin is small. A noise-free run under 1 g that starts 4.75 Hz
 off with a quarter cycle of phase error peaks at about 44 degrees after set 1
 takes over, and with noise some runs pass 45 degrees after the declaration
-without losing lock. These figures come from a floating-point copy of the
-rules of this chapter, not from a make target (known issues chapter).
+without losing lock. The figures with noise come from a floating-point copy of
+the rules of this chapter, not from a make target (known issues chapter).
 
 Loop filter
 ~~~~~~~~~~~
