@@ -1,6 +1,6 @@
 package drn_pkg;
 
-  // shared constants: not every build or unit uses every one
+  // shared constants, not all of them used by every build or unit
   /* verilator lint_off UNUSEDPARAM */
 
   // build configuration
