@@ -5,7 +5,7 @@ The block is verified with Verilator testbenches written in C++ and linked
 with one C++ transaction-level reference model. The model and the tests are
 written from this manual (the interface chapter, the unit chapters and the
 register chapters), never from the RTL. Expected values come from the model
-or from an independent implementation: test codewords are encoded by the
+or from an independent implementation. Test codewords are encoded by the
 galois Python package, and the code and parity-check tables are produced by
 the generators in ``dv/gen``. Where the model and the RTL disagree, the
 specification decides which one is fixed.
@@ -577,7 +577,7 @@ fsync
 
 The top is ``drn_fsync`` (large build). The testbench sends symbols of up to
 four channels interleaved, one symbol every 32 cycles per channel, with epoch
-counts 61,380 samples apart, and plays the decoder: it takes jobs, reads each
+counts 61,380 samples apart, and plays the decoder, which takes jobs, reads each
 codeword (one request every second cycle unless stated) and returns a result.
 Frames carry galois codewords. Every job, codeword response (``intact`` and,
 when intact, the six soft values), slip pulse, ``evt_sync`` and ``evt_slip``
@@ -1649,7 +1649,7 @@ trk
 ~~~
 
 The top is ``drn_trk`` on the large build. The testbench plays the
-correlator: it accepts mailbox words with ``mbox_ready`` low one cycle in
+correlator. It accepts mailbox words with ``mbox_ready`` low one cycle in
 eight, acknowledges each word 6 cycles later (a start is late when its
 sample is no later than the current count plus 20), and drives the tick
 with the sample count of the last dump. Every dump, command and handover is
@@ -3173,7 +3173,7 @@ Run time
 
 ``top_e2e`` is meant to finish within 10 minutes without coverage, and it
 does not. ``make test-top_e2e`` took 25 min 2 s of wall time on the 8-core
-host shared with other jobs (load average 15 to 24): a model build of 103 s
+host shared with other jobs (load average 15 to 24), a model build of 103 s
 (170 s of processor time, user plus system) and a run of 1,399 s (944 s of
 processor time). The parent's 50 ms cannot be split, because every test
 after the search depends on the loops that the run before it has pulled in.
@@ -3237,7 +3237,7 @@ Top level with short codes
 A 1 ms symbol is 613,800 cycles of simulation, so the suites ``top_msg``,
 ``top_ctl`` and ``top_large`` track PRNs of the code table cut to 511 or
 1,023 chips. The code length is a field of the channel start
-(``STG_LENGTH``), so nothing in the design changes: symbols and dumps come
+(``STG_LENGTH``), so nothing in the design changes. Symbols and dumps come
 every 0.05 ms or 0.1 ms and the loops update at that rate. The test settings
 below follow from the short integration.
 
@@ -3274,7 +3274,7 @@ through the RAM backdoor of ``drn_fsync`` (``u_ring.u_even``,
 ``u_ring.u_odd``, ``u_chan.u_state`` and ``u_chan.u_delay``, in the layout
 of the frame sync chapter). The preload is written between two symbols, when
 the channel's next ring index is i (i = 1 mod 8), for a frame at position
-i + 4: the channel state is synced at that position (or searching with one
+i + 4. The channel state is synced at that position (or searching with one
 open candidate there), the ring holds every codeword symbol but the last
 four, and the staged entry holds the symbol before them. The last four
 codeword symbols, the next sync and its status then arrive as samples. The
@@ -3969,7 +3969,7 @@ the expected values.
      - ``PPS_DELAY`` 5, ``PPS_WIDTH`` 200 cycles.
 
 The true phase of a search is taken in the convention of the handover
-record: the code epoch at sample count ``capture_count + 3 code_phase +
+record, the code epoch at sample count ``capture_count + 3 code_phase +
 code_fine + SNAP_GROUP_DELAY``. The handover places the late channel's code epoch half a
 sample before that sample, so the record's own error moves the start, and
 the 1 Hz DLL removes little of that within the run. That placement is
@@ -4102,7 +4102,7 @@ handover to channel 2 + k. ``HO_MARGIN`` is 15,345 samples (0.25 ms), and
 epochs every 6,138 samples (0.1 ms) write every active channel's code phase
 into a measurement ring of 4,096 entries.
 
-The start error is the tracking chapter's (Start convention): the prompt's
+The start error is the tracking chapter's (Start convention), the prompt's
 code phase minus the signal's at the same sample, taken from the channel's
 first entry after its start, before its first loop update has taken effect,
 so the DLL plays no part.

@@ -179,7 +179,7 @@ or inverted. The job fields are:
      - ``sym.epoch_count`` of the frame's first sync symbol.
 
 ``rx_count`` is rebuilt from its low 26 bits and the epoch count of the
-symbol that queues the job: rx_count = E - ((E - L) mod 2^26), with E the
+symbol that queues the job as rx_count = E - ((E - L) mod 2^26), with E the
 current epoch count and L the stored low 26 bits. This is exact as long as
 no more than 2^26 samples (1.09 s) pass between the first sync symbol and the
 job, which holds for symbols 1 ms apart.

@@ -101,7 +101,7 @@ the past is skipped one period per sample until the schedule is ahead.
 An announcement sets ``epoch.valid`` for one cycle, two cycles after the
 tick of sample c, that is 18 cycles before the tick of sample S.
 ``epoch.count`` is S. ``epoch.offset`` is the offset in force at S as known
-at the announcement: ``ADJ_OFFSET`` when an adjustment is armed with
+at the announcement, which is ``ADJ_OFFSET`` when an adjustment is armed with
 ``ADJ_AT`` <= S, otherwise ``OFFSET``. An adjustment armed after the
 announcement of S for a sample at or before S does not change that record.
 Because epochs follow the sample count, a time adjustment never skips or

@@ -341,7 +341,7 @@ shifts ``CN0_K`` and ``PL_K``:
 The stored filter values are 48 bits (``lp_d`` signed, the others
 unsigned) and the differences are taken at 49 bits.
 
-``log2q(v)`` for v > 0 is a 14-bit value in units of 2^-8: with e the index of
+``log2q(v)`` for v > 0 is a 14-bit value in units of 2^-8. With e the index of
 the most significant one of v and m the 8 bits of v just below it (zero-filled
 when e < 8), ``log2q(v) = 256 e + m + LOG_CORR[m >> 4]``, with
 ``LOG_CORR = {3, 9, 14, 17, 20, 21, 22, 22, 21, 20, 18, 16, 13, 10, 6, 2}``.
