@@ -441,7 +441,8 @@ slave on its master port.
        period of 8,191 for both feedback polynomials.
      - 63 PRNs
    * - ``id_registers``
-     - ID (0xD7A0_00nn) and VERSION (0x0001_0000) of every present region,
+     - ID (0xD7A0_00nn) and VERSION of every present region (its own value
+       from the register pages),
        PSLVERR for regions 3, 4 and 12 to 15 and for offset 0xFFC of every
        region, one to eight wait states for a unit register.
      - all 16 regions

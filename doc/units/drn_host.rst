@@ -508,6 +508,12 @@ run as separate tasks because the solver handles them much faster apart.
      - AW and W hold until accepted, no burst crosses 4 KB, the fixed AW
        attributes and ``wstrb`` hold, ``bready`` is high from the second cycle
        after reset.
+   * - ``progress``
+     - An entry that has seen ``awready``, ``wready`` and a free response
+       slot in every cycle since it was pushed is granted or dropped before
+       its age reaches 4 x (B0 + B1 + 2) cycles, B0 and B1 being the burst
+       lengths of the two rings, and a grant shows ``awvalid`` and ``wvalid``
+       in the next cycle.
    * - ``cover``
      - Reaches four outstanding bursts, an error with three later bursts
        dropped, a publish after a resume and after a ring reset with bursts
