@@ -39,7 +39,8 @@ the last column come from the make target of the suite named.
        ``ring_slverr_middle``, ``ring_slverr_last``,
        ``ring_reset_outstanding``, ``ring_disable_outstanding``,
        ``ring_random_backpressure_1`` and ``_2``. ``make formal``:
-       ``ring`` tasks, bounded to depth 16 on rings of four entries.
+       ``ring`` tasks, the ordering tasks bounded to depth 12 on rings of
+       four entries.
    * - DR-2
      - Bin -16 stands for both -10 kHz and +10 kHz at the 20 kHz partial rate.
        A satellite at +9,800 Hz peaks there, gets the wrong drift sign and is
@@ -98,8 +99,9 @@ the last column come from the make target of the suite named.
      - Slow estimate update while blanking, a blank-run cap that suspends
        blanking, and a settle time after reset or enable.
      - ``fe``: ``blank_pulses`` (pulse pairs, cap, settle after enable),
-       ``blank_cw_jammer`` (power step and CW jammers with blanking on). The
-       case in lock at the top level is not written.
+       ``blank_cw_jammer`` (power step and CW jammers with blanking on).
+       ``top_ctl/pulses_in_lock`` runs DME pulse pairs with blanking on while
+       a channel stays in lock.
    * - DR-7
      - SOW continuity checked against the last released frame flags nearly
        every PPP-B2b message, because type 63 is masked between type 4 frames,
@@ -249,9 +251,10 @@ the last column come from the make target of the suite named.
        cycle an entry of its channel leaves is tested against the pending
        generation at the start of the cycle, and a queued arrival stays
        pending.
-     - ``acq``: ``research_newer_gen``, ``research_duplicate_full``. An
-       arrival in the cycle an entry of its channel leaves is not yet
-       covered.
+     - ``acq``: ``research_newer_gen``, ``research_duplicate_full``.
+       ``research_leave_stale`` and ``research_leave_run_before``,
+       ``_same``, ``_after``, ``_newer`` and ``_cycle`` offer a re-search in
+       the cycle an entry of its channel leaves, as stale or to run.
    * - R3-2
      - ``CMD.FLUSH`` removes queued re-searches without a record. Channel 3
        loses lock, its re-search is queued, and software flushes the queue to
@@ -267,8 +270,8 @@ the last column come from the make target of the suite named.
        otherwise ordinary, so the head leaves as it would and a re-search
        offered in it is a duplicate, queued behind the kept re-searches or
        refused by the usual rules.
-     - ``acq/research_flush``. A re-search offered in the flush cycle is not
-       yet covered.
+     - ``acq/research_flush``. ``acq/research_flush_offer`` offers a
+       re-search in the flush cycle.
    * - R3-3
      - A re-search that ends without a record strands its channel. An
        ``CMD.ABORT`` meant for a host search ends a re-search that happens to
