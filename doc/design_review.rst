@@ -132,7 +132,7 @@ the last column come from the make target of the suite named.
      - A parallel datapath of about 1,200 cycles per iteration, invalidation of
        a job whose codeword is overwritten, drop-and-count on a full queue, and
        a ring entry FIFO that drops instead of stalling the decoder.
-     - ``ldpc``: ``latency_worst_case`` (44,189 cycles), ``queue_full``.
+     - ``ldpc``: ``latency_worst_case`` (44,170 cycles), ``queue_full``.
        ``fsync/decoder_stalled``. ``top_queue`` (9 passed) runs 20 synced
        channels with the decoder disabled and then AXI held off, on a scale
        shortened from a second and 50 ms to 2.49 ms and 0.8 ms of samples.
@@ -486,7 +486,8 @@ the last column come from the make target of the suite named.
        cannot tell whether a read of 0x05C will be answered or refused.
      - low
      - ``VERSION`` of regions 6 and 8 reads 0x0001_0001 from this map on,
-       once for R3-9 and these changes.
+       once for R3-9 and these changes. Both were raised to 0x0001_0002
+       later (row R5-1 for region 6, the tracking reset values for region 8).
      - ``acq/registers``, ``trk/registers``, ``top_large/id_registers`` and
        ``top_smoke/id_registers``
    * - R4-7

@@ -4333,7 +4333,7 @@ a feature or part of one, the last column says so.
      -
    * - Pulse blanking
      - ``top_ctl/front_end_sources`` (blank run cap counted),
-       ``top_ctl/pulses_in_lock`` (fails, see the known issues).
+       ``top_ctl/pulses_in_lock``.
      - Blanked samples against the model.
    * - Notch filters
      - ``top_fe/cw_notch`` (notch 0 converged on a tone, against the model).
