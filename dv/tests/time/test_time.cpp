@@ -3,6 +3,7 @@
 #include <functional>
 #include <map>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -76,6 +77,10 @@ class Time {
     model.now = bench.cycle;
     bench.new_errors();
     event_pulses = 0;
+    event_cycles.clear();
+    pps_rises.clear();
+    pps_falls.clear();
+    pps_level = false;
   }
 
   void drive() {
@@ -116,7 +121,14 @@ class Time {
                  format("cycle %llu: pps %d evt_pps %d, expected %d %d", (unsigned long long)cycle, top.pps_out,
                         top.evt_pps, model.pps_out, model.pps_event));
     if (top.evt_pps) pps_seen.push_back(cycle);
-    if (top.evt_event) event_pulses++;
+    if (top.pps_out && !pps_level) pps_rises.push_back(cycle);
+    if (!top.pps_out && pps_level) pps_falls.push_back(cycle);
+    pps_level = top.pps_out;
+    if (top.evt_event) {
+      event_pulses++;
+      event_cycles.push_back(cycle);
+    }
+    if (tick_valid) last_tick = cycle;
   }
 
   void start_samples(uint64_t delay = 1) {
@@ -204,6 +216,11 @@ class Time {
   std::vector<std::pair<uint64_t, int64_t>> epochs_seen;
   std::vector<uint64_t> pps_seen;
   uint64_t event_pulses = 0;
+  std::vector<uint64_t> event_cycles;
+  std::vector<uint64_t> pps_rises;
+  std::vector<uint64_t> pps_falls;
+  bool pps_level = false;
+  uint64_t last_tick = 0;
   bool loose_pps_event = false;
   bool previous_pps = false;
 };
@@ -813,6 +830,296 @@ void adjust_restart_busy(Time &t, drn::Results &results) {
   t.finish(results, "adjust_restart_busy");
 }
 
+
+// a whole second of receiver time on a sample lead samples ahead, with the cycle of that sample's tick
+uint64_t plan_second(Time &t, uint64_t lead, int64_t seconds) {
+  t.pause();
+  uint64_t base = t.model.samples;
+  uint64_t first_tick = t.bench.cycle + 5 + 1;
+  t.start_samples(5);
+  uint64_t at = base + lead;
+  t.arm(at, seconds * int64_t(SECOND) - int64_t(at));
+  return first_tick + 10 * lead;
+}
+
+// steps until the write that starts next is answered in cycle w
+void answer_at(Time &t, uint64_t w) {
+  if (w < t.bench.cycle + 1) throw std::runtime_error("answer cycle already passed");
+  t.bench.step(w - 1 - t.bench.cycle);
+}
+
+// pulses of the last plan: rise, width and the evt_pps cycle against the chapter's cycles
+void expect_pulse(Time &t, size_t before, uint64_t rise, uint64_t width, const std::string &label) {
+  bool one = t.pps_rises.size() == before + 1 && t.pps_falls.size() == before + 1;
+  t.check.expect(one, format("%s: %zu pulses, 1 expected", label.c_str(), t.pps_rises.size() - before));
+  if (!one) return;
+  uint64_t seen_rise = t.pps_rises.back();
+  uint64_t seen_width = t.pps_falls.back() - seen_rise;
+  t.check.expect(seen_rise == rise && seen_width == width,
+                 format("%s: pulse at cycle %llu for %llu cycles, expected %llu for %llu", label.c_str(),
+                        (unsigned long long)seen_rise, (unsigned long long)seen_width, (unsigned long long)rise,
+                        (unsigned long long)width));
+  bool event = !t.pps_seen.empty() && t.pps_seen.back() == rise;
+  t.check.expect(event, format("%s: no evt_pps in the rise cycle", label.c_str()));
+}
+
+// ADJ_CTRL written as 3 with nothing pending, while BUSY and while ARMED: a cancel only, never refused
+void adjust_ctrl_three(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 0, 3);
+  t.start_samples(2);
+  t.bench.step(300);
+  size_t pulses = t.pps_seen.size();
+
+  uint64_t at = t.model.samples + 30;
+  t.write64(ADJ_AT_LO, at);
+  t.write64(ADJ_OFFSET_LO, uint64_t(int64_t(2 * SECOND) - int64_t(at)));
+  t.write(ADJ_CTRL, 3);
+  t.check.expect(t.read(ADJ_CTRL) == 0, "3 with nothing pending armed an adjustment");
+  t.bench.step(10 * 60);
+  t.check.expect(t.read(ADJ_CTRL) == 0 && t.read64(OFFSET_LO) == 0, "3 with nothing pending applied an offset");
+
+  at = t.model.samples + 40;
+  t.arm(at, int64_t(3 * SECOND) - int64_t(at));
+  t.bench.step(10);
+  t.write(ADJ_CTRL, 3);
+  t.model.cancel();
+  t.check.expect(t.read(ADJ_CTRL) == 0, "3 while BUSY left BUSY or ARMED");
+  t.bench.step(10 * 60);
+  t.check.expect(t.read64(OFFSET_LO) == 0, "adjustment applied after a 3 while BUSY");
+
+  at = t.model.samples + 40;
+  t.arm(at, int64_t(4 * SECOND) - int64_t(at));
+  t.bench.step(100);
+  t.check.expect(t.read(ADJ_CTRL) == 1, "adjustment not ARMED");
+  t.write(ADJ_CTRL, 3);
+  t.model.cancel();
+  t.check.expect(t.read(ADJ_CTRL) == 0, "3 while ARMED left ARMED");
+  t.bench.step(10 * 60);
+  t.check.expect(t.read64(OFFSET_LO) == 0, "adjustment applied after a 3 while ARMED");
+  t.check.expect(t.pps_seen.size() == pulses, format("%zu pps pulses after the cancels", t.pps_seen.size() - pulses));
+
+  // a plain arm still works afterwards
+  at = t.model.samples + 20;
+  int64_t offset = int64_t(5 * SECOND) - int64_t(at);
+  t.arm(at, offset);
+  t.bench.step(10 * 60);
+  t.check.expect(int64_t(t.read64(OFFSET_LO)) == offset, "arm after the cancels not applied");
+  t.finish(results, "adjust_ctrl_three");
+}
+
+// EPOCH_PERIOD written while enabled, answered mid-period: the epoch already scheduled keeps its count, and the
+// step made when it is announced uses the new period
+void epoch_period_enabled(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(200);
+  uint64_t first = t.model.samples + 10;
+  t.set_epochs(first, 7);
+  t.start_samples(5);
+  t.epochs_seen.clear();
+
+  // epochs seen before each write, and the period written
+  std::vector<std::pair<size_t, uint32_t>> writes;
+  for (uint32_t period : {13u, 1u, 9u}) {
+    t.bench.step(10 * 40);
+    while (t.bench.cycle - t.last_tick != 4) t.bench.step();
+    writes.push_back({t.epochs_seen.size(), period});
+    t.write(EPOCH_PERIOD, period);
+    t.check.expect(t.bench.cycle - 1 - t.last_tick == 5, "EPOCH_PERIOD write not answered mid-period");
+    t.model.epoch_period = period;
+  }
+  t.bench.step(10 * 40);
+  t.pause();
+  t.write(EPOCH_CTRL, 0);
+  t.model.epoch_enable = false;
+
+  uint64_t expected = first;
+  for (size_t k = 0; k < t.epochs_seen.size(); k++) {
+    t.check.expect(t.epochs_seen[k].first == expected,
+                   format("epoch %zu at sample %llu, expected %llu", k, (unsigned long long)t.epochs_seen[k].first,
+                          (unsigned long long)expected));
+    uint32_t period = 7;
+    for (const auto &write : writes)
+      if (write.first <= k) period = write.second;
+    expected += period;
+  }
+  t.check.expect(t.epochs_seen.size() > 40, format("%zu epochs", t.epochs_seen.size()));
+  t.check.expect(t.read64(EPOCH_NEXT_LO) == expected, "EPOCH_NEXT after the period writes");
+  t.check.expect(t.read(EPOCH_SKIP) == 0, "epochs skipped after a period write");
+  t.finish(results, "epoch_period_enabled");
+}
+
+// PPS_CTRL.EN cleared while a pulse waits for its delay and while it is high: the pulse completes on time, and a
+// whole second found while EN is 0 gives no pulse
+void pps_disable_pulse(Time &t, drn::Results &results) {
+  t.reset();
+  const uint32_t delay = 150;
+  const uint32_t width = 60;
+  t.set_pps(true, delay, width);
+  t.start_samples(2);
+  t.bench.step(400);
+
+  for (int high : {0, 1}) {
+    size_t before = t.pps_rises.size();
+    uint64_t tick = plan_second(t, 30, 11 + high);
+    uint64_t rise = tick + delay + 3;
+    answer_at(t, high ? rise + 20 : tick + 50);
+    t.write(PPS_CTRL, 0);
+    t.model.set_pps(false, delay, width);
+    t.bench.step(rise + width + 20 - t.bench.cycle);
+    expect_pulse(t, before, rise, width, high ? "EN cleared while high" : "EN cleared in the delay");
+    t.write(PPS_CTRL, 1);
+    t.model.set_pps(true, delay, width);
+  }
+
+  t.pause();
+  t.write(PPS_CTRL, 0);
+  t.model.set_pps(false, delay, width);
+  size_t before = t.pps_rises.size();
+  uint64_t tick = plan_second(t, 30, 20);
+  t.bench.step(tick + delay + width + 50 - t.bench.cycle);
+  t.check.expect(t.pps_rises.size() == before, "pulse started while PPS_CTRL.EN is 0");
+  t.finish(results, "pps_disable_pulse");
+}
+
+// PPS_DELAY and PPS_WIDTH written in the delay: the delay of the second already found stays, the new width shapes
+// this pulse. A width written while high leaves the pulse alone and shapes the next one
+void pps_width_in_delay(Time &t, drn::Results &results) {
+  t.reset();
+  t.set_pps(true, 200, 80);
+  t.start_samples(2);
+  t.bench.step(400);
+
+  size_t before = t.pps_rises.size();
+  uint64_t tick = plan_second(t, 30, 7);
+  uint64_t rise = tick + 200 + 3;
+  answer_at(t, tick + 40);
+  t.write(PPS_WIDTH, 25);
+  t.model.set_pps(true, 200, 25);
+  answer_at(t, tick + 60);
+  t.write(PPS_DELAY, 5);
+  t.model.set_pps(true, 5, 25);
+  answer_at(t, rise + 10);
+  t.write(PPS_WIDTH, 200);
+  t.model.set_pps(true, 5, 200);
+  t.bench.step(rise + 300 - t.bench.cycle);
+  expect_pulse(t, before, rise, 25, "width written in the delay");
+
+  before = t.pps_rises.size();
+  tick = plan_second(t, 30, 8);
+  t.bench.step(tick + 400 - t.bench.cycle);
+  expect_pulse(t, before, tick + 5 + 3, 200, "next second");
+  t.finish(results, "pps_width_in_delay");
+}
+
+// pps_out rises D + 18 cycles after the in_valid of input 0 that carries the whole second. drn_fe presents that
+// sample 14 cycles after its in_valid, so here the rise is D + 4 cycles after sample_valid
+void pps_delay_18(Time &t, drn::Results &results) {
+  constexpr uint64_t FE_SAMPLE_DELAY = 14;
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(300);
+  int64_t second = 30;
+  for (uint32_t delay : {0u, 1u, 2u, 9u, 10u, 37u, 1000u}) {
+    t.set_pps(true, delay, 7);
+    size_t before = t.pps_rises.size();
+    uint64_t tick = plan_second(t, 30, second++);
+    uint64_t in_valid = tick - 1 - FE_SAMPLE_DELAY;
+    t.bench.step(tick + delay + 40 - t.bench.cycle);
+    expect_pulse(t, before, in_valid + delay + 18, 7, format("PPS_DELAY %u", delay));
+  }
+  t.finish(results, "pps_delay_18");
+}
+
+// EVT_POP answered around the cycle a fifth edge would enter a full fifo. The entry cycle comes from evt_event, one
+// cycle after an entry, measured on the fourth edge. A pop answered before that cycle makes room, and a pop seen in it
+// or later removes the oldest stamp while the edge is dropped and counted. The page does not say whether a write meets
+// an edge in the cycle it is seen or answered, so a pop answered in the entry cycle may give either outcome
+void event_pop_full(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(100);
+  uint64_t latency = 0;
+  for (int k = -3; k <= 2; k++) {
+    uint32_t overflow = t.read(EVT_OVERFLOW);
+    t.event_cycles.clear();
+    std::vector<uint64_t> edges;
+    uint64_t edge = t.bench.cycle + 4;
+    // the fifth edge well after the fourth has entered
+    for (int e = 0; e < 5; e++) {
+      uint64_t at = edge + 13 * e + (e == 4 ? 40 : 0);
+      edges.push_back(at);
+      t.event_changes[at] = true;
+      t.event_changes[at + 4] = false;
+    }
+    t.bench.step(edges[3] + 20 - t.bench.cycle);
+    bool four = t.event_cycles.size() == 4;
+    t.check.expect(four, format("%zu evt_event pulses for four edges", t.event_cycles.size()));
+    if (!four) break;
+    uint64_t entry_latency = t.event_cycles[3] - 1 - edges[3];
+    if (latency == 0) latency = entry_latency;
+    t.check.expect(entry_latency == latency, "entry latency changes between edges");
+    std::vector<drn::EventStamp> stamps(t.model.events.begin(), t.model.events.end());
+
+    uint64_t entry = edges[4] + latency;
+    answer_at(t, uint64_t(int64_t(entry) + k));
+    t.write(EVT_POP, 1);
+    t.bench.step(30);
+    uint32_t fill = t.read(EVT_STATUS);
+    uint32_t dropped = t.read(EVT_OVERFLOW) - overflow;
+    bool entered = k < 0 || (k == 0 && fill == 4);
+    t.check.expect(fill == (entered ? 4u : 3u) && dropped == (entered ? 0u : 1u),
+                   format("pop %+d cycles from the entry: EVT_STATUS %u, %u dropped, expected %d %d", k, fill,
+                          dropped, entered ? 4 : 3, entered ? 0 : 1));
+    t.check.expect(t.event_cycles.size() == (entered ? 5u : 4u),
+                   format("pop %+d cycles from the entry: %zu evt_event pulses", k, t.event_cycles.size()));
+    uint64_t count = t.read64(EVT_COUNT_LO);
+    uint32_t phase = t.read(EVT_PHASE);
+    t.check.expect(stamps.size() == 4 && count == stamps[1].count && int(phase) == stamps[1].phase,
+                   format("pop %+d cycles from the entry: oldest stamp %llu phase %u is not the second", k,
+                          (unsigned long long)count, phase));
+    while (t.read(EVT_STATUS) != 0) t.write(EVT_POP, 1);
+    t.model.events.clear();
+  }
+  t.finish(results, "event_pop_full");
+}
+
+// event_in high while reset is released, before any sample: one stamp of count 0 and phase 15
+void event_high_at_reset(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  t.bench.step(100);
+  t.sampling = false;
+  t.bench.assert_reset();
+  t.event_changes.clear();
+  t.event_level = true;
+  t.bench.step(4);
+  t.bench.top.rst_n = 1;
+  t.model.reset();
+  t.model.now = t.bench.cycle;
+  t.event_pulses = 0;
+  t.bench.step(20);
+  t.check.expect(t.read(EVT_STATUS) == 1, "no stamp for event_in high at reset release");
+  t.check.expect(t.read64(EVT_COUNT_LO) == 0 && t.read(EVT_PHASE) == 15, "stamp not count 0 phase 15");
+  t.check.expect(t.event_pulses == 1, format("%llu evt_event pulses", (unsigned long long)t.event_pulses));
+
+  // the level held gives no second stamp, a later edge is stamped as usual
+  t.start_samples(2);
+  t.bench.step(100);
+  t.check.expect(t.read(EVT_STATUS) == 1 && t.read(EVT_OVERFLOW) == 0, "held level stamped again");
+  t.write(EVT_POP, 1);
+  t.model.pop_event();
+  t.event_changes[t.bench.cycle + 3] = false;
+  t.event_changes[t.bench.cycle + 9] = true;
+  t.bench.step(30);
+  t.check.expect(t.read(EVT_STATUS) == 1, "edge after reset not stamped");
+  const drn::EventStamp &stamp = t.model.events.front();
+  t.check.expect(t.read64(EVT_COUNT_LO) == stamp.count && int(t.read(EVT_PHASE)) == stamp.phase,
+                 "stamp after reset");
+  t.finish(results, "event_high_at_reset");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -836,6 +1143,13 @@ int main(int argc, char **argv) {
     cancel_at_apply(time, results);
     counter_write_same_cycle(time, results);
     adjust_restart_busy(time, results);
+    adjust_ctrl_three(time, results);
+    epoch_period_enabled(time, results);
+    pps_disable_pulse(time, results);
+    pps_width_in_delay(time, results);
+    pps_delay_18(time, results);
+    event_pop_full(time, results);
+    event_high_at_reset(time, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
