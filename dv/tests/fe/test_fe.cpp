@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdlib>
@@ -7,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -1515,6 +1517,236 @@ void notch_corners(Fe &f, drn::Results &results) {
   f.finish(results, "notch_corners");
 }
 
+// steps until the access that starts next is answered in cycle w
+void answer_at(Fe &f, uint64_t w) {
+  if (w < f.bench.cycle + 1) throw std::runtime_error("answer cycle already passed");
+  f.bench.step(w - 1 - f.bench.cycle);
+}
+
+// EARLY and STALE written around the cycle their strobe is handled, one cycle after the port saw it. A write
+// answered in that cycle or before leaves 1, and one answered two cycles after it leaves 0. A write answered one cycle
+// after it is seen in that cycle, and the page does not say which of the two cycles meets the event, so it may leave
+// either. UNDERRUN has no cycle in the chapter, so a read shows whether the event has counted yet, and a write seen in
+// the same cycle must leave 1 exactly when that read did not show it
+void counter_write_alignment(Fe &f, drn::Results &results) {
+  enum Kind { EARLY_STROBE, STALE_STROBE, UNDERRUN_TICK };
+  struct Event {
+    int port;
+    uint16_t offset;
+    uint64_t cycle;
+  };
+  // one event of each kind, from a start cycle; EARLY and STALE give the cycle the strobe is handled
+  auto plan = [&f](Kind kind, uint64_t start) {
+    if (kind == EARLY_STROBE) {
+      f.periodic(0, start, 60, 10, [](int k) { return IqCode{k % 5 - 2, 1}; });
+      f.schedule[0][start + 300 + 4] = IqCode{3, 3};
+      return Event{0, EARLY, start + 304 + 1};
+    }
+    if (kind == STALE_STROBE) {
+      f.periodic(0, start, 40, 20, [](int k) { return IqCode{k % 5 - 2, 1}; });
+      f.schedule[1][start + 400 + 12] = IqCode{-3, 2};
+      return Event{1, STALE, start + 412 + 1};
+    }
+    f.periodic(0, start, 60, 10, [](int k) { return IqCode{k % 5 - 2, 1}; });
+    f.periodic(2, start + 3, 60, 10, [](int k) { return IqCode{k % 3, -1}; });
+    f.schedule[2].erase(start + 3 + 300);
+    return Event{2, UNDERRUN, start + 300 + SAMPLE_DELAY + 1};
+  };
+  // 0 runs the plan alone, 1 reads the counter and 2 writes it, the access answered k cycles from the event
+  auto run = [&f, &plan](Kind kind, int access, int k, uint32_t &seen) {
+    f.reset();
+    Event event = plan(kind, f.bench.cycle + 5);
+    seen = 0;
+    if (access) {
+      answer_at(f, uint64_t(int64_t(event.cycle) + k));
+      if (access == 1) {
+        seen = f.read(event.port, event.offset);
+      } else {
+        f.write(event.port, event.offset, 0);
+      }
+    }
+    f.run_segment("counter write");
+    return f.read(event.port, event.offset);
+  };
+
+  uint32_t seen = 0;
+  for (Kind kind : {EARLY_STROBE, STALE_STROBE}) {
+    const char *name = kind == EARLY_STROBE ? "EARLY" : "STALE";
+    uint32_t total = run(kind, 0, 0, seen);
+    f.check.expect(total == 1, format("%s %u after one event", name, total));
+    for (int k = -1; k <= 2; k++) {
+      uint32_t left = run(kind, 2, k, seen);
+      bool open = k == 1 && left <= 1;
+      uint32_t expect = k <= 0 ? 1 : 0;
+      f.check.expect(open || left == expect,
+                     format("%s written %+d cycles from the event reads %u, expected %u", name, k, left, expect));
+    }
+  }
+
+  bool before = false;
+  bool after = false;
+  for (int k = -10; k <= 4; k++) {
+    uint32_t counted = 0;
+    run(UNDERRUN_TICK, 1, k, counted);
+    uint32_t left = run(UNDERRUN_TICK, 2, k, seen);
+    f.check.expect(left + counted == 1, format("UNDERRUN written %+d cycles from the tick reads %u after a read saw %u",
+                                               k, left, counted));
+    before = before || counted == 0;
+    after = after || counted == 1;
+  }
+  f.check.expect(before && after, "the UNDERRUN counting edge lies outside the window");
+  f.finish(results, "counter_write_alignment");
+}
+
+// statistics registers read back to back across window ends of 8 samples: every read returns the last window
+// complete at its own time, so within one pass from STAT_SEQ to STAT_SEQ the values change at most once, from the
+// window the first STAT_SEQ names to the one the last names
+void stat_read_window_end(Fe &f, drn::Results &results) {
+  constexpr uint32_t LENGTH = 8;
+  constexpr int COUNT = 400;
+  f.reset();
+  f.write(0, STAT_LEN, LENGTH);
+  f.models[0].config.stat_length = LENGTH;
+  f.models[0].restart_stats();
+  std::mt19937 rng(23);
+  std::vector<IqCode> codes(COUNT);
+  for (auto &code : codes) code = IqCode{int(rng() % 16) - 8, int(rng() % 16) - 8};
+  uint64_t start = f.bench.cycle + 5;
+  f.periodic(0, start, COUNT, 10, [&codes](int k) { return codes[size_t(k)]; });
+
+  // register offset to its value for window w (1 is the first), from the chapter's sums over the codes
+  auto window = [&codes](uint32_t w, uint16_t offset) -> uint32_t {
+    if (w == 0) return 0;
+    uint32_t total = 0;
+    for (uint32_t n = (w - 1) * LENGTH; n < w * LENGTH; n++) {
+      int i = codes[n].i;
+      int q = codes[n].q;
+      if (offset == STAT_MAG) total += uint32_t(std::abs(i) + std::abs(q));
+      if (offset == STAT_POW) total += uint32_t(i * i + q * q);
+      if (offset == STAT_SAT) total += i == -8 || i == 7 || q == -8 || q == 7;
+      if (offset >= HIST_I && offset < HIST_I + 64) total += (i & 15) == (offset - HIST_I) / 4;
+      if (offset >= HIST_Q && offset < HIST_Q + 64) total += (q & 15) == (offset - HIST_Q) / 4;
+    }
+    return total;
+  };
+
+  uint64_t end = start + 10 * (COUNT - 1) + 40;
+  int passes = 0;
+  int split = 0;
+  while (f.bench.cycle < end) {
+    std::vector<uint16_t> offsets{STAT_MAG, STAT_POW, STAT_SAT, STAT_BLANK, uint16_t(HIST_I + 4 * (passes % 16)),
+                                  uint16_t(HIST_Q + 4 * ((passes + 5) % 16))};
+    uint32_t first = f.read(0, STAT_SEQ);
+    std::vector<uint32_t> values;
+    for (uint16_t offset : offsets) values.push_back(f.read(0, offset));
+    uint32_t last = f.read(0, STAT_SEQ);
+    f.check.expect(last == first || last == first + 1, format("STAT_SEQ %u then %u in one pass", first, last));
+    bool changed = false;
+    bool old_seen = false;
+    for (size_t r = 0; r < offsets.size(); r++) {
+      uint32_t old_value = window(first, offsets[r]);
+      uint32_t new_value = window(last, offsets[r]);
+      bool is_old = values[r] == old_value && !changed;
+      bool is_new = values[r] == new_value;
+      f.check.expect(is_old || is_new, format("pass %d: offset 0x%03x reads %u between windows %u (%u) and %u (%u)",
+                                              passes, offsets[r], values[r], first, old_value, last, new_value));
+      if (old_value == new_value) continue;
+      if (is_old) old_seen = true;
+      if (!is_old && is_new) changed = true;
+    }
+    if (old_seen && changed) split++;
+    passes++;
+    f.bench.step(uint64_t(passes % 5));
+  }
+  f.check.expect(split > 0, "no window ended between the reads of one pass");
+  f.run_segment("statistics reads");
+  f.check.expect(f.read(0, STAT_SEQ) == COUNT / LENGTH && f.models[0].stat_seq == COUNT / LENGTH,
+                 "STAT_SEQ after the last window");
+  f.finish(results, "stat_read_window_end");
+}
+
+// Blanker and notch settings written while they run, each at a sample where the old and the new setting give the
+// same result, so the chapter's one sample period of uncertainty cannot show. Input 0 lowers BLANK_THRESH between
+// quiet samples, so later pulses of 8 times the mean power are blanked and earlier ones are not. Input 1 changes the
+// notch STEP in the middle of a long blank window, where the notch takes no step. Models switched three samples
+// either side of the write must agree, and the design must match them
+void clean_setting_live(Fe &f, drn::Results &results) {
+  constexpr int COUNT = 3000;
+  constexpr int PULSE = 1500;
+  f.reset();
+  drn::FeConfig quiet;
+  quiet.clean_enable = true;
+  quiet.blank_enable = true;
+  quiet.blank_settle = 200;
+  quiet.blank_thresh = 255;
+  clean_setup(f, 0, quiet);
+  drn::FeConfig tone = quiet;
+  tone.blank_thresh = 192;
+  tone.blank_post = 60;
+  tone.notch_enable = {true, false};
+  clean_setup(f, 1, tone);
+
+  std::mt19937 rng(29);
+  std::array<std::vector<IqCode>, 2> codes;
+  for (int n = 0; n < COUNT; n++) {
+    int a = int(rng() % 5) - 2;
+    int b = int(rng() % 5) - 2;
+    bool pulse = n % 300 == 200 && n >= 800;
+    codes[0].push_back(pulse ? IqCode{4, 4} : IqCode{a, b});
+    double phase = 2 * M_PI * 0.0371 * n;
+    int i = std::clamp(int(std::lround(3.0 * std::cos(phase))) + int(rng() % 3) - 1, -6, 6);
+    int q = std::clamp(int(std::lround(3.0 * std::sin(phase))) + int(rng() % 3) - 1, -6, 6);
+    codes[1].push_back(n == PULSE ? IqCode{7, 7} : IqCode{i, q});
+  }
+  std::array<drn::FeModel, 2> base{f.models[0], f.models[1]};
+  uint64_t start = f.bench.cycle + 5;
+  for (int port = 0; port < 2; port++)
+    f.periodic(port, start, COUNT, 10, [&codes, port](int k) { return codes[size_t(port)][size_t(k)]; });
+  auto tick = [start](int n) { return start + 10 * uint64_t(n) + SAMPLE_DELAY + 1; };
+
+  struct Live {
+    int port;
+    int sample;
+    uint16_t offset;
+    uint32_t value;
+    std::function<void(drn::FeModel &)> change;
+  };
+  const Live changes[2] = {
+      {0, 1500, BLANK_THRESH, 64, [](drn::FeModel &m) { m.config.blank_thresh = 64; }},
+      {1, PULSE + 47, NOTCH_CFG, DRN_FE_NOTCH_CFG_WORD(4u, 9u), [](drn::FeModel &m) { m.config.notch_step = 9; }}};
+
+  // the models switched around the write agree with each other and differ from one never switched
+  auto offline = [&codes, &base](int port, int switch_at, const std::function<void(drn::FeModel &)> &change) {
+    drn::FeModel m = base[size_t(port)];
+    std::vector<int> out;
+    for (int n = 0; n < COUNT; n++) {
+      if (n == switch_at) change(m);
+      drn::FeSampleOut o = m.process(codes[size_t(port)][size_t(n)].i, codes[size_t(port)][size_t(n)].q);
+      out.insert(out.end(), {o.i, o.q, int(o.blank), int(o.snap), o.snap_i, o.snap_q});
+    }
+    for (const auto &notch : m.notches) out.insert(out.end(), {int(notch.w_i), int(notch.w_q)});
+    return out;
+  };
+  for (const Live &live : changes) {
+    uint64_t w = tick(live.sample) - 5;
+    int first = live.sample;
+    while (tick(first) < w + 3) first++;
+    std::vector<int> reference = offline(live.port, first, live.change);
+    for (int k = first - 3; k <= first + 3; k++)
+      f.check.expect(offline(live.port, k, live.change) == reference,
+                     format("input %d: switching the model at sample %d instead of %d changes the result", live.port,
+                            k, first));
+    f.check.expect(offline(live.port, -1, live.change) != reference,
+                   format("input %d: the setting makes no difference", live.port));
+    answer_at(f, w);
+    f.write(live.port, live.offset, live.value);
+    f.changes[size_t(live.port)].insert({w + 3, live.change});
+  }
+  f.run_segment("live settings");
+  check_clean_state(f);
+  f.finish(results, "clean_setting_live");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1553,6 +1785,9 @@ int main(int argc, char **argv) {
     clean_field_switching(fe, results);
     signal_synth(fe, results);
     notch_corners(fe, results);
+    counter_write_alignment(fe, results);
+    stat_read_window_end(fe, results);
+    clean_setting_live(fe, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
