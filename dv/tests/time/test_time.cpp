@@ -1120,6 +1120,42 @@ void event_high_at_reset(Time &t, drn::Results &results) {
   t.finish(results, "event_high_at_reset");
 }
 
+// EVT_OVERFLOW written around the cycle in which a fifth edge finds the fifo full, one cycle before the evt_event
+// that the fourth edge's latency gives it. A write answered in that cycle or before leaves 1 and one answered two
+// cycles after leaves 0. A write answered one cycle after is seen in the edge's cycle, and the page does not say
+// which of its two cycles meets the event, so it may leave either
+void overflow_write_at_edge(Time &t, drn::Results &results) {
+  t.reset();
+  t.start_samples(2);
+  uint64_t latency = 0;
+  for (int k = -1; k <= 2; k++) {
+    t.event_cycles.clear();
+    std::vector<uint64_t> edges;
+    uint64_t edge = t.bench.cycle + 4;
+    for (int e = 0; e < 5; e++) {
+      uint64_t at = edge + 13 * e + (e == 4 ? 40 : 0);
+      edges.push_back(at);
+      t.event_changes[at] = true;
+      t.event_changes[at + 4] = false;
+    }
+    t.bench.step(edges[3] + 20 - t.bench.cycle);
+    bool four = t.event_cycles.size() == 4;
+    t.check.expect(four, format("%zu evt_event pulses for four edges", t.event_cycles.size()));
+    if (!four) break;
+    if (latency == 0) latency = t.event_cycles[3] - 1 - edges[3];
+    answer_at(t, uint64_t(int64_t(edges[4] + latency) + k));
+    t.write(EVT_OVERFLOW, 0);
+    t.bench.step(20);
+    uint32_t left = t.read(EVT_OVERFLOW);
+    t.check.expect((k == 1 && left <= 1) || left == (k <= 0 ? 1u : 0u),
+                   format("EVT_OVERFLOW written %+d cycles from the dropped edge reads %u", k, left));
+    t.check.expect(t.event_cycles.size() == 4, "the fifth edge entered a full fifo");
+    while (t.read(EVT_STATUS) != 0) t.write(EVT_POP, 1);
+    t.model.events.clear();
+  }
+  t.finish(results, "overflow_write_at_edge");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1150,6 +1186,7 @@ int main(int argc, char **argv) {
     pps_delay_18(time, results);
     event_pop_full(time, results);
     event_high_at_reset(time, results);
+    overflow_write_at_edge(time, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
