@@ -103,6 +103,7 @@ class Snap {
   void reset() {
     idle();
     cap_pending = false;
+    cap_from = 0;
     replay_pending = false;
     abort_at = ~0ull;
     dense_input = -1;
@@ -155,7 +156,7 @@ class Snap {
     top.snap_valid = valid;
     top.snap_sample = samples;
 
-    top.cap_req_valid = cap_pending;
+    top.cap_req_valid = cap_pending && bench.cycle >= cap_from;
     drn::Bits request = cap_req_layout().make();
     cap_req_layout().put(request, "input_sel", cap_request.input);
     cap_req_layout().put(request, "prn", cap_request.prn);
@@ -270,7 +271,7 @@ class Snap {
     }
 
     // handshakes
-    if (cap_pending && top.cap_req_ready) {
+    if (cap_pending && top.cap_req_valid && top.cap_req_ready) {
       cap_pending = false;
       completion = Completion();
       completion.accept_cycle = cycle;
@@ -399,6 +400,8 @@ class Snap {
   std::array<uint64_t, INPUTS> next_output{};
 
   bool cap_pending = false;
+  // first cycle in which a pending capture request is presented
+  uint64_t cap_from = 0;
   SnapRequest cap_request;
   SnapRequest wanted;
   Completion completion;
@@ -908,6 +911,47 @@ void valid_spacing_three(Snap &s, drn::Results &results) {
   s.finish(results, "valid_spacing_three");
 }
 
+// CTRL.INVALIDATE answered around the cycle A in which a request that could be reused is accepted. Answered in A or
+// before, it clears the description first and the request is served by a new capture. Answered in A + 2 it meets the
+// reuse decision and is refused, so the request is reused. Answered in A + 1 it is seen in A, and the page does not
+// say whether that write meets the acceptance or the decision, so either pair of outcomes passes. Captures run at the
+// closest sample spacing to keep the test short
+void invalidate_at_accept(Snap &s, drn::Results &results) {
+  constexpr int INPUT = 1;
+  s.reset();
+  s.bench.step(30);
+  s.dense_input = INPUT;
+  s.capture(request(INPUT, 1, 0, 0x77), 400'000);
+  s.bench.step(3 * DENSE_EXTRA + 10);
+  int prn = 2;
+  for (int k : {-1, 0, 1, 2}) {
+    s.check.expect(s.model.description.valid, format("INVALIDATE %+d: no valid description before the request", k));
+    uint64_t accept = s.bench.cycle + 4;
+    s.cap_request = request(INPUT, prn++, 0, 0x77);
+    s.cap_pending = true;
+    s.cap_from = accept;
+    s.completion = Completion();
+    s.bench.step(uint64_t(int64_t(accept) + k - 1) - s.bench.cycle);
+    drn::RegResult r = s.regs.write(CTRL, 1);
+    s.check.expect(r.done && r.cycles == 1, format("INVALIDATE %+d: not answered in one cycle", k));
+    if (!r.error) s.model.clear();
+    bool refused = k == 2 || (k == 1 && r.error);
+    s.check.expect(r.error == refused, format("INVALIDATE %+d: error %d, expected %d", k, r.error, refused));
+    s.check.expect(s.bench.wait_for([&s] { return s.completion.done; }, 400'000),
+                   format("INVALIDATE %+d: no cap_done", k));
+    s.check.expect(s.completion.accept_cycle == accept, format("INVALIDATE %+d: request not accepted in its cycle", k));
+    s.check.expect(s.completion.reused == refused, format("INVALIDATE %+d: reused %d, expected %d", k,
+                                                          s.completion.reused, refused));
+    s.bench.step(3 * DENSE_EXTRA + 10);
+    s.cap_from = 0;
+    s.check_description();
+  }
+  s.dense_input = -1;
+  s.check.expect(s.read(CAPTURES) == s.model.captures && s.read(REUSES) == s.model.reuses,
+                 format("CAPTURES or REUSES differ, expected %u %u", s.model.captures, s.model.reuses));
+  s.finish(results, "invalidate_at_accept");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -928,6 +972,7 @@ int main(int argc, char **argv) {
     if_write_capture_edges(snap, results);
     counter_write_same_cycle(snap, results);
     valid_spacing_three(snap, results);
+    invalidate_at_accept(snap, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
