@@ -1535,7 +1535,7 @@ void counter_write_alignment(Fe &f, drn::Results &results) {
     uint16_t offset;
     uint64_t cycle;
   };
-  // one event of each kind, from a start cycle; EARLY and STALE give the cycle the strobe is handled
+  // one event of each kind from a start cycle, with the cycle in which it counts for EARLY and STALE
   auto plan = [&f](Kind kind, uint64_t start) {
     if (kind == EARLY_STROBE) {
       f.periodic(0, start, 60, 10, [](int k) { return IqCode{k % 5 - 2, 1}; });
@@ -1665,7 +1665,7 @@ void stat_read_window_end(Fe &f, drn::Results &results) {
   f.finish(results, "stat_read_window_end");
 }
 
-// Blanker and notch settings written while they run, each at a sample where the old and the new setting give the
+// blanker and notch settings written while they run, each at a sample where the old and the new setting give the
 // same result, so the chapter's one sample period of uncertainty cannot show. Input 0 lowers BLANK_THRESH between
 // quiet samples, so later pulses of 8 times the mean power are blanked and earlier ones are not. Input 1 changes the
 // notch STEP in the middle of a long blank window, where the notch takes no step. Models switched three samples
