@@ -536,9 +536,15 @@ cycles after the setup phase.
      - The check uses the old R. The new R is used from the next cycle.
    * - READ write and an OKAY in one cycle
      - The watermark compare uses the old R.
+   * - WMARK write and an OKAY in one cycle
+     - The watermark compare uses the new WMARK.
    * - CTRL.ENABLE written 0 with bursts outstanding
      - The ring stops at once and later entries are dropped as DROP_OFF.
        The outstanding bursts complete, and their OKAYs advance W.
+   * - CTRL.ENABLE written 0 and a grant of the same ring in one cycle
+     - No burst of the ring is granted in that cycle, and an entry at the
+       head is dropped as DROP_OFF. An entry granted one cycle earlier is
+       written.
    * - CTRL.ENABLE written 1 with bursts outstanding
      - The ring runs once nothing is outstanding. Until then entries are
        dropped as DROP_OFF.
@@ -546,6 +552,10 @@ cycles after the setup phase.
      - RESET_PENDING is set and entries are dropped as DROP_OFF. Responses
        still advance W and PUBLISHED. The reset completes in the first cycle
        with nothing outstanding.
+   * - CTRL.RESET with ENABLE = 1 and a grant of the same ring in one cycle
+     - The granted entry is written. RESET_PENDING is set from the next
+       cycle, the OKAY of the entry advances W and PUBLISHED, and the reset
+       completes after that response.
    * - Reset completion and a READ write in one cycle
      - R becomes 0.
    * - Error response with later bursts outstanding
