@@ -211,6 +211,11 @@ Requests that meet
        epoch's sample count, and the offset in force otherwise.
    * - Adjustment armed after the announcement of an epoch that it covers
      - The announced record keeps the offset it was given.
+   * - EPOCH_CTRL write and a tick that announces or skips an epoch
+     - The tick is decided in the cycle after it by the EN in force in
+       that cycle, which is the written value when the write is answered
+       in that cycle or earlier. With EN = 0 the epoch is neither announced
+       nor skipped and EPOCH_NEXT does not step.
    * - EPOCH_PERIOD write while EN is set
      - The new period is used from the next step of EPOCH_NEXT.
    * - EPOCH_NEXT write while EN is set
@@ -219,6 +224,11 @@ Requests that meet
      - EPOCH_NEXT steps in two halves, low word first and high word one
        cycle later, and its two words are not latched together. It is read
        coherently only while EN is 0.
+   * - PPS_CTRL write and the tick of a whole second
+     - The second is taken in the cycle after its tick by the EN in force
+       in that cycle, which is the written value when the write is answered
+       in that cycle or earlier. With EN = 1 that second gives its pulse and
+       its PPS interrupt, and with EN = 0 it gives neither.
    * - PPS_CTRL.EN written 0 while a pulse waits for its delay or is high
      - The pulse completes.
    * - PPS_DELAY or PPS_WIDTH written while a pulse is under way
