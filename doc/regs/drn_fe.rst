@@ -310,6 +310,11 @@ Requests that meet
        starts. Samples whose tick comes after the cycle in which the write
        is answered count in it. A window that ends in the cycle the
        restart takes effect is still published.
+   * - SAT_LIMIT write and the end of a window in one cycle
+     - A window ends one cycle before the statistics registers change and
+       ``evt_sat`` pulses, and it is compared with the SAT_LIMIT in force
+       in that cycle. That is the written value when the write is answered
+       in that cycle or earlier.
    * - CTRL write while samples flow
      - Applies from the first sample whose tick comes three or more cycles
        after the write is answered. A write answered one or two cycles
