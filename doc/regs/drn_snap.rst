@@ -155,6 +155,10 @@ Requests that meet
    * - CTRL.INVALIDATE in the cycle a capture request is accepted
      - The description is cleared first, so the request is served by a new
        capture.
+   * - MAX_AGE write and the reuse decision of a request in one cycle
+     - The age is compared in the cycle after the request is accepted,
+       with the MAX_AGE in force in that cycle. That is the written value
+       when the write is answered in that cycle or earlier.
    * - CTRL.INVALIDATE during a capture or a reuse decision
      - Refused with an error.
    * - CTRL.INVALIDATE during a replay
