@@ -402,6 +402,11 @@ A ``CMD`` write meets the unit in the cycle in which it is presented on
      - The host request is queued and the re-search waits with
        ``research_ready`` low. A duplicate re-search is accepted and dropped
        in the same cycle.
+   * - ``CMD.SUBMIT`` at a full queue in the cycle the head leaves, to run
+       or as stale
+     - Refused with an error. The queue is judged full before the head
+       leaves, so the freed place stays empty. A re-search offered in that
+       cycle waits unless it is a duplicate.
    * - ``CMD.SUBMIT`` with ``FLUSH`` in one write
      - Refused with an error, nothing queued or removed.
    * - ``CMD.ABORT`` with ``FLUSH`` in one write
@@ -414,6 +419,10 @@ A ``CMD`` write meets the unit in the cycle in which it is presented on
      - The head leaves and runs as without the flush. The offered
        re-search is checked as in any other cycle and, when queued, goes
        behind the kept re-searches.
+   * - ``RESEARCH`` or ``RESEARCH_THRESH`` write presented in the cycle a
+       re-search is queued
+     - The re-search takes the old values. A re-search queued from the next
+       cycle on, the cycle of the answer, takes the new ones.
    * - A write to ``DRIFT`` while a search runs
      - Takes effect at once, also in the middle of the search, which may
        then use both values. Software changes it only while the unit is
