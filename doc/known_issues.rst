@@ -327,24 +327,39 @@ Missed targets
   acceptance meet a record of the same channel in one cycle.
 
 * The interface chapter and the register pages state the outcome wherever
-  two requests meet on one register, counter or ring index, but many of these
-  outcomes were read from the RTL and have no test. Per-region APB wait
-  states are checked at the top level only as 1 to 8 cycles
+  two requests meet on one register, counter or ring index, but some of
+  these outcomes were read from the RTL and have no test. Per-region APB
+  wait states are checked at the top level only as 1 to 8 cycles
   (``top_smoke/id_registers``), and the 16-cycle time-out only against
   stand-in units (``host/register_forwarding``). No test runs these cases:
-  in drn_time a write of ``EPOCH_SKIP`` or
-  ``EVT_OVERFLOW`` meeting an event, ``CANCEL`` in the cycle the adjustment
-  applies, ``ADJ_CTRL`` written as 3, ``EPOCH_PERIOD`` written while enabled,
-  ``PPS_CTRL.EN`` cleared during a pulse, ``PPS_WIDTH`` written during the
-  delay, ``EVT_POP`` meeting an edge on a full FIFO, ``event_in`` high at
-  reset release and the PPS delay of 18 cycles; in drn_fe a counter write
-  meeting its event, statistics read across a window end and a blanker or
-  notch setting changed while it runs; in drn_snap ``INVALIDATE`` in the
-  cycle a request is accepted; in drn_corr, drn_msg and drn_ldpc a counter
-  clear meeting an increment; in drn_ldpc ``FLUSH`` and ``CLEAR`` in one
-  write; in drn_msg a ``TYPE_MASK`` write meeting a decision; in drn_fsync
-  ``SOFT_SHIFT`` or ``LIMITS`` changed while running and a ``CHAN_STATE``
-  read waiting for work in progress.
+  in drn_corr, drn_msg and drn_ldpc a counter clear meeting an increment; in
+  drn_ldpc ``FLUSH`` and ``CLEAR`` in one write; in drn_msg a ``TYPE_MASK``
+  write meeting a decision; in drn_fsync ``SOFT_SHIFT`` or ``LIMITS`` changed
+  while running and a ``CHAN_STATE`` read waiting for work in progress; and
+  the outcomes last added to the pages of regions 0, 1, 2 to 4, 5 and 6 (a
+  ``WMARK`` write at an OKAY, a disable or reset at a grant, the epoch and
+  PPS enables written at a deciding tick, ``SAT_LIMIT`` at a window end,
+  ``MAX_AGE`` at a reuse decision, a submit at a full queue as the head
+  leaves, and the re-search settings written as one is queued). The cases of
+  drn_time, drn_fe and drn_snap are run by ``make test-time``, ``make
+  test-fe`` and ``make test-snap``, within the limits of the next entry.
+* The register pages give the outcome of a write and an event in one cycle
+  without saying whether the write's cycle is the one in which it is seen or
+  the one in which it is answered, while the chapters time other writes by
+  the answer. In every case run, the design takes the cycle in which the
+  write is seen: a write of ``EARLY``, ``STALE`` or ``EVT_OVERFLOW``
+  answered one cycle after its event leaves 1, an ``EVT_POP`` answered in
+  the cycle an edge enters a full FIFO makes room for it, and an
+  ``INVALIDATE`` answered one cycle after a request is accepted is accepted
+  and the request is captured anew. The tests accept either outcome in that
+  one cycle. The pages give no cycle for the counts of ``EPOCH_SKIP``,
+  ``UNDERRUN`` and ``BLANK_CAPS``, for the load of the statistics registers
+  at a window end, or for the first sample that a blanker or notch setting
+  written while it runs governs. These counts are tested only by a read and
+  a write in the same cycle agreeing, the live settings are changed only
+  where the old and new values give the same result, ``EPOCH_PERIOD`` is
+  written only between ticks, and ``event_in`` is raised before reset
+  release only with no samples.
 
 Design weaknesses
 -----------------

@@ -1104,6 +1104,19 @@ with the model.
        with ``CLEAN_EN`` kept at 1 while ``BLANK_EN`` and the notch bits
        change, on a tone with clipped pulses. Every output, ``STAT_BLANK``
        and the state registers against the model.
+   * - ``counter_write_alignment``
+     - ``EARLY`` and ``STALE`` written from one cycle before to two after the
+       cycle of their event, ``UNDERRUN`` paired with a read in the same
+       cycle because its count cycle is not given.
+   * - ``stat_read_window_end``
+     - Statistics read back to back across 50 ends of windows of 8 samples:
+       every value equals the old or the new window computed from the codes
+       and changes at most once per pass.
+   * - ``clean_setting_live``
+     - ``BLANK_THRESH`` lowered between quiet samples and the notch ``STEP``
+       changed inside a blank window of 60 samples, bit-exact against the
+       model at write positions where the old and new values give the same
+       result.
    * - ``signal_synth``
      - The synthesizer alone: C/N0 measured from 1 ms prompts within 1 dB
        of the set 45 dB-Hz, data signs, code Doppler, pulse spacing and the
@@ -1180,6 +1193,11 @@ acceptance and run without gaps.
      - A capture of N = 1 and then of N = 0 over it, with the selected
        input's strobes exactly three cycles apart and the other inputs'
        strobes in every cycle, replayed whole against the model.
+   * - ``invalidate_at_accept``
+     - ``INVALIDATE`` answered one cycle before and in the cycle a reusable
+       request is accepted gives a new capture, two cycles after gives a
+       refusal and a reuse, one cycle after gives either with the error and
+       the outcome agreeing.
 
 time
 ~~~~
@@ -1246,6 +1264,36 @@ The top is ``drn_time``. The model runs in step with the design and checks
      - Reset with an adjustment armed, epochs, a PPS and stamps pending,
        register reads in the first cycle after the release, count restarting
        at 0.
+   * - ``adjust_ctrl_three``
+     - ``ADJ_CTRL`` written as 3 with nothing pending, while ``BUSY`` and
+       while ``ARMED``: never refused, arms nothing and drops a pending
+       adjustment.
+   * - ``epoch_period_enabled``
+     - ``EPOCH_PERIOD`` written three times between ticks while epochs are
+       enabled: the new period is used from the next step, with the epoch
+       count and ``EPOCH_NEXT`` as the chapter gives them.
+   * - ``pps_disable_pulse``
+     - ``PPS_CTRL.EN`` cleared during the delay and while the pulse is high:
+       the pulse completes at its cycle and width, and no pulse starts while
+       it is 0.
+   * - ``pps_width_in_delay``
+     - ``PPS_WIDTH`` and ``PPS_DELAY`` written during the delay and
+       ``PPS_WIDTH`` while the pulse is high, each taking effect at the
+       chapter's cycle.
+   * - ``pps_delay_18``
+     - Fine delays of 0, 1, 2, 9, 10, 37 and 1,000 cycles: the rise comes
+       D + 18 cycles after the sample's strobe at the input of drn_fe, with
+       the 14 cycles of drn_fe taken from its chapter.
+   * - ``event_pop_full``
+     - ``EVT_POP`` answered from three cycles before to two after the cycle
+       in which a fifth edge finds the FIFO full: fill level,
+       ``EVT_OVERFLOW``, ``evt_event`` and the oldest stamp removed.
+   * - ``event_high_at_reset``
+     - ``event_in`` high when reset is released: one stamp with count 0 and
+       phase 15, and no second stamp of the held level.
+   * - ``overflow_write_at_edge``
+     - ``EVT_OVERFLOW`` written from one cycle before to two after the cycle
+       of a dropped edge.
 
 cgen
 ~~~~
