@@ -1578,6 +1578,82 @@ void ctrl_loads_enable(Host &h, drn::Results &results) {
   results.check("ctrl_loads_enable", check.ok(), check.why());
 }
 
+// each region answered at the bound of the interface chapter, then every answer delay up to the time-out
+void region_wait_states(Host &h, drn::Results &results) {
+  drn::Checker check;
+  h.start();
+  struct Bound {
+    int region;
+    uint16_t offset;
+    int delay;
+    bool error;
+    const char *what;
+  };
+  const Bound bounds[] = {
+      {1, 0x010, 1, false, "drn_time"},        {2, 0x010, 1, false, "drn_fe 0"},
+      {3, 0x010, 1, false, "drn_fe 1"},        {4, 0x010, 1, false, "drn_fe 2"},
+      {3, 0xFF0, 0, true, "absent drn_fe 1"},  {4, 0xFF0, 0, true, "absent drn_fe 2"},
+      {5, 0x010, 1, false, "drn_snap"},        {6, 0x010, 1, false, "drn_acq"},
+      {7, 0x010, 3, false, "drn_corr"},        {8, 0x010, 1, false, "drn_trk"},
+      {9, 0x010, 1, false, "drn_fsync"},       {9, 0x100, 7, false, "drn_fsync CHAN_STATE"},
+      {10, 0x010, 1, false, "drn_ldpc"},       {10, 0x400, 2, false, "drn_ldpc TABLE"},
+      {11, 0x010, 1, false, "drn_msg"}};
+  auto own = h.apb.read(ID);
+  auto own_write = h.apb.write(IRQ_ENABLE, 0);
+  check.expect(own.done && !own.error && own.waits == 2 && own_write.done && !own_write.error && own_write.waits == 2,
+               format("host region: read waits %d, write waits %d, 2 expected", own.waits, own_write.waits));
+  for (const Bound &bound : bounds) {
+    h.units.delay[bound.region] = bound.delay;
+    uint16_t addr = uint16_t(bound.region << 12 | bound.offset);
+    for (int write = 0; write < 2; write++) {
+      uint32_t value = h.rng();
+      auto result = write ? h.apb.write(addr, value) : h.apb.read(addr);
+      int expect = bound.delay + 1;
+      check.expect(result.done && result.error == bound.error && result.waits == expect,
+                   format("%s %s: waits %d err %d, %d waits and err %d expected", bound.what, write ? "write" : "read",
+                          result.waits, result.error, expect, bound.error));
+    }
+    h.units.delay[bound.region] = 1;
+  }
+
+  // answers 0 to 15 cycles after the request complete the transfer, 16 or never end it in the time-out
+  for (int region = 1; region < REGIONS; region++) {
+    uint16_t addr = uint16_t(region << 12 | 0x020);
+    for (int delay = 0; delay <= 17; delay++) {
+      bool silent = delay == 17;
+      bool timed_out = delay >= 16;
+      h.units.delay[region] = silent ? 1 : delay;
+      h.units.silent[region] = silent;
+      h.units.scratch[region][0x020] = 0x5A000000u | uint32_t(region << 8 | delay);
+      uint32_t before = h.read(BUS_TIMEOUTS, check);
+      auto read = h.apb.read(addr);
+      auto write = h.apb.write(addr, 0xA5000000u | uint32_t(region << 8 | delay));
+      h.bench.step(4);
+      h.units.silent[region] = false;
+      h.units.delay[region] = 1;
+      uint32_t after = h.read(BUS_TIMEOUTS, check);
+      std::string at = format("region %d answer %s: ", region, silent ? "never" : format("at %d", delay).c_str());
+      if (timed_out) {
+        check.expect(read.done && read.error && read.waits == 16 && read.data == 0,
+                     at + format("read waits %d err %d data %08x, 16 waits with pslverr and data 0 expected",
+                                 read.waits, read.error, read.data));
+        check.expect(write.done && write.error && write.waits == 16,
+                     at + format("write waits %d err %d, 16 waits with pslverr expected", write.waits, write.error));
+        check.expect(after == before + 2, at + format("BUS_TIMEOUTS %u -> %u, 2 more expected", before, after));
+      } else {
+        check.expect(read.done && !read.error && read.waits == delay + 1 &&
+                         read.data == (0x5A000000u | uint32_t(region << 8 | delay)),
+                     at + format("read waits %d err %d data %08x", read.waits, read.error, read.data));
+        check.expect(write.done && !write.error && write.waits == delay + 1,
+                     at + format("write waits %d err %d", write.waits, write.error));
+        check.expect(after == before, at + format("BUS_TIMEOUTS %u -> %u", before, after));
+      }
+    }
+  }
+  h.finish(check);
+  results.check("region_wait_states", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1615,6 +1691,7 @@ int main(int argc, char **argv) {
     stray_bvalid(host, results);
     late_unit_answer(host, results);
     ctrl_loads_enable(host, results);
+    region_wait_states(host, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
