@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <random>
 #include <set>
@@ -991,6 +992,195 @@ void queue_full_head_take(Ldpc &l, drn::Results &results) {
   l.finish(results, "queue_full_head_take");
 }
 
+// FLUSH and CLEAR in one write: the queued jobs and the job in progress go, and every counter reads 0 afterwards
+void flush_clear_one_write(Ldpc &l, drn::Results &results) {
+  l.begin();
+  auto &check = l.check;
+  l.configure(2, 3);
+  l.submit(l.make_job(20, 1), l.noisy(l.codewords[2].symbols, 6.0, 8.0, 0), 1);
+  l.run_out();
+  check.expect(l.reg(DRN_LDPC_DECODED) == 1 && l.reg(DRN_LDPC_LAST_CYCLES) != 0 && l.reg(DRN_LDPC_LAST_RESULT) != 0,
+               "first job left no counts to clear");
+
+  l.configure(32, 3);
+  for (int n = 0; n < 4; n++) l.submit(l.make_job(21 + n, uint16_t(2 + n)), l.random_soft(), 1, false);
+  l.bench.step(400);
+  uint32_t status = l.reg(DRN_LDPC_STATUS);
+  check.expect((status & DRN_LDPC_STATUS_BUSY) && DRN_LDPC_STATUS_QUEUE_COUNT(status) == 3,
+               format("STATUS %08x before the write, busy with 3 queued expected", status));
+  int drops_before = l.drops;
+  auto command = l.regs.write(DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_FLUSH | DRN_LDPC_COMMAND_CLEAR);
+  check.expect(command.done && !command.error, "COMMAND write refused");
+  l.bench.step(300);
+  status = l.reg(DRN_LDPC_STATUS);
+  check.expect(!(status & DRN_LDPC_STATUS_BUSY) && DRN_LDPC_STATUS_QUEUE_COUNT(status) == 0,
+               format("STATUS %08x after the write", status));
+  check.expect(l.frames_seen == 1, format("%d frames, only the first job's expected", l.frames_seen));
+  check.expect(l.drops > drops_before, "no evt_drop pulse for the flushed jobs");
+  struct Row {
+    const char *name;
+    uint16_t offset;
+  };
+  for (const Row &row : {Row{"JOBS", DRN_LDPC_JOBS}, Row{"DECODED", DRN_LDPC_DECODED},
+                         Row{"CONVERGED", DRN_LDPC_CONVERGED}, Row{"DROP_FULL", DRN_LDPC_DROP_FULL},
+                         Row{"DROP_STALE", DRN_LDPC_DROP_STALE}, Row{"DROP_INVALID", DRN_LDPC_DROP_INVALID},
+                         Row{"DROP_FLUSH", DRN_LDPC_DROP_FLUSH}, Row{"LAST_CYCLES", DRN_LDPC_LAST_CYCLES},
+                         Row{"LAST_RESULT", DRN_LDPC_LAST_RESULT}}) {
+    uint32_t seen = l.reg(row.offset);
+    check.expect(seen == 0, format("%s reads %u after FLUSH and CLEAR", row.name, seen));
+  }
+
+  // the decoder runs on, counting from zero
+  l.jobs_offered = 0;
+  l.frames_seen = 0;
+  l.converged_seen = 0;
+  l.configure(2, 3);
+  l.submit(l.make_job(30, 9), l.noisy(l.codewords[4].symbols, 6.0, 8.0, 0), 1);
+  l.run_out();
+  l.compare_counters(1, 0, 0, 0, 0);
+  l.finish(results, "flush_clear_one_write");
+}
+
+constexpr uint64_t EVENT_DELAY = 4;
+
+struct Watched {
+  const char *name;
+  uint16_t offset;
+};
+
+// A CLEAR that meets an increment loses it. For every request cycle of a window around one event, a read shows
+// whether the update has landed, and a CLEAR one cycle earlier must then leave 0, while an earlier CLEAR leaves the
+// update. Reads and writes of the region are taken at the same point after their request, because the page gives
+// one answer time for both.
+void clear_window(Ldpc &l, const char *kind, const std::vector<Watched> &watched, int first, int last,
+                  const std::function<void()> &event) {
+  auto &check = l.check;
+  auto trial = [&](int k, const std::function<void()> &access) {
+    l.regs.write(DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_CLEAR);
+    l.bench.step(2);
+    uint64_t offered = l.bench.cycle + EVENT_DELAY;
+    event();
+    l.bench.step(offered + uint64_t(k) - l.bench.cycle);
+    access();
+    l.run_out();
+    check.expect(!l.offer_log.empty() && l.offer_log.back().first == offered,
+                 format("%s: job not offered in the planned cycle", kind));
+  };
+
+  std::map<uint16_t, std::map<int, bool>> counted;
+  std::map<uint16_t, uint32_t> settled;
+  for (const Watched &w : watched) {
+    for (int k = first; k <= last; k++) {
+      uint32_t seen = 0;
+      trial(k, [&] { seen = l.reg(w.offset); });
+      uint32_t now = l.reg(w.offset);
+      check.expect(now != 0 && (!settled.count(w.offset) || settled[w.offset] == now),
+                   format("%s: %s reads %u after its event", kind, w.name, now));
+      settled[w.offset] = now;
+      counted[w.offset][k] = seen != 0;
+    }
+  }
+
+  std::map<uint16_t, std::pair<bool, bool>> outcomes;
+  for (int k = first; k < last; k++) {
+    trial(k, [&] { l.regs.write(DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_CLEAR); });
+    for (const Watched &w : watched) {
+      uint32_t after = l.reg(w.offset);
+      uint32_t expect = counted[w.offset][k + 1] ? 0 : settled[w.offset];
+      (expect ? outcomes[w.offset].second : outcomes[w.offset].first) = true;
+      check.expect(after == expect, format("%s: CLEAR %d cycles after the offer leaves %s at %u, %u expected", kind,
+                                           k, w.name, after, expect));
+    }
+  }
+  for (const Watched &w : watched) {
+    check.expect(outcomes[w.offset].first && outcomes[w.offset].second,
+                 format("%s: the update of %s lies outside the window", kind, w.name));
+    int visible = first;
+    while (visible <= last && !counted[w.offset][visible]) visible++;
+    std::printf("clear_meets_count: %s, %s read from %d cycles after the offer\n", kind, w.name, visible);
+  }
+}
+
+// one job per kind of update: accepted and dropped as stale at its start, dropped on a full queue, dropped for an
+// invalid codeword, and decoded with the last-job registers
+void clear_meets_count(Ldpc &l, drn::Results &results) {
+  l.begin();
+  l.configure(1, 3);
+  uint16_t seq = 0;
+  Soft random = l.random_soft();
+  clear_window(l, "stale job", {{"JOBS", DRN_LDPC_JOBS}, {"DROP_STALE", DRN_LDPC_DROP_STALE}}, -3, 8, [&] {
+    Job job = l.make_job(3, ++seq);
+    job.gen = (l.gens[3] + 1) & 0xff;
+    l.submit(job, random, EVENT_DELAY, false);
+  });
+  clear_window(l, "invalid codeword", {{"DROP_INVALID", DRN_LDPC_DROP_INVALID}}, 164, 176,
+               [&] { l.submit(l.make_job(4, ++seq), random, EVENT_DELAY, false, {161}); });
+
+  Soft clean = l.noisy(l.codewords[1].symbols, 6.0, 8.0, 0);
+  l.model.limit = 1;
+  l.model.offset = 3;
+  l.check.expect(l.model.decode(clean, 0).converged, "the model does not converge on the clean frame in one iteration");
+  l.submit(l.make_job(5, ++seq), clean, 1);
+  uint64_t offered = l.bench.cycle + 1;
+  l.run_out();
+  int output = int(l.reg(DRN_LDPC_LAST_CYCLES)) + int(l.read_starts.back() - offered);
+  clear_window(l, "decoded frame",
+               {{"DECODED", DRN_LDPC_DECODED}, {"CONVERGED", DRN_LDPC_CONVERGED},
+                {"LAST_CYCLES", DRN_LDPC_LAST_CYCLES}, {"LAST_RESULT", DRN_LDPC_LAST_RESULT}},
+               output - 3, output + 6, [&] { l.submit(l.make_job(5, ++seq), clean, EVENT_DELAY); });
+
+  l.regs.write(DRN_LDPC_CTRL, 0);
+  for (int n = 0; n < CHANNELS; n++) l.submit(l.make_job(n, ++seq), random, 1, false);
+  l.bench.step(CHANNELS + 20);
+  l.check.expect(DRN_LDPC_STATUS_QUEUE_COUNT(l.reg(DRN_LDPC_STATUS)) == CHANNELS, "queue not full");
+  clear_window(l, "full queue", {{"DROP_FULL", DRN_LDPC_DROP_FULL}}, -3, 6,
+               [&] { l.submit(l.make_job(6, ++seq), random, EVENT_DELAY, false); });
+  l.regs.write(DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_FLUSH);
+  l.bench.step(20);
+  l.finish(results, "clear_meets_count");
+}
+
+// the unit answers one cycle after the request, and two for a read of TABLE[e], accepted or refused
+void answer_times(Ldpc &l, drn::Results &results) {
+  l.begin(false);
+  struct Access {
+    const char *what;
+    bool write;
+    uint16_t offset;
+    uint32_t data;
+    bool error;
+    int cycles;
+  };
+  const auto &entry = l.code.rows[0][0];
+  const uint32_t table_word = DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff);
+  const Access idle[] = {
+      {"TABLE[0] write", true, DRN_LDPC_TABLE(0), table_word, false, 1},
+      {"TABLE[0] read", false, DRN_LDPC_TABLE(0), 0, false, 2},
+      {"TABLE[323] read", false, DRN_LDPC_TABLE(323), 0, false, 2},
+      {"TABLE[0] write of column 162", true, DRN_LDPC_TABLE(0), DRN_LDPC_TABLE_ENTRY(162u, 1u), true, 1},
+      {"ID read", false, DRN_ID, 0, false, 1},
+      {"ID write", true, DRN_ID, 0, true, 1},
+      {"CTRL read", false, DRN_LDPC_CTRL, 0, false, 1},
+      {"CONFIG write", true, DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(32u, 3u), false, 1},
+      {"CONFIG write of 0", true, DRN_LDPC_CONFIG, 0, true, 1},
+      {"STATUS read", false, DRN_LDPC_STATUS, 0, false, 1},
+      {"COMMAND write", true, DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_CLEAR, false, 1},
+      {"JOBS read", false, DRN_LDPC_JOBS, 0, false, 1},
+      {"LAST_RESULT read", false, DRN_LDPC_LAST_RESULT, 0, false, 1},
+      {"unmapped read", false, 0x044, 0, true, 1}};
+  auto run = [&l](const Access &access) {
+    auto result = access.write ? l.regs.write(access.offset, access.data) : l.regs.read(access.offset);
+    l.check.expect(result.done && result.error == access.error && result.cycles == access.cycles,
+                   format("%s answered after %d cycles with error %d, %d cycles and error %d expected", access.what,
+                          result.cycles, result.error, access.cycles, access.error));
+  };
+  for (const Access &access : idle) run(access);
+  l.check.expect(l.load_table() && l.enable(), "table check did not pass");
+  run({"TABLE[0] read while enabled", false, DRN_LDPC_TABLE(0), 0, true, 2});
+  run({"TABLE[0] write while enabled", true, DRN_LDPC_TABLE(0), table_word, true, 1});
+  l.finish(results, "answer_times");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1015,6 +1205,9 @@ int main(int argc, char **argv) {
     float_decodable(ldpc, results);
     offset_scale_pairs(ldpc, results);
     queue_full_head_take(ldpc, results);
+    flush_clear_one_write(ldpc, results);
+    clear_meets_count(ldpc, results);
+    answer_times(ldpc, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
