@@ -106,6 +106,10 @@ class Harness {
 
   void drive() {
     auto &top = bench.top;
+    while (!timed_sends.empty() && timed_sends.begin()->first <= bench.cycle) {
+      to_send.push_back(timed_sends.begin()->second);
+      timed_sends.erase(timed_sends.begin());
+    }
     Bits tick = tick_layout().make();
     if (ticking && top.rst_n && tick_phase == 0) {
       Tick record;
@@ -175,6 +179,7 @@ class Harness {
     if (top.mbox_valid && top.mbox_ready) {
       MboxWord word = to_send.front();
       to_send.pop_front();
+      last_accept = cycle;
       if (word.channel >= CHANNELS)
         dropped_channels++;
       else
@@ -343,6 +348,7 @@ class Harness {
   Tick current_tick;
   std::deque<Tick> pending_ticks;
   std::deque<MboxWord> to_send;
+  std::multimap<uint64_t, MboxWord> timed_sends;
   std::vector<Written> written;
   std::vector<SeenAck> acks;
   std::vector<CorrDump> rtl_dumps;
@@ -350,6 +356,7 @@ class Harness {
   std::map<uint64_t, std::pair<uint64_t, int64_t>> announce_at;
   std::map<uint64_t, int64_t> epoch_at;
   int dropped_channels = 0;
+  uint64_t last_accept = 0;
   // carrier sense of every channel as a list of changes by cycle, future ones included
   std::vector<std::map<uint64_t, bool>> sense_changes = std::vector<std::map<uint64_t, bool>>(CHANNELS);
   std::vector<std::pair<int, std::pair<uint64_t, int>>> sense_toggles;
@@ -1007,6 +1014,122 @@ void test_start_clears_adv(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("start_clears_adv", check.ok(), check.why());
 }
+
+// A write that clears a counter loses the events added in its own cycle. For every request cycle of a window around
+// one event, a read shows how much of the increment has landed, and a write one cycle earlier must leave exactly the
+// rest. Reads and writes are taken at the same point after their request, because the page gives one answer time
+// for every access.
+void clear_window(Checker &check, Harness &h, const char *name, uint16_t offset, int first, int last,
+                  const std::function<uint64_t()> &event, const std::function<void(uint64_t)> &settle) {
+  std::map<int, uint32_t> seen;
+  uint32_t settled = 0;
+  bool answer_time = true;
+  auto trial = [&](int k, bool clear) {
+    h.regs.write(offset, 0);
+    uint64_t reference = event();
+    h.run(reference + uint64_t(k) - h.bench.cycle);
+    RegResult access = clear ? h.regs.write(offset, 0x5555) : h.regs.read(offset);
+    answer_time = answer_time && access.done && !access.error && access.cycles == 3;
+    settle(reference);
+    RegResult after = h.regs.read(offset);
+    return std::make_pair(access.data, after.data);
+  };
+  for (int k = first; k <= last; k++) {
+    auto [read, now] = trial(k, false);
+    check.expect(now != 0 && (k == first || now == settled), format("%s reads %u after its event", name, now));
+    settled = now;
+    seen[k] = read;
+  }
+  bool whole = false;
+  bool none = false;
+  for (int k = first; k < last; k++) {
+    uint32_t after = trial(k, true).second;
+    uint32_t expect = settled - seen[k + 1];
+    (expect ? whole : none) = true;
+    check.expect(after == expect, format("%s cleared by a write %d cycles after its event reads %u, %u expected",
+                                         name, k, after, expect));
+  }
+  check.expect(whole && none, format("%s: the increment lies outside the window", name));
+  int visible = first;
+  while (visible <= last && seen[visible] == 0) visible++;
+  std::printf("counter_clear: %s read from %d cycles after its event, %u in all\n", name, visible, settled);
+  check.expect(answer_time, format("%s: an access not answered 3 cycles after its request", name));
+}
+
+// one counter per source of events: the mailbox port (DISCARD_COUNT, an entry beyond the build), a slot's read of
+// its entry (LATE_COUNT) and the measurement stream (MEAS_DROP_COUNT, one cut dropping the entries of an epoch)
+void test_counter_clear(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  h.run_to(200);
+
+  // the entry is accepted in the cycle it is offered
+  auto accepted = [&h, &check](const char *name) {
+    return [&h, &check, name](uint64_t reference) {
+      h.run(reference + 80 - h.bench.cycle);
+      check.expect(h.last_accept == reference, format("%s: entry not accepted in the planned cycle", name));
+    };
+  };
+  clear_window(check, h, "DISCARD_COUNT", 0x010, -6, 6, [&h] {
+    uint64_t at = h.bench.cycle + 8;
+    h.timed_sends.insert({at, simple(MBOX_UPDATE, 25, 1)});
+    return at;
+  }, accepted("DISCARD_COUNT"));
+
+  // a start whose sample has passed, sent at one tick phase so that its slot reads it at the same point each time
+  int gen = 0;
+  clear_window(check, h, "LATE_COUNT", 0x014, -6, 24, [&h, &gen] {
+    uint64_t at = h.bench.cycle + 10 + uint64_t((13 - h.tick_phase) % 10);
+    h.timed_sends.insert({at, start_word(2, ++gen & 0xff, 0, 1, 0, 0, 1, 0, 1, 1023)});
+    return at;
+  }, accepted("LATE_COUNT"));
+
+  // a stalled stream of one epoch cut by the next, six samples later
+  clear_window(check, h, "MEAS_DROP_COUNT", 0x01C, -2, 10, [&h] {
+    h.run_to(h.count + 40);
+    uint64_t sample = h.count + 10;
+    h.hold_meas = true;
+    h.announce(sample, 1);
+    h.announce(sample + 6, 2);
+    return h.bench.cycle + uint64_t((10 - h.tick_phase) % 10) + 10 * (sample + 6 - h.count);
+  }, [&h](uint64_t reference) {
+    if (h.bench.cycle < reference + 4) h.run(reference + 4 - h.bench.cycle);
+    h.hold_meas = false;
+    h.run(400);
+  });
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("counter_clear", check.ok(), check.why());
+}
+
+// every access is answered three cycles after the request, refused ones included
+void test_answer_times(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  struct Access {
+    const char *what;
+    bool write;
+    uint16_t offset;
+    bool error;
+  };
+  const Access accesses[] = {{"ID read", false, 0x000, false},
+                             {"ID write", true, 0x000, true},
+                             {"CONFIG read", false, 0x008, false},
+                             {"LATE_COUNT write", true, 0x014, false},
+                             {"CHAN_STATUS[0] read", false, 0x100, false},
+                             {"CHAN_EPOCH[19] read", false, 0x19C, false},
+                             {"CHAN_STATUS[20] read", false, 0x1A0, true},
+                             {"CHAN_STATUS[0] write", true, 0x100, true},
+                             {"unmapped read", false, 0x020, true}};
+  for (const Access &access : accesses) {
+    RegResult result = access.write ? h.regs.write(access.offset, 0) : h.regs.read(access.offset);
+    check.expect(result.done && result.error == access.error && result.cycles == 3,
+                 format("%s answered after %d cycles with error %d, 3 cycles and error %d expected", access.what,
+                        result.cycles, result.error, access.error));
+  }
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("answer_times", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1026,6 +1149,8 @@ int main(int argc, char **argv) {
     test_signal_level(results, *h);
     test_channel_range_reads(results, *h);
     test_start_clears_adv(results, *h);
+    test_counter_clear(results, *h);
+    test_answer_times(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
