@@ -508,22 +508,24 @@ void decision_order(Msg &m, drn::Results &results) {
 
 // a mask write answered one cycle before, in and one cycle after the decision cycle of a frame of the type it
 // disables: the frame is masked in the first two cases and released in the third
-void mask_write_timing(Msg &m, drn::Results &results) {
+void mask_write_timing(Msg &m, drn::Results &results, int type = 20, const char *name = "mask_write_timing") {
   m.begin();
   m.start_channel(60, 1, 9);
   m.bench.step(4);
   uint16_t seq = 0;
   const uint64_t all = ~0ull;
-  const uint64_t without = ~(1ull << 20);
+  const uint64_t without = ~(1ull << type);
+  const uint16_t offset = type < 32 ? DRN_MSG_TYPE_MASK_LO : DRN_MSG_TYPE_MASK_HI;
+  const uint32_t word = uint32_t(type < 32 ? without : without >> 32);
   for (int shift : {-1, 0, 1}) {
-    m.frames.push_back(m.frame(60, 1, seq, 20, 100u + seq));
+    m.frames.push_back(m.frame(60, 1, seq, type, 100u + seq));
     seq++;
     m.bench.step(1);
     uint64_t decision = m.last_accept + DECISION_DELAY;
     uint64_t answer = uint64_t(int64_t(decision) + shift);
     m.bench.step(answer - 1 - m.bench.cycle);
     m.mask_changes[answer] = without;
-    m.regs.write(DRN_MSG_TYPE_MASK_LO, uint32_t(without));
+    m.regs.write(offset, word);
     m.check.expect(m.bench.cycle - 1 == answer, "mask write not answered at the planned cycle");
     m.run_out();
     m.check.expect(m.outcomes.back() == (shift <= 0 ? drn::MsgOutcome::Masked : drn::MsgOutcome::Released),
@@ -533,7 +535,7 @@ void mask_write_timing(Msg &m, drn::Results &results) {
   }
   m.compare_counters();
   m.check.expect(m.model.counters.masked == 2 && m.model.counters.release == 1, "model counts differ");
-  m.finish(results, "mask_write_timing");
+  m.finish(results, name);
 }
 
 // a start in the decision cycle of a frame that is released leaves the reference invalid, so the next frame of the
@@ -626,6 +628,30 @@ void counter_clear_meets_count(Msg &m, drn::Results &results) {
   m.finish(results, "counter_clear_meets_count");
 }
 
+// every access is answered in the cycle after the request, refused ones included
+void answer_times(Msg &m, drn::Results &results) {
+  m.begin();
+  struct Access {
+    const char *what;
+    bool write;
+    uint16_t offset;
+    bool error;
+  };
+  const Access accesses[] = {{"ID read", false, DRN_ID, false},
+                             {"ID write", true, DRN_ID, true},
+                             {"TYPE_MASK_HI write", true, DRN_MSG_TYPE_MASK_HI, false},
+                             {"TYPE_MASK_LO read", false, DRN_MSG_TYPE_MASK_LO, false},
+                             {"SOW_JUMP_COUNT write", true, DRN_MSG_SOW_JUMP_COUNT, false},
+                             {"unmapped read", false, UNMAPPED_OFFSET, true}};
+  for (const Access &access : accesses) {
+    auto result = access.write ? m.regs.write(access.offset, 0xFFFFFFFF) : m.regs.read(access.offset);
+    m.check.expect(result.done && result.error == access.error && result.cycles == 1,
+                   format("%s answered after %d cycles with error %d, 1 cycle and error %d expected", access.what,
+                          result.cycles, result.error, access.error));
+  }
+  m.finish(results, "answer_times");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -644,8 +670,10 @@ int main(int argc, char **argv) {
     reset_mid_traffic(msg, results);
     decision_order(msg, results);
     mask_write_timing(msg, results);
+    mask_write_timing(msg, results, 52, "mask_hi_write_timing");
     start_meets_release(msg, results);
     counter_clear_meets_count(msg, results);
+    answer_times(msg, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
