@@ -332,16 +332,17 @@ class Fsync : public drn::Agent {
     for (int channel : used_channels) compare_channel(channel);
   }
 
-  void compare_channel(int channel) {
+  uint32_t model_state(int channel) const {
     const auto &ch = model.channel(channel);
-    uint32_t expect = 0;
-    if (ch.started) {
-      int open = 0;
-      for (const auto &candidate : ch.candidates) open += candidate.open;
-      expect = 1u | uint32_t(ch.synced) << 1 | uint32_t(ch.polarity) << 2 | uint32_t(ch.excluded >= 0) << 3 |
-               uint32_t(open) << 4 | uint32_t(ch.missed) << 8 | uint32_t(ch.failed) << 12 |
-               uint32_t(ch.position) << 16;
-    }
+    if (!ch.started) return 0;
+    int open = 0;
+    for (const auto &candidate : ch.candidates) open += candidate.open;
+    return 1u | uint32_t(ch.synced) << 1 | uint32_t(ch.polarity) << 2 | uint32_t(ch.excluded >= 0) << 3 |
+           uint32_t(open) << 4 | uint32_t(ch.missed) << 8 | uint32_t(ch.failed) << 12 | uint32_t(ch.position) << 16;
+  }
+
+  void compare_channel(int channel) {
+    uint32_t expect = model_state(channel);
     uint32_t seen = reg(DRN_FSYNC_CHAN_STATE(channel));
     check.expect(seen == expect, format("CHAN_STATE[%d] %08x, model %08x", channel, seen, expect));
   }
@@ -700,6 +701,150 @@ void counter_clear_offsets(Fsync &f, drn::Results &results) {
   f.finish(results, "counter_clear_offsets");
 }
 
+// SOFT_SHIFT and LIMITS written between symbols while two channels run: channel 50 passes its frames and misses one
+// sync after MISS_LIMIT drops to 1, channel 51 fails every frame and leaves sync at its second failure once
+// FAIL_LIMIT drops to 2
+void settings_while_running(Fsync &f, drn::Results &results) {
+  std::mt19937 rng(30);
+  constexpr int PASSING = 50;
+  constexpr int FAILING = 51;
+  f.begin(4, 3, 3);
+  f.on_read_done = [&f](const drn::FsyncJob &job) {
+    f.result_at(job.channel, job.gen, job.channel == PASSING, f.bench.cycle + 3);
+  };
+  auto miss_third = [](std::vector<uint8_t> &bits, int frame) {
+    if (frame == 3) bits[3] ^= 1;
+  };
+  std::vector<Stream> streams{make_stream(f, rng, PASSING, 1, 100, 6, 4, -1, miss_third),
+                              make_stream(f, rng, FAILING, 1, 300, 4, 4, -1)};
+  f.start_channel(PASSING, 1, f.bench.cycle + 2);
+  f.start_channel(FAILING, 1, f.bench.cycle + 3);
+  uint64_t first = f.bench.cycle + 40;
+  f.schedule(streams, first);
+
+  // each write is requested 8 cycles after a symbol of channel 50 and answered 7 cycles before one of channel 51
+  auto write_at = [&f, first](int symbol, uint16_t offset, uint32_t value) {
+    f.bench.step(first + uint64_t(symbol) * SLOT * SLOTS + 8 - f.bench.cycle);
+    if (offset == DRN_FSYNC_SOFT_SHIFT) f.model.soft_shift = int(value);
+    if (offset == DRN_FSYNC_LIMITS) {
+      f.model.miss_limit = int(value & 15);
+      f.model.fail_limit = int((value >> 8) & 15);
+    }
+    auto result = f.regs.write(offset, value);
+    f.check.expect(result.done && !result.error, format("write of %03x at symbol %d refused", offset, symbol));
+    f.compare_channel(PASSING);
+    f.compare_channel(FAILING);
+  };
+  write_at(1600, DRN_FSYNC_SOFT_SHIFT, 3);
+  f.check.expect(f.model.channel(FAILING).synced && f.model.channel(FAILING).failed == 1,
+                 "model: channel 51 not synced with one failure before the FAIL_LIMIT write");
+  write_at(1800, DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(3u, 2u));
+  f.check.expect(f.model.channel(PASSING).synced && f.model.channel(PASSING).missed == 0,
+                 "model: channel 50 not synced without misses before the MISS_LIMIT write");
+  write_at(2600, DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(1u, 2u));
+  write_at(4600, DRN_FSYNC_SOFT_SHIFT, 5);
+  f.run_out();
+  f.compare_counters();
+  f.check.expect(f.model.counters.miss_loss == 1 && f.model.counters.fail_loss == 1,
+                 format("model: %u miss losses and %u fail losses, 1 and 1 expected", f.model.counters.miss_loss,
+                        f.model.counters.fail_loss));
+  f.check.expect(f.model.channel(PASSING).synced, "model: channel 50 did not sync again");
+  f.finish(results, "settings_while_running");
+}
+
+// A CHAN_STATE read near the symbol that opens the channel's first candidate returns the state from before or after
+// that symbol, never a mix. A read requested in or before the symbol's cycle goes ahead of it, and one requested 5
+// cycles after it, when a pulse of the symbol would already be out, waits for it. With the symbol before it one cycle
+// earlier the read also waits for that one, and the opening symbol is held back behind it.
+void chan_state_read_wait(Fsync &f, drn::Results &results) {
+  constexpr int CHANNEL = 23;
+  constexpr int LEAD = 20;
+  constexpr int OPENING = LEAD + 15;
+  constexpr int SHIFT = 10;
+  std::mt19937 rng(31);
+  f.begin(SHIFT, 3, 3);
+  Stream stream = make_stream(f, rng, CHANNEL, 1, LEAD, 1, SHIFT, -1);
+  for (int close = 0; close < 2; close++) {
+    std::string answers;
+    int crossing = 99;
+    bool included = false;
+    for (int k = -2; k <= 10; k++) {
+      f.bench.reset(6);
+      f.bench.step(2);
+      f.model = drn::FsyncModel(CHANNELS);
+      f.model.soft_shift = SHIFT;
+      f.model.miss_limit = 3;
+      f.model.fail_limit = 3;
+      f.start_channel(CHANNEL, 1, f.bench.cycle + 2);
+      uint64_t cycle = f.bench.cycle + 10;
+      uint64_t opening = 0;
+      for (int n = 0; n <= OPENING; n++) {
+        cycle += n == OPENING && close ? 1 : SLOT * SLOTS;
+        if (n == OPENING) opening = cycle;
+        f.events.insert({cycle, {cycle, Fsync::SYMBOL, CHANNEL, 1, stream.prompts[size_t(n)], 1000 + uint64_t(n)}});
+      }
+      uint64_t request = uint64_t(int64_t(opening) + k);
+      f.bench.step(std::min(request, opening) - f.bench.cycle);
+      uint32_t before = f.model_state(CHANNEL);
+      f.bench.step(request - f.bench.cycle);
+      auto read = f.regs.read(DRN_FSYNC_CHAN_STATE(CHANNEL));
+      f.run_out(40);
+      uint32_t after = f.model_state(CHANNEL);
+      std::string at =
+          format("%s, read %+d cycles from the opening symbol: ", close ? "close symbols" : "symbols apart", k);
+      f.check.expect(DRN_FSYNC_CHAN_CANDIDATES(after) == DRN_FSYNC_CHAN_CANDIDATES(before) + 1,
+                     at + "model opened no candidate");
+      f.check.expect(read.done && !read.error && read.cycles <= 7,
+                     at + format("answered after %d cycles, at most 7 expected", read.cycles));
+      f.check.expect(read.data == before || read.data == after,
+                     at + format("%08x, model %08x before and %08x after the symbol", read.data, before, after));
+      bool now = read.data == after;
+      f.check.expect(!included || now, at + "state from before the symbol after a read that included it");
+      if (k <= 0) f.check.expect(!now, at + "includes a symbol that came no earlier than the read");
+      if (k >= (close ? 10 : 5)) f.check.expect(now, at + "does not include the symbol");
+      if (now && !included) crossing = k;
+      included = now;
+      answers += format(" %d", read.cycles);
+    }
+    std::printf("chan_state_read_wait: %s, symbol included from offset %d, answer cycles from offset -2:%s\n",
+                close ? "close symbols" : "symbols apart", crossing, answers.c_str());
+  }
+  f.finish(results, "chan_state_read_wait");
+}
+
+// the unit answers one cycle after the request, and a CHAN_STATE read within 7 cycles
+void answer_times(Fsync &f, drn::Results &results) {
+  f.begin(4, 3, 3);
+  struct Access {
+    const char *what;
+    bool write;
+    uint16_t offset;
+    uint32_t data;
+    bool error;
+  };
+  const Access accesses[] = {{"ID read", false, DRN_ID, 0, false},
+                             {"ID write", true, DRN_ID, 0, true},
+                             {"SOFT_SHIFT write", true, DRN_FSYNC_SOFT_SHIFT, 4, false},
+                             {"SOFT_SHIFT write of 24", true, DRN_FSYNC_SOFT_SHIFT, 24, true},
+                             {"LIMITS read", false, DRN_FSYNC_LIMITS, 0, false},
+                             {"SYNC_COUNT write", true, DRN_FSYNC_SYNC_COUNT, 0, false},
+                             {"STALE_COUNT read", false, DRN_FSYNC_STALE_COUNT, 0, false},
+                             {"CHAN_STATE[0] write", true, DRN_FSYNC_CHAN_STATE(0), 0, true},
+                             {"unmapped read", false, UNMAPPED_OFFSET, 0, true}};
+  for (const Access &access : accesses) {
+    auto result = access.write ? f.regs.write(access.offset, access.data) : f.regs.read(access.offset);
+    f.check.expect(result.done && result.error == access.error && result.cycles == 1,
+                   format("%s answered after %d cycles with error %d, 1 cycle and error %d expected", access.what,
+                          result.cycles, result.error, access.error));
+  }
+  for (int channel : {0, 79}) {
+    auto result = f.regs.read(DRN_FSYNC_CHAN_STATE(channel));
+    f.check.expect(result.done && !result.error && result.cycles <= 7,
+                   format("CHAN_STATE[%d] read answered after %d cycles, at most 7 expected", channel, result.cycles));
+  }
+  f.finish(results, "answer_times");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -720,6 +865,9 @@ int main(int argc, char **argv) {
     registers(fsync, results);
     reset_mid_traffic(fsync, results);
     counter_clear_offsets(fsync, results);
+    settings_while_running(fsync, results);
+    chan_state_read_wait(fsync, results);
+    answer_times(fsync, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
