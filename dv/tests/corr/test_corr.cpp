@@ -1017,8 +1017,8 @@ void test_start_clears_adv(Results &results, Harness &h) {
 
 // A write that clears a counter loses the events added in its own cycle. For every request cycle of a window around
 // one event, a read shows how much of the increment has landed, and a write one cycle earlier must leave exactly the
-// rest. Reads and writes are taken at the same point after their request, because the page gives one answer time
-// for every access.
+// rest. This assumes that a read and a write are taken at the same point after their request, as the page gives
+// one answer time for every access.
 void clear_window(Checker &check, Harness &h, const char *name, uint16_t offset, int first, int last,
                   const std::function<uint64_t()> &event, const std::function<void(uint64_t)> &settle) {
   std::map<int, uint32_t> seen;

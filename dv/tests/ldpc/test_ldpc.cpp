@@ -1050,7 +1050,7 @@ struct Watched {
 
 // A CLEAR that meets an increment loses it. For every request cycle of a window around one event, a read shows
 // whether the update has landed, and a CLEAR one cycle earlier must then leave 0, while an earlier CLEAR leaves the
-// update. Reads and writes of the region are taken at the same point after their request, because the page gives
+// update. This assumes that a read and a write are taken at the same point after their request, as the page gives
 // one answer time for both.
 void clear_window(Ldpc &l, const char *kind, const std::vector<Watched> &watched, int first, int last,
                   const std::function<void()> &event) {
