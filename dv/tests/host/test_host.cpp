@@ -1654,6 +1654,45 @@ void region_wait_states(Host &h, drn::Results &results) {
   results.check("region_wait_states", check.ok(), check.why());
 }
 
+// a late answer of region 7 that meets the next request to region 7 is taken as that request's answer
+void late_answer_same_region(Host &h, drn::Results &results) {
+  drn::Checker check;
+  constexpr uint32_t LATE_DATA = 0xBAD10007;
+  constexpr int LATE_AFTER_NEW = 2;
+  auto &top = h.bench.top;
+  h.start();
+  h.units.delay[7] = 1;
+  uint32_t before = h.read(BUS_TIMEOUTS, check);
+  h.units.silent[7] = true;
+  uint64_t answer = 0;
+  h.bench.before_edge = [&] {
+    if (answer == 0 || h.bench.cycle != answer) return;
+    Bits response = drn::from_port(top.reg_rsp, REGIONS * RSP_W);
+    int base = 7 * RSP_W;
+    response.put(base + 33, 1, 1);
+    response.put(base + 32, 1, 0);
+    response.put(base, 32, LATE_DATA);
+    drn::to_port(top.reg_rsp, response);
+  };
+  auto lost = h.apb.read(0x7010);
+  answer = h.bench.cycle + SEEN_AFTER_SETUP + LATE_AFTER_NEW;
+  auto taken = h.apb.read(0x7020);
+  h.bench.before_edge = nullptr;
+  h.units.silent[7] = false;
+  uint32_t after = h.read(BUS_TIMEOUTS, check);
+  check.expect(lost.done && lost.error && lost.waits == 16, format("first read err %d waits %d", lost.error, lost.waits));
+  check.expect(taken.done && !taken.error && taken.data == LATE_DATA && taken.waits == LATE_AFTER_NEW + 1,
+               format("second read err %d data %08x waits %d, the late answer with %d waits expected", taken.error,
+                      taken.data, taken.waits, LATE_AFTER_NEW + 1));
+  check.expect(after == before + 1, format("BUS_TIMEOUTS %u -> %u", before, after));
+  auto next = h.apb.read(0x7000);
+  check.expect(next.done && !next.error && next.data == (ID_BASE | 7) && next.waits == 2,
+               format("region 7 read after the late answer: err %d data %08x waits %d", next.error, next.data,
+                      next.waits));
+  h.finish(check);
+  results.check("late_answer_same_region", check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1692,6 +1731,7 @@ int main(int argc, char **argv) {
     late_unit_answer(host, results);
     ctrl_loads_enable(host, results);
     region_wait_states(host, results);
+    late_answer_same_region(host, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
