@@ -701,9 +701,9 @@ void counter_clear_offsets(Fsync &f, drn::Results &results) {
   f.finish(results, "counter_clear_offsets");
 }
 
-// SOFT_SHIFT and LIMITS written between symbols while two channels run: channel 50 passes its frames and misses one
-// sync after MISS_LIMIT drops to 1, channel 51 fails every frame and leaves sync at its second failure once
-// FAIL_LIMIT drops to 2
+// SOFT_SHIFT and LIMITS written between symbols while two channels run. Each limit is lowered to 1 while its
+// channel's count already stands at 1, and the channel stays synced until its next miss or failure: channel 50
+// passes its frames and misses the syncs of frames 2 and 3, channel 51 fails every frame
 void settings_while_running(Fsync &f, drn::Results &results) {
   std::mt19937 rng(30);
   constexpr int PASSING = 50;
@@ -712,10 +712,10 @@ void settings_while_running(Fsync &f, drn::Results &results) {
   f.on_read_done = [&f](const drn::FsyncJob &job) {
     f.result_at(job.channel, job.gen, job.channel == PASSING, f.bench.cycle + 3);
   };
-  auto miss_third = [](std::vector<uint8_t> &bits, int frame) {
-    if (frame == 3) bits[3] ^= 1;
+  auto miss_two = [](std::vector<uint8_t> &bits, int frame) {
+    if (frame == 2 || frame == 3) bits[3] ^= 1;
   };
-  std::vector<Stream> streams{make_stream(f, rng, PASSING, 1, 100, 6, 4, -1, miss_third),
+  std::vector<Stream> streams{make_stream(f, rng, PASSING, 1, 100, 6, 4, -1, miss_two),
                               make_stream(f, rng, FAILING, 1, 300, 4, 4, -1)};
   f.start_channel(PASSING, 1, f.bench.cycle + 2);
   f.start_channel(FAILING, 1, f.bench.cycle + 3);
@@ -723,8 +723,9 @@ void settings_while_running(Fsync &f, drn::Results &results) {
   f.schedule(streams, first);
 
   // each write is requested 8 cycles after a symbol of channel 50 and answered 7 cycles before one of channel 51
-  auto write_at = [&f, first](int symbol, uint16_t offset, uint32_t value) {
-    f.bench.step(first + uint64_t(symbol) * SLOT * SLOTS + 8 - f.bench.cycle);
+  auto reach = [&f, first](int symbol) { f.bench.step(first + uint64_t(symbol) * SLOT * SLOTS + 8 - f.bench.cycle); };
+  auto write_at = [&f, &reach](int symbol, uint16_t offset, uint32_t value) {
+    reach(symbol);
     if (offset == DRN_FSYNC_SOFT_SHIFT) f.model.soft_shift = int(value);
     if (offset == DRN_FSYNC_LIMITS) {
       f.model.miss_limit = int(value & 15);
@@ -736,12 +737,14 @@ void settings_while_running(Fsync &f, drn::Results &results) {
     f.compare_channel(FAILING);
   };
   write_at(1600, DRN_FSYNC_SOFT_SHIFT, 3);
+  reach(1800);
   f.check.expect(f.model.channel(FAILING).synced && f.model.channel(FAILING).failed == 1,
                  "model: channel 51 not synced with one failure before the FAIL_LIMIT write");
-  write_at(1800, DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(3u, 2u));
-  f.check.expect(f.model.channel(PASSING).synced && f.model.channel(PASSING).missed == 0,
-                 "model: channel 50 not synced without misses before the MISS_LIMIT write");
-  write_at(2600, DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(1u, 2u));
+  write_at(1800, DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(3u, 1u));
+  reach(2600);
+  f.check.expect(f.model.channel(PASSING).synced && f.model.channel(PASSING).missed == 1,
+                 "model: channel 50 not synced with one miss before the MISS_LIMIT write");
+  write_at(2600, DRN_FSYNC_LIMITS, DRN_FSYNC_LIMITS_WORD(1u, 1u));
   write_at(4600, DRN_FSYNC_SOFT_SHIFT, 5);
   f.run_out();
   f.compare_counters();
