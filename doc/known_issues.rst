@@ -330,13 +330,13 @@ Missed targets
   two requests meet on one register, counter or ring index, but some of
   these outcomes were read from the RTL and have no test. Per-region APB
   wait states are checked at the top level only as 1 to 8 cycles
-  (``top_smoke/id_registers``), and the 16-cycle time-out only against
-  stand-in units (``host/register_forwarding``). No test runs these cases:
-  in drn_corr, drn_msg and drn_ldpc a counter clear meeting an increment; in
-  drn_ldpc ``FLUSH`` and ``CLEAR`` in one write; in drn_msg a ``TYPE_MASK``
-  write meeting a decision; in drn_fsync ``SOFT_SHIFT`` or ``LIMITS`` changed
-  while running and a ``CHAN_STATE`` read waiting for work in progress; and
-  the outcomes last added to the pages of regions 0, 1, 2 to 4, 5 and 6 (a
+  (``top_smoke/id_registers``). ``host/region_wait_states`` checks the bound
+  of every region and the 16-cycle time-out against stand-in units, and the
+  ``answer_times`` tests of ``corr``, ``msg``, ``ldpc`` and ``fsync`` check
+  the answer time of each unit. No test runs these cases: in drn_corr a
+  clear of ``DUMP_DROP_COUNT`` meeting its increment, because a full dump
+  FIFO is an error of the system that fires an assertion; in drn_ldpc a
+  clear of ``DROP_FLUSH`` meeting its increment; and the outcomes last added to the pages of regions 0, 1, 2 to 4, 5 and 6 (a
   ``WMARK`` write at an OKAY, a disable or reset at a grant, the epoch and
   PPS enables written at a deciding tick, ``SAT_LIMIT`` at a window end,
   ``MAX_AGE`` at a reuse decision, a submit at a full queue as the head
@@ -378,9 +378,9 @@ Design weaknesses
   request to the same region is pending, is taken as the answer to the new
   request, because the front end samples a region's ready only while that
   region's request is pending. Units answer within 8 cycles, so only a
-  faulty unit meets this. Found by reasoning, no test
-  (``host/late_unit_answer`` checks a late answer followed by requests to
-  other regions).
+  faulty unit meets this. ``host/late_answer_same_region`` shows the late
+  answer taken by the next request to the same region, as the interface
+  chapter states.
 * A write that clears an event counter keeps the event of its own cycle
   in drn_fe, drn_snap and drn_time (the counter reads 1) and loses it in
   drn_corr, drn_msg, drn_ldpc and drn_fsync. Each register page states its
@@ -484,7 +484,30 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-The gaps that the tests found have been settled in the chapters. A start
+The interface chapter gave a ``drn_ldpc`` transfer two wait states, or
+three for a read of ``TABLE[e]``, while the unit answers two cycles after its
+request (three for that read), within the four cycles of its register page.
+``ldpc/answer_times`` found it, and the interface chapter now gives three and
+four wait states.
+
+The register pages give a write's effect and a read's sample only as an
+answer time, so ``corr/counter_clear``, ``ldpc/clear_meets_count`` and
+``msg/counter_clear_meets_count`` find the cycle in which a clear meets an
+increment from reads, assuming that a read and a write of a region are taken
+at the same point after their request. The correlator page's figure of two
+cycles from event to counter is not checked. The frame sync chapter does not
+give the first cycle after ``sym_valid`` from which a ``CHAN_STATE`` read
+includes a symbol, nor whether a ``SOFT_SHIFT`` write applies to a symbol of
+its request or its answer cycle. ``fsync/chan_state_read_wait`` checks that a
+read requested in or before the symbol's cycle excludes it, that one
+requested 5 cycles later includes it (10 when the channel's previous symbol
+came one cycle earlier), and that no answer mixes two states, and
+``fsync/settings_while_running`` keeps every write at least 7 cycles from a
+symbol. The decoder page's row for ``FLUSH`` and ``CLEAR`` in one write does
+not say whether ``evt_drop`` pulses. ``ldpc/flush_clear_one_write`` expects a
+pulse, because ``evt_drop`` pulses for every kind of drop, and sees one.
+
+Earlier gaps that the tests found have been settled in the chapters. A start
 clears ``adv`` and ``F`` of its correlator slot (``corr/start_clears_adv``),
 and ``snap_valid`` pulses three cycles apart are captured and replayed
 exactly (``snap/valid_spacing_three``). A duplicate re-search is accepted
