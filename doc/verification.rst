@@ -538,6 +538,16 @@ to soft values (saturated at 31), or by 10, the chapter's operating point, in
        at ``SOFT_SHIFT``/``OFFSET`` 8/12, 9/6 and 10/3, and at shifts 7 and 11
        with the nearest listed offset.
      - every listed pair
+   * - ``flush_clear_one_write``
+     - ``FLUSH`` and ``CLEAR`` in one ``COMMAND`` write with a job running
+       and three queued: every counter and ``LAST_*`` read 0, no frame is
+       output, ``evt_drop`` pulses and the next job counts from 0.
+   * - ``clear_meets_count``
+     - ``CLEAR`` meeting the count of a stale job, an invalid codeword, a
+       decoded frame and a full queue.
+   * - ``answer_times``
+     - Every access answered 2 cycles after its request and a read of
+       ``TABLE[e]`` after 3, refused ones included.
    * - ``stale_jobs``
      - Stale generation at start, channel 90, generation changed during
        decoding (no frame), generation changed while the frame waits in the
@@ -648,6 +658,15 @@ counters and ``CHAN_STATE`` of the channels used.
        at each of 20 cycle offsets: only the clear in the cycle of the
        increment loses it.
      - clear meeting an increment
+   * - ``settings_while_running``
+     - ``SOFT_SHIFT`` changed 4, 3, 5 and ``LIMITS`` lowered to 1 while a
+       miss or fail count stands at 1, bit-exact with the model.
+   * - ``chan_state_read_wait``
+     - ``CHAN_STATE`` reads from 2 before to 10 after the symbol that opens a
+       candidate: answered within 7 cycles, the state before or after the
+       symbol and never a mix.
+   * - ``answer_times``
+     - Every access answered in 1 cycle, a ``CHAN_STATE`` read within 7.
 
 ``CHAN_STATE`` is compared in full, with P at 985 from a start until the
 first sync, as the chapter's known limits give it.
@@ -714,6 +733,10 @@ field, and every test ends by comparing the seven counters.
        it, counters and mask at reset values, frames of a channel not
        started since reset are stale.
      - reset during a check
+   * - ``mask_hi_write_timing``
+     - ``mask_write_timing`` on ``TYPE_MASK_HI`` (type 52), cycle for cycle.
+   * - ``answer_times``
+     - Every access answered 1 cycle after its request.
 
 backend
 ~~~~~~~
@@ -870,6 +893,14 @@ the published and dropped entries. At the end of a ring test ``ISSUE``,
        up to 15, time-out with 16 wait states and ``BUS_TIMEOUTS`` from 16,
        and the late answer reaches no later read of another region.
      - time-out
+   * - ``region_wait_states``
+     - Every region answered at its bound gives k + 1 wait states, delays of
+       0 to 15 cycles pass without error, and a delay of 16 or no answer
+       gives 16 wait states, ``pslverr``, ``prdata`` 0 and one more
+       ``BUS_TIMEOUTS``.
+   * - ``late_answer_same_region``
+     - A late answer that arrives while the next request to its region is
+       pending is taken as that request's answer.
    * - ``ctrl_loads_enable``
      - A write of ``CTRL`` with ``RESUME`` or ``RESET`` alone clears
        ``ENABLE``.
@@ -1693,6 +1724,12 @@ channel and in order, and measurement entries in stream order.
        first dump, a measurement two samples after the start and
        ``CHAN_STATUS`` from the chapter's rules and bit-exact against the
        model.
+   * - ``counter_clear``
+     - A clear of ``DISCARD_COUNT``, ``LATE_COUNT`` and ``MEAS_DROP_COUNT``
+       meeting an increment, each access answered in 3 cycles.
+   * - ``answer_times``
+     - Every access answered 3 cycles after its request, refused ones
+       included.
 
 trk
 ~~~
