@@ -67,7 +67,9 @@ two rings in memory over AXI4. Software controls it over APB4.
 The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys and the
 OpenROAD flow (for `make synth` and `make pnr`), with Python 3, NumPy, SciPy
 and galois for the table generators, and ccache to share compiled objects
-between suites and mutant copies.
+between suites and mutant copies. The verilated models are compiled with
+clang++ where it is installed, because its code runs about a fifth faster
+than that of g++, which is used otherwise.
 
 | Command | Runs |
 |---|---|
@@ -78,7 +80,7 @@ between suites and mutant copies.
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each on a copy) |
 
-CI runs `bash .ci/run`. It installs make, g++, ccache and a Python venv
+CI runs `bash .ci/run`. It installs make, g++, clang, ccache and a Python venv
 with NumPy, SciPy and galois, fails when a tool is missing from the path,
 and then starts `make coverage`, `make mutants`, `make formal`, `make lint`
 and `make elab` together. They share one pool of job slots, one per core
