@@ -34,7 +34,8 @@ Counters are 32 bits and wrap. Every access is answered within 4 cycles.
      - RW
      - 0
      - ``ENABLE``. A write of 1 while it reads 0 starts a table check once
-       the decoder is idle. A write of 0 clears ``STATUS.TABLE_READY``.
+       the decoder is idle and ``STATUS.CHECKING`` reads 0. A write of 0
+       clears ``STATUS.TABLE_READY``.
    * - 0x00C
      - ``CONFIG``
      - 5:0
@@ -73,7 +74,8 @@ Counters are 32 bits and wrap. Every access is answered within 4 cycles.
      - 3
      - RO
      - 0
-     - ``CHECKING``. A table check is running.
+     - ``CHECKING``. A table check is running. It reads 1 for 327 cycles,
+       and ``TABLE_READY`` and ``TABLE_ERROR`` are final when it falls.
    * -
      -
      - 4
@@ -205,6 +207,10 @@ Requests that meet
      - The job finishes and its frame is output.
    * - ``CTRL.ENABLE`` written 0 and then 1 while a job is still running
      - The table check waits until the decoder is idle.
+   * - ``CTRL.ENABLE`` written 0 and then 1 while a table check runs
+     - The check ends with ``TABLE_READY`` at 0, and a second check of the
+       same table starts in the first cycle in which ``CHECKING`` reads 0.
+       Its outcome is the one reported.
    * - ``CTRL.ENABLE`` written 1 while it reads 1
      - No new table check starts.
    * - ``CONFIG`` written during a job

@@ -134,8 +134,9 @@ is idle and no table check is running. Other accesses are answered with
 a coefficient of 0, is refused the same way.
 
 Each write of ``CTRL.ENABLE`` from 0 to 1 starts a table check as soon as the
-decoder is idle. The check reads entries 0 to 323 in index order, one per
-cycle, and its result shows in ``STATUS`` within 330 cycles of the write. The
+decoder is idle and no earlier check is running. The check reads entries 0
+to 323 in index order, one per cycle, and its result shows in ``STATUS``
+within 330 cycles of the write. The
 table is accepted when every entry has been written since reset and every
 column appears in exactly two entries (the two may be in the same row). For each column, the entry with the lower index
 is its first edge and the other its second edge. An accepted table sets
@@ -144,20 +145,30 @@ job is started until the table is fixed and ``CTRL.ENABLE`` is written 0 and
 then 1 again. Jobs still queue while the table is not ready, and a full
 queue drops them.
 
-The check starts in the first cycle in which the decoder is idle, at the
-earliest two cycles after the write, and ``STATUS.CHECKING`` reads 1 for the
-324 cycles in which it reads the entries. Until it starts, ``TABLE_ERROR``
+The check starts in the first cycle in which the decoder is idle and
+``STATUS.CHECKING`` reads 0, at the earliest two cycles after the write.
+``CHECKING`` then reads 1 for 327 cycles, which are the 324 cycles in which the
+entries are read and three more in which the last entry and the column counts
+are tested and the outcome is recorded. Until it starts, ``TABLE_ERROR``
 keeps the outcome of the previous check. The start clears ``TABLE_ERROR``,
 and the check sets it as soon as it reads an entry that has not been written
 or a third entry of one column, so ``TABLE_ERROR`` can read 1 while
 ``CHECKING`` is still 1. It is never cleared again before the next check, so
 a check that has set it always ends rejected. A column with only one entry
-is found after the last entry has been read. Both bits are final from the
-third cycle after the first cycle in which ``CHECKING`` reads 0: from then
-exactly one of ``TABLE_READY`` and ``TABLE_ERROR`` is set, unless
-``CTRL.ENABLE`` was written 0 during the check, which leaves
-``TABLE_READY`` at 0. Software waits for one of the two bits rather than for
-``CHECKING`` to fall.
+is found after the last entry has been read. Both bits are final in the
+first cycle in which ``CHECKING`` reads 0. From then exactly one of
+``TABLE_READY`` and ``TABLE_ERROR`` is set, unless ``CTRL.ENABLE`` was written
+0 during the check, which leaves ``TABLE_READY`` at 0. ``TABLE_READY`` never
+rises while ``CHECKING`` reads 1. Software waits for one of the two bits
+rather than for ``CHECKING`` to fall.
+
+When ``CTRL.ENABLE`` is written 0 and then 1 while a check runs, that check
+runs to its end and leaves ``TABLE_READY`` at 0. A second check starts in the
+first cycle in which ``CHECKING`` reads 0, so ``CHECKING`` reads 0 for one
+cycle between the two. The table cannot be written while either check runs,
+and the second check reads it as it stands. The outcome of the second check
+is the one reported, and ``TABLE_ERROR`` shows that of the first only until
+the second starts.
 
 Arithmetic
 ----------
@@ -316,6 +327,9 @@ Where requests meet
      - The job finishes and its frame is output.
    * - ``CTRL.ENABLE`` written 0 and 1 while a job is still running
      - The table check waits until the decoder is idle.
+   * - ``CTRL.ENABLE`` written 0 and 1 while a table check runs
+     - The check ends with ``TABLE_READY`` at 0, and a second check of the
+       same table follows. Its outcome is the one reported.
    * - ``CONFIG`` written during a job
      - The job keeps the values latched at its start.
    * - Generation changes while a frame waits in the output register
