@@ -473,7 +473,7 @@ void table_load(Ldpc &l, drn::Results &results) {
 }
 
 // STATUS while a check runs: an unwritten entry sets TABLE_ERROR during CHECKING, a good check clears it at its
-// start, and three cycles after CHECKING falls exactly one of TABLE_READY and TABLE_ERROR is set
+// start, and from the fall of CHECKING exactly one of TABLE_READY and TABLE_ERROR is set
 void table_check_status(Ldpc &l, drn::Results &results) {
   l.begin(false);
   auto &check = l.check;
@@ -502,8 +502,7 @@ void table_check_status(Ldpc &l, drn::Results &results) {
     }
     return samples;
   };
-  // cycles from the first to the last sample with CHECKING, the first sample without it after them, and the
-  // status three cycles after that
+  // cycles from the first to the last sample with CHECKING, and the first sample without it after them
   auto summary = [&](const std::vector<Sample> &samples, uint64_t &span, uint32_t &after, bool &error_during) {
     uint64_t first = 0;
     uint64_t last = 0;
@@ -523,7 +522,7 @@ void table_check_status(Ldpc &l, drn::Results &results) {
       }
     after = 0;
     for (const auto &sample : samples)
-      if (fall && sample.cycle >= fall + 3) {
+      if (fall && sample.cycle == fall) {
         after = sample.status;
         break;
       }
@@ -539,10 +538,10 @@ void table_check_status(Ldpc &l, drn::Results &results) {
   uint32_t after = 0;
   bool error_during = false;
   summary(watch(), span, after, error_during);
-  std::printf("  failing check: CHECKING seen over %llu cycles, status %x three cycles after it fell\n",
+  std::printf("  failing check: CHECKING seen over %llu cycles, status %x when it fell\n",
               (unsigned long long)span, after);
   check.expect(error_during, "TABLE_ERROR never read 1 while CHECKING was 1");
-  check.expect(span >= 300 && span < 324, format("CHECKING seen over %llu cycles, 324 expected",
+  check.expect(span >= 300 && span < 327, format("CHECKING seen over %llu cycles, 327 expected",
                                                  (unsigned long long)span));
   check.expect((after & error) && !(after & ready) && !(after & checking),
                format("status %x after the failing check", after));
@@ -552,10 +551,10 @@ void table_check_status(Ldpc &l, drn::Results &results) {
   const auto &entry = l.code.rows[1][1];
   l.regs.write(DRN_LDPC_TABLE(5), DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff));
   summary(watch(), span, after, error_during);
-  std::printf("  passing check: CHECKING seen over %llu cycles, status %x three cycles after it fell\n",
+  std::printf("  passing check: CHECKING seen over %llu cycles, status %x when it fell\n",
               (unsigned long long)span, after);
   check.expect(!error_during, "TABLE_ERROR read 1 during the check of a complete table");
-  check.expect(span >= 300 && span < 324, format("CHECKING seen over %llu cycles, 324 expected",
+  check.expect(span >= 300 && span < 327, format("CHECKING seen over %llu cycles, 327 expected",
                                                  (unsigned long long)span));
   check.expect((after & ready) && !(after & error) && !(after & checking),
                format("status %x after the passing check", after));
@@ -608,7 +607,8 @@ void decode_config(Ldpc &l, drn::Results &results) {
   l.finish(results, "decode_config");
 }
 
-// table writes refused while a failed check still runs, a re-enable during the check, then a reset
+// table writes refused while a failed check still runs, a re-enable after it that checks the completed table, then
+// a reset
 void table_check_overlap(Ldpc &l, drn::Results &results) {
   l.begin(false);
   for (int e = 0; e < 300; e++) {
@@ -626,6 +626,10 @@ void table_check_overlap(Ldpc &l, drn::Results &results) {
   l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
   l.bench.step(1000);
   l.check.expect(refused > 0, "no table write was refused while the check ran");
+  uint32_t status = l.reg(DRN_LDPC_STATUS);
+  l.check.expect((status & DRN_LDPC_STATUS_TABLE_READY) &&
+                     !(status & (DRN_LDPC_STATUS_TABLE_ERROR | DRN_LDPC_STATUS_CHECKING)),
+                 format("status %x after the check of the completed table", status));
   l.bench.reset(6);
   l.bench.step(2);
   l.check.expect(l.load_table(), "table write refused after reset");
@@ -991,6 +995,56 @@ void queue_full_head_take(Ldpc &l, drn::Results &results) {
   l.finish(results, "queue_full_head_take");
 }
 
+// ENABLE written 0 and then 1 at every cycle around the end of the check of a good table: the check that follows
+// ends ready, TABLE_READY never reads 1 with CHECKING, and the job queued meanwhile decodes bit-exact
+void table_recheck_after_reenable(Ldpc &l, drn::Results &results) {
+  l.begin();
+  auto &check = l.check;
+  const uint32_t checking = DRN_LDPC_STATUS_CHECKING;
+  const uint32_t ready = DRN_LDPC_STATUS_TABLE_READY;
+  const uint32_t error = DRN_LDPC_STATUS_TABLE_ERROR;
+  l.configure(4, 3);
+
+  // cycles from the write of the first enable to that of the second, which follows the write of 0 by 3 cycles.
+  // The first check ends 328 cycles after its write
+  std::vector<int> gaps = {25};
+  for (int gap = 316; gap <= 334; gap++) gaps.push_back(gap);
+  int jobs = 0;
+  for (int gap : gaps) {
+    l.regs.write(DRN_LDPC_CTRL, 0);
+    l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
+    l.bench.step(uint64_t(gap - 5));
+    l.regs.write(DRN_LDPC_CTRL, 0);
+    l.regs.write(DRN_LDPC_CTRL, DRN_LDPC_CTRL_ENABLE);
+    const auto &codeword = l.codewords[size_t(jobs * 5) % l.codewords.size()];
+    l.submit(l.make_job((jobs * 3) % CHANNELS, uint16_t(900 + jobs)), l.noisy(codeword.symbols, 3.0, 8.0, 0), 1);
+    jobs++;
+
+    uint32_t status = 0;
+    bool overlap = false;
+    for (int n = 0; n < 1000; n++) {
+      status = l.reg(DRN_LDPC_STATUS);
+      overlap = overlap || ((status & checking) && (status & ready));
+      if (!(status & checking) && (status & (ready | error))) break;
+    }
+    check.expect(!overlap, format("gap %d: TABLE_READY read 1 while CHECKING was 1", gap));
+    check.expect((status & ready) && !(status & error),
+                 format("gap %d: status %x after the check of a good table", gap, status));
+
+    // a clean check lets the queued job run, so that the remaining gaps still count
+    if (!(status & ready)) {
+      l.regs.write(DRN_LDPC_CTRL, 0);
+      l.enable();
+    }
+    l.run_out(200'000);
+    status = l.reg(DRN_LDPC_STATUS);
+    check.expect((status & ready) && !(status & (error | checking)),
+                 format("gap %d: status %x after the job", gap, status));
+  }
+  l.compare_counters(uint32_t(jobs), 0, 0, 0, 0);
+  l.finish(results, "table_recheck_after_reenable");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1015,6 +1069,7 @@ int main(int argc, char **argv) {
     float_decodable(ldpc, results);
     offset_scale_pairs(ldpc, results);
     queue_full_head_take(ldpc, results);
+    table_recheck_after_reenable(ldpc, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
