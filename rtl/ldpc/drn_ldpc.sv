@@ -579,6 +579,9 @@ module drn_ldpc
   a_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> table_ready && enable)
   else $error("drn_ldpc: job started without a table");
+  a_ready_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(table_ready) |-> !building)
+  else $error("drn_ldpc: table ready while a check runs");
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ module drn_ldpc_table
   table_entry_t ram_rdata;
 
   // build pass
+  logic reading;
   logic [EDGE_W-1:0] build_addr;
   logic build_check;
   logic [EDGE_W-1:0] check_addr;
@@ -48,6 +49,7 @@ module drn_ldpc_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       building     <= 1'b0;
+      reading      <= 1'b0;
       build_addr   <= '0;
       build_check  <= 1'b0;
       check_addr   <= '0;
@@ -59,19 +61,25 @@ module drn_ldpc_table
       second       <= '0;
     end else begin
       build_done  <= 1'b0;
-      build_check <= building;
+      build_check <= reading;
       check_addr  <= build_addr;
+
+      // building covers the final tests too, so that no start lands on them
+      if (build_done) begin
+        building <= 1'b0;
+      end
 
       if (build_start) begin
         building    <= 1'b1;
+        reading     <= 1'b1;
         build_addr  <= '0;
         build_error <= 1'b0;
         seen_once   <= '0;
         seen_twice  <= '0;
-      end else if (building) begin
+      end else if (reading) begin
         build_addr <= build_addr + 1'b1;
         if (build_last) begin
-          building <= 1'b0;
+          reading <= 1'b0;
         end
       end
 
@@ -114,8 +122,8 @@ module drn_ldpc_table
   end
 
   // one read port, never shared in the same cycle
-  assign ram_re = building || edge_re || host_re;
-  assign ram_raddr = building ? build_addr : (edge_re ? edge_addr : host_addr);
+  assign ram_re = reading || edge_re || host_re;
+  assign ram_raddr = reading ? build_addr : (edge_re ? edge_addr : host_addr);
 
   drn_ram_1r1w #(
       .T    (table_entry_t),
@@ -147,7 +155,7 @@ module drn_ldpc_table
 
 `ifndef SYNTHESIS
   a_port_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({building, edge_re, host_re}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({reading, edge_re, host_re}))
   else $error("drn_ldpc_table: read port shared");
   a_no_write_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) host_we |-> !building && !edge_re)
@@ -156,6 +164,14 @@ module drn_ldpc_table
   assert property (@(posedge clk) disable iff (!rst_n)
       host_we |-> host_wdata.column < COL_W'(LDPC_N) && host_wdata.coef != '0)
   else $error("drn_ldpc_table: bad entry written");
+  a_start_after_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_start |-> !building && !build_check && !build_finish && !build_done)
+  else $error("drn_ldpc_table: check started on the tail of the previous one");
+  a_read_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reading || build_check || build_finish || build_done) |-> building)
+  else $error("drn_ldpc_table: check step outside the check");
 `endif
 
 endmodule
