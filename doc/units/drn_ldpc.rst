@@ -399,12 +399,13 @@ Synthesis
 
 ``drn_ldpc`` was synthesized as its own top with ``syn/run_synth.sh <folder>
 drn_ldpc``, the script behind ``make synth``, from the RTL of this chapter.
-It has 263,588 cells, 46,953 um^2 and 33 macros, and it meets 613.8 MHz at
-the slow corner with a worst setup slack of +258.9 ps. That path runs from
-the register request port to a drop counter and exists only because the
-unit's ports carry an input budget of 30 % of the period. The worst internal
-path, +317.3 ps, is one radix step of the check-node selector. Nets were
-buffered by ``repair_design`` and only data pins were timed.
+It has 320,561 cells, 52,089 um^2 and 33 macros, and it meets 613.8 MHz at
+the slow corner with a worst setup slack of +251.8 ps, on one radix step of
+the check-node selector. The worst path that ends in ``drn_ldpc`` itself,
++264.8 ps, runs from the register request port to a drop counter and exists
+only because the unit's ports carry an input budget of 30 % of the period.
+The table check (``drn_ldpc_table``) has a worst slack of +480.1 ps. Nets
+were buffered by ``repair_design`` and only data pins were timed.
 
 Not built
 ---------
