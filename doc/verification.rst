@@ -492,16 +492,24 @@ to soft values (saturated at 31), or by 10, the chapter's operating point, in
      - ``TABLE_READY`` and ``TABLE_ERROR``
    * - ``table_check_overlap``
      - Table writes refused while a check runs after ``ENABLE`` is cleared,
-       a re-enable during the check, then a reset, a reload and decoding.
+       a re-enable after the check with the completed table then reading
+       ready, then a reset, a reload and decoding.
      - refused writes
    * - ``table_check_status``
      - ``STATUS`` read back to back from the enable. With entry 5 never
        written, ``TABLE_ERROR`` reads 1 while ``CHECKING`` is still 1,
-       ``CHECKING`` is seen over 300 to 323 cycles, and three cycles after
-       it falls only ``TABLE_ERROR`` is set. With the entry written, no
-       sample of the check shows ``TABLE_ERROR`` and only ``TABLE_READY``
-       is set three cycles after the fall.
+       ``CHECKING`` is seen over 300 to 326 cycles, and when it falls only
+       ``TABLE_ERROR`` is set. With the entry written, no sample of the
+       check shows ``TABLE_ERROR`` and only ``TABLE_READY`` is set when it
+       falls.
      - error during the check
+   * - ``table_recheck_after_reenable``
+     - A valid table, ``ENABLE`` written 0 and then 1 with 25 and 316 to 334
+       cycles between the two writes of 1: the check that follows ends with
+       ``TABLE_READY`` 1 and ``TABLE_ERROR`` 0, ``TABLE_READY`` never reads 1
+       with ``CHECKING``, and a job decodes bit-exact against the model
+       after every case.
+     - re-enable at the end of a check
    * - ``decode_awgn``
      - 24 jobs at 1.0, 1.5, 2.0 and 3.0 dB, a third with inverted polarity:
        decoded bits, iterations and convergence bit-exact against the model,
