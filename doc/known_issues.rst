@@ -507,6 +507,14 @@ symbol. The decoder page's row for ``FLUSH`` and ``CLEAR`` in one write does
 not say whether ``evt_drop`` pulses. ``ldpc/flush_clear_one_write`` expects a
 pulse, because ``evt_drop`` pulses for every kind of drop, and sees one.
 
+A reading of the RTL for the outcome of ``CTRL.ENABLE`` written 0 and then 1
+during a table check found that the second check started while the first
+one's last tests were still in flight, so a valid table ended with
+``TABLE_ERROR`` set and the decoder took no job. ``CHECKING`` now covers the
+whole check, the second check starts after it, and
+``ldpc/table_recheck_after_reenable`` runs the re-enable at every cycle
+around the end of a check.
+
 Earlier gaps that the tests found have been settled in the chapters. A start
 clears ``adv`` and ``F`` of its correlator slot (``corr/start_clears_adv``),
 and ``snap_valid`` pulses three cycles apart are captured and replayed
