@@ -47,8 +47,11 @@ class ApbDriver {
     bench_.step();
     top.penable = 1;
     for (int cycle = 0; cycle <= timeout_; cycle++) {
-      top.clk = 0;
-      top.eval();
+      // only the access phase's first cycle has inputs that changed since the last edge
+      if (cycle == 0) {
+        top.clk = 0;
+        top.eval();
+      }
       if (top.pready) {
         result.done = true;
         result.error = top.pslverr;

@@ -120,7 +120,7 @@ class Bench {
     for (uint64_t n = 0; n < cycles; n++) {
       top.clk = 0;
       Verilated::threadContextp()->timeInc(5);
-      top.eval();
+      if (settle_falling_edge) top.eval();
       for (auto *agent : agents) agent->drive();
       if (before_edge) before_edge();
       top.eval();
@@ -168,6 +168,10 @@ class Bench {
   void arm_watchdog(uint64_t cycles) { limit = cycle + cycles; }
 
   Top top;
+  // Agents that read outputs when they drive need the design settled after the falling edge. Benches whose agents
+  // read none clear this and save one evaluation per cycle, which copies the sampled values of every concurrent
+  // assertion although no process of the RTL is sensitive to that edge.
+  bool settle_falling_edge = true;
   uint64_t cycle = 0;
   uint64_t limit = ~0ull;
   std::function<void()> before_edge;

@@ -457,6 +457,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   ControlBench c;
+  c.env.bench.settle_falling_edge = false;
   auto &env = c.env;
   env.bench.arm_watchdog(4000000);
 

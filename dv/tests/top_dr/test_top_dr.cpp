@@ -704,6 +704,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   DrBench b;
+  b.env.bench.settle_falling_edge = false;
   b.env.bench.arm_watchdog(12000000);
   try {
     setup(b, results);

@@ -125,6 +125,7 @@ struct EndToEnd {
   std::chrono::steady_clock::time_point wall_start = std::chrono::steady_clock::now();
 
   EndToEnd() {
+    bench.settle_falling_edge = false;
     bench.add(samples);
     bench.add(axi);
     bench.top.event_in = 0;

@@ -141,6 +141,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   FrontEndBench f;
+  f.env.bench.settle_falling_edge = false;
   f.env.bench.arm_watchdog(2000000);
   try {
     drn::Checker check;

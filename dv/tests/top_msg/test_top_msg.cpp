@@ -170,6 +170,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   MessageBench b;
+  b.env.bench.settle_falling_edge = false;
   auto &env = b.env;
   env.bench.arm_watchdog(6000000);
 

@@ -164,6 +164,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   drn::Results results;
   QueueBench b;
+  b.env.bench.settle_falling_edge = false;
   auto &env = b.env;
   env.bench.arm_watchdog(5000000);
 

@@ -34,6 +34,7 @@ struct Smoke {
   std::mt19937 rng{7};
 
   Smoke() {
+    bench.settle_falling_edge = false;
     bench.add(samples);
     bench.add(axi);
     bench.top.event_in = 0;

@@ -1023,6 +1023,7 @@ int main(int argc, char **argv) {
   const bool sideband = Verilated::commandArgsPlusMatch("sideband")[0] != 0;
   drn::Results results;
   TrackBench b;
+  b.env.bench.settle_falling_edge = false;
   auto &env = b.env;
   env.bench.arm_watchdog(sideband ? 16000000 : 8500000);
 
