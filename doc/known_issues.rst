@@ -113,10 +113,12 @@ Missed targets
   four compiler processes in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s
   of wall time and 1,113 s of CPU time for ``make test-top_e2e`` on the
-  shared host, of which 944 s is the run. ``-O2`` and a testbench step with
-  one evaluation fewer were tried and not kept (``doc/verification.rst``,
-  ``top_e2e``). The model's clocked blocks take about 75 % of the run and
-  the sampled values of the concurrent assertions about 10 %, so only fewer
+  shared host, of which 944 s is the run. ``-O2`` was tried and not kept,
+  and a testbench step with one evaluation fewer and clang++ instead of g++
+  save about 4 % and a fifth of the run (``doc/verification.rst``,
+  ``top_e2e``). The model's clocked blocks take about 70 % of the run, the
+  sampled values of the concurrent assertions about 7 % and Verilator's
+  assertion control calls about 7 %, and the harness about 1 %, so only fewer
   simulated cycles would reach the aim.
 * The acquisition figures of ``make measure`` come from one run of its
   ``acq_stats`` program alone (500 searches per level, 3 threads), not from

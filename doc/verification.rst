@@ -3301,11 +3301,17 @@ functions serially, so the whole target took 16 % longer. An earlier trial
 to ``handover_start`` (1,909,056 cycles) found the same for ``-O2`` and
 slower runs with ``--output-split-cfuncs 1000`` and with ``--threads 2``.
 Threads are ruled out anyway, because a model with threads cannot be forked
-for the reset branch. A testbench step without the evaluation after the
-falling clock edge, which no process of the RTL is sensitive to, reached
-``handover_start`` in 62.0 s of processor time, against 64.1 s and 55.1 s in
-two runs of the unchanged binary beside it, so the gain is within the spread
-of the host and the step is unchanged.
+for the reset branch. The top-level benches step without the evaluation
+after the falling clock edge, which no process of the RTL is sensitive to,
+and the APB driver evaluates the model only in the first cycle of an access.
+Run side by side without coverage, the whole of ``top_e2e`` took 876 s of
+processor time against 916 s before, with identical verdicts and logs.
+
+The models are compiled with clang++ where it is installed. Run side by side
+with coverage off, the search of ``top_e2e`` (1,295,200 cycles) took 23.2 s
+and 26.4 s of processor time with clang++ 14 against 29.1 s and 31.6 s with
+g++ 12, both at ``-O1``, and the model of ``drn_top_small`` compiled in 206 s
+against 225 s.
 
 Not covered
 ~~~~~~~~~~~
