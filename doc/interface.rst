@@ -200,7 +200,7 @@ sees the request completes the transfer with k + 1 wait states.
        ``drn_trk``, ``drn_msg``
      - 2
    * - ``drn_ldpc``
-     - 3, or 4 for a read of ``TABLE[e]``
+     - 2, or 3 for a read of ``TABLE[e]`` that is not refused
    * - ``drn_fsync``
      - 2, or up to 8 for a read of ``CHAN_STATE[c]``
    * - ``drn_corr``

@@ -486,11 +486,12 @@ Design weaknesses
 Specification gaps found by the tests
 -------------------------------------
 
-The interface chapter gave a ``drn_ldpc`` transfer two wait states, or
-three for a read of ``TABLE[e]``, while the unit answers two cycles after its
-request (three for that read), within the four cycles of its register page.
-``ldpc/answer_times`` found it, and the interface chapter now gives three and
-four wait states.
+``ldpc/answer_times`` first presented each access to ``drn_ldpc`` in the
+cycle after the previous answer, which the unit does not take, so every
+answer came one cycle late. The host presents no request to a unit in that
+cycle, so the test now starts each access from an idle unit. It also showed
+that a refused read of ``TABLE[e]`` answers as any other access, which the
+interface chapter now states.
 
 The register pages give a write's effect and a read's sample only as an
 answer time, so ``corr/counter_clear``, ``ldpc/clear_meets_count`` and

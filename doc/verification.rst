@@ -554,8 +554,9 @@ to soft values (saturated at 31), or by 10, the chapter's operating point, in
      - ``CLEAR`` meeting the count of a stale job, an invalid codeword, a
        decoded frame and a full queue.
    * - ``answer_times``
-     - Every access answered 2 cycles after its request and a read of
-       ``TABLE[e]`` after 3, refused ones included.
+     - Every access to an idle unit answered 1 cycle after its request and
+       a read of ``TABLE[e]`` that is not refused after 2, refused accesses
+       included.
    * - ``stale_jobs``
      - Stale generation at start, channel 90, generation changed during
        decoding (no frame), generation changed while the frame waits in the

@@ -1144,7 +1144,8 @@ void clear_meets_count(Ldpc &l, drn::Results &results) {
   l.finish(results, "clear_meets_count");
 }
 
-// the unit answers two cycles after the request, and three for a read of TABLE[e], accepted or refused
+// an idle unit answers one cycle after the request, and two for a read of TABLE[e] that is not refused; the
+// host presents no request in the cycle after an answer, so each access here starts from an idle unit
 void answer_times(Ldpc &l, drn::Results &results) {
   l.begin(false);
   struct Access {
@@ -1158,21 +1159,22 @@ void answer_times(Ldpc &l, drn::Results &results) {
   const auto &entry = l.code.rows[0][0];
   const uint32_t table_word = DRN_LDPC_TABLE_ENTRY(entry.column, entry.coeff);
   const Access idle[] = {
-      {"TABLE[0] write", true, DRN_LDPC_TABLE(0), table_word, false, 2},
-      {"TABLE[0] read", false, DRN_LDPC_TABLE(0), 0, false, 3},
-      {"TABLE[323] read", false, DRN_LDPC_TABLE(323), 0, false, 3},
-      {"TABLE[0] write of column 162", true, DRN_LDPC_TABLE(0), DRN_LDPC_TABLE_ENTRY(162u, 1u), true, 2},
-      {"ID read", false, DRN_ID, 0, false, 2},
-      {"ID write", true, DRN_ID, 0, true, 2},
-      {"CTRL read", false, DRN_LDPC_CTRL, 0, false, 2},
-      {"CONFIG write", true, DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(32u, 3u), false, 2},
-      {"CONFIG write of 0", true, DRN_LDPC_CONFIG, 0, true, 2},
-      {"STATUS read", false, DRN_LDPC_STATUS, 0, false, 2},
-      {"COMMAND write", true, DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_CLEAR, false, 2},
-      {"JOBS read", false, DRN_LDPC_JOBS, 0, false, 2},
-      {"LAST_RESULT read", false, DRN_LDPC_LAST_RESULT, 0, false, 2},
-      {"unmapped read", false, 0x044, 0, true, 2}};
+      {"TABLE[0] write", true, DRN_LDPC_TABLE(0), table_word, false, 1},
+      {"TABLE[0] read", false, DRN_LDPC_TABLE(0), 0, false, 2},
+      {"TABLE[323] read", false, DRN_LDPC_TABLE(323), 0, false, 2},
+      {"TABLE[0] write of column 162", true, DRN_LDPC_TABLE(0), DRN_LDPC_TABLE_ENTRY(162u, 1u), true, 1},
+      {"ID read", false, DRN_ID, 0, false, 1},
+      {"ID write", true, DRN_ID, 0, true, 1},
+      {"CTRL read", false, DRN_LDPC_CTRL, 0, false, 1},
+      {"CONFIG write", true, DRN_LDPC_CONFIG, DRN_LDPC_CONFIG_WORD(32u, 3u), false, 1},
+      {"CONFIG write of 0", true, DRN_LDPC_CONFIG, 0, true, 1},
+      {"STATUS read", false, DRN_LDPC_STATUS, 0, false, 1},
+      {"COMMAND write", true, DRN_LDPC_COMMAND, DRN_LDPC_COMMAND_CLEAR, false, 1},
+      {"JOBS read", false, DRN_LDPC_JOBS, 0, false, 1},
+      {"LAST_RESULT read", false, DRN_LDPC_LAST_RESULT, 0, false, 1},
+      {"unmapped read", false, 0x044, 0, true, 1}};
   auto run = [&l](const Access &access) {
+    l.bench.step(2);
     auto result = access.write ? l.regs.write(access.offset, access.data) : l.regs.read(access.offset);
     l.check.expect(result.done && result.error == access.error && result.cycles == access.cycles,
                    format("%s answered after %d cycles with error %d, %d cycles and error %d expected", access.what,
@@ -1180,8 +1182,8 @@ void answer_times(Ldpc &l, drn::Results &results) {
   };
   for (const Access &access : idle) run(access);
   l.check.expect(l.load_table() && l.enable(), "table check did not pass");
-  run({"TABLE[0] read while enabled", false, DRN_LDPC_TABLE(0), 0, true, 3});
-  run({"TABLE[0] write while enabled", true, DRN_LDPC_TABLE(0), table_word, true, 2});
+  run({"TABLE[0] read while enabled", false, DRN_LDPC_TABLE(0), 0, true, 1});
+  run({"TABLE[0] write while enabled", true, DRN_LDPC_TABLE(0), table_word, true, 1});
   l.finish(results, "answer_times");
 }
 
