@@ -22,6 +22,7 @@ namespace {
 
 constexpr int CHANNELS = 80;
 constexpr double NCO_HZ = 61.38e6 / 4294967296.0;
+constexpr double ONE_G_HZ_S = 9.80665 * 1207.14e6 / 299792458.0;
 
 using Top = Vdrn_trk;
 
@@ -2778,68 +2779,360 @@ void test_handover_code_fine(Results &results, Harness &h) {
   results.check("handover_code_fine", check.ok(), check.why());
 }
 
-// a noise-free prompt whose phase turns at a constant rate, with the loop opened so the replica stays put
+// loops opened so the replica keeps its start frequency, and neither lock rule stops a channel
+void open_loops(TrkRegs &regs) {
+  for (int set = 0; set < 2; set++) {
+    regs.pll_p[set] = Gain{};
+    regs.pll_w[set] = Gain{};
+    regs.pll_a[set] = Gain{};
+  }
+  regs.fll_w[0] = Gain{};
+  regs.fll_a[0] = Gain{};
+  regs.fl_confirm = 0;
+  regs.cl_thresh = 0;
+  regs.pull_limit = 0;
+}
+
+void open_loops(Harness &h) {
+  const uint16_t open_gains[6] = {0x010, 0x014, 0x018, 0x030, 0x034, 0x038};
+  for (uint16_t offset : open_gains) h.regs.write(offset, 0);
+  h.regs.write(DRN_TRK_FLL_W0, 0);
+  h.regs.write(DRN_TRK_FL_CONFIRM, 0);
+  h.regs.write(DRN_TRK_CL_THRESH, 0);
+  h.regs.write(DRN_TRK_PULL_LIMIT, 0);
+  open_loops(h.model.regs);
+}
+
+// one channel on the model alone, started and fed as the harness does it, so a seed run here and through the RTL
+// gives the same dumps
+struct ModelChannel {
+  TrkModel model{1};
+  DumpGen gen;
+
+  void start(ChanCommand cmd) {
+    cmd.channel = 0;
+    cmd.input = 0;
+    MboxWord word = model.start(cmd);
+    gen.start(word, word.start_count + 3);
+  }
+
+  bool step() {
+    CorrDump dump = gen.next();
+    MboxWord word;
+    SymbolOut symbol;
+    bool loss = false;
+    model.update(dump, word, symbol, loss);
+    if (!loss) gen.apply(word);
+    return !loss;
+  }
+
+  bool locked() const { return model.channel(0).phase_lock; }
+};
+
+// true phase errors at the declarations of one channel
+struct Declarations {
+  int count = 0;
+  int beyond = 0;
+  double worst = 0.0;
+
+  void add(double cycles) {
+    double degrees = 360.0 * std::fabs(cycles - std::nearbyint(cycles * 2) / 2);
+    count++;
+    beyond += degrees > 45.0;
+    worst = std::max(worst, degrees);
+  }
+};
+
+// a prompt whose phase turns at a constant rate against the replica, channel k of a turning-phase run
+struct Turning {
+  DumpGen gen;
+  double replica = 0.0;
+};
+
+Turning turning_channel(int k, double rate, bool noise, double cn0, uint32_t seed) {
+  Turning t;
+  t.gen = DumpGen(seed + uint32_t(k));
+  t.gen.noise = noise;
+  t.gen.cn0_dbhz = cn0;
+  t.gen.carrier_phase_cycles = 0.1 * (k % 10);
+
+  // the signal is placed on the replica's own word plus the rate, so the rate is exact
+  t.replica = double(std::lround((300.0 * (k % 8) - 700.0 - rate) / NCO_HZ)) * NCO_HZ;
+  t.gen.doppler_hz = t.replica + rate;
+  return t;
+}
+
+// channel j of the RTL runs channel index[j] of the turning-phase run
+std::vector<Declarations> turning_phase(Harness &h, const std::vector<int> &index, const std::vector<double> &rates,
+                                        bool noise, double cn0, uint32_t seed, int epochs) {
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  open_loops(h);
+  const int count = int(index.size());
+  for (int j = 0; j < count; j++) {
+    int k = index[size_t(j)];
+    Turning t = turning_channel(k, rates[size_t(j)], noise, cn0, seed);
+    tracks[j].gen = t.gen;
+    h.command(host_start(j, 1 + k % 60, t.replica, h.now + 10000));
+  }
+  h.settle();
+
+  std::vector<Declarations> found(size_t(count), Declarations{});
+  std::vector<bool> was_locked(size_t(count), false);
+  for (int n = 0; n < epochs; n++) {
+    run_epochs(h, tracks, 1);
+    for (int j = 0; j < count; j++) {
+      bool now = h.model.channel(j).phase_lock;
+      if (now && !was_locked[j]) found[j].add(tracks[j].gen.phase_error_cycles);
+      was_locked[j] = now;
+    }
+  }
+  h.settle();
+  return found;
+}
+
+Declarations turning_phase_model(int k, double rate, bool noise, double cn0, uint32_t seed, int epochs) {
+  Turning t = turning_channel(k, rate, noise, cn0, seed);
+  ModelChannel c;
+  open_loops(c.model.regs);
+  c.gen = t.gen;
+  c.start(host_start(k, 1 + k % 60, t.replica, 10000));
+  Declarations found;
+  bool was_locked = false;
+  for (int n = 0; n < epochs && c.step(); n++) {
+    if (c.locked() && !was_locked) found.add(c.gen.phase_error_cycles);
+    was_locked = c.locked();
+  }
+  return found;
+}
+
+// noise-free, the declaration lags the failing angle by the filter, at most 44 degrees up to the rate at which runs
+// stop completing
 void test_pl_declare_turning_phase(Results &results, Harness &h) {
+  Checker check;
+  const std::vector<double> rates = {0.25, 0.6, 0.85, 1.0, 1.1, 1.15, 1.16, 1.165, 1.17};
+  std::vector<int> index(rates.size());
+  for (size_t k = 0; k < rates.size(); k++) index[k] = int(k);
+  std::vector<Declarations> found = turning_phase(h, index, rates, false, 45.0, 230, 1500);
+  for (size_t k = 0; k < rates.size(); k++) {
+    std::printf("  %.3f Hz: %d declarations, largest true error at a declaration %.2f degrees\n", rates[k],
+                found[k].count, found[k].worst);
+    check.expect(found[k].worst <= 44.0, format("%.3f Hz: lock declared at %.2f degrees", rates[k], found[k].worst));
+  }
+  check.expect(found[0].count > 0 && found[5].count > 0, "no declaration at 0.25 or 1.15 Hz");
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("pl_declare_turning_phase", check.ok(), check.why());
+}
+
+// with noise, runs complete beyond the noise-free limit and a small share of their declarations passes 45 degrees.
+// The share is taken over 160 seeds on the model alone, because a declaration at 1.18 Hz needs several seconds of
+// updates, and the RTL runs the first two seeds that declare bit for bit.
+void test_pl_declare_turning_phase_noise(Results &results, Harness &h) {
+  Checker check;
+  const int epochs = 1500;
+  const int seeds = 160;
+  const size_t rtl_seeds = 2;
+  std::vector<Declarations> model;
+  std::vector<int> declaring;
+  Declarations all;
+  for (int k = 0; k < seeds; k++) {
+    model.push_back(turning_phase_model(k, 1.18, true, 40.0, 700, epochs));
+    const Declarations &d = model.back();
+    if (d.count > 0 && declaring.size() < rtl_seeds) declaring.push_back(k);
+    all.count += d.count;
+    all.beyond += d.beyond;
+    all.worst = std::max(all.worst, d.worst);
+  }
+  std::vector<Declarations> rtl =
+      turning_phase(h, declaring, std::vector<double>(declaring.size(), 1.18), true, 40.0, 700, epochs);
+  for (size_t j = 0; j < declaring.size(); j++) {
+    const Declarations &d = model[size_t(declaring[j])];
+    std::printf("  seed %d: %d declarations up to %.2f degrees\n", 700 + declaring[j], rtl[j].count, rtl[j].worst);
+    check.expect(d.count == rtl[j].count && d.worst == rtl[j].worst,
+                 format("seed %d: %d declarations up to %.2f degrees through the RTL, %d up to %.2f on the model",
+                        700 + declaring[j], rtl[j].count, rtl[j].worst, d.count, d.worst));
+  }
+  std::printf("  1.18 Hz at 40 dB-Hz, %d seeds of %.1f s: %d declarations, %d beyond 45 degrees, largest %.2f "
+              "degrees\n",
+              seeds, epochs / 1000.0, all.count, all.beyond, all.worst);
+  check.expect(declaring.size() == rtl_seeds, "fewer than two seeds declare");
+  check.expect(2 * all.beyond < all.count,
+               format("%d of %d declarations beyond 45 degrees, not a small share", all.beyond, all.count));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("pl_declare_turning_phase_noise", check.ok(), check.why());
+}
+
+// a start 4.75 Hz off with a quarter cycle of costas error under 1 g, and what follows the declaration
+struct Takeover {
+  double offset = 0.0;
+  double rate = 0.0;
+  double cn0 = 0.0;
+  uint32_t seed = 0;
+  int declared = -1;
+  double at_declaration = 0.0;
+  double peak = 0.0;
+  int drops = 0;
+  int slips = 0;
+  long branch = 0;
+  bool was_locked = false;
+
+  DumpGen signal(double &replica, int k) const {
+    DumpGen gen(seed);
+    gen.cn0_dbhz = cn0;
+    gen.rate_hz_s = rate;
+    gen.carrier_phase_cycles = 0.25;
+    replica = double(std::lround((900.0 * (k % 9) - 4000.0) / NCO_HZ)) * NCO_HZ;
+    gen.doppler_hz = replica - offset;
+    return gen;
+  }
+
+  void observe(int n, double cycles, bool locked) {
+    long now_branch = std::lround(cycles * 2.0);
+    double degrees = 360.0 * std::fabs(cycles - now_branch / 2.0);
+    if (locked && declared < 0) {
+      declared = n;
+      branch = now_branch;
+      at_declaration = degrees;
+    } else if (declared >= 0) {
+      peak = std::max(peak, degrees);
+      drops += was_locked && !locked;
+      slips += int(std::labs(now_branch - branch));
+      branch = now_branch;
+    }
+    was_locked = locked;
+  }
+
+  std::string name() const { return format("%+.2f Hz, %+.1f Hz/s, %.0f dB-Hz, seed %u", offset, rate, cn0, seed); }
+};
+
+Takeover takeover_model(Takeover run, int k, int epochs) {
+  ModelChannel c;
+  double replica = 0.0;
+  c.gen = run.signal(replica, k);
+  c.start(host_start(k, 30 + k % 30, replica, 10000));
+  for (int n = 0; n < epochs && c.step(); n++) run.observe(n, c.gen.phase_error_cycles, c.locked());
+  return run;
+}
+
+// after set 1 takes over, the error of the adverse signs peaks at about 44 degrees without noise, and with noise
+// some runs pass 45 degrees but none drops or slips. The clean runs are at 80 dB-Hz, because a noise-free dump reads
+// a C/N0 of 0, which keeps the FLL gate off and stops the channel by the low C/N0 rule. The RTL runs the clean starts
+// and two noisy seeds, and the model alone runs 30 noisy seeds.
+void test_takeover_overshoot_1g(Results &results, Harness &h) {
+  Checker check;
+  const int epochs = 800;
+  std::vector<Takeover> runs;
+  const double signs[4][2] = {{1, -1}, {-1, 1}, {1, 1}, {-1, -1}};
+  for (int k = 0; k < 4; k++) runs.push_back(Takeover{4.75 * signs[k][0], ONE_G_HZ_S * signs[k][1], 80.0, 301u + k});
+  for (int k = 0; k < 30; k++)
+    runs.push_back(Takeover{k % 2 ? -4.75 : 4.75, k % 2 ? ONE_G_HZ_S : -ONE_G_HZ_S, 45.0, 311u + k});
+  const int rtl_runs = 6;
+
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  const int first = 20;
+  for (int k = 0; k < rtl_runs; k++) {
+    double replica = 0.0;
+    tracks[first + k].gen = runs[size_t(k)].signal(replica, k);
+    h.command(host_start(first + k, 30 + k % 30, replica, h.now + 10000));
+  }
+  h.settle();
+  std::vector<Takeover> rtl(runs.begin(), runs.begin() + rtl_runs);
+  for (int n = 0; n < epochs; n++) {
+    run_epochs(h, tracks, 1);
+    for (int k = 0; k < rtl_runs; k++)
+      rtl[size_t(k)].observe(n, tracks[first + k].gen.phase_error_cycles, h.model.channel(first + k).phase_lock);
+  }
+  h.settle();
+
+  int beyond = 0;
+  int noisy = 0;
+  double worst = 0.0;
+  for (size_t k = 0; k < runs.size(); k++) {
+    Takeover r = takeover_model(runs[k], int(k), epochs);
+    if (k < size_t(rtl_runs)) {
+      const Takeover &seen = rtl[k];
+      check.expect(seen.declared == r.declared && seen.peak == r.peak && seen.drops == r.drops &&
+                       seen.slips == r.slips,
+                   format("%s: the RTL run differs from the model run", r.name().c_str()));
+      std::printf("  %s: declared on update %d at %.2f degrees, peak after it %.2f degrees, %d drops, %d slips\n",
+                  r.name().c_str(), seen.declared + 1, seen.at_declaration, seen.peak, seen.drops, seen.slips);
+    }
+    check.expect(r.declared >= 0, r.name() + ": no declaration");
+    check.expect(r.drops == 0 && r.slips == 0, format("%s: %d drops, %d slips", r.name().c_str(), r.drops, r.slips));
+    if (r.cn0 < 80.0) {
+      noisy++;
+      beyond += r.peak > 45.0;
+      worst = std::max(worst, r.peak);
+      continue;
+    }
+    check.expect(r.peak <= 45.0, format("%s: peak %.2f degrees after the declaration", r.name().c_str(), r.peak));
+
+    // the adverse signs, where the offset and the acceleration push the same way
+    if (r.offset * r.rate < 0)
+      check.expect(std::fabs(r.peak - 44.0) <= 1.0,
+                   format("%s: peak %.2f degrees, about 44 stated", r.name().c_str(), r.peak));
+  }
+  std::printf("  45 dB-Hz: %d of %d seeds pass 45 degrees after the declaration, largest %.2f degrees\n", beyond, noisy,
+              worst);
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  results.check("takeover_overshoot_1g", check.ok(), check.why());
+}
+
+// the set-0 DLL removes a quarter chip of start error with a time constant of 62.5 updates, 0.096 chip left after
+// 60 updates and 0.025 chip after 144. The word of an update acts two dumps later, which shortens the time constant
+// to about 61 updates, so each figure is checked to within 10 % and the time constant to within 5 %.
+void test_dll_set0_settle(Results &results, Harness &h) {
   Checker check;
   h.restart();
   std::map<int, Track> tracks;
   connect(h, tracks);
-  const uint16_t open_gains[6] = {0x010, 0x014, 0x018, 0x030, 0x034, 0x038};
-  for (uint16_t offset : open_gains) h.regs.write(offset, 0);
-  h.regs.write(0x01C, 0);
-  h.regs.write(0x078, 0);
-  h.regs.write(0x06C, 0);
-  h.regs.write(0x08C, 0);
-  h.model.regs.cl_thresh = 0;
-  h.model.regs.pull_limit = 0;
-  for (int set = 0; set < 2; set++) {
-    h.model.regs.pll_p[set] = Gain{};
-    h.model.regs.pll_w[set] = Gain{};
-    h.model.regs.pll_a[set] = Gain{};
-  }
-  h.model.regs.fll_w[0] = Gain{};
-  h.model.regs.fll_a[0] = Gain{};
-  h.model.regs.fl_confirm = 0;
-
-  const int count = 6;
-  const double rates[count] = {0.25, 0.6, 0.85, 1.0, 1.1, 1.15};
-  const int first = 60;
-  for (int k = 0; k < count; k++) {
+  const double start[2] = {0.25, -0.25};
+  const int first = 50;
+  for (int k = 0; k < 2; k++) {
     Track &t = tracks[first + k];
-    t.gen = DumpGen(230 + k);
+    t.gen = DumpGen(321 + k);
     t.gen.noise = false;
-    t.gen.cn0_dbhz = 45;
-    t.gen.doppler_hz = 300.0 * k - 700.0;
-    t.gen.carrier_phase_cycles = 0.1 * k;
-    h.command(host_start(first + k, 50 + k, t.gen.doppler_hz - rates[k], h.now + 10000));
+    double replica = double(std::lround((2500.0 - 3000.0 * k) / NCO_HZ)) * NCO_HZ;
+    t.gen.doppler_hz = replica;
+    t.gen.code_offset_chips = start[k];
+    h.command(host_start(first + k, 12 + k, replica, h.now + 10000));
   }
   h.settle();
 
-  int declarations[count] = {};
-  double worst[count] = {};
-  bool was_locked[count] = {};
-  for (int n = 0; n < 1500; n++) {
+  std::vector<double> error[2];
+  bool set1 = false;
+  for (int n = 0; n < 145; n++) {
     run_epochs(h, tracks, 1);
-    for (int k = 0; k < count; k++) {
-      bool now = h.model.channel(first + k).phase_lock;
-      if (now && !was_locked[k]) {
-        double e = tracks[first + k].gen.phase_error_cycles;
-        double degrees = 360.0 * std::fabs(e - std::nearbyint(e * 2) / 2);
-        declarations[k]++;
-        worst[k] = std::max(worst[k], degrees);
-      }
-      was_locked[k] = now;
+    for (int k = 0; k < 2; k++) {
+      error[k].push_back(tracks[first + k].gen.code_error_chips);
+      set1 = set1 || h.model.channel(first + k).phase_lock;
     }
   }
   h.settle();
-  for (int k = 0; k < count; k++) {
-    std::printf("  %.2f Hz: %d declarations, largest true error at a declaration %.1f degrees\n", rates[k],
-                declarations[k], worst[k]);
-    check.expect(worst[k] <= 45.0, format("%.2f Hz: lock declared at %.1f degrees", rates[k], worst[k]));
+
+  check.expect(!set1, "phase lock declared within 145 updates, so set 1 took over");
+  for (int k = 0; k < 2; k++) {
+    const std::vector<double> &e = error[k];
+    if (!check.expect(e.size() == 145, "dumps missing")) break;
+    double tau = 124.0 / std::log(e[20] / e[144]);
+    std::printf("  start %+.4f chip: %+.4f chip after 60 updates, %+.4f after 144, time constant %.1f updates\n",
+                e[0], e[60], e[144], tau);
+    check.expect(std::fabs(std::fabs(e[0]) - 0.25) < 0.001, format("start error %.4f chip", e[0]));
+    check.expect(e[60] * e[0] > 0 && std::fabs(std::fabs(e[60]) - 0.096) <= 0.0096,
+                 format("%+.4f chip after 60 updates, 0.096 stated", e[60]));
+    check.expect(e[144] * e[0] > 0 && std::fabs(std::fabs(e[144]) - 0.025) <= 0.0025,
+                 format("%+.4f chip after 144 updates, 0.025 stated", e[144]));
+    check.expect(std::fabs(tau - 62.5) <= 0.05 * 62.5, format("time constant %.1f updates, 62.5 stated", tau));
   }
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
-  results.check("pl_declare_turning_phase", check.ok(), check.why());
+  results.check("dll_set0_settle", check.ok(), check.why());
 }
 }  // namespace
 
@@ -2898,6 +3191,9 @@ int main(int argc, char **argv) {
     test_failed_run_rate(results, *h);
     test_handover_code_fine(results, *h);
     test_pl_declare_turning_phase(results, *h);
+    test_pl_declare_turning_phase_noise(results, *h);
+    test_takeover_overshoot_1g(results, *h);
+    test_dll_set0_settle(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
