@@ -3019,17 +3019,19 @@ Takeover takeover_model(Takeover run, int k, int epochs) {
 
 // after set 1 takes over, the error of the adverse signs peaks at about 44 degrees without noise, and with noise
 // some runs pass 45 degrees but none drops or slips. The clean runs are at 80 dB-Hz, because a noise-free dump reads
-// a C/N0 of 0, which keeps the FLL gate off and stops the channel by the low C/N0 rule. The RTL runs the clean starts
-// and two noisy seeds, and the model alone runs 30 noisy seeds.
+// a C/N0 of 0, which keeps the FLL gate off and stops the channel by the low C/N0 rule. The RTL runs the two adverse
+// clean starts and two noisy seeds, and the model alone runs every start, with 30 noisy seeds.
 void test_takeover_overshoot_1g(Results &results, Harness &h) {
   Checker check;
   const int epochs = 800;
   std::vector<Takeover> runs;
-  const double signs[4][2] = {{1, -1}, {-1, 1}, {1, 1}, {-1, -1}};
-  for (int k = 0; k < 4; k++) runs.push_back(Takeover{4.75 * signs[k][0], ONE_G_HZ_S * signs[k][1], 80.0, 301u + k});
+  runs.push_back(Takeover{4.75, -ONE_G_HZ_S, 80.0, 301});
+  runs.push_back(Takeover{-4.75, ONE_G_HZ_S, 80.0, 302});
   for (int k = 0; k < 30; k++)
     runs.push_back(Takeover{k % 2 ? -4.75 : 4.75, k % 2 ? ONE_G_HZ_S : -ONE_G_HZ_S, 45.0, 311u + k});
-  const int rtl_runs = 6;
+  runs.push_back(Takeover{4.75, ONE_G_HZ_S, 80.0, 303});
+  runs.push_back(Takeover{-4.75, -ONE_G_HZ_S, 80.0, 304});
+  const int rtl_runs = 4;
 
   h.restart();
   std::map<int, Track> tracks;
@@ -3059,9 +3061,11 @@ void test_takeover_overshoot_1g(Results &results, Harness &h) {
       check.expect(seen.declared == r.declared && seen.peak == r.peak && seen.drops == r.drops &&
                        seen.slips == r.slips,
                    format("%s: the RTL run differs from the model run", r.name().c_str()));
-      std::printf("  %s: declared on update %d at %.2f degrees, peak after it %.2f degrees, %d drops, %d slips\n",
-                  r.name().c_str(), seen.declared + 1, seen.at_declaration, seen.peak, seen.drops, seen.slips);
     }
+    if (k < size_t(rtl_runs) || r.cn0 >= 80.0)
+      std::printf("  %s%s: declared on update %d at %.2f degrees, peak after it %.2f degrees, %d drops, %d slips\n",
+                  r.name().c_str(), k < size_t(rtl_runs) ? ", RTL" : "", r.declared + 1, r.at_declaration, r.peak,
+                  r.drops, r.slips);
     check.expect(r.declared >= 0, r.name() + ": no declaration");
     check.expect(r.drops == 0 && r.slips == 0, format("%s: %d drops, %d slips", r.name().c_str(), r.drops, r.slips));
     if (r.cn0 < 80.0) {
