@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "drn_dump_gen.h"
 #include "drn_fe_model.h"
@@ -206,7 +207,7 @@ Run run(const Case &c) {
   return result;
 }
 
-// a handover start with drawn code and frequency errors, optionally with a constant doppler rate
+// a handover start with the errors of one acquisition record, optionally with a constant doppler rate
 struct Pullin {
   double freq_error = 0.0;
   double code_error = 0.0;
@@ -224,19 +225,31 @@ struct Pullin {
   int fll_off_at = -1;
 };
 
-// 95 % uniform within the 160 Hz bound, the rest uniform between it and 250 Hz, either sign
-double draw_frequency(std::mt19937_64 &rng) {
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
-  double magnitude = uniform(rng) < 0.95 ? 160.0 * uniform(rng) : 160.0 + 90.0 * uniform(rng);
-  return uniform(rng) < 0.5 ? -magnitude : magnitude;
+// start error in chips (positive when the replica leads) and frequency error in hertz (record minus signal) of the
+// detected searches of the acquisition statistic
+struct StartError {
+  double chips = 0.0;
+  double hz = 0.0;
+};
+
+std::vector<StartError> load_starts(const char *path) {
+  std::vector<StartError> starts;
+  FILE *file = std::fopen(path, "r");
+  if (!file) return starts;
+  StartError s;
+  while (std::fscanf(file, "%lf %lf", &s.chips, &s.hz) == 2) starts.push_back(s);
+  std::fclose(file);
+  return starts;
 }
 
-Pullin run_handover(double cn0, double rate, double seconds, uint32_t seed) {
+Pullin run_handover(double cn0, double rate, double seconds, uint32_t seed, const std::vector<StartError> &starts) {
   std::mt19937_64 rng(uint64_t(seed) * 7919 + 17);
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  std::uniform_int_distribution<size_t> pick(0, starts.size() - 1);
+  const StartError &start = starts[pick(rng)];
   Pullin p;
-  p.freq_error = draw_frequency(rng);
-  p.code_error = -0.25 + 0.5 * uniform(rng);
+  p.freq_error = start.hz;
+  p.code_error = start.chips;
   p.rate = uniform(rng) < 0.5 ? -rate : rate;
 
   TrkModel model(1);
@@ -245,7 +258,7 @@ Pullin run_handover(double cn0, double rate, double seconds, uint32_t seed) {
   gen.doppler_hz = -4000.0 + 8000.0 * uniform(rng);
   gen.rate_hz_s = p.rate;
   gen.carrier_phase_cycles = uniform(rng);
-  gen.code_offset_chips = p.code_error;
+  gen.code_offset_chips = -p.code_error;
 
   // the loop state of a handover start is that of a host start with the same words
   ChanCommand cmd;
@@ -353,15 +366,20 @@ int main(int argc, char **argv) {
                 c.cn0, c.seconds, c.seed, r.slips, r.lost, r.lost_at, r.lock_at, r.locked_updates, rms(r));
     return 0;
   }
-  if (mode == "handover" && argc >= 7) {
+  if (mode == "handover" && argc >= 8) {
     double cn0 = std::atof(argv[2]);
     double rate = std::atof(argv[3]);
     double seconds = std::atof(argv[4]);
     uint32_t first = uint32_t(std::atoi(argv[5]));
     int count = std::atoi(argv[6]);
+    std::vector<StartError> starts = load_starts(argv[7]);
+    if (starts.empty()) {
+      std::fprintf(stderr, "no start errors in %s\n", argv[7]);
+      return 1;
+    }
     for (int n = 0; n < count; n++) {
       uint32_t seed = first + uint32_t(n);
-      Pullin p = run_handover(cn0, rate, seconds, seed);
+      Pullin p = run_handover(cn0, rate, seconds, seed, starts);
       std::printf("handover cn0 %.1f rate %.2f seed %u freq %.2f chips %.4f lock_ms %d slips %d drops %d "
                   "first_drop_ms %d bad_declares %d bad_locked %d first_bad_ms %d worst_locked %.4f lost %d "
                   "lost_ms %d\n",
@@ -372,7 +390,7 @@ int main(int argc, char **argv) {
   }
   std::fprintf(stderr,
                "usage: %s jitter CN0 SECONDS [SEED] | slips CN0 SECONDS DUTY [SEED] | settle CN0 SECONDS [SEED] | "
-               "handover CN0 RATE SECONDS FIRST_SEED COUNT\n",
+               "handover CN0 RATE SECONDS FIRST_SEED COUNT STARTS\n",
                argv[0]);
   return 2;
 }

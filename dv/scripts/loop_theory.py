@@ -64,14 +64,15 @@ def run(program, *args):
     return {words[k]: words[k + 1] for k in range(1, len(words) - 1, 2)}
 
 
-def pullin_runs(program):
+def pullin_runs(program, starts):
     jobs = int(os.environ.get("DRN_MEASURE_THREADS", os.cpu_count() or 1))
     tasks = [(level, rate, first)
              for level in PULLIN_LEVELS for rate in PULLIN_RATES for first in range(1, PULLIN_RUNS + 1, PULLIN_CHUNK)]
 
     def chunk(task):
         level, rate, first = task
-        args = ["handover", level, f"{rate:.3f}", PULLIN_SECONDS, first, min(PULLIN_CHUNK, PULLIN_RUNS + 1 - first)]
+        args = ["handover", level, f"{rate:.3f}", PULLIN_SECONDS, first, min(PULLIN_CHUNK, PULLIN_RUNS + 1 - first),
+                starts]
         out = subprocess.run([program, *[str(a) for a in args]], check=True, capture_output=True, text=True)
         rows = []
         for line in out.stdout.splitlines():
@@ -79,7 +80,7 @@ def pullin_runs(program):
             if len(words) < 3 or words[0] != "handover":
                 raise RuntimeError(f"unparsed output of {args}: {line!r}")
             rows.append({words[k]: words[k + 1] for k in range(1, len(words) - 1, 2)})
-        if len(rows) != args[-1]:
+        if len(rows) != args[5]:
             raise RuntimeError(f"{len(rows)} runs reported by {args}")
         return level, rate, rows
 
@@ -120,17 +121,27 @@ def pullin_failure(row):
     return ", ".join(what)
 
 
-def pullin(program, report):
-    print(f"handover pull-in, {PULLIN_RUNS} runs of {PULLIN_SECONDS:.0f} s per case. Start errors: carrier uniform "
-          "within +/-160 Hz for 95 % of runs and 160 to 250 Hz either way for the rest (a stand-in for the "
-          "acquisition's handed-over distribution), code uniform within +/-0.25 chip, carrier phase uniform.")
+def describe_starts(starts):
+    errors = np.loadtxt(starts, ndmin=2)
+    if errors.shape[0] == 0 or errors.shape[1] != 2:
+        raise RuntimeError(f"no start errors in {starts}")
+    chips, hz = np.abs(errors[:, 0]), np.abs(errors[:, 1])
+    return (f"Start errors drawn with replacement from the {len(hz)} detected 40 dB-Hz searches of the acquisition "
+            f"statistic: carrier within 160 Hz in {100 * np.mean(hz <= 160):.1f} % and within 250 Hz in "
+            f"{100 * np.mean(hz <= 250):.1f} % of them (largest {hz.max():.1f} Hz), code within 0.1 chip in "
+            f"{100 * np.mean(chips <= 0.1):.1f} % (mean {np.mean(errors[:, 0]):+.4f}, largest {chips.max():.4f} chip), "
+            "the same records at every C/N0. Carrier phase uniform.")
+
+
+def pullin(program, starts, report):
+    print(f"handover pull-in, {PULLIN_RUNS} runs of {PULLIN_SECONDS:.0f} s per case. {describe_starts(starts)}")
     print("targets (tracking chapter, Lock targets): at 40 and 45 dB-Hz at least 99 % of runs declare phase lock "
           "within 1 s of the start and keep it, with no slip, to the end of the run, at 35 dB-Hz at least 95 %. No "
           "update sets the phase lock bit while the true phase error exceeds 45 degrees, and no declared lock is "
           "dropped in a run with no slip.")
     print("C/N0 dB-Hz  rate Hz/s  runs  locked<1s  held  share  median lock s  declared>45deg  locked>45deg  "
           "dropped w/o slip  slipped  lost  verdict")
-    cells = pullin_runs(program)
+    cells = pullin_runs(program, starts)
     passed = failed = 0
     for level in PULLIN_LEVELS:
         for rate in PULLIN_RATES:
@@ -163,6 +174,7 @@ def pullin(program, report):
 
 def main():
     program = sys.argv[1]
+    starts = sys.argv[2]
     passed = 0
     failed = 0
 
@@ -208,13 +220,13 @@ def main():
               f"({'met' if ok else 'missed'})")
 
     report = []
-    good, bad = pullin(program, report)
+    good, bad = pullin(program, starts, report)
     passed += good
     failed += bad
     for line in report:
         print(f"  {line}")
-    if len(sys.argv) > 2:
-        with open(sys.argv[2], "w") as out:
+    if len(sys.argv) > 3:
+        with open(sys.argv[3], "w") as out:
             out.write("\n".join(report) + "\n")
 
     print(f"{passed} passed, {failed} failed")
