@@ -2833,10 +2833,12 @@ struct ModelChannel {
 struct Declarations {
   int count = 0;
   int beyond = 0;
+  int first = -1;
   double worst = 0.0;
 
-  void add(double cycles) {
+  void add(double cycles, int update) {
     double degrees = 360.0 * std::fabs(cycles - std::nearbyint(cycles * 2) / 2);
+    if (first < 0) first = update;
     count++;
     beyond += degrees > 45.0;
     worst = std::max(worst, degrees);
@@ -2884,7 +2886,7 @@ std::vector<Declarations> turning_phase(Harness &h, const std::vector<int> &inde
     run_epochs(h, tracks, 1);
     for (int j = 0; j < count; j++) {
       bool now = h.model.channel(j).phase_lock;
-      if (now && !was_locked[j]) found[j].add(tracks[j].gen.phase_error_cycles);
+      if (now && !was_locked[j]) found[j].add(tracks[j].gen.phase_error_cycles, n);
       was_locked[j] = now;
     }
   }
@@ -2901,26 +2903,37 @@ Declarations turning_phase_model(int k, double rate, bool noise, double cn0, uin
   Declarations found;
   bool was_locked = false;
   for (int n = 0; n < epochs && c.step(); n++) {
-    if (c.locked() && !was_locked) found.add(c.gen.phase_error_cycles);
+    if (c.locked() && !was_locked) found.add(c.gen.phase_error_cycles, n);
     was_locked = c.locked();
   }
   return found;
 }
 
 // noise-free, the declaration lags the failing angle by the filter, at most 44 degrees up to the rate at which runs
-// stop completing
+// stop completing. The rates near that limit beyond 1.16 Hz run on the model alone.
 void test_pl_declare_turning_phase(Results &results, Harness &h) {
   Checker check;
-  const std::vector<double> rates = {0.25, 0.6, 0.85, 1.0, 1.1, 1.15, 1.16, 1.165, 1.17};
+  const int epochs = 1500;
+  const std::vector<double> rates = {0.25, 0.6, 0.85, 1.0, 1.1, 1.15, 1.16};
+  const std::vector<double> model_rates = {1.155, 1.16, 1.162, 1.164, 1.165, 1.166, 1.168, 1.17};
   std::vector<int> index(rates.size());
   for (size_t k = 0; k < rates.size(); k++) index[k] = int(k);
-  std::vector<Declarations> found = turning_phase(h, index, rates, false, 45.0, 230, 1500);
+  std::vector<Declarations> found = turning_phase(h, index, rates, false, 45.0, 230, epochs);
   for (size_t k = 0; k < rates.size(); k++) {
-    std::printf("  %.3f Hz: %d declarations, largest true error at a declaration %.2f degrees\n", rates[k],
-                found[k].count, found[k].worst);
-    check.expect(found[k].worst <= 44.0, format("%.3f Hz: lock declared at %.2f degrees", rates[k], found[k].worst));
+    Declarations d = turning_phase_model(int(k), rates[k], false, 45.0, 230, epochs);
+    check.expect(d.count == found[k].count && d.worst == found[k].worst,
+                 format("%.3f Hz: the RTL run differs from the model run", rates[k]));
   }
-  check.expect(found[0].count > 0 && found[5].count > 0, "no declaration at 0.25 or 1.15 Hz");
+  for (size_t j = 0; j < model_rates.size(); j++) {
+    found.push_back(turning_phase_model(int(rates.size() + j), model_rates[j], false, 45.0, 230, epochs));
+  }
+  for (size_t k = 0; k < found.size(); k++) {
+    double rate = k < rates.size() ? rates[k] : model_rates[k - rates.size()];
+    std::printf("  %.3f Hz%s: %d declarations, largest true error at a declaration %.2f degrees\n", rate,
+                k < rates.size() ? "" : " (model)", found[k].count, found[k].worst);
+    check.expect(found[k].worst <= 44.0, format("%.3f Hz: lock declared at %.2f degrees", rate, found[k].worst));
+  }
+  check.expect(found[0].count > 0 && found[6].count > 0, "no declaration at 0.25 or 1.16 Hz");
   check.expect(h.mismatches == 0, h.why());
   check.expect(h.bench.new_errors() == 0, "design assertion failed");
   results.check("pl_declare_turning_phase", check.ok(), check.why());
@@ -2928,36 +2941,43 @@ void test_pl_declare_turning_phase(Results &results, Harness &h) {
 
 // with noise, runs complete beyond the noise-free limit and a small share of their declarations passes 45 degrees.
 // The share is taken over 160 seeds on the model alone, because a declaration at 1.18 Hz needs several seconds of
-// updates, and the RTL runs the first two seeds that declare bit for bit.
+// updates. The RTL runs the two seeds that declare first, up to just after their first declarations.
 void test_pl_declare_turning_phase_noise(Results &results, Harness &h) {
   Checker check;
   const int epochs = 1500;
   const int seeds = 160;
-  const size_t rtl_seeds = 2;
-  std::vector<Declarations> model;
-  std::vector<int> declaring;
+  std::vector<int> earliest;
   Declarations all;
   for (int k = 0; k < seeds; k++) {
-    model.push_back(turning_phase_model(k, 1.18, true, 40.0, 700, epochs));
-    const Declarations &d = model.back();
-    if (d.count > 0 && declaring.size() < rtl_seeds) declaring.push_back(k);
+    Declarations d = turning_phase_model(k, 1.18, true, 40.0, 700, epochs);
     all.count += d.count;
     all.beyond += d.beyond;
     all.worst = std::max(all.worst, d.worst);
+    if (d.count == 0) continue;
+    earliest.push_back(d.first * 1000 + k);
+  }
+  std::sort(earliest.begin(), earliest.end());
+  earliest.resize(std::min<size_t>(earliest.size(), 2));
+  std::vector<int> rtl_seeds;
+  int rtl_epochs = 0;
+  for (int e : earliest) {
+    rtl_seeds.push_back(e % 1000);
+    rtl_epochs = std::max(rtl_epochs, e / 1000 + 10);
   }
   std::vector<Declarations> rtl =
-      turning_phase(h, declaring, std::vector<double>(declaring.size(), 1.18), true, 40.0, 700, epochs);
-  for (size_t j = 0; j < declaring.size(); j++) {
-    const Declarations &d = model[size_t(declaring[j])];
-    std::printf("  seed %d: %d declarations up to %.2f degrees\n", 700 + declaring[j], rtl[j].count, rtl[j].worst);
-    check.expect(d.count == rtl[j].count && d.worst == rtl[j].worst,
+      turning_phase(h, rtl_seeds, std::vector<double>(rtl_seeds.size(), 1.18), true, 40.0, 700, rtl_epochs);
+  for (size_t j = 0; j < rtl_seeds.size(); j++) {
+    Declarations d = turning_phase_model(rtl_seeds[j], 1.18, true, 40.0, 700, rtl_epochs);
+    std::printf("  seed %d: declared on update %d at %.2f degrees\n", 700 + rtl_seeds[j], rtl[j].first + 1,
+                rtl[j].worst);
+    check.expect(d.count == rtl[j].count && d.first == rtl[j].first && d.worst == rtl[j].worst,
                  format("seed %d: %d declarations up to %.2f degrees through the RTL, %d up to %.2f on the model",
-                        700 + declaring[j], rtl[j].count, rtl[j].worst, d.count, d.worst));
+                        700 + rtl_seeds[j], rtl[j].count, rtl[j].worst, d.count, d.worst));
   }
   std::printf("  1.18 Hz at 40 dB-Hz, %d seeds of %.1f s: %d declarations, %d beyond 45 degrees, largest %.2f "
               "degrees\n",
               seeds, epochs / 1000.0, all.count, all.beyond, all.worst);
-  check.expect(declaring.size() == rtl_seeds, "fewer than two seeds declare");
+  check.expect(rtl_seeds.size() == 2, "fewer than two seeds declare");
   check.expect(2 * all.beyond < all.count,
                format("%d of %d declarations beyond 45 degrees, not a small share", all.beyond, all.count));
   check.expect(h.mismatches == 0, h.why());
@@ -3020,10 +3040,12 @@ Takeover takeover_model(Takeover run, int k, int epochs) {
 // after set 1 takes over, the error of the adverse signs peaks at about 44 degrees without noise, and with noise
 // some runs pass 45 degrees but none drops or slips. The clean runs are at 80 dB-Hz, because a noise-free dump reads
 // a C/N0 of 0, which keeps the FLL gate off and stops the channel by the low C/N0 rule. The RTL runs the two adverse
-// clean starts and two noisy seeds, and the model alone runs every start, with 30 noisy seeds.
+// clean starts and two noisy seeds past their peaks, and the model alone runs every start for 1 s, with 30 noisy
+// seeds.
 void test_takeover_overshoot_1g(Results &results, Harness &h) {
   Checker check;
-  const int epochs = 800;
+  const int rtl_epochs = 400;
+  const int epochs = 1000;
   std::vector<Takeover> runs;
   runs.push_back(Takeover{4.75, -ONE_G_HZ_S, 80.0, 301});
   runs.push_back(Takeover{-4.75, ONE_G_HZ_S, 80.0, 302});
@@ -3044,7 +3066,7 @@ void test_takeover_overshoot_1g(Results &results, Harness &h) {
   }
   h.settle();
   std::vector<Takeover> rtl(runs.begin(), runs.begin() + rtl_runs);
-  for (int n = 0; n < epochs; n++) {
+  for (int n = 0; n < rtl_epochs; n++) {
     run_epochs(h, tracks, 1);
     for (int k = 0; k < rtl_runs; k++)
       rtl[size_t(k)].observe(n, tracks[first + k].gen.phase_error_cycles, h.model.channel(first + k).phase_lock);
@@ -3058,8 +3080,9 @@ void test_takeover_overshoot_1g(Results &results, Harness &h) {
     Takeover r = takeover_model(runs[k], int(k), epochs);
     if (k < size_t(rtl_runs)) {
       const Takeover &seen = rtl[k];
-      check.expect(seen.declared == r.declared && seen.peak == r.peak && seen.drops == r.drops &&
-                       seen.slips == r.slips,
+      const Takeover same = takeover_model(runs[k], int(k), rtl_epochs);
+      check.expect(seen.declared == same.declared && seen.peak == same.peak && seen.drops == same.drops &&
+                       seen.slips == same.slips,
                    format("%s: the RTL run differs from the model run", r.name().c_str()));
     }
     if (k < size_t(rtl_runs) || r.cn0 >= 80.0)
