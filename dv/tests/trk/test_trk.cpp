@@ -3127,17 +3127,18 @@ void test_dll_set0_settle(Results &results, Harness &h) {
     t.gen.noise = false;
     double replica = double(std::lround((2500.0 - 3000.0 * k) / NCO_HZ)) * NCO_HZ;
     t.gen.doppler_hz = replica;
-    t.gen.code_offset_chips = start[k];
+    t.gen.code_offset_chips = -start[k];
     h.command(host_start(first + k, 12 + k, replica, h.now + 10000));
   }
   h.settle();
 
+  // start error of every dump, positive when the replica leads
   std::vector<double> error[2];
   bool set1 = false;
   for (int n = 0; n < 145; n++) {
     run_epochs(h, tracks, 1);
     for (int k = 0; k < 2; k++) {
-      error[k].push_back(tracks[first + k].gen.code_error_chips);
+      error[k].push_back(-tracks[first + k].gen.code_error_chips);
       set1 = set1 || h.model.channel(first + k).phase_lock;
     }
   }
