@@ -634,10 +634,10 @@ the last column come from the make target of the suite named.
      - low
      - The chapter states the noise-free bound and the noisy tail. No change
        of the detector.
-     - not yet covered. ``trk``: ``pl_declare_turning_phase`` extended to
-       1.16 to 1.17 Hz and ``pl_declare_turning_phase_noise`` (40 dB-Hz,
-       1.18 Hz, fixed seeds). The pull-in statistic saw no declaration
-       beyond 45 degrees in 1,200 runs.
+     - ``trk/pl_declare_turning_phase`` (RTL to 1.16 Hz, model to 1.17 Hz,
+       at most 43.75 degrees) and ``trk/pl_declare_turning_phase_noise``
+       (19 of 78 declarations beyond 45 degrees, at most 46.9, on 160 model
+       seeds, two through the RTL).
    * - R6-4
      - After set 1 takes over, a noise-free run under 1 g that starts
        4.75 Hz off with a quarter cycle of Costas error peaks at 43.9 degrees
@@ -647,7 +647,9 @@ the last column come from the make target of the suite named.
      - low
      - The chapter states the small margin. Raising ``PL_CONFIRM`` or holding
        confirmation runs until the FLL gate bound has not been measured.
-     - not yet covered. ``trk``: ``takeover_overshoot_1g`` on the model.
+     - ``trk/takeover_overshoot_1g`` (43.9 degrees at 80 dB-Hz through the
+       RTL, 12 of 30 seeds at 45 dB-Hz beyond 45 degrees, at most 48.7, no
+       drop or slip).
    * - R6-5
      - The chapter said that a 48 dB-Hz host start declares lock by update 30
        whatever its phase. A scratch loop with noise gave later declarations
@@ -663,4 +665,5 @@ the last column come from the make target of the suite named.
        updates, so 0.096 chip is left after 60 and 0.025 chip after 144.
      - low
      - The chapter gives the time constant and the residual errors.
-     - not yet covered. ``trk``: ``dll_set0_settle``.
+     - ``trk/dll_set0_settle`` (0.095 chip after 60 updates, 0.024 after
+       144, time constant 60.3 to 60.6 updates).

@@ -17,7 +17,8 @@ Missed targets
 * The lock targets of the tracking chapter are met at 40 and 45 dB-Hz and
   missed at 35 dB-Hz in the pull-in statistic of ``make measure``
   (``run_loop_stats.sh`` run on its own, on the model with the present reset
-  registers, 200 runs of 5 s per case).
+  registers, 200 runs of 5 s per case, start errors drawn from the detected
+  40 dB-Hz searches of the acquisition statistic).
 
   .. list-table::
      :header-rows: 1
@@ -31,16 +32,16 @@ Missed targets
        - Runs stopped before the end
      * - 35
        - none
-       - 86.5 %
+       - 89.5 %
+       - 0
        - 0
        - 1
-       - 0
      * - 35
        - 1 g
-       - 81.0 %
+       - 87.0 %
        - 0
        - 0
-       - 2
+       - 1
      * - 40
        - none
        - 99.5 %
@@ -49,7 +50,7 @@ Missed targets
        - 0
      * - 40
        - 1 g
-       - 99.0 %
+       - 99.5 %
        - 0
        - 0
        - 0
@@ -61,20 +62,17 @@ Missed targets
        - 0
      * - 45
        - 1 g
-       - 99.5 %
+       - 100.0 %
        - 0
        - 0
        - 0
 
   The targets are 99 % at 40 and 45 dB-Hz, 95 % at 35 dB-Hz and no run in
-  the next two columns. At 35 dB-Hz, 54 of the 65 failing static runs
-  declare lock later than 1 s, because the noise of the 0.5 ms FLL
-  discriminator moves the frequency by tens of hertz during the pull-in,
-  and one static run drops its lock without a slip. The script draws the
-  start errors from a uniform stand-in for the acquisition's errors (95 %
-  within 160 Hz, the rest from 160 to 250 Hz, code within 0.25 chip), not
-  from the records of the acquisition statistic. The RTL has not run these
-  cases; ``make test-trk`` matches it with the model on shorter ones.
+  the next two columns. The runs stopped at 35 dB-Hz both start from the
+  record that is 453.7 Hz off. The start error of a record is the one at its
+  capture, without the code drift of its frequency error up to the start,
+  and the 40 dB-Hz records also serve at 35 and 45 dB-Hz. The RTL has not run
+  these cases; ``make test-trk`` matches it with the model on shorter ones.
 * Settling for 10 s at 30 dB-Hz from the right frequency is missed on seed 1
   of ``run_loop_stats.sh``: the channel never declares lock and is stopped
   by ``PULL_LIMIT`` at 2 s. It was met on all three seeds with the former
@@ -367,15 +365,17 @@ Design weaknesses
 -----------------
 
 * The phase lock detector (``PL_K`` 4, ``PL_THRESH`` 0.25) declares with at
-  most 44 degrees of true error on a noise-free phase that turns at a
-  constant rate, but with noise some declarations on a phase turning near
-  1.2 Hz lie beyond 45 degrees (19 of 148 at 45 dB-Hz, up to 49 degrees),
-  and after set 1 takes over under 1 g the error can pass 45 degrees
-  without a loss of lock (10 of 30 seeds at 45 dB-Hz from one hard start).
-  Both figures come from a floating-point copy of the chapter's rules
-  (review rows R6-3 and R6-4), not from a make target, and the pull-in
-  statistic saw no declaration beyond 45 degrees. The tests that the two
-  rows and R6-6 name are not written.
+  most 43.8 degrees of true error on a noise-free phase that turns at a
+  constant rate (``trk/pl_declare_turning_phase``), but with noise 19 of 78
+  declarations on a phase turning at 1.18 Hz at 40 dB-Hz lie beyond 45
+  degrees, up to 46.9 (``trk/pl_declare_turning_phase_noise``, 160 seeds on
+  the model, two through the RTL). After set 1 takes over under 1 g the
+  error can pass 45 degrees without a loss of lock, 12 of 30 seeds at
+  45 dB-Hz from one hard start, up to 48.7 degrees
+  (``trk/takeover_overshoot_1g``). The peak of about 44 degrees of that start
+  without noise holds only while the FLL gate is on, and a run held with the
+  gate off peaks at 48.7 degrees (a scratch run, not a make target). The
+  pull-in statistic saw no declaration beyond 45 degrees.
 * A unit answer that comes after the APB time-out of 16 cycles, while a new
   request to the same region is pending, is taken as the answer to the new
   request, because the front end samples a region's ready only while that

@@ -2021,9 +2021,22 @@ channel, fed with the mailbox words of the design.
      - Every ``code_fine`` from -2 to +2 on two records moves the start by
        exactly that many input samples.
    * - ``pl_declare_turning_phase``
-     - Dumps whose phase turns at six rates from 0.25 to 1.15 Hz with the
-       reset lock detector: the true phase error at every declaration stays
-       below 45 degrees.
+     - Dumps whose phase turns at 0.25 to 1.16 Hz through the RTL and at
+       1.155 to 1.17 Hz on the model, with the reset lock detector: the true
+       phase error at every declaration is 44.0 degrees or less.
+   * - ``pl_declare_turning_phase_noise``
+     - 160 seeds at 1.18 Hz and 40 dB-Hz on the model, the two that declare
+       first also through the RTL bit for bit: fewer than half of the
+       declarations lie beyond 45 degrees.
+   * - ``takeover_overshoot_1g``
+     - A start 4.75 Hz off with a quarter cycle of Costas error under 1 g.
+       At 80 dB-Hz through the RTL the peak error after the declaration is
+       44 +/- 1 degrees and no more than 45, and 30 seeds at 45 dB-Hz on the
+       model neither drop nor slip within 1 s.
+   * - ``dll_set0_settle``
+     - Start errors of +0.25 and -0.25 chip without noise: within 10 % of
+       0.096 chip after 60 updates and of 0.025 chip after 144, and a time
+       constant within 5 % of 62.5 updates.
 
 Mutants
 ~~~~~~~
@@ -2113,13 +2126,15 @@ slip and settling runs use a signal at 1,234.5 Hz without Doppler rate.
 
 A pull-in run starts the channel with the carrier and code words that a
 handover with the drawn errors gives, which sets the same loop state as the
-handover start (F from the Doppler, A = 0). The frequency error is uniform
-within +/-160 Hz in 95 % of runs and between 160 and 250 Hz of either sign
-in the rest. This is a stand-in for the handed-over distribution of the
-acquisition, chosen to meet its stated bounds (95 % within 160 Hz, 99 %
-within 250 Hz), not its measured histogram. The code error is uniform
-within +/-0.25 chip, the carrier phase uniform and the Doppler uniform
-within +/-4 kHz. Each run records the update of the first declared lock,
+handover start (F from the Doppler, A = 0). Each run draws one record, by
+its seed and with replacement, from the detected searches at 40 dB-Hz of
+the acquisition statistic (``acq_stats.csv`` beside the output folder of
+``make measure``, or a file given as the second argument), and takes its
+frequency and code errors together. Without that file the script runs the
+500 signal searches of the statistic itself. The start error of a record is
+the one at its capture, without the code drift of its frequency error up to
+the start, and the 40 dB-Hz records serve at every C/N0. The carrier phase
+is uniform and the Doppler uniform within +/-4 kHz. Each run records the update of the first declared lock,
 every update that sets the phase lock bit while the true phase error (taken
 modulo half a cycle) exceeds 45 degrees, every drop of the bit, the slips
 counted from the first declared lock, and a loss of lock. A run passes when
@@ -2227,15 +2242,15 @@ disagreement is open.
    * - Handover pull-in at 45 dB-Hz, runs that declare phase lock within
        1 s and keep it with no slip
      - 99 %
-     - 100.0 % without Doppler rate, 99.5 % with 1 g
+     - 100.0 % without Doppler rate, 100.0 % with 1 g
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - The same at 40 dB-Hz
      - 99 %
-     - 99.5 % and 99.0 %
+     - 99.5 % and 99.5 %
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - The same at 35 dB-Hz
      - 95 %
-     - 86.5 % and 81.0 % (missed)
+     - 89.5 % and 87.0 % (missed)
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Pull-in runs with an update that sets the phase lock bit while the
        true error exceeds 45 degrees
@@ -2244,7 +2259,7 @@ disagreement is open.
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Pull-in runs that drop a declared lock with no slip
      - none
-     - one static run at 35 dB-Hz (missed), none in the other cases
+     - none
      - ``make measure`` (``dv/scripts/run_loop_stats.sh``)
    * - Cycles from a dump taken to its mailbox word accepted
      - 1,000
@@ -2258,9 +2273,9 @@ disagreement is open.
 The last run of ``dv/scripts/run_loop_stats.sh``, run on its own with the
 present reset registers, ended with 16 passed, 3 failed (the settling miss
 at 30 dB-Hz and the two pull-in cases at 35 dB-Hz), and every figure of this
-table comes from it. An earlier run, with the former reset registers, took
-18 min 44 s of wall time and 11 min 15 s of processor time with two
-processes. ``make measure`` runs its three scripts in turn and fails when
+table comes from it. It took 770 s of wall time and 792 s of processor time
+with three processes, on records of 500 signal searches of the acquisition
+statistic run before it (1,428 s of processor time). ``make measure`` runs its three scripts in turn and fails when
 any of them fails. ``dv/scripts/run_ldpc_fer.sh`` was last run on its own.
 It ended with 3 passed, 0 failed in
 16 min of wall time and 28 min of processor time with two threads, and its

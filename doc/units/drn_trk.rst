@@ -268,18 +268,20 @@ acceleration, so the set-1 loop takes over with the rate already in A. The
 set-0 FLL has no rate term because its slow integration of a decaying
 frequency error wound a false rate of several hertz per second into A, which
 the narrow set-1 loop then had to unwind in lock. The 4 Hz DLL has a time
-constant of about 62 updates, so a start error of a quarter chip falls to
-about 0.1 chip in 60 updates and to 0.025 chip in about 145. Until then the
+constant of 62.5 updates by its gain. The code word of an update acts two
+dumps later, which shortens it to about 61, so a start error of a quarter
+chip falls to 0.095 chip in 60 updates and to 0.024 chip in 144. Until then the
 prompt loses up to 2.5 dB, and a 35 dB-Hz channel would read below the point
 at which its FLL gate turns off. A confirmation run starts while a few hertz
 of frequency error are left, and the rate term of the 20 Hz loop overshoots on
 it. The reset ``PL_CONFIRM`` of 180 gives that overshoot time to decay before
 set 1 takes over, because the narrow loop would otherwise carry it beyond 45
-degrees. The margin is small. A noise-free run under 1 g that starts 4.75 Hz
-off with a quarter cycle of phase error peaks at about 44 degrees after set 1
-takes over, and with noise some runs pass 45 degrees after the declaration
-without losing lock. The figures with noise come from a floating-point copy of
-the rules of this chapter, not from a make target (known issues chapter).
+degrees. The margin is small. A run at 80 dB-Hz under 1 g that starts
+4.75 Hz off with a quarter cycle of phase error peaks at about 44 degrees
+after set 1 takes over. With the FLL gate off, as in a noise-free run whose
+C/N0 reads 0, the same start peaks at about 49 degrees. With noise some runs
+pass 45 degrees after the declaration without losing lock, 12 of 30 seeds
+at 45 dB-Hz (``trk/takeover_overshoot_1g``).
 
 Loop filter
 ~~~~~~~~~~~
@@ -397,9 +399,10 @@ phase that turns slowly can still complete such a run, and the true error at
 the declaration then lies beyond the angle at which ``pl_ok`` first failed by
 the lag of the ``PL_K`` filter. The reset ``PL_K`` of 4 and ``PL_THRESH`` of
 0.25 keep the filter short and the angle wide enough that this error stays
-below 45 degrees on a noise-free phase (at most 44 degrees, at 1.165 Hz).
-With noise a small share of declarations on a phase turning near 1.2 Hz
-lies beyond 45 degrees (known issues chapter).
+below 45 degrees on a noise-free phase (at most 43.8 degrees, at 1.164 Hz,
+and no run completes from 1.165 Hz up). With noise, about a quarter of the
+declarations on a phase turning at 1.18 Hz at 40 dB-Hz lie beyond 45 degrees,
+at most 47 degrees (``trk/pl_declare_turning_phase_noise``).
 
 A start does not set the carrier phase of the replica, so a channel starts
 with a Costas phase error anywhere within a quarter cycle, and ``pl_ok`` holds
@@ -904,10 +907,12 @@ Known issues
 
 The lock targets are met at 40 and 45 dB-Hz and missed at 35 dB-Hz.
 ``dv/scripts/run_loop_stats.sh`` (part of ``make measure``) runs 200 handover
-starts per case on the model, with carrier errors within +/-160 Hz for 95 %
-of the starts and 160 to 250 Hz for the rest, code errors within +/-0.25
-chip, and 5 s per run. The runs that declared phase lock within 1 s and then
-held it with no slip were:
+starts per case on the model, 5 s each. Each run draws its code and carrier
+start errors together from one record of the detected 40 dB-Hz searches of
+the acquisition statistic (468 records, 97.2 % within 160 Hz, the largest
+453.7 Hz off and 0.25 chip), chosen by its seed with replacement, and the
+same records serve at every C/N0. The runs that declared phase lock within
+1 s and then held it with no slip were:
 
 .. list-table::
    :header-rows: 1
@@ -918,23 +923,21 @@ held it with no slip were:
      - 1 g along the line of sight
    * - 45 dB-Hz
      - 200 (100.0 %)
-     - 199 (99.5 %)
+     - 200 (100.0 %)
    * - 40 dB-Hz
      - 199 (99.5 %)
-     - 198 (99.0 %)
+     - 199 (99.5 %)
    * - 35 dB-Hz
-     - 173 (86.5 %)
-     - 162 (81.0 %)
+     - 179 (89.5 %)
+     - 174 (87.0 %)
 
-No run set the lock bit beyond 45 degrees. One static run at 35 dB-Hz
-dropped its lock without a slip, against the target of none. Every failing
-run at 40 and 45 dB-Hz declares lock and keeps it, but 1.04 to 1.23 s after
-its start. At 35 dB-Hz, 54 of the 65 failing runs declare lock later than
-1 s, because the noise of the 0.5 ms FLL discriminator moves the frequency
-by tens of hertz while the channel pulls in. The others slip or drop after
-lock, or lose lock before declaring it. The RTL has not run these
-cases. ``make test-trk`` runs it bit-exact against the model on shorter
-ones.
+No run set the lock bit beyond 45 degrees, and no run dropped its lock
+without a slip. The two failing runs at 40 dB-Hz declare lock and keep it,
+but 1.04 and 1.25 s after their start. One run at 35 dB-Hz in each case,
+whose record is 453.7 Hz off, is stopped before the end. The start error of a
+record is the one at its capture, without the code drift of its frequency
+error up to the start. The RTL has not run these cases. ``make test-trk``
+runs it bit-exact against the model on shorter ones.
 
 Settling for 10 s at 30 dB-Hz from the right frequency, which
 ``run_loop_stats.sh`` also runs, is met on seeds 2 and 3 and missed on seed

@@ -166,10 +166,10 @@ RTL.
 | Cycle slips in 10 s at 35 dB-Hz, 5 % DME pulses through the blanker model (model, 3 seeds) | none | none, 7.6 % of samples blanked | `make measure` |
 | Settling for 10 s at 30 dB-Hz from the right frequency (model, 3 seeds) | no slip (not a stated target) | met on seeds 2 and 3; seed 1 never declares lock and is stopped at 2 s (missed) | `make measure` (`run_loop_stats.sh` run alone) |
 | Settling for 10 s at 35 dB-Hz from the right frequency (model, 3 seeds) | no slip (not a stated target) | no slip, lock held | `make measure` (`run_loop_stats.sh` run alone) |
-| Handover pull-in at 40 and 45 dB-Hz, without and with 1 g of line-of-sight acceleration, 200 runs of 5 s each (model) | 99 % declare phase lock within 1 s and keep it with no slip | 100.0 % and 99.5 % at 45 dB-Hz, 99.5 % and 99.0 % at 40 dB-Hz | `make measure` (`run_loop_stats.sh` run alone) |
-| Handover pull-in at 35 dB-Hz, as above (model) | 95 % | 86.5 % and 81.0 % (missed) | `make measure` (`run_loop_stats.sh` run alone) |
+| Handover pull-in at 40 and 45 dB-Hz, without and with 1 g of line-of-sight acceleration, 200 runs of 5 s each from the acquisition statistic's records (model) | 99 % declare phase lock within 1 s and keep it with no slip | 100.0 % and 100.0 % at 45 dB-Hz, 99.5 % and 99.5 % at 40 dB-Hz | `make measure` (`run_loop_stats.sh` run alone) |
+| Handover pull-in at 35 dB-Hz, as above (model) | 95 % | 89.5 % and 87.0 % (missed) | `make measure` (`run_loop_stats.sh` run alone) |
 | Runs setting phase lock beyond 45 degrees of true error, same runs (model) | none | none of 1,200 | `make measure` (`run_loop_stats.sh` run alone) |
-| Locks dropped in a run with no slip, same runs (model) | none | one static run at 35 dB-Hz (missed), none in the other cases | `make measure` (`run_loop_stats.sh` run alone) |
+| Locks dropped in a run with no slip, same runs (model) | none | none | `make measure` (`run_loop_stats.sh` run alone) |
 | LDPC FER distance to floating point at 10^-2 (model) | 0.3 dB or less | 0.21 dB (95 % interval 0.17 to 0.24 dB) at the plain operating point; the soft prompt scale adds about 0.13 to 0.17 dB (see `doc/known_issues.rst`) | `make measure` |
 | Move of the LDPC 10^-2 point at one eighth and eight times the nominal amplitude, behind the soft prompt scale (model) | 0.1 dB or less | -0.006 dB and -0.000 dB | `make measure` (`run_ldpc_fer.sh`, run on its own) |
 | LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,170 cycles | `make test-ldpc` |
