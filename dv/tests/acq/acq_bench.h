@@ -145,10 +145,12 @@ class Env : public drn::Agent {
     } else if (ticking) {
       count = next_count_++;
     }
-    Bits tick = tick_layout().make();
-    tick_layout().put(tick, "valid", ticking);
-    tick_layout().put(tick, "count", count);
-    drn::to_port(top.tick, tick);
+    if (ticking != tick_sent_.first || count != tick_sent_.second) {
+      tick_.put(tick_valid_, 1, ticking);
+      tick_.put(tick_count_, 64, count);
+      tick_sent_ = {ticking, count};
+    }
+    drn::to_port(top.tick, tick_);
 
     // a filter output leaves the front end 12 cycles after its tick
     uint32_t valid = 0;
@@ -174,8 +176,8 @@ class Env : public drn::Agent {
     if (!top.rst_n) return;
 
     // capture start restarts the selected input's stream
-    Bits ctl = drn::from_port(top.cap_ctl, cap_ctl_layout().width());
-    if (cap_ctl_layout().get(ctl, "start")) {
+    if ((uint64_t(top.cap_ctl) >> cap_start_) & 1) {
+      Bits ctl = drn::from_port(top.cap_ctl, cap_ctl_layout().width());
       int input = int(cap_ctl_layout().get(ctl, "input_sel"));
       uint32_t nco = uint32_t(cap_ctl_layout().get(ctl, "nco_offset"));
       restart(input, count, nco);
@@ -256,7 +258,13 @@ class Env : public drn::Agent {
     drn::AcqSignal source = signals[input];
     source.if_word = if_words[input];
     stream.if_word = if_words[input];
-    stream.samples = std::make_shared<drn::AcqSnapshot>(drn::acq_synthesize(source, start, nco, snapshot_length));
+    // only the length of the request's capture is made, because the front end model is slow
+    int length = snapshot_length;
+    if (!captures.empty() && !captures.back().done) {
+      int noncoh = std::min(std::max(captures.back().noncoh, 1), 10);
+      length = std::min(length, (noncoh + 1) * drn::ACQ_PHASES + drn::ACQ_PARTIAL_SAMPLES);
+    }
+    stream.samples = std::make_shared<drn::AcqSnapshot>(drn::acq_synthesize(source, start, nco, length));
     streams[input] = stream;
     history[start] = stream;
   }
@@ -333,6 +341,11 @@ class Env : public drn::Agent {
 
  private:
   drn::Bench<Top> &bench_;
+  Bits tick_ = tick_layout().make();
+  const int tick_valid_ = tick_layout().lsb("valid");
+  const int tick_count_ = tick_layout().lsb("count");
+  const int cap_start_ = cap_ctl_layout().lsb("start");
+  std::pair<bool, uint64_t> tick_sent_{false, 0};
   int phase_ = 0;
   uint64_t next_count_ = 1000;
   bool planned_ = false;
