@@ -2,6 +2,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 
 #include "../acq/acq_bench.h"
 #include "Vdrn_acq_tb.h"
@@ -79,6 +80,41 @@ void settings(Acq &a, drn::Results &results) {
   results.check("settings", check.ok(), check.why());
 }
 
+// one pass of N = 1 on the large build, in which lanes 0 and 1,023 close their partials together, every partial
+// word, cell and the result against the model
+void bit_exact(Acq &a, drn::Results &results) {
+  a.signal(0, 3, 48, 2100.0, 3071.4, 31);
+  acq::Search s = a.search(3, 1, 0, 1);
+  s.request.start_phase = (a.predicted_phase(0) - Acq::LANES / 2 + drn::ACQ_PHASES) % drn::ACQ_PHASES;
+  s.request.fresh = true;
+  s.request.handover = true;
+  s.request.channel = 5;
+  s.request.gen = a.gens[5];
+  s.request.alpha = 0x0400;
+  s.request.beta = 0x0180;
+  drn::Checker check;
+  drn::AcqResult model;
+  acq::Seen seen;
+  for (int index : acq::probe().find("pbuf")) acq::probe().rams[size_t(index)].logging = true;
+  bool ran = acq::run_search(a, s, check, model, seen, true);
+  for (auto &ram : acq::probe().rams) ram.logging = false;
+  drn::Checker partials;
+  drn::Checker cells;
+  if (ran && !model.passes.empty()) {
+    acq::compare_partials(model, Acq::LANES, partials);
+    acq::compare_cells(model.passes.back(), Acq::LANES, cells);
+  } else {
+    partials.fail("search did not finish");
+    cells.fail("search did not finish");
+  }
+  acq::probe().clear_logs();
+  check.expect(!ran || model.outcome == drn::ACQ_FOUND,
+               format("model outcome %d, a found signal expected", model.outcome));
+  results.check("bit_exact_partials", partials.ok(), partials.why());
+  results.check("bit_exact_cells", cells.ok(), cells.why());
+  results.check("bit_exact_result", ran && check.ok(), check.why());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -86,13 +122,24 @@ int main(int argc, char **argv) {
   drn::Results results;
   Acq a;
   a.bench.arm_watchdog(200'000'000);
+  // a group named as the last argument runs alone after the settings
+  std::string only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : "";
+  auto want = [&](const char *name) { return only.empty() || only == name; };
   try {
     a.reset();
     a.bench.step(16);
     a.bench.new_errors();
     settings(a, results);
-    full_search(a, results, "full_search", 9, 3100.0, 1);
-    full_search(a, results, "full_search_edge", 10, -9900.0, 2);
+    if (want("full_search")) {
+      full_search(a, results, "full_search", 9, 3100.0, 1);
+      full_search(a, results, "full_search_edge", 10, -9900.0, 2);
+    }
+    // from its own reset and tick count, so that it runs the same alone or after the full searches
+    if (want("bit_exact")) {
+      a.restart("bit_exact");
+      a.bench.new_errors();
+      bit_exact(a, results);
+    }
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
   } catch (const std::exception &error) {
