@@ -214,10 +214,10 @@ void reuse(Acq &a, drn::Results &results) {
   reuse_case(a, results, predict, "reuse_other_input", make(14, 1, 1, false), false);
   reuse_case(a, results, predict, "reuse_fresh", make(15, 1, 1, true), false);
 
-  // age: a short MAX_AGE in drn_snap, and a wait past it
-  a.snap_access(true, DRN_SNAP_MAX_AGE, 150000);
-  predict.max_age = 150000;
-  a.bench.step(1'600'000);
+  // age: a MAX_AGE in drn_snap below the 125,829 samples of a capture of N = 1, so that the last capture is too old
+  // once it has ended
+  a.snap_access(true, DRN_SNAP_MAX_AGE, 100000);
+  predict.max_age = 100000;
   reuse_case(a, results, predict, "reuse_too_old", make(16, 1, 1, false), false);
   a.snap_access(true, DRN_SNAP_MAX_AGE, 30690000);
   predict.max_age = 30690000;
@@ -294,10 +294,9 @@ void abort_case(Acq &a, drn::Results &results, bool in_replay, const char *name)
   first.request.fresh = true;
   first.request.handover = true;
   first.request.channel = 1;
+  // the queued and the next request are served as drn_snap decides, by reuse where the abort left the capture
   Search queued = a.search(22, 1, 2000, 1);
-  queued.request.fresh = true;
   Search next = a.search(21, 1, 0, 1);
-  next.request.fresh = true;
 
   a.env.clear_log();
   check.expect(!a.submit(first).error, "first submit refused");
@@ -562,7 +561,10 @@ void research(Acq &a, drn::Results &results) {
     a.env.clear_log();
     check.expect(!a.submit(host).error, "host submit refused");
     a.set_gen(7, 2);
+    // one window is enough to show that the pending re-search runs
+    a.regs.write(DRN_ACQ_RESEARCH, 1);
     Search s = research_search(a, 28, 7, -700.0);
+    s.request.noncoh = 1;
     drive_research(a, s, s.request.nco_offset);
     drive_research(a, s, s.request.nco_offset);
     uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
@@ -573,6 +575,7 @@ void research(Acq &a, drn::Results &results) {
     a.bench.step(4);
     Seen seen = a.read_result();
     check.expect(((seen.result >> 6) & 1) == 1 && ((seen.result >> 16) & 127) == 7, "last result not the re-search");
+    a.regs.write(DRN_ACQ_RESEARCH, 4);
     check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
     results.check("research_duplicate", check.ok(), check.why());
   }
@@ -1599,8 +1602,8 @@ void stale_capture(Acq &a, drn::Results &results) {
   drn::Checker setup;
   drn::AcqResult model;
   Seen seen;
+  // the capture of N = 1 spans 125,829 samples, so it is older than MAX_AGE once it has ended
   run_search(a, first, setup, model, seen);
-  a.bench.step(1'200'000);
 
   for (int verify = 0; verify < 2; verify++) {
     drn::Checker check;
@@ -2552,8 +2555,11 @@ void abort_end_case(Acq &a, drn::Results &results, bool verify, const char *name
     bool waiting = k == count;
     branches.fork(waiting ? format("%s_waiting", name) : format("%s_%d", name, k), [&, k, waiting](drn::Results &) {
       EndSlot &slot = shared[waiting ? slots + 1 : k];
+      // The capture's NCO word lies half a bin above the request's, so the next request names the word below it to
+      // be served by reuse. The first branch keeps the capture's own word and so asks for a new capture.
       Search reuse = next;
-      if (!a.env.captures.empty()) reuse.request.nco_offset = a.env.captures.back().nco;
+      if (!a.env.captures.empty())
+        reuse.request.nco_offset = a.env.captures.back().nco - (k == 0 && !waiting ? 0 : drn::ACQ_HALF_BIN_WORD);
       a.stage(reuse);
       watch_end(a, marks);
       if (waiting) {
@@ -2735,7 +2741,10 @@ void research_old(Acq &a, drn::Results &results) {
   drn::Checker check;
   a.signal(0, 36, 47, 1200.0, 222.2, 1931);
   a.set_gen(15, 8);
+  // one window, because the re-search ends before its pass
+  a.regs.write(DRN_ACQ_RESEARCH, 1);
   Search s = research_search(a, 36, 15, 1200.0);
+  s.request.noncoh = 1;
   a.env.plan_start = [&s](int) { return s.request.phase_count + (uint64_t(1) << 32) + 1; };
   drn::AcqResult model;
   Seen seen;
@@ -2746,13 +2755,13 @@ void research_old(Acq &a, drn::Results &results) {
                  "capture not at the planned count");
   }
   a.env.plan_start = nullptr;
+  a.regs.write(DRN_ACQ_RESEARCH, 4);
   check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
   results.check("research_old", check.ok(), check.why());
 }
 
 // dwells 2^32 - 1 and 2^32 samples after the search capture: the first is propagated, the second fails without a pass
-void dwell_old(Acq &a, drn::Results &results, uint64_t dt, const char *name) {
-  drn::Checker check;
+void dwell_old(Acq &a, drn::Results &results) {
   // bin 4 centre, so that the phase is still in the box after 70 s
   a.signal(0, 38, 48, 4.5 * 625.0, 3210.5, 1941);
   Search s = a.search(38, 1, 0, 1);
@@ -2762,26 +2771,53 @@ void dwell_old(Acq &a, drn::Results &results, uint64_t dt, const char *name) {
   s.request.alpha = 0x0400;
   s.request.beta = 0x0180;
   uint64_t first = 0;
-  a.env.plan_start = [&a, &first, dt](int) {
+  uint64_t dt = 0;
+  a.env.plan_start = [&a, &first, &dt](int) {
     if (!first) {
       first = a.env.count + 40;
       return first;
     }
     return first + dt;
   };
-  drn::AcqResult model;
-  Seen seen;
-  if (run_search(a, s, check, model, seen)) {
-    bool old = dt >= (uint64_t(1) << 32);
-    check.expect(a.env.captures.size() == 2 && a.env.captures[1].start_count - a.env.captures[0].start_count == dt,
-                 "captures not at the planned counts");
-    check.expect(old ? seen.outcome() == drn::ACQ_REJECTED && a.env.replays.size() == 1
-                     : seen.outcome() == drn::ACQ_VERIFIED && a.env.replays.size() == 2,
-                 format("outcome %d, %zu replays", seen.outcome(), a.env.replays.size()));
+
+  // both dwells follow the same search capture, so the runs part at its cap_done
+  drn::Checker setup;
+  a.env.clear_log();
+  acq::probe().clear_logs();
+  auto submitted = a.submit(s);
+  setup.expect(submitted.done && !submitted.error, "submit refused");
+  setup.expect(a.bench.wait_for([&] { return a.env.done_pulses > 0; }, 6'000'000), "no cap_done");
+  const struct {
+    uint64_t dt;
+    const char *name;
+  } cases[] = {{(uint64_t(1) << 32) - 1, "dwell_old_propagated"}, {uint64_t(1) << 32, "dwell_old_rejected"}};
+  drn::Branches branches;
+  for (const auto &c : cases) {
+    branches.fork(c.name, [&](drn::Results &own) {
+      drn::Checker check = setup;
+      dt = c.dt;
+      if (check.expect(a.wait_done(1, 40'000'000), "no evt_done")) {
+        a.bench.step(4);
+        Seen seen = a.read_result();
+        try {
+          drn::AcqResult model = run_model(a, s, check, false);
+          compare_result(a, s, model, seen, check);
+        } catch (const std::exception &error) {
+          check.fail(error.what());
+        }
+        bool old = dt >= (uint64_t(1) << 32);
+        check.expect(a.env.captures.size() == 2 && a.env.captures[1].start_count - a.env.captures[0].start_count == dt,
+                     "captures not at the planned counts");
+        check.expect(old ? seen.outcome() == drn::ACQ_REJECTED && a.env.replays.size() == 1
+                         : seen.outcome() == drn::ACQ_VERIFIED && a.env.replays.size() == 2,
+                     format("outcome %d, %zu replays", seen.outcome(), a.env.replays.size()));
+      }
+      check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+      own.check(c.name, check.ok(), check.why());
+    });
+    branches.collect(results);
   }
   a.env.plan_start = nullptr;
-  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
-  results.check(name, check.ok(), check.why());
 }
 
 // a count 2^32 ahead from the dwell's replay on saturates the age of the record
@@ -2854,6 +2890,8 @@ void hold_case(Acq &a, drn::Results &results, bool replay, const char *name) {
   for (int i = 0; i < 2; i++) new (&slots[i]) HoldSlot();
   a.env.clear_log();
   a.submit(s);
+  // both runs share the capture, and each holds only what comes after it
+  a.bench.wait_for([&] { return a.env.done_pulses > 0; }, 6'000'000);
   drn::Branches branches;
   for (int held = 0; held < 2; held++) {
     branches.fork(format("%s_%s", name, held ? "held" : "free"), [&, held](drn::Results &) {
@@ -3049,10 +3087,18 @@ void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::fun
   SweepMarks marks;
   drn::Branches branches;
 
+  // The unaborted run and the branches share the run up to 100 snapshot samples (30 cycles each) before the end of
+  // the capture that every event of the plan follows.
+  watch_sweep(a, marks, nullptr);
+  if (a.bench.wait_for([&] { return a.env.starts > capture && !a.env.captures.empty(); }, 8'000'000)) {
+    int noncoh = std::min(a.env.captures.back().noncoh, 10);
+    int samples = (noncoh + 1) * drn::ACQ_PHASES + drn::ACQ_PARTIAL_SAMPLES;
+    a.bench.step(uint64_t(samples - 100) * 30);
+  }
+
   // unaborted run for the event cycles and the result
   branches.fork(format("%s_base", name), [&](drn::Results &) {
     SweepSlot &base = slots[count];
-    watch_sweep(a, marks, nullptr);
     base.filled = a.wait_done(1, 8'000'000);
     a.bench.step(4);
     base.outcome = a.read_result().outcome();
@@ -3060,6 +3106,7 @@ void abort_sweep(Acq &a, drn::Results &results, const char *name, const std::fun
     *base_marks = marks;
   });
   branches.collect(results);
+  a.bench.at_edge = nullptr;
   const SweepSlot &base = slots[count];
   drn::Checker check;
   if (!check.expect(base.filled && base.outcome != drn::ACQ_ABORTED, "unaborted run did not finish")) {
@@ -3314,10 +3361,7 @@ int main(int argc, char **argv) {
     if (group("partial_shift_zero")) partial_shift_zero(a, results);
     if (group("research_registers")) research_registers(a, results);
     if (group("research_old")) research_old(a, results);
-    if (group("dwell_old")) {
-      dwell_old(a, results, (uint64_t(1) << 32) - 1, "dwell_old_propagated");
-      dwell_old(a, results, uint64_t(1) << 32, "dwell_old_rejected");
-    }
+    if (group("dwell_old")) dwell_old(a, results);
     if (group("age_saturation")) age_saturation(a, results);
     if (group("handover_wait")) hold_case(a, results, false, "handover_wait");
     if (group("replay_wait")) hold_case(a, results, true, "replay_wait");
