@@ -185,9 +185,9 @@ Missed targets
   M18 are waived, the two waivers allowed: their equivalence is argued, not
   proved, because a miter of the whole ``drn_fe`` needs invariants over the
   notch pipeline that are not written, and the miter of the whole
-  ``drn_acq_lanes`` did not close in minutes. M19 is killed only by ``acq_cycles``, because the
-  extra dump it changes exists only on the large build, so its run lasts
-  until the first full search of that build ends. ``make mutants`` took
+  ``drn_acq_lanes`` did not close in minutes. M19 is killed by the one-pass
+  group ``bit_exact`` of ``acq_cycles``, because the extra dump it changes
+  exists only on the large build. ``make mutants`` took
   42 minutes of processor time, above the 40 minutes it is meant to stay
   within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.

@@ -2461,7 +2461,9 @@ loaded host both take more than the default 1,800 s of wall time.
      - A sequence of one-pass searches on one capture and its successors.
        Each must reuse or capture as the snapshot chapter decides (capture
        starts, ``cap_rsp.reused``, ``REUSES``, ``RESULT.REUSED``), and each
-       result matches the model on the snapshot actually served.
+       result matches the model on the snapshot actually served. For
+       ``reuse_too_old`` drn_snap's ``MAX_AGE`` is set to 100,000 samples,
+       below the length of one capture, instead of waiting for the age.
    * - ``reuse_if_change``
      - A search on input 0 (N = 2), then ``if_write`` of input 0 with the
        emulated front end's ``IF_WORD`` moved by 2,500 Hz, then a search
@@ -2479,7 +2481,8 @@ loaded host both take more than the default 1,800 s of wall time.
    * - ``abort_capture_queued``, ``abort_capture_next``,
        ``abort_replay_queued``, ``abort_replay_next``
      - The queued search and the search submitted after the abort run next,
-       in that order, and match the model.
+       in that order, served by reuse or capture as drn_snap decides, and
+       match the model.
    * - ``abort_end_found_sweep``, ``abort_end_verified_sweep``
      - A one-pass search (N = 1) of a 48 dB-Hz satellite, FOUND and handed
        over, and the same with the verification dwell, VERIFIED. Each is
@@ -2494,8 +2497,9 @@ loaded host both take more than the default 1,800 s of wall time.
        after the first ignored one, and no assertion fires. In every eighth
        branch and in the branches writing from 12 cycles before the offer
        to 4 after it, a search for another PRN on the same capture is
-       submitted in the first cycle after ``evt_done``. It must be served
-       by reuse or capture as drn_snap decides and match the model.
+       submitted in the first cycle after ``evt_done``. It reuses the
+       capture, except in the first branch of each sweep, where it asks for
+       a new one, and it must match the model.
    * - ``abort_end_found_waiting``, ``abort_end_verified_waiting``
      - The same searches with ``handover_ready`` held low for 13 cycles
        from the offer and ``CMD.ABORT`` written three cycles after it. The
@@ -2521,7 +2525,7 @@ loaded host both take more than the default 1,800 s of wall time.
      - A re-search with an old generation is dropped without a capture
        (``DROPS.STALE``). A second re-search for a channel with one pending
        is dropped (``DROPS.DUPLICATE``), and the pending one runs after the
-       host search.
+       host search, with ``RESEARCH.NONCOH`` at 1.
    * - ``research_centre_on_bin``, ``research_centre_quarter``
      - Re-searches with ``RESEARCH.NONCOH`` at 2 for a 47 dB-Hz satellite
        at the channel's own frequency (2,210 Hz) and a quarter bin above it
@@ -2621,8 +2625,9 @@ loaded host both take more than the default 1,800 s of wall time.
        value.
    * - ``handover_wait``, ``replay_wait``, ``abort_cap_waiting``
      - ``handover_ready`` and ``replay_req_ready`` held low leave ``CYCLES``
-       and the record unchanged, and an abort while the capture request
-       waits ends with one ``cap_abort`` pulse.
+       and the record unchanged, each against a run forked after the same
+       search capture, and an abort while the capture request waits ends
+       with one ``cap_abort`` pulse.
    * - ``abort_cmd_search``, ``abort_cmd_dwell``
      - ``CMD.ABORT`` presented in a sweep of cycles around ``cap_done``,
        propagation and dwell setup and an armed pass, each followed by a
@@ -2761,7 +2766,10 @@ their partials together, so ``full_search_partials`` and
 each search, its 21 passes and its dwells, with the model as a multiset, and
 ``full_search_cells`` and ``full_search_edge_cells`` compare the four
 noncoherent banks after the last dwell. These checks add no simulated
-cycles.
+cycles. The group ``bit_exact`` runs one pass with N = 1 on the large build
+and compares every partial word (``bit_exact_partials``), every noncoherent
+cell (``bit_exact_cells``) and the result (``bit_exact_result``) with the
+model, which shows the second dump of lane 1,023 in a short run.
 
 .. list-table:: Measured by ``make test-acq_cycles``
    :header-rows: 1
@@ -3025,7 +3033,7 @@ the group as the testbench's last argument, and ``reset_quiet`` and
    * - M19
      - The extra dump of lane L-1 writes to word group ``WORD_GROUPS + 1``.
      - killed
-     - ``acq_cycles``: ``full_search_model`` and 3 others
+     - ``acq_cycles:bit_exact``: ``bit_exact_cells``, ``bit_exact_result``
    * - M24
      - The partial buffer's group position counts down.
      - killed
@@ -3076,8 +3084,8 @@ mutants`` runs the proof again on the mutant copy instead of a suite. A
 proof that fails or ends undecided counts as failed.
 
 M19 acts only where the lanes outnumber the samples of a period and make a
-second dump, which the 256 lanes of ``acq`` never do. Its row names
-``acq_cycles``, which runs the large build. M23 was dropped with the sticky
+second dump, which the 256 lanes of ``acq`` never do. Its row names the
+group ``bit_exact`` of ``acq_cycles``, a one-pass search on the large build. M23 was dropped with the sticky
 discard register it changed, and M31 was drawn for it from ``drn_acq`` and
 ``drn_fe`` with ``python3 dv/scripts/draw_mutants.py 1 --units acq,fe
 --kinds data``.
@@ -4746,7 +4754,9 @@ mutated module is compiled again.
 system) on a host shared with other jobs. The compiler cache held the
 objects of an earlier run, so a run with an empty cache costs more. The
 figure is above the 40 minutes of processor time that the mutant run is
-meant to stay within. The longest rows are M19, which must run a full search
-on the large build before ``acq_cycles`` reports its first failure, and the
-waived M09, which runs the whole ``fe`` suite.
+meant to stay within. The longest rows were M19, which ran a full search on
+the large build before ``acq_cycles`` reported its first failure and now
+runs the one-pass group ``bit_exact`` (about 121 s of processor time on a
+copy instead of 713 s), and the waived M09, which runs the whole ``fe``
+suite.
 
