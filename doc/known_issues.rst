@@ -87,13 +87,14 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` at 1,024 lanes met 613.8 MHz with +376.9 ps inside the whole
-  large build in ``make synth`` (README), with the bin rate table and the
-  drift correction of the code-phase step. As a unit of its own, with its
-  ports budgeted by ``syn/constraints.sdc``, it missed by 5.6 ps on an
-  earlier state of the RTL. None of the units except ``drn_cgen`` and
-  ``drn_time`` has been placed, and placement can take thin margins such as
-  the +47.2 ps of ``drn_trk``.
+* ``drn_acq`` at 1,024 lanes met 613.8 MHz with only +7.7 ps inside the
+  whole large build in ``make synth`` (README), on the path from the dwell
+  index of its controller to the cleared-cell flags of the frequency
+  refinement that the single rounding of the code-phase step lengthened. As
+  a unit of its own, with its ports budgeted by ``syn/constraints.sdc``, it
+  missed by 5.6 ps on an earlier state of the RTL. Units are timed before
+  placement, and placement can take thin margins such as these and the
+  +47.2 ps of ``drn_trk``.
 * CI misses its limits of 30 minutes of wall time on 8 cores and 3 hours
   of CPU time. The last run of ``.ci/run`` on a clean clone, on an otherwise
   idle 8-core host, passed in 37 min 21 s and 233.0 minutes of CPU time
@@ -131,16 +132,10 @@ Missed targets
   present RTL and stopped after 20 minutes, because with synthesis running
   beside it the 20 searches of the RTL match would not have ended in the
   time available.
-* ``make synth`` and ``make synth-small`` passed on one state of the RTL
-  (README), which had the drift shift of each bin's own frequency and the
-  present tracking loop, but not the code-phase step rounded once with its
-  drift correction (one more state and four comparisons in
-  ``drn_acq_refine``, a wrapped cell's extra window) nor the raised
-  ``VERSION`` of the tracking region. Those changes have not been
-  synthesized, so neither target has reported on the RTL of this release.
-  The thinnest margin of the large build is +47.2 ps (``drn_trk`` sequencer
-  to the tracking state RAM through the correlator's slot logic), before
-  placement.
+* ``make synth`` and ``make synth-small`` passed together on one state of
+  the RTL (README), which lacks only the held table check of ``drn_ldpc``
+  and some comments. The held table check passed ``syn/run_synth.sh`` as a
+  unit (+251.8 ps) and has not been synthesized within the whole builds.
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
   engine, 10 channels, 64 lanes, README), not on the small or large build,
   and its netlist was synthesized from the RTL before the drift shift of

@@ -195,25 +195,24 @@ elaborated logic is the same are merged before synthesis, while modules that
 differ only in a constant, such as a correlator engine's index, stay
 distinct. On the small build the 232 elaborated modules gave 134 jobs, and on the large build 359 gave 156.
 
-`NUM_CORES=3 make synth`, run on a copy of the tree, passed on the large
-build's RTL with the drift shift of each bin's own frequency and the present
-tracking loop, but before the code-phase step was rounded once with its
-drift correction and before `VERSION` of the tracking region was raised
-(the same state as `make synth-small` below): 2,219,230 cells,
-456,565 um^2 and 150 macros, worst setup slack +47.2 ps and no failing
-endpoint. The whole run took 104 minutes on this 8-core machine while other
-work, the small build's synthesis and CI among it, kept its load between 10
-and 23. The worst path starts at `action` of `drn_trk_seq`, passes through
-the correlator's slot logic and ends at the chip enable of the tracking
-state RAM (18 levels).
+`NUM_CORES=3 make synth` and `NUM_CORES=2 make synth-small`, started
+together on one copy of the tree, both passed on the same RTL: the present
+RTL except the held table check of `drn_ldpc` and some comments, which came
+after them (see below). The large build gave 2,223,004 cells, 457,009 um^2
+and 150 macros, a worst setup slack of +7.7 ps and no failing endpoint, in
+107 minutes on this 8-core machine while other work kept its load between 6
+and 25. Its worst path runs from the dwell index of `drn_acq_ctrl` to the
+cleared-cell flags of `drn_acq_refine` (30 levels), and the next are the
+path of `drn_trk` from its sequencer through the correlator's slot logic to
+the state RAM enable (+47.2 ps).
 
 | Unit | Instance | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|---|
 | `drn_fe` | `g_fe[0]` to `g_fe[2]` | 41,861 to 41,913 each | 5,805 to 5,812 each | 0 | +253.5 |
-| `drn_snap` | `u_snap` | 13,806 | 40,230 | 14 | +713.7 |
-| `drn_acq` | `u_acq` | 540,323 | 126,265 | 38 | +376.9 |
+| `drn_snap` | `u_snap` | 13,806 | 40,230 | 14 | +702.5 |
+| `drn_acq` | `u_acq` | 544,468 | 126,748 | 38 | +7.7 |
 | `drn_corr` | `u_corr` | 980,735 | 153,920 | 0 | +570.6 |
-| `drn_trk` | `u_trk` | 107,653 | 16,867 | 9 | +47.2 |
+| `drn_trk` | `u_trk` | 107,282 | 16,828 | 9 | +47.2 |
 | `drn_fsync` | `u_fsync` | 37,328 | 36,842 | 56 | +214.4 |
 | `drn_ldpc` | `u_ldpc` | 319,944 | 51,919 | 33 | +282.0 |
 | `drn_msg` | `u_msg` | 35,000 | 4,775 | 0 | +305.0 |
@@ -223,29 +222,31 @@ state RAM (18 levels).
 
 The slack of a unit is the worst at its registers, macro inputs and, for the
 top, the output ports, so a path from another unit counts where it ends.
-`NUM_CORES=3 make synth-small` passed on the RTL with the drift shift of
-each bin's own frequency and the present tracking loop, but before the
-code-phase step was rounded once with its drift correction and before
-`VERSION` of the tracking region was raised: 1,077,179 cells,
-232,056 um^2 and 134 macros, worst setup slack +191.8 ps and no failing
-endpoint, in 75 minutes beside other work. The worst path runs from the
-read index of the measurement ring to the issue index of the message ring in
-`drn_host` (30 levels), and the next ones from the lock shift of
-`drn_trk_loop` into its multiplier.
+The small build gave 1,082,289 cells, 232,596 um^2 and 134 macros, a worst
+setup slack of +191.8 ps and no failing endpoint, in 94 minutes beside the
+large build. Its worst path runs from the read index of the measurement
+ring to the issue index of the message ring in `drn_host` (30 levels), and
+the next ones from the lock shift of `drn_trk_loop` into its multiplier.
 
 | Unit (small build) | Cells | Area (um^2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|
 | `drn_fe` | 41,861 | 5,805 | 0 | +253.5 |
-| `drn_snap` | 14,024 | 40,245 | 14 | +616.9 |
-| `drn_acq` | 258,466 | 56,572 | 38 | +403.1 |
+| `drn_snap` | 14,024 | 40,245 | 14 | +617.1 |
+| `drn_acq` | 263,648 | 57,122 | 38 | +199.5 |
 | `drn_corr` | 249,769 | 39,229 | 0 | +673.3 |
-| `drn_trk` | 81,593 | 15,366 | 3 | +193.9 |
+| `drn_trk` | 81,521 | 15,356 | 3 | +193.9 |
 | `drn_fsync` | 24,574 | 11,151 | 48 | +349.3 |
 | `drn_ldpc` | 329,688 | 52,862 | 31 | +260.4 |
 | `drn_msg` | 18,621 | 2,507 | 0 | +349.4 |
 | `drn_time` | 8,257 | 1,231 | 0 | +592.9 |
 | `drn_host` | 50,319 | 7,087 | 0 | +191.8 |
 | reset synchronizer and top | 7 | 1 | 0 | +797.9 |
+
+After these runs `drn_ldpc` gained the held table check, whose `CHECKING`
+covers the check's last tests. `syn/run_synth.sh <folder> drn_ldpc` passed
+on it with 320,561 cells, 52,089 um^2, 33 macros and a worst setup slack of
++251.8 ps, on a radix step of the check-node selector, with 2 cores beside
+other work. The whole builds have not been synthesized with it.
 
 ### Gate-level checks
 
