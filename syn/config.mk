@@ -42,10 +42,9 @@ ifeq ($(DRN_DESIGN),drn_host_msg_ring)
 export DRN_IO_LATENCY = 200
 endif
 
-# Blocks with more ports than their die edge holds at 40 % (PPL-0024) are
-# given a larger die. drn_host_apb has 1,052 ports on 180 um^2 of cells, and
-# its die at 40 % has room for 892 pins. drn_host_axi has 1,775 ports.
-ifneq ($(filter $(DRN_DESIGN),drn_host_apb drn_host_axi),)
+# drn_host_apb has 1,052 ports on 180 um^2 of cells, and the edge of its die
+# at 40 % has room for 892 pins (PPL-0024)
+ifeq ($(DRN_DESIGN),drn_host_apb)
 export CORE_UTILIZATION = 25
 endif
 export CORE_UTILIZATION ?= 40
