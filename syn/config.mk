@@ -41,6 +41,11 @@ endif
 ifeq ($(DRN_DESIGN),drn_host_msg_ring)
 export DRN_IO_LATENCY = 200
 endif
+# drn_host_axi captures its 1,536 entry bits straight from input ports, and with
+# no port latency they missed hold by up to 151 ps after clock tree synthesis
+ifeq ($(DRN_DESIGN),drn_host_axi)
+export DRN_IO_LATENCY = 150
+endif
 
 # drn_host_apb has 1,052 ports on 180 um^2 of cells, and the edge of its die
 # at 40 % has room for 892 pins (PPL-0024)
