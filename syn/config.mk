@@ -27,7 +27,8 @@ export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Insertion delay of a block's clock tree in ps, for the port clock of
-# syn/constraints.sdc. The value of drn_msg comes from the hold misses of its
+# syn/constraints.sdc. Synthesis writes the constraints with this value
+# already applied, so a change takes effect only from a new synthesis. The value of drn_msg comes from the hold misses of its
 # first clock tree, and that of drn_snap is an estimate for its larger floorplan.
 ifeq ($(DRN_DESIGN),drn_msg)
 export DRN_IO_LATENCY = 300
