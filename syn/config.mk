@@ -27,7 +27,8 @@ export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Insertion delay of a block's clock tree in ps, for the port clock of
-# syn/constraints.sdc. The value of drn_msg comes from the hold misses of its
+# syn/constraints.sdc. Synthesis writes the constraints with this value
+# already applied, so a change takes effect only from a new synthesis. The value of drn_msg comes from the hold misses of its
 # first clock tree, and that of drn_snap is an estimate for its larger floorplan.
 ifeq ($(DRN_DESIGN),drn_msg)
 export DRN_IO_LATENCY = 300
@@ -41,7 +42,17 @@ endif
 ifeq ($(DRN_DESIGN),drn_host_msg_ring)
 export DRN_IO_LATENCY = 200
 endif
+# drn_host_axi captures its 1,536 entry bits straight from input ports, and with
+# no port latency they missed hold by up to 151 ps after clock tree synthesis
+ifeq ($(DRN_DESIGN),drn_host_axi)
+export DRN_IO_LATENCY = 150
+endif
 
+# drn_host_apb has 1,052 ports on 180 um^2 of cells, and the edge of its die
+# at 40 % has room for 892 pins (PPL-0024)
+ifeq ($(DRN_DESIGN),drn_host_apb)
+export CORE_UTILIZATION = 25
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export SKIP_INCREMENTAL_REPAIR ?= 0
