@@ -186,21 +186,45 @@ Missed targets
   42 minutes of processor time, above the 40 minutes it is meant to stay
   within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
-* ``make pnr`` lays out only ``drn_cgen`` and ``drn_time``
-  (``syn/blocks.txt``). Both were rerun with the present settings and pass
-  ``syn/check_pnr.sh`` at both corners (README, Layouts). ``drn_cgen`` is
-  laid out with its own port budget of 15 % of the period, which is what its
-  ports have inside the correlator engine (``syn/constraints.sdc`` gives the
-  figures).
-* ``drn_cgen`` and ``drn_time`` have no port latency in ``syn/config.mk``,
-  so after clock tree synthesis the registers fed by input ports missed hold
-  by up to 186 ps (``drn_cgen``) and 172 ps (``drn_time``). The hold repair
-  inserted 1,607 and 627 buffers, most of the 1,943 and 1,112 repair
-  buffers of the two layouts. Setting their insertion delay as port latency
-  would remove these buffers, but it has not been run.
-* The other units, and the whole design at reduced size, have not been laid
-  out to the end, so the release check of ``make pnr`` is not met. README
-  (Layouts) gives how each unit past 40,000 cells divides into blocks.
+* ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
+  ``drn_host_regs`` and ``drn_fe_snap`` (``syn/blocks.txt``). Each was last
+  run with the present settings and passes ``syn/check_pnr.sh`` at both
+  corners (README, Layouts). ``drn_cgen`` is laid out with its own port
+  budget of 15 % of the period, which is what its ports have inside the
+  correlator engine (``syn/constraints.sdc`` gives the figures).
+* These five blocks have no port latency in ``syn/config.mk``, so after
+  clock tree synthesis the registers fed by input ports missed hold, by up
+  to 186 ps in ``drn_cgen`` and 172 ps in ``drn_time``. The hold repair at
+  that stage inserted 462 buffers in ``drn_host_apb``, 1,094 in
+  ``drn_host_regs`` and 915 in ``drn_fe_snap`` (13 % to 15 % of their cells
+  after layout), and 1,607 in ``drn_cgen`` and 627 in ``drn_time``, most of
+  the 1,943 and 1,112 repair buffers of those two layouts. Setting each
+  block's insertion delay as its port latency would remove most of these
+  buffers, but it has not been run. A port latency takes effect only after
+  a new synthesis of the block, because the synthesis step writes it into
+  the block's constraints.
+* The first layout of ``drn_host_apb`` stopped at pin placement
+  (PPL-0024), because its 1,052 ports need more than the 892 pin positions
+  of its die at 40 % utilization. ``syn/config.mk`` places it at 25 %, and
+  the second run passed.
+* ``drn_host_axi`` (6,805 cells after synthesis) was laid out twice. With
+  no port latency, the 1,084 entry registers that it loads straight from
+  input ports missed hold by up to 151 ps after clock tree synthesis, and
+  the hold repair stopped at its buffer limit (RSZ-0060) after 1,674
+  buffers. ``syn/config.mk`` now gives it a port latency of 150 ps. In the
+  second run the clock tree stage fixed 202 hold misses of at most 21 ps
+  with 125 buffers, and after global routing the flow reported +118.1 ps of
+  setup and +8.1 ps of hold slack on 8,744 cells. The run was stopped in
+  the second iteration of detailed routing (2,889 violations after the
+  first) for lack of time, so it is not in ``syn/blocks.txt``.
+* The other blocks of the division in the README (Layouts), and the whole
+  design at reduced size, have not been laid out to the end, so the release
+  check of ``make pnr`` is not met. Not laid out are ``drn_fe_stats``,
+  ``drn_fe_blank``, ``drn_fe_notch``, the rest of ``drn_fe``, the
+  measurement ring of ``drn_host``, ``drn_trk_ops``, the rest of
+  ``drn_trk_loop``, ``drn_fsync_small`` and ``drn_ldpc_table``. The
+  measurement ring, the rest of ``drn_fe`` and the rest of ``drn_trk_loop``
+  have no thin top in ``syn/blocks/`` yet.
 * ``drn_host_msg_ring``, the message ring of ``drn_host`` (23,148 cells
   after synthesis), was laid out once with a port latency of 200 ps, taken
   from the 174 to 202 ps tree of ``drn_cgen``. Its own tree measured 228 to
@@ -240,7 +264,8 @@ Missed targets
   (980,923 cells) has not been divided.
 * With ``NUM_CORES=3`` on this shared machine, detailed routing took
   54 minutes for ``drn_cgen`` and 35 minutes for ``drn_time``, both under
-  12,000 cells, so a block of 20,000 cells or more does not finish in an
+  12,000 cells, and 33 minutes for ``drn_host_regs`` (7,733 cells after
+  layout), so a block of 20,000 cells or more does not finish in an
   hour.
 * ``make coverage`` meets its targets over the whole RTL (README), but some
   files stay below 90 % on their own. In the last run of ``.ci/run`` these

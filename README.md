@@ -322,6 +322,10 @@ port has a maximum input or output delay of 30 % of the period (15 % for
 `drn_cgen`, the budget its ports have inside the correlator engine) and a
 minimum of 20 ps against that clock.
 
+Every block is placed at a core utilization of 40 % except `drn_host_apb`,
+which is placed at 25 % because its 1,052 ports do not fit on the edge of
+the smaller die.
+
 A unit past 40,000 cells after synthesis is laid out at a reduced
 configuration or as its largest submodules. The thin tops for this are in
 `syn/blocks/`, one per block, named after the block.
@@ -330,13 +334,19 @@ configuration or as its largest submodules. The thin tops for this are in
 |---|---|---|---|---|---|---|---|---|
 | `drn_cgen` | 10 slots, as in a correlator engine | 9,310 / 11,180 | 1,505 | +48.4 / +62.2 | +585.6 / +6.9 | 0 | 70 | passed |
 | `drn_time` | same in every build | 8,015 / 10,615 | 1,377 | +154.4 / +55.7 | +666.9 / +2.2 | 0 | 51 | passed |
+| `drn_host_apb` | default (`TIMEOUT` 16), as in `drn_host` | 1,774 / 3,063 | 256 | +506.9 / +57.9 | +831.5 / +6.6 | 0 | 15 | passed |
+| `drn_host_regs` | large | 4,438 / 7,733 | 856 | +248.5 / +61.1 | +711.8 / +4.6 | 0 | 44 | passed |
+| `drn_fe_snap` | default (`Y_W` 17), as in `drn_fe` | 5,252 / 6,947 | 926 | +229.9 / +53.2 | +705.6 / +4.1 | 0 | 23 | passed |
+| `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / | | | | | | stopped in detailed routing |
 | `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | stopped in detailed routing |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | ended in detailed routing without a report |
 | `drn_snap` | large | 13,655 / | | | | | | not run with the present settings |
 
 The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
 `NUM_CORES=3` on this 8-core machine while other work kept its load
-between 8 and 17. The cell count after layout includes the tap cells, the
+between 8 and 17, and those of `drn_host_apb`, `drn_host_regs` and
+`drn_fe_snap` were measured in the same way under a load between 8 and 23.
+The cell count after layout includes the tap cells, the
 clock tree and the repair buffers, and the area is that of the standard
 cells. `doc/known_issues.rst` gives the state of the other units.
 
