@@ -156,10 +156,10 @@ RTL.
 | Target | Requirement | Measured | Target run |
 |---|---|---|---|
 | Full search of one PRN, large build, verification on | 4.6 M cycles or fewer | 4,565,170 cycles; 4,581,695 with an edge-bin candidate | `make test-acq_cycles` |
-| Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected, 0.4 % false alarm, on the model with the drift shift of each bin's own frequency, before the step was rounded once with its drift correction | `acq_stats` of `make measure`, run alone |
+| Detection at 40 dB-Hz, 500 searches (model) | 90 % detected, 1 % false alarm or less | 93.6 % detected on the present model (its 500 signal searches run alone); 0.4 % false alarm on the model before the code-phase step was rounded once with its drift correction | `acq_stats` of `make measure`, run alone |
 | RTL against the model on 20 of the 500 searches, large build | bit for bit | 20 of 20 bit for bit, on earlier states of the RTL (not rerun) | `make measure` |
-| Handed-over frequency at 40 dB-Hz, Doppler uniform over the search range (model) | 99 % within 250 Hz, 95 % within 160 Hz, at least 200 detected searches | 468 of 500 detected: 99.6 % within 250 Hz, 97.2 % within 160 Hz, same model as above | `acq_stats` of `make measure`, run alone |
-| Handed-over frequency and saturation at 55 dB-Hz (model) | no decision saturated | 250 of 250 detected, all within 160 Hz, no decision at a cell's limit, same model as above | `acq_stats` of `make measure`, run alone |
+| Handed-over frequency at 40 dB-Hz, Doppler uniform over the search range (model) | 99 % within 250 Hz, 95 % within 160 Hz, at least 200 detected searches | 468 of 500 detected: 99.6 % within 250 Hz, 97.2 % within 160 Hz, largest error 453.7 Hz, present model | `acq_stats` of `make measure`, run alone |
+| Handed-over frequency and saturation at 55 dB-Hz (model) | no decision saturated | 250 of 250 detected, all within 160 Hz, no decision at a cell's limit, on the model before the single rounding | `acq_stats` of `make measure`, run alone |
 | Mean start error of a handover, 64 records over a half-chip (model) | within 0.03 chip | -0.003 chip, largest 0.210 chip | `make test-acq` (`handover_start`) |
 | Mean start error of 16 handovers at the top level (RTL) | within 0.08 chip, every start within 0.35 chip | -0.014 chip, largest 0.218 chip | `top_start` in `make coverage` of `.ci/run` |
 | PLL jitter at 10 Hz, 30 to 45 dB-Hz (model) | within 20 % of theory | 1.00 to 1.11 times theory | `make measure` |
