@@ -95,19 +95,16 @@ Missed targets
   missed by 5.6 ps on an earlier state of the RTL. Units are timed before
   placement, and placement can take thin margins such as these and the
   +47.2 ps of ``drn_trk``.
-* CI misses its limits of 30 minutes of wall time on 8 cores and 3 hours
-  of CPU time. The last run of ``.ci/run`` on a clean clone, on an otherwise
-  idle 8-core host, passed in 37 min 21 s and 233.0 minutes of CPU time
-  (README), against 31 min 10 s and 186.7 minutes in the landing before.
-  The coverage run grew from 8,047 s to 10,069 s of user CPU time and the
-  mutant rows from 2,466 s to 3,123 s, mostly in the suites that simulate
-  ``drn_acq`` with its new bin rate table and drift correction (the 49
-  ``acq`` groups took 3,251 s of run time in a run on a loaded host, the
-  longest ``abort_end`` with 903 s) and in the new groups that compare the
-  design at high Doppler. At this CPU time a 2-core host would take about
-  two hours, at its 120-minute limit. The wall time is set by the coverage
-  run of ``top_e2e`` and the mutant row M19, which is killed only by the
-  first full search of ``acq_cycles``. A job that waits for a model that
+* CI misses its limit of 30 minutes of wall time on 8 cores by 46 s and
+  meets its 3 hours of CPU time. The last run of ``.ci/run`` on a clean
+  clone passed in 30 min 46 s and 162.6 minutes of CPU time (README), with a
+  synthesis and a layout running beside it on three cores each, against
+  37 min 21 s and 233.0 minutes in the landing before. A 2-core host would
+  need about 85 minutes. Every suite runs with coverage counters, which
+  roughly double the run of a top-level suite. Running the long top-level
+  suites and ``acq_cycles`` without counters would save about 20 minutes of
+  CPU time, but whether the other suites hold their lines, branches and
+  cover points has not been measured. A job that waits for a model that
   another job is building holds its slot meanwhile, and a model build runs
   four compiler processes in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s

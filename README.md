@@ -102,48 +102,45 @@ status on any failure.
 
 CI must finish within 30 minutes of wall time on 8 cores and 3 hours of CPU
 time (user plus system), so that a 2-core host stays inside its 120-minute
-limit. Both are missed. The last run, on a clean clone of this tree on the
-8-core host with nothing else running, was
+limit. The last run, on a clean clone of this tree on the 8-core host, was
 
 ```
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-It closed with `510 passed, 0 failed` in 37 min 21 s of wall time and
-233.0 minutes of CPU time (227 min 11 s user, 5 min 49 s system) on the
-8-core host with nothing else running. Against the previous landing's
-31 min 10 s and 186.7 minutes, the CPU time grew mostly in the suites that
-simulate `drn_acq`, whose bin rate table and drift correction add two
-multipliers, and in the new `acq` groups. At this CPU time a 2-core host
-would need about two hours, at its limit. The
-coverage run gave `tests: 426 passed, 0 failed` (no test is listed as a
-known failure), 97.1 % of lines (1,449 of 1,493) and 98.1 % of branches
-(1,741 of 1,774) over `rtl/`, and all 42 cover points hit. `make mutants`
-gave 28 passed (M09 and M18 waived, M30 proved equivalent) and `make
-formal` 10 passed.
+It closed with `541 passed, 0 failed` in 30 min 46 s of wall time and
+162.6 minutes of CPU time (158 min 25 s user, 4 min 9 s system), while a
+synthesis and a layout ran beside it on three cores each, so the wall time
+misses its 30 minutes by 46 s on a host that was not idle and the CPU time
+meets its 3 hours. Against the previous landing's 37 min 21 s and 233.0
+minutes, the CPU time fell by clang's faster model code, the shared captures
+of the `acq` groups and the one-pass group that kills M19. At this CPU time
+a 2-core host would need about 85 minutes. The coverage run gave `tests:
+457 passed, 0 failed` (no test is listed as a known failure), 97.1 % of
+lines (1,450 of 1,493) and 98.2 % of branches (1,744 of 1,776) over `rtl/`,
+and all 42 cover points hit. `make mutants` gave 28 passed (M09 and M18
+waived, M30 proved equivalent) and `make formal` 10 passed.
 
 | Target | Wall | User CPU | System CPU |
 |---|---|---|---|
-| `make coverage` | 2,201 s | 10,069 s | 158 s |
-| `make mutants` | 1,939 s | 3,123 s | 173 s |
-| `make formal` | 91 s | 56 s | 5 s |
-| `make lint` | 156 s | 94 s | 2 s |
-| `make elab` | 354 s | 253 s | 9 s |
+| `make coverage` | 1,816 s | 6,768 s | 98 s |
+| `make mutants` | 1,512 s | 2,379 s | 137 s |
+| `make formal` | 60 s | 43 s | 3 s |
+| `make lint` | 143 s | 78 s | 1 s |
+| `make elab` | 369 s | 209 s | 7 s |
 
-The longest chains are the mutant rows, led by M19, whose kill needs the
-first full search of `acq_cycles` (662 s), and the coverage build of
-`drn_top_small` followed by the coverage run of `top_e2e` (50 ms of samples,
-1,592 s). The CPU time is led by
-`acq` (49 groups), `top_e2e`, `acq_cycles`, `top_dr`, `top_sideband`, `top_large` and
-the 30 mutant rows. Without coverage, `make test-top_e2e` takes about
-16 to 25 minutes of wall time, depending on the load of the host
+The CPU time of the coverage run is led by `acq` (49 groups, 1,949 s),
+`top_e2e` (1,315 s), `acq_cycles` (945 s), `top_large`, `top_sideband` and
+`top_dr`, and the longest mutant rows are the proof of M30 (193 s), M17,
+M06 and M07. Without coverage, `make test-top_e2e` takes about 16 to 25
+minutes of wall time, depending on the load of the host
 (`doc/known_issues.rst`), against an aim of 10.
 
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
 synthesizes and times a build for ASAP7, and `make pnr` runs the reference
-flow on the blocks in `syn/blocks.txt` (`drn_cgen` and `drn_time`, which
-pass, see Layouts below).
+flow on the blocks in `syn/blocks.txt` (five blocks, which pass, see
+Layouts below).
 The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
 checks below.
 
