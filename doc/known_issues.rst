@@ -180,8 +180,8 @@ Missed targets
   ``drn_acq_lanes`` did not close in minutes. M19 is killed by the one-pass
   group ``bit_exact`` of ``acq_cycles``, because the extra dump it changes
   exists only on the large build. ``make mutants`` took
-  42 minutes of processor time, above the 40 minutes it is meant to stay
-  within. M23 left the table with the redundant sticky discard register of
+  41.9 minutes of processor time in the last CI run, above the 40 minutes
+  it is meant to stay within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
   ``drn_host_regs`` and ``drn_fe_snap`` (``syn/blocks.txt``). Each was last
@@ -278,7 +278,9 @@ Missed targets
   one VERIFIED search with handover, and ``abort_cmd_search``,
   ``abort_cmd_dwell`` and ``abort_cmd_research`` cover a search without
   handover, a dwell and a re-search at chosen cycles of their sequence, not
-  at every cycle.
+  at every cycle. The search that follows each abort reuses its capture,
+  and a new capture after a late abort is run only in the first branch of
+  each sweep.
 * ``make formal``: every task passes. The ring ordering tasks (``order``,
   ``once``, ``overwrite``, ``count``) are bounded to depth 12 on rings of four
   entries, not unbounded, and three ring covers lie beyond that depth. The
