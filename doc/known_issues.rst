@@ -134,11 +134,10 @@ Missed targets
   and some comments. The held table check passed ``syn/run_synth.sh`` as a
   unit (+251.8 ps) and has not been synthesized within the whole builds.
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
-  engine, 10 channels, 64 lanes, README), not on the small or large build,
-  and its netlist was synthesized from the RTL before the drift shift of
-  each bin's own frequency and the present tracking loop. ``make
-  synth-gate`` and ``make gate-reset`` pass on that 871,532-cell netlist
-  (README). The ``make gate-sim`` model builds as one library per unit in
+  engine, 10 channels, 64 lanes, README), not on the small or large build.
+  ``make synth-gate`` and ``make gate-reset`` pass on its netlist of the
+  present RTL (888,670 cells, README). The ``make gate-sim`` model, last
+  built on the netlist of an earlier state of the RTL, builds as one library per unit in
   about 104 minutes on a loaded host, in three parts, against an aim of 40.
   Its longest part is ``drn_corr`` (127,480 cells, 16 minutes of
   verilation), and a clean build in one run has not been timed. In the run,
