@@ -101,10 +101,14 @@ Missed targets
   synthesis and a layout running beside it on three cores each, against
   37 min 21 s and 233.0 minutes in the landing before. A 2-core host would
   need about 85 minutes. Every suite runs with coverage counters, which
-  roughly double the run of a top-level suite. Running the long top-level
-  suites and ``acq_cycles`` without counters would save about 20 minutes of
-  CPU time, but whether the other suites hold their lines, branches and
-  cover points has not been measured. A job that waits for a model that
+  roughly double the run of a top-level suite. Running ``top_e2e``,
+  ``top_sideband``, ``top_trk``, ``top_dr``, ``top_large`` and
+  ``acq_cycles`` without counters would save about 20 minutes of CPU time.
+  The counts of the last CI run merged without those six suites still give
+  97.1 % of lines and 97.9 % of branches (``verilator_coverage`` and
+  ``dv/scripts/coverage_summary.py`` on that run's files), but the cover
+  point ``top_saturated_in_lock`` is hit only by ``top_e2e``, so that
+  change waits for another test that hits it. A job that waits for a model that
   another job is building holds its slot meanwhile, and a model build runs
   four compiler processes in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s
