@@ -1739,6 +1739,17 @@ channel and in order, and measurement entries in stream order.
    * - ``answer_times``
      - Every access answered 3 cycles after its request, refused ones
        included.
+   * - ``mbox_back_to_back``
+     - Chains of words to one slot (start, two updates, op ``MBOX_NONE``,
+       another generation, then update, stop, restart and update), each
+       offered in the cycle after the previous one was taken, and pairs of
+       starts to two slots of one engine offered in consecutive cycles at
+       every phase of the sweep. Every entry read and acknowledged once and
+       in order, no entry taken before the acknowledge of the previous one,
+       the counters, dumps and two epochs against the model, and the late
+       bit of each pair start from the cycle in which it was taken. The
+       checks use only the cycles in which words were taken, so they hold
+       for a decoded or a registered ``mbox_ready``.
 
 trk
 ~~~

@@ -38,6 +38,7 @@ struct Written {
   MboxWord word;
   bool applied = false;
   uint64_t read_cycle = 0;
+  uint64_t read_sample = 0;
 };
 
 struct SeenAck {
@@ -64,6 +65,7 @@ class Harness {
   void restart() {
     ticking = false;
     hold_meas = false;
+    hold_dumps = false;
     source = nullptr;
     bench.step(12);
     bench.assert_reset();
@@ -90,6 +92,8 @@ class Harness {
     for (auto &changes : sense_changes) changes.clear();
     sense_toggles.clear();
     tick_cycle_of.clear();
+    tick_at.clear();
+    sample_at.clear();
     priors.clear();
   }
 
@@ -167,7 +171,7 @@ class Harness {
 
     top.mbox_valid = !to_send.empty() && top.rst_n;
     if (!to_send.empty()) to_port(top.mbox, pack_mbox(to_send.front()));
-    top.dump_ready = stall_outputs ? (rng() % 4 != 0) : 1;
+    top.dump_ready = hold_dumps ? 0 : stall_outputs ? (rng() % 4 != 0) : 1;
     top.meas_ready = hold_meas ? 0 : stall_outputs ? (rng() % 3 != 0) : 1;
   }
 
@@ -201,6 +205,8 @@ class Harness {
     if (tick_driven) {
       current_tick.cycle = cycle;
       if (current_tick.measure) tick_cycle_of[current_tick.count] = cycle;
+      tick_at[current_tick.count] = cycle;
+      sample_at[cycle] = current_tick.count;
       pending_ticks.push_back(current_tick);
       count++;
     }
@@ -217,6 +223,7 @@ class Harness {
           entries[w.word.channel] = &w.word;
           w.applied = true;
           w.read_cycle = t.cycle + 1 + slot;
+          w.read_sample = t.count;
         }
       }
       model.carrier_sense.assign(CHANNELS, false);
@@ -237,6 +244,26 @@ class Harness {
   }
 
   void send(const MboxWord &word) { to_send.push_back(word); }
+
+  // offered from the given cycle on, behind any word still waiting
+  void send_at(uint64_t cycle, const MboxWord &word) { timed_sends.insert({cycle, word}); }
+
+  // cycle of the tick of a sample not yet ticked
+  uint64_t tick_cycle(uint64_t sample) const {
+    return bench.cycle + uint64_t((tick_period - tick_phase) % tick_period) + uint64_t(tick_period) * (sample - count);
+  }
+
+  // the sample whose visit of the slot first reads an entry written in the given cycle
+  uint64_t read_sample(int channel, uint64_t write_cycle) const {
+    uint64_t slot = uint64_t(channel % 10);
+    auto it = sample_at.lower_bound(write_cycle > slot ? write_cycle - slot : 0);
+    return it == sample_at.end() ? ~0ull : it->second;
+  }
+
+  void announce_before(uint64_t sample, int64_t offset, int lead_cycles) {
+    announce_at[tick_cycle(sample) - uint64_t(lead_cycles)] = {sample, offset};
+    epoch_at[sample] = offset;
+  }
 
   bool sense_at(int channel, uint64_t cycle) const {
     const auto &changes = sense_changes[channel];
@@ -344,6 +371,7 @@ class Harness {
   bool tick_driven = false;
   bool stall_outputs = true;
   bool hold_meas = false;
+  bool hold_dumps = false;
   std::function<CorrSample(int, uint64_t)> source;
   Tick current_tick;
   std::deque<Tick> pending_ticks;
@@ -361,6 +389,9 @@ class Harness {
   std::vector<std::map<uint64_t, bool>> sense_changes = std::vector<std::map<uint64_t, bool>>(CHANNELS);
   std::vector<std::pair<int, std::pair<uint64_t, int>>> sense_toggles;
   std::map<uint64_t, uint64_t> tick_cycle_of;
+  // tick cycle by sample and sample by tick cycle
+  std::map<uint64_t, uint64_t> tick_at;
+  std::map<uint64_t, uint64_t> sample_at;
   std::vector<Prior> priors;
 };
 
@@ -1130,6 +1161,194 @@ void test_answer_times(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("answer_times", check.ok(), check.why());
 }
+
+// first dump after a start: one sample past the carry that wraps the generator, plus the spacing
+uint64_t first_dump_sample(const MboxWord &w) {
+  uint64_t carries = (uint64_t(w.code.length) << 32) - w.code_fraction;
+  uint64_t last_carry = (carries + w.code_word - 1) / w.code_word - 1;
+  return w.start_count + last_carry + 1 + uint64_t(w.spacing ? w.spacing : 1);
+}
+
+const Written *find_written(const Harness &h, int channel, int gen, int op) {
+  for (const auto &w : h.written)
+    if (w.word.channel == channel && w.word.gen == gen && w.word.op == op) return &w;
+  return nullptr;
+}
+
+const SeenAck *find_ack(const Harness &h, int channel, int gen, int op) {
+  for (const auto &a : h.acks)
+    if (a.ack.channel == channel && a.ack.gen == gen && a.ack.op == op) return &a;
+  return nullptr;
+}
+
+// After the queues have drained every accepted entry must have been read once, acknowledged once and in its order,
+// and a channel's next entry must not have been taken before the acknowledge of the previous one.
+void expect_each_once(Checker &check, const Harness &h) {
+  std::map<int, std::vector<const Written *>> sent;
+  for (const auto &w : h.written) {
+    check.expect(w.applied, format("entry never read: %s", describe(w.word).c_str()));
+    sent[w.word.channel].push_back(&w);
+  }
+  std::map<int, std::vector<const SeenAck *>> seen;
+  for (const auto &a : h.acks) seen[a.ack.channel].push_back(&a);
+  for (int c = 0; c < CHANNELS; c++) {
+    auto &words = sent[c];
+    auto &answers = seen[c];
+    check.expect(words.size() == answers.size(),
+                 format("channel %d: %zu entries taken, %zu acknowledges", c, words.size(), answers.size()));
+    size_t n = std::min(words.size(), answers.size());
+    for (size_t k = 0; k < n; k++) {
+      check.expect(answers[k]->ack.gen == words[k]->word.gen && answers[k]->ack.op == words[k]->word.op,
+                   format("channel %d acknowledge %zu: gen %d op %d for an entry with gen %d op %d", c, k,
+                          answers[k]->ack.gen, answers[k]->ack.op, words[k]->word.gen, words[k]->word.op));
+      if (k + 1 < words.size())
+        check.expect(words[k + 1]->cycle >= answers[k]->cycle,
+                     format("channel %d: entry %zu taken in cycle %llu, before the acknowledge of entry %zu in %llu",
+                            c, k + 1, (unsigned long long)words[k + 1]->cycle, k,
+                            (unsigned long long)answers[k]->cycle));
+    }
+  }
+  check.expect(h.to_send.empty() && h.timed_sends.empty(), "mailbox words still waiting at the end");
+}
+
+void expect_counters(Checker &check, Harness &h) {
+  RegResult discard = h.regs.read(0x010);
+  RegResult late = h.regs.read(0x014);
+  uint32_t discards = h.model.discard_count + uint32_t(h.dropped_channels);
+  check.expect(discard.done && discard.data == discards,
+               format("DISCARD_COUNT %u, expected %u", discard.data, discards));
+  check.expect(late.done && late.data == h.model.late_count,
+               format("LATE_COUNT %u, expected %u", late.data, h.model.late_count));
+}
+
+// Words to one slot offered back to back, so that each waits for the acknowledge of the one before it, and words to
+// two slots of one engine offered in consecutive cycles at every phase of the sweep. The checks hold for a ready
+// that is decoded from the channel or registered, because they use only the cycles in which words were taken.
+void test_mbox_back_to_back(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  const uint32_t half_chip = 0x8000'0000u;
+
+  // chains to one slot, in an order that matters: two updates, op none, another generation
+  const int chained[] = {0, 7, 9, 10, 16, 19};
+  for (int c : chained) {
+    MboxWord start = start_word(c, 10 + c, c % 3, 1 + c % 3, 30000 * (c - 10), 0, 300 + c,
+                                0x1111'1111u * uint32_t(c % 7), 1 + c, 100);
+    start.code_word = half_chip;
+    h.send(start);
+    MboxWord first = simple(MBOX_UPDATE, c, 10 + c);
+    first.carrier_word = uint32_t(-20000 * c);
+    first.code_word = half_chip + 5000;
+    first.cn0 = 30;
+    first.lock = 1;
+    h.send(first);
+    MboxWord second = first;
+    second.carrier_word = uint32_t(15000 * c + 7);
+    second.code_word = half_chip - 3000;
+    second.cn0 = 40 + c;
+    second.lock = 3;
+    h.send(second);
+    h.send(simple(MBOX_NONE, c, 10 + c));
+    h.send(simple(MBOX_UPDATE, c, 200));
+  }
+  h.run_to(1500);
+  h.announce(1700, 3);
+
+  // chains on running slots: update, stop, restart and an update of the new assignment
+  for (int c : chained) {
+    MboxWord update = simple(MBOX_UPDATE, c, 10 + c);
+    update.carrier_word = uint32_t(1000 * c);
+    update.code_word = half_chip + 777;
+    update.cn0 = 77;
+    update.lock = 2;
+    h.send(update);
+    h.send(simple(MBOX_STOP, c, 40 + c));
+    MboxWord again = start_word(c, 60 + c, (c + 1) % 3, 1 + (c + 1) % 3, -11000 * c, 0, h.count + 400, 0x8000'0000u,
+                                20 + c, 100);
+    again.code_word = half_chip;
+    h.send(again);
+    MboxWord after = simple(MBOX_UPDATE, c, 60 + c);
+    after.carrier_word = uint32_t(3000 * c + 1);
+    after.code_word = half_chip + 100;
+    after.cn0 = 90;
+    after.lock = 1;
+    h.send(after);
+  }
+  h.run_to(2500);
+  h.announce(2600, 4);
+  h.run_to(3000);
+
+  // pairs in one engine at every phase of the sweep, the second slot after the first and then before it
+  struct Pair {
+    MboxWord word;
+    uint64_t sample;
+  };
+  std::vector<Pair> pairs;
+  int gen = 100;
+  for (int round = 0; round < 20; round++) {
+    int phase = round % 10;
+    int engine = (round + round / 10) % 2;
+    int second = round < 10 ? (phase + 1) % 10 : (phase + 9) % 10;
+    uint64_t sample = h.count + 5;
+    uint64_t cycle = h.tick_cycle(sample) + uint64_t(phase);
+    for (int slot : {phase, second}) {
+      int channel = 10 * engine + slot;
+      MboxWord w = start_word(channel, gen++, slot % 3, 1 + slot % 3, 20000 * (slot - 5), 0, sample + 1,
+                              0x0400'0000u * uint32_t(round), 1 + channel, 100);
+      w.code_word = half_chip;
+      h.send_at(cycle, w);
+      pairs.push_back({w, sample});
+    }
+    h.run_to(sample + 300);
+  }
+  h.run(400);
+
+  h.compare(check, true, true, true);
+  expect_each_once(check, h);
+  expect_counters(check, h);
+
+  // a start of a pair is late exactly when its slot reads it after the tick of the start sample
+  int consecutive = 0;
+  int late = 0;
+  for (size_t k = 0; k < pairs.size(); k++) {
+    const MboxWord &w = pairs[k].word;
+    const Written *taken = find_written(h, w.channel, w.gen, MBOX_START);
+    const SeenAck *ack = find_ack(h, w.channel, w.gen, MBOX_START);
+    if (!taken || !ack) {
+      check.fail(format("pair start on channel %d gen %d: %s", w.channel, w.gen, taken ? "no acknowledge" : "not taken"));
+      continue;
+    }
+    if (k % 2 == 1) {
+      const Written *before = find_written(h, pairs[k - 1].word.channel, pairs[k - 1].word.gen, MBOX_START);
+      if (before && taken->cycle == before->cycle + 1) consecutive++;
+      check.expect(before && taken->cycle > before->cycle,
+                   format("pair on channels %d and %d taken out of order", pairs[k - 1].word.channel, w.channel));
+    }
+    bool expect_late = h.read_sample(w.channel, taken->cycle) >= w.start_count;
+    late += expect_late;
+    check.expect(ack->ack.late == expect_late,
+                 format("channel %d gen %d taken in cycle %llu (tick %llu): late %d, expected %d", w.channel, w.gen,
+                        (unsigned long long)taken->cycle, (unsigned long long)h.tick_at[pairs[k].sample],
+                        ack->ack.late, expect_late));
+    if (expect_late) continue;
+    const CorrDump *first = nullptr;
+    for (const auto &d : h.rtl_dumps)
+      if (d.channel == w.channel && d.gen == w.gen) {
+        first = &d;
+        break;
+      }
+    uint64_t expected = first_dump_sample(w);
+    check.expect(first && first->epoch == 1 && first->epoch_count == expected,
+                 format("channel %d gen %d: first dump %s, expected epoch 1 at %llu", w.channel, w.gen,
+                        first ? describe(*first).c_str() : "missing", (unsigned long long)expected));
+  }
+  std::printf("mbox_back_to_back: %d of 20 pairs taken in consecutive cycles, %d of 40 pair starts late\n",
+              consecutive, late);
+  check.expect(late > 0 && late < 40, format("%d of 40 pair starts late, both outcomes expected", late));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("mbox_back_to_back", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1151,6 +1370,7 @@ int main(int argc, char **argv) {
     test_start_clears_adv(results, *h);
     test_counter_clear(results, *h);
     test_answer_times(results, *h);
+    test_mbox_back_to_back(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
