@@ -1750,6 +1750,18 @@ channel and in order, and measurement entries in stream order.
        bit of each pair start from the cycle in which it was taken. The
        checks use only the cycles in which words were taken, so they hold
        for a decoded or a registered ``mbox_ready``.
+   * - ``visit_edges``
+     - Per engine, stops to running slots written one cycle before, in and
+       after the last cycle that a visit reads (the cycle before the read
+       stage), in the read stage and in the write-back stage, and one cycle
+       after it. Starts for the sample before, at and after the sample of
+       the visit that reads them, read in that visit and in the next. Stops
+       and starts meeting a slot armed for the sample of the visit, read in
+       the visit before, in it and after it. Each outcome (late bit,
+       ``active`` and generation of the epoch entry, the first-sample phase
+       of a slot that starts on the epoch sample and the first dump) is
+       derived from the chapter's rules and the sample of the read, and
+       everything is compared with the model.
 
 trk
 ~~~

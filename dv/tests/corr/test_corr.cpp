@@ -1349,6 +1349,159 @@ void test_mbox_back_to_back(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("mbox_back_to_back", check.ok(), check.why());
 }
+
+// An entry under test and the assignment it meets. The epoch at sample M shows the outcome of the read.
+struct VisitCase {
+  MboxWord word;
+  MboxWord before;
+  uint64_t epoch = 0;
+  uint64_t planned = 0;
+};
+
+// the entry a slot latches at sample M, from the chapter's rules and the sample r of the read
+void expect_visit_outcome(Checker &check, Harness &h, const VisitCase &v, int &on_plan) {
+  const MboxWord &w = v.word;
+  const Written *taken = find_written(h, w.channel, w.gen, w.op);
+  const SeenAck *ack = find_ack(h, w.channel, w.gen, w.op);
+  if (!taken || !ack) {
+    check.fail(format("channel %d gen %d op %d: %s", w.channel, w.gen, w.op, taken ? "no acknowledge" : "not taken"));
+    return;
+  }
+  uint64_t r = h.read_sample(w.channel, taken->cycle);
+  uint64_t m = v.epoch;
+  on_plan += r == v.planned;
+  bool late = w.op == MBOX_START && w.start_count <= r;
+  check.expect(ack->ack.late == late,
+               format("channel %d gen %d read at sample %llu: late %d", w.channel, w.gen, (unsigned long long)r,
+                      ack->ack.late));
+
+  // the assignment that processes sample M, if any
+  const MboxWord *running = nullptr;
+  int gen = v.before.gen;
+  if (r > m) {
+    if (v.before.start_count <= m) running = &v.before;
+  } else {
+    gen = w.gen;
+    if (w.op == MBOX_START && !late && w.start_count <= m) running = &w;
+  }
+  const Layout &l = meas_layout();
+  const Bits *entry = nullptr;
+  for (const auto &b : h.rtl_meas)
+    if (l.get(b, "count") == m && int(l.get(b, "channel")) == w.channel) entry = &b;
+  if (!entry) {
+    check.fail(format("channel %d: no measurement at sample %llu", w.channel, (unsigned long long)m));
+    return;
+  }
+  bool ok = int(l.get(*entry, "gen")) == gen && l.get(*entry, "active") == uint64_t(running != nullptr);
+  // on its first sample a slot stands at chip 0 with the start's code fraction and carrier phase 0
+  if (ok && running && running->start_count == m)
+    ok = l.get(*entry, "epoch") == 0 && l.get(*entry, "chip") == 0 &&
+         l.get(*entry, "code_fraction") == running->code_fraction && l.get(*entry, "carrier_cycles") == 0 &&
+         l.get(*entry, "carrier_fraction") == 0 && l.get(*entry, "carrier_word") == running->carrier_word &&
+         int(l.get(*entry, "cn0")) == running->cn0 && int(l.get(*entry, "lock")) == running->lock;
+  check.expect(ok, format("channel %d op %d read at sample %llu, epoch %llu: active %d gen %d, expected active %d "
+                          "gen %d",
+                          w.channel, w.op, (unsigned long long)r, (unsigned long long)m, int(l.get(*entry, "active")),
+                          int(l.get(*entry, "gen")), running != nullptr, gen));
+
+  // a start that was not late dumps first at the sample the code gives
+  if (w.op != MBOX_START || late || r > m) return;
+  for (const auto &d : h.rtl_dumps)
+    if (d.channel == w.channel && d.gen == w.gen) {
+      uint64_t expected = first_dump_sample(w);
+      check.expect(d.epoch == 1 && d.epoch_count == expected,
+                   format("channel %d gen %d: first dump %s, expected epoch 1 at %llu", w.channel, w.gen,
+                          describe(d).c_str(), (unsigned long long)expected));
+      break;
+    }
+}
+
+// Starts and stops whose read meets the slot's visit: stops written from one cycle before the read stage to one
+// cycle after the write-back, starts for the sample before, at and after the one the slot processes, and entries
+// meeting a slot armed for the sample of its visit.
+void test_visit_edges(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  const uint32_t half_chip = 0x8000'0000u;
+  std::vector<int> gens(CHANNELS, 0);
+  auto next_gen = [&gens](int channel) { return gens[channel] = (gens[channel] + 1) % 256; };
+  auto assignment = [&](int channel, uint64_t start) {
+    int slot = channel % 10;
+    MboxWord w = start_word(channel, next_gen(channel), slot % 3, 1 + slot % 3, 25000 * (slot - 4) + 3, 0, start,
+                            0x1357'9bdfu * uint32_t(channel + 1), 1 + channel, 50);
+    w.code_word = half_chip + uint32_t(slot);
+    return w;
+  };
+
+  // every slot runs from the start
+  for (int c = 0; c < CHANNELS; c++) h.send(assignment(c, 50 + c));
+  h.run_to(200);
+
+  enum Kind { STOPS, STARTS, ARMED };
+  struct Round {
+    Kind kind;
+    int offset;
+  };
+  std::vector<Round> rounds = {{STOPS, -1}, {STOPS, 0}, {STOPS, 1}, {STOPS, 10}, {STOPS, 11}, {STARTS, 0}, {ARMED, 0}};
+  std::vector<VisitCase> cases;
+  int offset_of_epoch = 0;
+  for (int engine = 0; engine < 2; engine++) {
+    for (const Round &round : rounds) {
+      uint64_t n = h.count + 40;
+      std::vector<MboxWord> before(10);
+      for (int s = 0; s < 10; s++) {
+        before[s] = assignment(10 * engine + s, round.kind == ARMED ? n : h.count + 10);
+        h.send(before[s]);
+      }
+      uint64_t t = h.tick_cycle(n);
+      uint64_t epoch = n;
+      for (int s = 0; s < 10; s++) {
+        int channel = 10 * engine + s;
+        VisitCase v;
+        v.before = before[s];
+        uint64_t write = 0;
+        if (round.kind == STOPS) {
+          // read stage t + 1 + s, write-back t + 10 + s
+          v.word = simple(MBOX_STOP, channel, next_gen(channel));
+          write = t + uint64_t(s + round.offset);
+          v.planned = n + (round.offset >= 1) + (round.offset >= 11);
+          epoch = round.offset <= 1 ? n : n + 1;
+        } else if (round.kind == STARTS) {
+          // start samples n - 1 to n + 2, read in sample n by slots 0 to 4 and in n + 1 by slots 5 to 9
+          v.word = assignment(channel, n - 1 + uint64_t(s % 4));
+          int late_write = s >= 5;
+          write = t + uint64_t(s + late_write);
+          v.planned = n + uint64_t(late_write);
+          epoch = n + 1;
+        } else {
+          // a slot armed for sample n, read mid-window in n - 1, n, n + 1, or on the last cycle of n or first of n + 1
+          v.word = s < 5 ? simple(MBOX_STOP, channel, next_gen(channel)) : assignment(channel, n + 50);
+          const int read[5] = {-1, 0, 1, 0, 1};
+          int k = s % 5;
+          v.planned = n + uint64_t(read[k]);
+          write = k < 3 ? t + uint64_t(10 * read[k] + s - 5) : t + uint64_t(s + read[k]);
+          epoch = n;
+        }
+        v.epoch = epoch;
+        h.send_at(write, v.word);
+        cases.push_back(v);
+      }
+      h.announce_before(epoch, ++offset_of_epoch, 40);
+      h.run_to(n + 150);
+    }
+  }
+  h.run(300);
+
+  h.compare(check, true, true, true);
+  expect_each_once(check, h);
+  expect_counters(check, h);
+  int on_plan = 0;
+  for (const auto &v : cases) expect_visit_outcome(check, h, v, on_plan);
+  std::printf("visit_edges: %d of %zu entries read in the planned sample\n", on_plan, cases.size());
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("visit_edges", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1371,6 +1524,7 @@ int main(int argc, char **argv) {
     test_counter_clear(results, *h);
     test_answer_times(results, *h);
     test_mbox_back_to_back(results, *h);
+    test_visit_edges(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
