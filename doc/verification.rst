@@ -1762,6 +1762,16 @@ channel and in order, and measurement entries in stream order.
        of a slot that starts on the epoch sample and the first dump) is
        derived from the chapter's rules and the sample of the read, and
        everything is compared with the model.
+   * - ``mbox_at_dump``
+     - All slots of an engine share code, start and spacing, so they dump
+       on one sample D (spacing 1 on one engine, 3 on the other, 10 samples
+       later). Updates read in the visits of D - 1, D and D + 1, in the
+       middle of the read window and on its last and first cycle, stops read
+       at D and D + 1, a start read at D and an op ``MBOX_NONE``. The dump
+       at D is present unless a stop or start was read at D, the second dump
+       falls where the new code word (read by D) or the old one (read at
+       D + 1) puts it, and the epoch at D + 2 shows the carrier word and
+       C/N0 in force. Everything is also compared with the model.
 
 trk
 ~~~

@@ -1502,6 +1502,132 @@ void test_visit_edges(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("visit_edges", check.ok(), check.why());
 }
+
+// sample of the first dump after a given one when the code word changes in that dump's sample
+uint64_t next_dump_sample(const MboxWord &start, uint64_t dump, uint32_t word, int periods) {
+  uint64_t phase = uint64_t(start.code_fraction) + (dump - start.start_count) * uint64_t(start.code_word);
+  uint64_t target = uint64_t(periods) * (uint64_t(start.code.length) << 32);
+  uint64_t last_carry = (target - phase + word - 1) / word - 1;
+  return dump + last_carry + 1 + uint64_t(start.spacing ? start.spacing : 1);
+}
+
+// Updates, stops and a start read in the visit of the sample whose dump is leaving the slot, one sample before
+// and one after, each both in the middle of the read window and on its edge. All slots of an engine share the
+// code, start and spacing, so they dump on the same sample D.
+void test_mbox_at_dump(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  const uint32_t half_chip = 0x8000'0000u;
+
+  struct Case {
+    int op;
+    int read;
+    bool edge;
+  };
+  // read sample relative to D, and whether the write is on the last or first cycle of a window
+  const Case plan[10] = {{MBOX_UPDATE, -1, false}, {MBOX_UPDATE, 0, false}, {MBOX_UPDATE, 1, false},
+                         {MBOX_UPDATE, 0, true},   {MBOX_UPDATE, 1, true},  {MBOX_STOP, 0, false},
+                         {MBOX_STOP, 1, false},    {MBOX_START, 0, false},  {MBOX_STOP, 0, true},
+                         {MBOX_NONE, 0, false}};
+  std::vector<MboxWord> starts(CHANNELS);
+  std::vector<MboxWord> entries(CHANNELS);
+  std::vector<uint64_t> dump_of(CHANNELS);
+  for (int engine = 0; engine < 2; engine++) {
+    int d = engine == 0 ? 1 : 3;
+    for (int s = 0; s < 10; s++) {
+      int c = 10 * engine + s;
+      starts[c] = start_word(c, 5 + c, s % 3, d, 21000 * (s - 5) + 11, 0, 400 + 8 * uint64_t(engine), 0x2345'6789u, 7,
+                             100);
+      starts[c].code_word = half_chip;
+      dump_of[c] = first_dump_sample(starts[c]);
+      h.send(starts[c]);
+    }
+  }
+  h.run_to(450);
+  check.expect(dump_of[10] == dump_of[0] + 10, "the engines do not dump 10 samples apart");
+
+  for (int c = 0; c < CHANNELS; c++) {
+    int s = c % 10;
+    const Case &k = plan[s];
+    uint64_t t = h.tick_cycle(dump_of[c]);
+    MboxWord w = simple(k.op, c, starts[c].gen);
+    if (k.op == MBOX_UPDATE) {
+      w.carrier_word = uint32_t(-9000 * c - 5);
+      w.code_word = half_chip + 0x0100'0000u * uint32_t(s + 1) + uint32_t(c / 10);
+      w.cn0 = 200 + c;
+      w.lock = 3 - c % 4;
+    } else if (k.op == MBOX_STOP) {
+      w.gen = starts[c].gen + 100;
+    } else if (k.op == MBOX_START) {
+      w = start_word(c, starts[c].gen + 100, 1, 2, 4000, 0, dump_of[c] + 30, 0, 3, 100);
+      w.code_word = half_chip;
+    }
+    entries[c] = w;
+    uint64_t window_end = t + uint64_t(10 * k.read + s);
+    h.send_at(k.edge ? window_end + (k.read > 0 ? 1 - 10 : 0) : window_end - 5, w);
+  }
+  h.announce_before(dump_of[0] + 2, 1, 40);
+  h.announce_before(dump_of[10] + 2, 2, 40);
+  h.run_to(dump_of[0] + 700);
+  h.run(300);
+
+  h.compare(check, true, true, true);
+  expect_each_once(check, h);
+  expect_counters(check, h);
+
+  const Layout &l = meas_layout();
+  int on_plan = 0;
+  for (int c = 0; c < CHANNELS; c++) {
+    const Case &k = plan[c % 10];
+    const MboxWord &w = entries[c];
+    uint64_t dump = dump_of[c];
+    const Written *taken = find_written(h, c, w.gen, w.op);
+    if (!taken) {
+      check.fail(format("channel %d: entry not taken", c));
+      continue;
+    }
+    uint64_t r = h.read_sample(c, taken->cycle);
+    on_plan += r == dump + uint64_t(k.read);
+
+    std::vector<const CorrDump *> own;
+    for (const auto &d : h.rtl_dumps)
+      if (d.channel == c && d.gen == starts[c].gen) own.push_back(&d);
+    bool at_dump = !own.empty() && own[0]->epoch_count == dump;
+    bool stopped = k.op == MBOX_STOP || k.op == MBOX_START;
+    check.expect(at_dump == (!stopped || r > dump),
+                 format("channel %d, op %d read at D%+d: dump at D %s", c, k.op, int(int64_t(r) - int64_t(dump)),
+                        at_dump ? "seen" : "missing"));
+    if (stopped) {
+      check.expect(own.size() == size_t(at_dump), format("channel %d: %zu dumps of the stopped assignment", c,
+                                                          own.size()));
+    } else {
+      // new words from D when read by D, else at the next epoch only
+      bool now = k.op == MBOX_UPDATE && r <= dump;
+      uint64_t next = next_dump_sample(starts[c], dump, now ? w.code_word : starts[c].code_word, 2);
+      check.expect(own.size() >= 2 && own[1]->epoch_count == next,
+                   format("channel %d, op %d read at D%+d: second dump at %llu, expected %llu", c, k.op,
+                          int(int64_t(r) - int64_t(dump)),
+                          (unsigned long long)(own.size() >= 2 ? own[1]->epoch_count : 0),
+                          (unsigned long long)next));
+    }
+
+    for (const auto &b : h.rtl_meas) {
+      if (int(l.get(b, "channel")) != c || l.get(b, "count") != dump + 2) continue;
+      bool update = k.op == MBOX_UPDATE;
+      uint32_t word = update && r <= dump ? w.carrier_word : starts[c].carrier_word;
+      bool ok = l.get(b, "active") == uint64_t(!stopped) && int(l.get(b, "gen")) == w.gen &&
+                (stopped || (l.get(b, "carrier_word") == word &&
+                             int(l.get(b, "cn0")) == (update ? w.cn0 : starts[c].cn0)));
+      check.expect(ok, format("channel %d, op %d read at D%+d: epoch D + 2 active %d gen %d carrier word %08x cn0 %d",
+                              c, k.op, int(int64_t(r) - int64_t(dump)), int(l.get(b, "active")),
+                              int(l.get(b, "gen")), uint32_t(l.get(b, "carrier_word")), int(l.get(b, "cn0"))));
+    }
+  }
+  std::printf("mbox_at_dump: %d of 20 entries read in the planned sample\n", on_plan);
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("mbox_at_dump", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1525,6 +1651,7 @@ int main(int argc, char **argv) {
     test_answer_times(results, *h);
     test_mbox_back_to_back(results, *h);
     test_visit_edges(results, *h);
+    test_mbox_at_dump(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
