@@ -1772,6 +1772,17 @@ channel and in order, and measurement entries in stream order.
        falls where the new code word (read by D) or the old one (read at
        D + 1) puts it, and the epoch at D + 2 shows the carrier word and
        C/N0 in force. Everything is also compared with the model.
+   * - ``latch_every_slot``
+     - Three epochs announced 1, 9 and 200 cycles before the tick of their
+       sample S. Every entry of both engines carries S, and each running
+       slot's code phase (E, chip, fraction), carrier phase (K, theta),
+       carrier word, C/N0 and lock equal the values computed from its start
+       for sample S. Slots armed for S (read 30 samples and one sample
+       before, and on the last cycle of the window) latch their first-sample
+       values, and slots armed for S + 1, stopped or started in the visit of
+       S or one sample earlier and late starts read at S latch ``active``
+       = 0 with the new generation. Stops and starts read at S + 1 leave the
+       old values.
 
 trk
 ~~~

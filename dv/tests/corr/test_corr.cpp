@@ -1628,6 +1628,146 @@ void test_mbox_at_dump(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("mbox_at_dump", check.ok(), check.why());
 }
+
+// Every slot of both engines latches on the epoch sample itself: running slots against their phase computed from
+// the start, and slots that start or stop on that sample or next to it. Announcements come 1, 9 and 200 cycles
+// before the tick of the epoch sample.
+void test_latch_every_slot(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  std::mt19937 rng(29);
+  std::vector<int> gens(CHANNELS, 0);
+  auto next_gen = [&gens](int channel) { return gens[channel] = (gens[channel] + 1) % 256; };
+  auto assignment = [&](int channel, uint64_t start) {
+    int length = channel % 4 == 0 ? 0 : 60 + 41 * channel;
+    MboxWord w = start_word(channel, next_gen(channel), channel % 3, 1 + channel % 3,
+                            int32_t(rng() % 3000000) - 1500000, int32_t(rng() % 4000) - 2000, start, uint32_t(rng()),
+                            1 + channel, length);
+    if (channel % 4 == 1) w.code_word = 0x9000'0000u + uint32_t(rng() % 0x1000'0000u);
+    return w;
+  };
+
+  // slots left running on both engines on both engines, one with a carrier word above one cycle in two samples
+  std::vector<MboxWord> current(CHANNELS);
+  for (int c = 0; c < CHANNELS; c++) {
+    current[c] = assignment(c, 100 + 3 * uint64_t(c));
+    if (c == 11) current[c].carrier_word = 0xA000'0001u;
+    h.send(current[c]);
+  }
+  h.run_to(400);
+
+  enum Kind { RUNS, ARMED_AT, ARMED_AFTER, STOP, START_AT, START_LATE };
+  struct Special {
+    int channel;
+    Kind kind;
+    int read;
+    bool edge;
+  };
+  // read sample relative to S, in the middle of the window or on its last cycle
+  const Special specials[] = {{3, ARMED_AT, -30, false},  {4, ARMED_AFTER, -30, false}, {5, STOP, 0, false},
+                              {6, STOP, -1, false},       {7, STOP, 1, false},          {13, START_AT, 0, false},
+                              {14, START_AT, 1, false},   {15, ARMED_AT, -1, false},    {16, START_LATE, 0, false},
+                              {17, STOP, 0, true},        {12, START_AT, 0, true},      {9, ARMED_AT, -1, true}};
+  const int leads[] = {1, 9, 200};
+  struct Expect {
+    int gen = 0;
+    const MboxWord *run = nullptr;
+  };
+  std::map<uint64_t, std::vector<Expect>> expected;
+  std::deque<MboxWord> kept;
+  struct Entry {
+    const Special *special;
+    const MboxWord *word;
+    uint64_t epoch;
+  };
+  std::vector<Entry> entries;
+  for (int round = 0; round < 3; round++) {
+    uint64_t epoch = h.count + 200 + uint64_t(round);
+    for (const Special &sp : specials) {
+      current[sp.channel] = assignment(sp.channel, h.count + 10);
+      h.send(current[sp.channel]);
+    }
+    h.run_to(h.count + 20);
+    uint64_t t = h.tick_cycle(epoch);
+    std::vector<Expect> outcome(CHANNELS);
+    for (int c = 0; c < CHANNELS; c++) {
+      kept.push_back(current[c]);
+      outcome[c] = Expect{current[c].gen, &kept.back()};
+    }
+    expected[epoch] = outcome;
+    for (const Special &sp : specials) {
+      int c = sp.channel;
+      MboxWord w;
+      if (sp.kind == STOP)
+        w = simple(MBOX_STOP, c, next_gen(c));
+      else
+        w = assignment(c, epoch + (sp.kind == ARMED_AFTER) + 5 * (sp.kind == START_AT));
+      uint64_t window_end = t + uint64_t(10 * sp.read + c % 10);
+      h.send_at(sp.edge ? window_end : window_end - 5, w);
+      kept.push_back(w);
+      entries.push_back({&sp, &kept.back(), epoch});
+    }
+    h.announce_before(epoch, 100 + round, leads[round]);
+    h.run_to(epoch + 200);
+  }
+  h.run(300);
+
+  h.compare(check, true, true, true);
+  expect_each_once(check, h);
+  expect_counters(check, h);
+
+  // outcome of each entry from the sample in which its slot read it
+  int on_plan = 0;
+  for (const Entry &e : entries) {
+    const MboxWord &w = *e.word;
+    const Written *taken = find_written(h, w.channel, w.gen, w.op);
+    if (!taken) {
+      check.fail(format("channel %d gen %d: entry not taken", w.channel, w.gen));
+      continue;
+    }
+    uint64_t r = h.read_sample(w.channel, taken->cycle);
+    on_plan += r == e.epoch + uint64_t(int64_t(e.special->read));
+    if (r > e.epoch) continue;
+    bool runs = w.op == MBOX_START && w.start_count > r && w.start_count <= e.epoch;
+    expected[e.epoch][w.channel] = Expect{w.gen, runs ? &w : nullptr};
+  }
+  std::printf("latch_every_slot: %d of %zu entries read in the planned sample\n", on_plan, entries.size());
+
+  const Layout &l = meas_layout();
+  for (const auto &[epoch, outcome] : expected) {
+    int seen = 0;
+    for (const auto &b : h.rtl_meas) {
+      if (l.get(b, "count") != epoch) continue;
+      seen++;
+      int c = int(l.get(b, "channel"));
+      const Expect &e = outcome[c];
+      const MboxWord *w = e.run;
+      bool ok = int(l.get(b, "gen")) == e.gen && l.get(b, "active") == uint64_t(w != nullptr);
+      if (ok && w) {
+        // phase from the start: every sample before S advanced the code and carrier by their words
+        int length = w->code.length;
+        uint64_t samples = epoch - w->start_count;
+        uint64_t code = uint64_t(w->code_fraction) + samples * uint64_t(w->code_word);
+        uint64_t chips = code >> 32;
+        uint64_t carrier = samples * uint64_t(int64_t(int32_t(w->carrier_word)));
+        ok = l.get(b, "epoch") == chips / uint64_t(length) && l.get(b, "chip") == chips % uint64_t(length) &&
+             l.get(b, "code_fraction") == uint32_t(code) && l.get(b, "carrier_cycles") == uint32_t(carrier >> 32) &&
+             l.get(b, "carrier_fraction") == uint32_t(carrier) && l.get(b, "carrier_word") == w->carrier_word &&
+             int(l.get(b, "cn0")) == w->cn0 && int(l.get(b, "lock")) == w->lock;
+      }
+      check.expect(ok, format("epoch %llu channel %d: active %d gen %d E %u chip %u phi %08x K %08x theta %08x, "
+                              "expected active %d gen %d",
+                              (unsigned long long)epoch, c, int(l.get(b, "active")), int(l.get(b, "gen")),
+                              uint32_t(l.get(b, "epoch")), uint32_t(l.get(b, "chip")),
+                              uint32_t(l.get(b, "code_fraction")), uint32_t(l.get(b, "carrier_cycles")),
+                              uint32_t(l.get(b, "carrier_fraction")), w != nullptr, e.gen));
+    }
+    check.expect(seen == CHANNELS, format("epoch %llu: %d entries", (unsigned long long)epoch, seen));
+  }
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("latch_every_slot", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1652,6 +1792,7 @@ int main(int argc, char **argv) {
     test_mbox_back_to_back(results, *h);
     test_visit_edges(results, *h);
     test_mbox_at_dump(results, *h);
+    test_latch_every_slot(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
