@@ -533,6 +533,17 @@ symbol. The decoder page's row for ``FLUSH`` and ``CLEAR`` in one write does
 not say whether ``evt_drop`` pulses. ``ldpc/flush_clear_one_write`` expects a
 pulse, because ``evt_drop`` pulses for every kind of drop, and sees one.
 
+The correlator chapter does not say whether ticks must stay 10 cycles apart
+across a reset, nor how soon after the release the first tick may come, so
+``corr/reset_mid_sweep`` and ``corr/reset_traffic`` restart the ticks at
+least 80 cycles after the last tick before the reset. It gives no rule for
+``reg_rsp`` while the unit is in reset, so no register request is driven in
+reset. A mailbox entry is empty again in the cycle its acknowledge is
+presented, and ``corr/mbox_back_to_back`` checks only that the next word of
+the channel is not taken before that cycle, so that it also holds for a
+registered ``mbox_ready``. How many cycles a registered ready may stay low
+after the acknowledge is not given, and no test bounds it.
+
 A reading of the RTL for the outcome of ``CTRL.ENABLE`` written 0 and then 1
 during a table check found that the second check started while the first
 one's last tests were still in flight, so a valid table ended with

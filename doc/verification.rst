@@ -1783,6 +1783,17 @@ channel and in order, and measurement entries in stream order.
        S or one sample earlier and late starts read at S latch ``active``
        = 0 with the new generation. Stops and starts read at S + 1 leave the
        old values.
+   * - ``reset_mid_sweep``
+     - Ten runs, with ``rst_n`` asserted in the cycle in which slot k is in
+       stage 0 (k = 0 to 9) of a sweep in which every slot dumps and an
+       epoch is latched, with dumps held by ``dump_ready`` low, one entry
+       read the cycle before and one waiting. A mailbox word is offered
+       through the reset and a register read starts in the first cycle after
+       it. No word taken and no valid or ``mbox_ready`` high in reset, the
+       word taken after the first cycle, the read answered in 3 cycles, every
+       ``CHAN_STATUS`` and ``CHAN_EPOCH`` at 0. After ticks restart from
+       count 0, only the two new assignments dump, and dumps, acknowledges
+       and an epoch match a model reset with the design.
 
 trk
 ~~~
@@ -2235,7 +2246,7 @@ disagreement is open.
      - Failed
      - Failing tests
    * - ``corr``
-     - 9
+     - 18
      - 0
      -
    * - ``trk``
@@ -2338,6 +2349,14 @@ The following is not verified by the suites ``corr`` and ``trk``:
   two engines only. The large build of ``drn_corr`` is not simulated.
 * A full dump FIFO (``DUMP_DROP_COUNT``) is not driven, because it also
   fires an assertion of the design.
+* ``visit_edges``, ``mbox_at_dump`` and ``latch_every_slot`` place their
+  edge cases by the cycle in which a word is offered, and derive the
+  expected outcome from the cycle in which it was taken. A ready that takes
+  a word a cycle later still passes but moves the case off its edge. Each
+  test prints how many entries were read in the planned sample, which was
+  every entry on the present RTL.
+* A mailbox write in the cycle in which a dump record leaves the output
+  register is met only through the random stalls of ``dump_ready``.
 * The dump generator is checked against the correlator for its prompt and
   noise levels at 45 dB-Hz only. Its early and late noise correlation, the
   prompt halves and its behaviour at low C/N0 are not compared with

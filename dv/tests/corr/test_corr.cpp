@@ -66,6 +66,7 @@ class Harness {
     ticking = false;
     hold_meas = false;
     hold_dumps = false;
+    offer_in_reset = false;
     source = nullptr;
     bench.step(12);
     bench.assert_reset();
@@ -169,7 +170,7 @@ class Harness {
     }
     to_port(top.epoch, epoch);
 
-    top.mbox_valid = !to_send.empty() && top.rst_n;
+    top.mbox_valid = !to_send.empty() && (top.rst_n || offer_in_reset);
     if (!to_send.empty()) to_port(top.mbox, pack_mbox(to_send.front()));
     top.dump_ready = hold_dumps ? 0 : stall_outputs ? (rng() % 4 != 0) : 1;
     top.meas_ready = hold_meas ? 0 : stall_outputs ? (rng() % 3 != 0) : 1;
@@ -178,7 +179,11 @@ class Harness {
   void sample() {
     auto &top = bench.top;
     uint64_t cycle = bench.cycle;
-    if (!top.rst_n) return;
+    if (!top.rst_n) {
+      taken_in_reset += top.mbox_valid && top.mbox_ready;
+      busy_in_reset += top.dump_valid || top.meas_valid || top.mbox_ack_valid || top.mbox_ready;
+      return;
+    }
 
     if (top.mbox_valid && top.mbox_ready) {
       MboxWord word = to_send.front();
@@ -372,6 +377,9 @@ class Harness {
   bool stall_outputs = true;
   bool hold_meas = false;
   bool hold_dumps = false;
+  bool offer_in_reset = false;
+  int taken_in_reset = 0;
+  int busy_in_reset = 0;
   std::function<CorrSample(int, uint64_t)> source;
   Tick current_tick;
   std::deque<Tick> pending_ticks;
@@ -1768,6 +1776,103 @@ void test_latch_every_slot(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("latch_every_slot", check.ok(), check.why());
 }
+
+// Reset asserted in each of the ten slot cycles of a sweep, while every slot has a dump of that sample in flight,
+// an epoch of that sample is being latched and mailbox entries wait or are being acknowledged. A mailbox word is
+// offered through the reset and a register read starts in the first cycle after it.
+void test_reset_mid_sweep(Results &results, Harness &h) {
+  Checker check;
+  const uint32_t half_chip = 0x8000'0000u;
+  int both_planted = 0;
+  for (int k = 0; k < 10; k++) {
+    h.restart();
+    h.stall_outputs = true;
+    std::vector<MboxWord> starts(CHANNELS);
+    for (int c = 0; c < CHANNELS; c++) {
+      starts[c] = start_word(c, 30 + c, c % 3, 2, 17000 * (c - 9), 0, 100, 0x3000'0000u, 1 + c, 100);
+      starts[c].code_word = half_chip;
+      h.send(starts[c]);
+    }
+    // the second dump of every slot falls on the sample of the reset sweep
+    uint64_t sample = first_dump_sample(starts[0]) + 200;
+    h.announce_before(sample, 9, 40);
+    h.run_to(sample - 5);
+    h.hold_dumps = true;
+    uint64_t reset_cycle = h.tick_cycle(sample) + 1 + uint64_t(k);
+    // one entry read a cycle before the reset, one that would be read in its first cycle
+    MboxWord update = simple(MBOX_UPDATE, 10 + (k + 9) % 10, starts[10 + (k + 9) % 10].gen);
+    update.carrier_word = 12345;
+    h.send_at(reset_cycle - 2, update);
+    h.send_at(reset_cycle - 1, simple(MBOX_STOP, k, 99));
+    h.run(reset_cycle - h.bench.cycle);
+    bool planted = find_written(h, update.channel, update.gen, MBOX_UPDATE) && find_written(h, k, 99, MBOX_STOP);
+    both_planted += planted;
+
+    h.bench.assert_reset();
+    h.clear();
+    h.ticking = false;
+    h.hold_dumps = false;
+    h.offer_in_reset = true;
+    h.taken_in_reset = 0;
+    h.busy_in_reset = 0;
+    int held = (k + 3) % CHANNELS;
+    MboxWord offered = start_word(held, 7, 1, 3, -40000, 0, 300, 0x0800'0000u, 12, 100);
+    offered.code_word = half_chip;
+    h.send(offered);
+    h.run(4);
+    h.bench.top.rst_n = 1;
+    uint64_t first_cycle = h.bench.cycle;
+
+    // registers answer from the first cycle after reset and hold no state from before it
+    int watched = k % 2 ? 10 + k : k;
+    RegResult first = h.regs.read(uint16_t((k % 2 ? 0x104 : 0x100) + 8 * watched));
+    check.expect(first.done && !first.error && first.data == 0 && first.cycles == 3,
+                 format("reset in slot cycle %d: register read in the first cycle after reset answered %d after %d "
+                        "cycles with %08x",
+                        k, first.done, first.cycles, first.data));
+    for (int c = 0; c < CHANNELS; c++) {
+      RegResult status = h.regs.read(uint16_t(0x100 + 8 * c));
+      RegResult epoch = h.regs.read(uint16_t(0x104 + 8 * c));
+      uint32_t mask = c == held ? 0xffffu : 0xffff'ffffu;
+      check.expect((status.data & mask) == 0 && epoch.data == 0,
+                   format("reset in slot cycle %d: channel %d CHAN_STATUS %08x CHAN_EPOCH %u after reset", k, c,
+                          status.data, epoch.data));
+    }
+    check.expect(h.taken_in_reset == 0 && h.busy_in_reset == 0,
+                 format("reset in slot cycle %d: %d words taken and %d cycles with a valid or ready high in reset", k,
+                        h.taken_in_reset, h.busy_in_reset));
+    check.expect(!h.written.empty() && h.written[0].cycle > first_cycle,
+                 format("reset in slot cycle %d: offered word taken in the first cycle after reset", k));
+
+    // the sample count starts again from 0, with the noise register at all ones
+    h.count = 0;
+    h.tick_phase = 0;
+    h.ticking = true;
+    h.offer_in_reset = false;
+    MboxWord again = start_word(10 + k, 8, 2, 1, 25000, 0, 350, 0, 13, 100);
+    again.code_word = half_chip;
+    h.send(again);
+    h.announce(150, 5);
+    h.run_to(1000);
+    h.run(300);
+
+    h.compare(check, true, true, true);
+    expect_each_once(check, h);
+    size_t own = 0;
+    for (const auto &d : h.rtl_dumps) {
+      bool fresh = (d.channel == held && d.gen == 7) || (d.channel == 10 + k && d.gen == 8);
+      check.expect(fresh, format("reset in slot cycle %d: dump after reset %s", k, describe(d).c_str()));
+      if (d.channel == held && own++ == 0)
+        check.expect(d.epoch_count == first_dump_sample(offered),
+                     format("reset in slot cycle %d: first dump of channel %d at %llu", k, held,
+                            (unsigned long long)d.epoch_count));
+    }
+    check.expect(own >= 3, format("reset in slot cycle %d: %zu dumps of channel %d after reset", k, own, held));
+    check.expect(bench_errors(h) == 0, format("reset in slot cycle %d: design assertion failed", k));
+  }
+  std::printf("reset_mid_sweep: both entries planted before the reset in %d of 10 runs\n", both_planted);
+  results.check("reset_mid_sweep", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1793,6 +1898,7 @@ int main(int argc, char **argv) {
     test_visit_edges(results, *h);
     test_mbox_at_dump(results, *h);
     test_latch_every_slot(results, *h);
+    test_reset_mid_sweep(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
