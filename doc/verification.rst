@@ -1743,11 +1743,15 @@ channel and in order, and measurement entries in stream order.
      - Chains of words to one slot (start, two updates, op ``MBOX_NONE``,
        another generation, then update, stop, restart and update), each
        offered in the cycle after the previous one was taken, and pairs of
-       starts to two slots of one engine offered in consecutive cycles at
-       every phase of the sweep. Every entry read and acknowledged once and
-       in order, no entry taken before the acknowledge of the previous one,
-       the counters, dumps and two epochs against the model, and the late
-       bit of each pair start from the cycle in which it was taken. The
+       starts offered in consecutive cycles at every phase of the sweep, to
+       two slots of one engine (the second slot after the first and before
+       it) and to one slot of each engine. Every entry read and
+       acknowledged once and in order, no entry taken before the
+       acknowledge of the previous one, the counters, dumps and two epochs
+       against the model, the late bit of each pair start from the cycle in
+       which it was taken, and its first dump from its code. The new tests
+       of this table also check that the dumps of an engine leave in the
+       order of sample and slot. The
        checks use only the cycles in which words were taken, so they hold
        for a decoded or a registered ``mbox_ready``.
    * - ``visit_edges``

@@ -1219,6 +1219,22 @@ void expect_each_once(Checker &check, const Harness &h) {
   check.expect(h.to_send.empty() && h.timed_sends.empty(), "mailbox words still waiting at the end");
 }
 
+// within one engine dumps leave in the order they were written, by sample and then by slot
+void expect_engine_order(Checker &check, const Harness &h) {
+  for (int engine = 0; engine < CHANNELS / 10; engine++) {
+    const CorrDump *last = nullptr;
+    for (const auto &d : h.rtl_dumps) {
+      if (d.channel / 10 != engine) continue;
+      if (last && (d.epoch_count < last->epoch_count ||
+                   (d.epoch_count == last->epoch_count && d.channel <= last->channel)))
+        check.fail(format("engine %d: dump of channel %d at %llu left after that of channel %d at %llu", engine,
+                          d.channel, (unsigned long long)d.epoch_count, last->channel,
+                          (unsigned long long)last->epoch_count));
+      last = &d;
+    }
+  }
+}
+
 void expect_counters(Checker &check, Harness &h) {
   RegResult discard = h.regs.read(0x010);
   RegResult late = h.regs.read(0x014);
@@ -1294,14 +1310,17 @@ void test_mbox_back_to_back(Results &results, Harness &h) {
   };
   std::vector<Pair> pairs;
   int gen = 100;
-  for (int round = 0; round < 20; round++) {
+  for (int round = 0; round < 30; round++) {
     int phase = round % 10;
     int engine = (round + round / 10) % 2;
     int second = round < 10 ? (phase + 1) % 10 : (phase + 9) % 10;
     uint64_t sample = h.count + 5;
     uint64_t cycle = h.tick_cycle(sample) + uint64_t(phase);
-    for (int slot : {phase, second}) {
-      int channel = 10 * engine + slot;
+    // the last ten rounds pair one slot of each engine, so both acknowledge queues fill in one cycle
+    std::pair<int, int> channels = {10 * engine + phase, 10 * engine + second};
+    if (round >= 20) channels = {10 * engine + phase, 10 * (1 - engine) + phase};
+    for (int channel : {channels.first, channels.second}) {
+      int slot = channel % 10;
       MboxWord w = start_word(channel, gen++, slot % 3, 1 + slot % 3, 20000 * (slot - 5), 0, sample + 1,
                               0x0400'0000u * uint32_t(round), 1 + channel, 100);
       w.code_word = half_chip;
@@ -1351,9 +1370,11 @@ void test_mbox_back_to_back(Results &results, Harness &h) {
                  format("channel %d gen %d: first dump %s, expected epoch 1 at %llu", w.channel, w.gen,
                         first ? describe(*first).c_str() : "missing", (unsigned long long)expected));
   }
-  std::printf("mbox_back_to_back: %d of 20 pairs taken in consecutive cycles, %d of 40 pair starts late\n",
-              consecutive, late);
-  check.expect(late > 0 && late < 40, format("%d of 40 pair starts late, both outcomes expected", late));
+  std::printf("mbox_back_to_back: %d of %zu pairs taken in consecutive cycles, %d of %zu pair starts late\n",
+              consecutive, pairs.size() / 2, late, pairs.size());
+  check.expect(late > 0 && late < int(pairs.size()),
+               format("%d of %zu pair starts late, both outcomes expected", late, pairs.size()));
+  expect_engine_order(check, h);
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("mbox_back_to_back", check.ok(), check.why());
 }
@@ -1504,6 +1525,7 @@ void test_visit_edges(Results &results, Harness &h) {
   h.compare(check, true, true, true);
   expect_each_once(check, h);
   expect_counters(check, h);
+  expect_engine_order(check, h);
   int on_plan = 0;
   for (const auto &v : cases) expect_visit_outcome(check, h, v, on_plan);
   std::printf("visit_edges: %d of %zu entries read in the planned sample\n", on_plan, cases.size());
@@ -1584,6 +1606,7 @@ void test_mbox_at_dump(Results &results, Harness &h) {
   expect_each_once(check, h);
   expect_counters(check, h);
 
+  expect_engine_order(check, h);
   const Layout &l = meas_layout();
   int on_plan = 0;
   for (int c = 0; c < CHANNELS; c++) {
@@ -1724,6 +1747,7 @@ void test_latch_every_slot(Results &results, Harness &h) {
   h.compare(check, true, true, true);
   expect_each_once(check, h);
   expect_counters(check, h);
+  expect_engine_order(check, h);
 
   // outcome of each entry from the sample in which its slot read it
   int on_plan = 0;
@@ -1858,6 +1882,7 @@ void test_reset_mid_sweep(Results &results, Harness &h) {
 
     h.compare(check, true, true, true);
     expect_each_once(check, h);
+    expect_engine_order(check, h);
     size_t own = 0;
     for (const auto &d : h.rtl_dumps) {
       bool fresh = (d.channel == held && d.gen == 7) || (d.channel == 10 + k && d.gen == 8);
