@@ -38,7 +38,6 @@ struct Written {
   MboxWord word;
   bool applied = false;
   uint64_t read_cycle = 0;
-  uint64_t read_sample = 0;
 };
 
 struct SeenAck {
@@ -228,7 +227,6 @@ class Harness {
           entries[w.word.channel] = &w.word;
           w.applied = true;
           w.read_cycle = t.cycle + 1 + slot;
-          w.read_sample = t.count;
         }
       }
       model.carrier_sense.assign(CHANNELS, false);
@@ -1343,7 +1341,8 @@ void test_mbox_back_to_back(Results &results, Harness &h) {
     const Written *taken = find_written(h, w.channel, w.gen, MBOX_START);
     const SeenAck *ack = find_ack(h, w.channel, w.gen, MBOX_START);
     if (!taken || !ack) {
-      check.fail(format("pair start on channel %d gen %d: %s", w.channel, w.gen, taken ? "no acknowledge" : "not taken"));
+      check.fail(
+          format("pair start on channel %d gen %d: %s", w.channel, w.gen, taken ? "no acknowledge" : "not taken"));
       continue;
     }
     if (k % 2 == 1) {
@@ -1801,9 +1800,9 @@ void test_latch_every_slot(Results &results, Harness &h) {
   results.check("latch_every_slot", check.ok(), check.why());
 }
 
-// Reset asserted in each of the ten slot cycles of a sweep, while every slot has a dump of that sample in flight,
-// an epoch of that sample is being latched and mailbox entries wait or are being acknowledged. A mailbox word is
-// offered through the reset and a register read starts in the first cycle after it.
+// Reset asserted in each of the ten slot cycles of a sweep in which every slot dumps and latches an epoch, with one
+// mailbox entry being acknowledged and one waiting. A mailbox word is offered through the reset and a register read
+// starts in the first cycle after it.
 void test_reset_mid_sweep(Results &results, Harness &h) {
   Checker check;
   const uint32_t half_chip = 0x8000'0000u;
