@@ -1668,7 +1668,9 @@ drives a tick every 10 cycles with counts from 0 after reset and random
 visited, applying a mailbox entry written in cycle w to the first visit of
 its slot whose stage 0 falls in cycle w + 1 or later. Dump and measurement
 outputs are stalled at random. Dumps and acknowledges are compared per
-channel and in order, and measurement entries in stream order.
+channel and in order, and measurement entries in stream order. The tests
+from ``mbox_back_to_back`` on also check that the dumps of each engine leave
+in the order of their sample and slot.
 
 .. list-table::
    :header-rows: 1
@@ -1749,16 +1751,14 @@ channel and in order, and measurement entries in stream order.
        acknowledged once and in order, no entry taken before the
        acknowledge of the previous one, the counters, dumps and two epochs
        against the model, the late bit of each pair start from the cycle in
-       which it was taken, and its first dump from its code. The new tests
-       of this table also check that the dumps of an engine leave in the
-       order of sample and slot. The
-       checks use only the cycles in which words were taken, so they hold
-       for a decoded or a registered ``mbox_ready``.
+       which it was taken, and its first dump from its code. The checks use
+       only the cycles in which words were taken, so they hold for a decoded
+       or a registered ``mbox_ready``.
    * - ``visit_edges``
-     - Per engine, stops to running slots written one cycle before, in and
-       after the last cycle that a visit reads (the cycle before the read
-       stage), in the read stage and in the write-back stage, and one cycle
-       after it. Starts for the sample before, at and after the sample of
+     - Per engine, stops to running slots written in the cycle before the
+       read stage of their slot (the last cycle whose entry that visit
+       reads) and one cycle earlier, in the read stage, in the write-back
+       stage and one cycle after it. Starts for the sample before, at and after the sample of
        the visit that reads them, read in that visit and in the next. Stops
        and starts meeting a slot armed for the sample of the visit, read in
        the visit before, in it and after it. Each outcome (late bit,
