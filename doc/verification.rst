@@ -1766,6 +1766,10 @@ in the order of their sample and slot.
        of a slot that starts on the epoch sample and the first dump) is
        derived from the chapter's rules and the sample of the read, and
        everything is compared with the model.
+   * - ``visit_edges_paused``
+     - ``visit_edges`` with a tick every 13 cycles, so the engines wait
+       three cycles after slot 9 and some entries are written while they
+       wait.
    * - ``mbox_at_dump``
      - All slots of an engine share code, start and spacing, so they dump
        on one sample D (spacing 1 on one engine, 3 on the other, 10 samples
@@ -2250,7 +2254,7 @@ disagreement is open.
      - Failed
      - Failing tests
    * - ``corr``
-     - 18
+     - 19
      - 0
      -
    * - ``trk``

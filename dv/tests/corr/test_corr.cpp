@@ -66,6 +66,7 @@ class Harness {
     hold_meas = false;
     hold_dumps = false;
     offer_in_reset = false;
+    tick_period = 10;
     source = nullptr;
     bench.step(12);
     bench.assert_reset();
@@ -1446,10 +1447,12 @@ void expect_visit_outcome(Checker &check, Harness &h, const VisitCase &v, int &o
 
 // Starts and stops whose read meets the slot's visit: stops written from one cycle before the read stage to one
 // cycle after the write-back, starts for the sample before, at and after the one the slot processes, and entries
-// meeting a slot armed for the sample of its visit.
-void test_visit_edges(Results &results, Harness &h) {
+// meeting a slot armed for the sample of its visit. With a tick period above 10 the engines wait after slot 9, and
+// some of the entries are written while they wait.
+void test_visit_edges(Results &results, Harness &h, int period, const char *name) {
   Checker check;
   h.restart();
+  h.tick_period = period;
   h.stall_outputs = true;
   const uint32_t half_chip = 0x8000'0000u;
   std::vector<int> gens(CHANNELS, 0);
@@ -1493,7 +1496,7 @@ void test_visit_edges(Results &results, Harness &h) {
           // read stage t + 1 + s, write-back t + 10 + s
           v.word = simple(MBOX_STOP, channel, next_gen(channel));
           write = t + uint64_t(s + round.offset);
-          v.planned = n + (round.offset >= 1) + (round.offset >= 11);
+          v.planned = n + (round.offset >= 1) + (round.offset > period);
           epoch = round.offset <= 1 ? n : n + 1;
         } else if (round.kind == STARTS) {
           // start samples n - 1 to n + 2, read in sample n by slots 0 to 4 and in n + 1 by slots 5 to 9
@@ -1508,7 +1511,7 @@ void test_visit_edges(Results &results, Harness &h) {
           const int read[5] = {-1, 0, 1, 0, 1};
           int k = s % 5;
           v.planned = n + uint64_t(read[k]);
-          write = k < 3 ? t + uint64_t(10 * read[k] + s - 5) : t + uint64_t(s + read[k]);
+          write = k < 3 ? t + uint64_t(period * read[k] + s - 5) : t + uint64_t(s + read[k]);
           epoch = n;
         }
         v.epoch = epoch;
@@ -1527,9 +1530,9 @@ void test_visit_edges(Results &results, Harness &h) {
   expect_engine_order(check, h);
   int on_plan = 0;
   for (const auto &v : cases) expect_visit_outcome(check, h, v, on_plan);
-  std::printf("visit_edges: %d of %zu entries read in the planned sample\n", on_plan, cases.size());
+  std::printf("%s: %d of %zu entries read in the planned sample\n", name, on_plan, cases.size());
   check.expect(bench_errors(h) == 0, "design assertion failed");
-  results.check("visit_edges", check.ok(), check.why());
+  results.check(name, check.ok(), check.why());
 }
 
 // sample of the first dump after a given one when the code word changes in that dump's sample
@@ -1919,7 +1922,8 @@ int main(int argc, char **argv) {
     test_counter_clear(results, *h);
     test_answer_times(results, *h);
     test_mbox_back_to_back(results, *h);
-    test_visit_edges(results, *h);
+    test_visit_edges(results, *h, 10, "visit_edges");
+    test_visit_edges(results, *h, 13, "visit_edges_paused");
     test_mbox_at_dump(results, *h);
     test_latch_every_slot(results, *h);
     test_reset_mid_sweep(results, *h);
