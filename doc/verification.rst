@@ -1744,7 +1744,8 @@ in the order of their sample and slot.
    * - ``mbox_back_to_back``
      - Chains of words to one slot (start, two updates, op ``MBOX_NONE``,
        another generation, then update, stop, restart and update), each
-       offered in the cycle after the previous one was taken, and pairs of
+       offered in the cycle after the previous one was taken, words for
+       channels beyond the build between them, and pairs of
        starts offered in consecutive cycles at every phase of the sweep, to
        two slots of one engine (the second slot after the first and before
        it) and to one slot of each engine. Every entry read and
@@ -1800,8 +1801,9 @@ in the order of their sample and slot.
        it. No word taken and no valid or ``mbox_ready`` high in reset, the
        word taken after the first cycle, the read answered in 3 cycles, every
        ``CHAN_STATUS`` and ``CHAN_EPOCH`` at 0. After ticks restart from
-       count 0, only the two new assignments dump, and dumps, acknowledges
-       and an epoch match a model reset with the design.
+       count 0, only the two new assignments dump, and dumps, acknowledges,
+       an epoch and the counters (raised before the reset) match a model
+       reset with the design.
 
 trk
 ~~~

@@ -1275,6 +1275,12 @@ void test_mbox_back_to_back(Results &results, Harness &h) {
     h.send(simple(MBOX_NONE, c, 10 + c));
     h.send(simple(MBOX_UPDATE, c, 200));
   }
+  // words beyond the build, always taken, between words to one slot
+  h.send(simple(MBOX_UPDATE, 25, 1));
+  h.send(simple(MBOX_UPDATE, 31, 1));
+  h.send(simple(MBOX_NONE, 19, 29));
+  h.send(simple(MBOX_UPDATE, 127, 1));
+  h.send(simple(MBOX_NONE, 19, 29));
   h.run_to(1500);
   h.announce(1700, 3);
 
@@ -1822,6 +1828,11 @@ void test_reset_mid_sweep(Results &results, Harness &h) {
     // the second dump of every slot falls on the sample of the reset sweep
     uint64_t sample = first_dump_sample(starts[0]) + 200;
     h.announce_before(sample, 9, 40);
+    // counters to be cleared by the reset
+    h.send(simple(MBOX_UPDATE, 25, 1));
+    h.send(simple(MBOX_NONE, 19, 49));
+    h.send(start_word(18, 48, 0, 1, 0, 0, 1, 0, 1, 100));
+    h.send(starts[18]);
     h.run_to(sample - 5);
     h.hold_dumps = true;
     uint64_t reset_cycle = h.tick_cycle(sample) + 1 + uint64_t(k);
@@ -1885,6 +1896,7 @@ void test_reset_mid_sweep(Results &results, Harness &h) {
     h.compare(check, true, true, true);
     expect_each_once(check, h);
     expect_engine_order(check, h);
+    expect_counters(check, h);
     size_t own = 0;
     for (const auto &d : h.rtl_dumps) {
       bool fresh = (d.channel == held && d.gen == 7) || (d.channel == 10 + k && d.gen == 8);
