@@ -542,7 +542,10 @@ reset. A mailbox entry is empty again in the cycle its acknowledge is
 presented, and ``corr/mbox_back_to_back`` checks only that the next word of
 the channel is not taken before that cycle, so that it also holds for a
 registered ``mbox_ready``. How many cycles a registered ready may stay low
-after the acknowledge is not given, and no test bounds it.
+after the acknowledge is not given, and no test bounds it. The chapter's
+visible latencies say "or more" for waiting behind other engines and for
+stalls, and ``corr/visible_latencies`` takes them as exact when neither
+occurs.
 
 A reading of the RTL for the outcome of ``CTRL.ENABLE`` written 0 and then 1
 during a table check found that the second check started while the first

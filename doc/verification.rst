@@ -1804,6 +1804,12 @@ in the order of their sample and slot.
        count 0, only the two new assignments dump, and dumps, acknowledges,
        an epoch and the counters (raised before the reset) match a model
        reset with the design.
+   * - ``visible_latencies``
+     - One entry in flight at a time and outputs never stalled. A start and
+       a stop on every slot of both engines acknowledged s + 5 cycles after
+       the tick of the read, the first dump of each slot s + 10 cycles after
+       the tick of its sample, and the first entry of three epochs (one
+       announced a cycle before its tick) 22 cycles after the tick.
 
 trk
 ~~~
@@ -2256,7 +2262,7 @@ disagreement is open.
      - Failed
      - Failing tests
    * - ``corr``
-     - 19
+     - 20
      - 0
      -
    * - ``trk``

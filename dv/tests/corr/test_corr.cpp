@@ -88,6 +88,8 @@ class Harness {
     acks.clear();
     rtl_dumps.clear();
     rtl_meas.clear();
+    dump_cycles.clear();
+    meas_cycles.clear();
     dropped_channels = 0;
     epoch_at.clear();
     for (auto &changes : sense_changes) changes.clear();
@@ -194,7 +196,10 @@ class Harness {
       else
         written.push_back(Written{cycle, word, false, 0});
     }
-    if (top.dump_valid && top.dump_ready) rtl_dumps.push_back(unpack_dump(from_port(top.dump, dump_layout().width())));
+    if (top.dump_valid && top.dump_ready) {
+      rtl_dumps.push_back(unpack_dump(from_port(top.dump, dump_layout().width())));
+      dump_cycles.push_back(cycle);
+    }
     if (top.mbox_ack_valid) {
       Bits bits = from_port(top.mbox_ack, mbox_ack_layout().width());
       const Layout &l = mbox_ack_layout();
@@ -205,6 +210,7 @@ class Harness {
     if (top.meas_valid && top.meas_ready) {
       Bits bits = from_port(top.meas, meas_layout().width());
       rtl_meas.push_back(bits);
+      meas_cycles.push_back(cycle);
     }
 
     if (tick_driven) {
@@ -388,6 +394,9 @@ class Harness {
   std::vector<SeenAck> acks;
   std::vector<CorrDump> rtl_dumps;
   std::vector<Bits> rtl_meas;
+  // cycles in which each dump and measurement entry was taken
+  std::vector<uint64_t> dump_cycles;
+  std::vector<uint64_t> meas_cycles;
   std::map<uint64_t, std::pair<uint64_t, int64_t>> announce_at;
   std::map<uint64_t, int64_t> epoch_at;
   int dropped_channels = 0;
@@ -1912,6 +1921,82 @@ void test_reset_mid_sweep(Results &results, Harness &h) {
   std::printf("reset_mid_sweep: both entries planted before the reset in %d of 10 runs\n", both_planted);
   results.check("reset_mid_sweep", check.ok(), check.why());
 }
+
+// The visible latencies of the chapter with one request in flight and outputs never stalled: acknowledge s + 5 and
+// dump s + 10 cycles after the tick, first measurement entry 22 cycles after it. "Or more" in the chapter covers
+// waiting behind other engines and stalls, so with neither the figures are taken as exact.
+void test_visible_latencies(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  h.run_to(50);
+  const uint32_t half_chip = 0x8000'0000u;
+  std::map<std::string, std::map<int64_t, int>> seen;
+  auto note = [&seen](const std::string &what, int64_t delay) { seen[what][delay]++; };
+  for (int c = 0; c < CHANNELS; c++) {
+    int s = c % 10;
+    MboxWord w = start_word(c, 1 + c, c % 3, 1 + c % 3, 30000, 0, h.count + 20, 0x1000'0000u * uint32_t(s), 1 + c, 50);
+    w.code_word = half_chip;
+    h.send(w);
+    uint64_t dump = first_dump_sample(w);
+    h.run_to(dump + 5);
+    h.run(40);
+    MboxWord stop = simple(MBOX_STOP, c, 101 + c);
+    h.send(stop);
+    h.run(60);
+
+    for (const MboxWord *word : {&w, &stop}) {
+      const Written *taken = find_written(h, c, word->gen, word->op);
+      const SeenAck *ack = find_ack(h, c, word->gen, word->op);
+      if (!taken || !ack) {
+        check.fail(format("channel %d op %d: no acknowledge", c, word->op));
+        continue;
+      }
+      uint64_t tick = h.tick_at[h.read_sample(c, taken->cycle)];
+      note("acknowledge", int64_t(ack->cycle - tick) - s);
+      check.expect(ack->cycle - tick == uint64_t(s + 5),
+                   format("channel %d op %d: acknowledge %llu cycles after the tick of its read, %d expected", c,
+                          word->op, (unsigned long long)(ack->cycle - tick), s + 5));
+    }
+    size_t k = 0;
+    while (k < h.rtl_dumps.size() && !(h.rtl_dumps[k].channel == c && h.rtl_dumps[k].gen == w.gen)) k++;
+    if (k == h.rtl_dumps.size() || h.rtl_dumps[k].epoch_count != dump) {
+      check.fail(format("channel %d: no dump at sample %llu", c, (unsigned long long)dump));
+      continue;
+    }
+    uint64_t delay = h.dump_cycles[k] - h.tick_at[dump];
+    note("dump", int64_t(delay) - s);
+    check.expect(delay == uint64_t(s + 10),
+                 format("channel %d: dump %llu cycles after the tick of its sample, %d expected", c,
+                        (unsigned long long)delay, s + 10));
+  }
+
+  // epochs with every slot idle and with one slot running
+  for (int k = 0; k < 3; k++) {
+    if (k == 2) h.send(start_word(13, 9, 0, 2, 5000, 0, h.count + 10, 0, 4, 50));
+    uint64_t sample = h.count + 30;
+    size_t first = h.rtl_meas.size();
+    h.announce_before(sample, k, k == 0 ? 1 : 40);
+    h.run_to(sample + 20);
+    if (h.rtl_meas.size() < first + CHANNELS) {
+      check.fail(format("epoch %llu: %zu entries", (unsigned long long)sample, h.rtl_meas.size() - first));
+      continue;
+    }
+    uint64_t delay = h.meas_cycles[first] - h.tick_at[sample];
+    note("measurement", int64_t(delay));
+    check.expect(delay == 22, format("epoch %llu: first entry %llu cycles after the tick, 22 expected",
+                                     (unsigned long long)sample, (unsigned long long)delay));
+  }
+  h.run(100);
+  h.compare(check, true, true, true);
+  std::string text;
+  for (const auto &[what, delays] : seen)
+    for (const auto &[delay, n] : delays)
+      text += format(" %s %s%lld (%d)", what.c_str(), what == "measurement" ? "" : "s + ", (long long)delay, n);
+  std::printf("visible_latencies: cycles after the tick:%s\n", text.c_str());
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("visible_latencies", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1939,6 +2024,7 @@ int main(int argc, char **argv) {
     test_mbox_at_dump(results, *h);
     test_latch_every_slot(results, *h);
     test_reset_mid_sweep(results, *h);
+    test_visible_latencies(results, *h);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
