@@ -1810,6 +1810,53 @@ in the order of their sample and slot.
        the tick of the read, the first dump of each slot s + 10 cycles after
        the tick of its sample, and the first entry of three epochs (one
        announced a cycle before its tick) 22 cycles after the tick.
+   * - ``first_dump_after_start``
+     - Starts with the code word 715,827,883 on codes of 1,023 and 10,230
+       chips at spacings 1, 2 and 3, half of them with an update read while
+       the slot is armed. The first dump falls on the sample the code gives
+       with epoch 1, the second where the old or the updated code word puts
+       it with epoch 2, the half sums are 0 on the short code and not both 0
+       on the long one, and an epoch on the first dump sample D (or D - 1)
+       shows the updated carrier word (or the old one) with the updated
+       C/N0 and lock. Everything is also compared with the model.
+   * - ``mbox_ack_fields``
+     - On every channel, in nine rounds: a start in time, an applied update,
+       an update with another generation, op ``MBOX_NONE``, a stop, an update
+       of the idle slot, a late start, a second start and op ``MBOX_NONE``,
+       with generations that set bit 7 and include 0 and 255, and two entries
+       beyond the build per round. Every acknowledge has the channel,
+       generation and op of its entry and ``late`` set exactly for a start
+       whose sample is at or before the sample of its read. No acknowledge
+       for a channel beyond the build, and 80 discards.
+   * - ``epoch_period_1_and_2``
+     - Epochs announced as ``drn_time`` does (18 cycles before the tick of
+       their sample), 20 with ``EPOCH_PERIOD`` 1, then 20 with period 1
+       followed by ten with period 2, then one alone, with ``meas_ready``
+       high. Every entry carries the count and offset of the epoch on which
+       the model latched its values, entries stream in runs of one count from
+       channel 0 with ``last`` on channel 19, at most two entries of a cut
+       epoch leave after the tick that cut it, every epoch is sent whole or
+       its missing entries are in ``MEAS_DROP_COUNT``, and the epoch alone
+       streams whole. Known failure (``doc/known_issues.rst``).
+   * - ``epoch_label_close_epochs``
+     - The checks of ``epoch_period_1_and_2`` on groups of epochs 2, 3, 4, 5,
+       9, 11 and 100 samples apart. The next announcement arrives before the
+       stream starts at periods 3 and 4 and during it at period 5. A stream
+       of 20 entries may end 41 cycles after its tick, so at periods 9 and 11
+       ``meas_ready`` is held low from 24 cycles after the tick until 6 cycles
+       after the next announcement, which then falls inside the stream as it
+       does on the large build with ``meas_ready`` high. At period 100
+       ``meas_ready`` is low for 30 cycles. Entries taken after the next
+       announcement are a cover point at periods 3 to 11.
+   * - ``status_after_reset``
+     - Every slot run to E of at least 3 and reset asserted in each of the
+       ten slot cycles of a sweep, then the power-up reset of three models
+       with their own random initial state (seeds 2, 3 and 4). The test
+       makes its own models, one at a time, after the suite's model is
+       dropped. ``CHAN_STATUS`` and ``CHAN_EPOCH`` of every channel read 0
+       before the first tick, after exactly one tick and after 40. A start
+       then reads armed with E = 0, and running with E within one of the
+       model.
 
 trk
 ~~~

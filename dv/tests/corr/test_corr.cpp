@@ -98,6 +98,7 @@ class Harness {
     tick_at.clear();
     sample_at.clear();
     priors.clear();
+    meas_holds.clear();
   }
 
   void idle_inputs() {
@@ -175,7 +176,9 @@ class Harness {
     top.mbox_valid = !to_send.empty() && (top.rst_n || offer_in_reset);
     if (!to_send.empty()) to_port(top.mbox, pack_mbox(to_send.front()));
     top.dump_ready = hold_dumps ? 0 : stall_outputs ? (rng() % 4 != 0) : 1;
-    top.meas_ready = hold_meas ? 0 : stall_outputs ? (rng() % 3 != 0) : 1;
+    bool held = hold_meas;
+    for (const auto &[from, to] : meas_holds) held = held || (bench.cycle >= from && bench.cycle < to);
+    top.meas_ready = held ? 0 : stall_outputs ? (rng() % 3 != 0) : 1;
   }
 
   void sample() {
@@ -397,6 +400,8 @@ class Harness {
   // cycles in which each dump and measurement entry was taken
   std::vector<uint64_t> dump_cycles;
   std::vector<uint64_t> meas_cycles;
+  // cycle ranges [from, to) in which meas_ready is held low
+  std::vector<std::pair<uint64_t, uint64_t>> meas_holds;
   std::map<uint64_t, std::pair<uint64_t, int64_t>> announce_at;
   std::map<uint64_t, int64_t> epoch_at;
   int dropped_channels = 0;
@@ -1997,6 +2002,568 @@ void test_visible_latencies(Results &results, Harness &h) {
   check.expect(bench_errors(h) == 0, "design assertion failed");
   results.check("visible_latencies", check.ok(), check.why());
 }
+
+// First dumps of 1,023- and 10,230-chip codes at spacings 1 to 3 with the nominal code word. One slot of each pair
+// reads an update while armed, so its words wait for the first dump sample D. The first two dumps fall where the code
+// puts them, the half latch follows the code length, and an epoch at D or D - 1 shows the carrier word in force.
+void test_first_dump_after_start(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  struct Case {
+    int channel;
+    int length;
+    int spacing;
+    bool update;
+  };
+  std::vector<Case> cases;
+  for (int k = 0; k < 6; k++) {
+    cases.push_back({k, k < 3 ? 1023 : 10230, 1 + k % 3, false});
+    cases.push_back({10 + k, k < 3 ? 1023 : 10230, 1 + k % 3, true});
+  }
+  std::map<int, MboxWord> starts;
+  std::map<int, MboxWord> updates;
+  for (const Case &c : cases) {
+    uint64_t start = 200 + 100 * uint64_t(c.channel);
+    int length = c.length == 10230 ? 0 : c.length;
+    MboxWord w = start_word(c.channel, 30 + c.channel, c.channel % 3, c.spacing, 40000 * (c.channel % 7) - 120000, 0,
+                            start, 0x0123'4567u * uint32_t(c.channel + 1), 1 + c.channel, length);
+    starts[c.channel] = w;
+    h.send(w);
+    if (!c.update) continue;
+    MboxWord u = simple(MBOX_UPDATE, c.channel, w.gen);
+    u.carrier_word = uint32_t(w.carrier_word + 90001);
+    u.code_word = CODE_NOMINAL + 2500 - 1000 * uint32_t(c.spacing);
+    u.cn0 = 11 + c.channel;
+    u.lock = 3 - c.channel % 4;
+    updates[c.channel] = u;
+    h.send(u);
+  }
+  check.expect(starts[3].code.length == 10230, format("full code of %d chips", starts[3].code.length));
+
+  // epochs on the first dump sample of even update slots and the sample before it on odd ones
+  std::map<int, uint64_t> epoch_of;
+  for (const Case &c : cases) {
+    if (!c.update) continue;
+    uint64_t dump = first_dump_sample(starts[c.channel]);
+    epoch_of[c.channel] = dump - uint64_t(c.channel % 2);
+    h.announce_before(epoch_of[c.channel], c.channel, 40);
+  }
+  uint64_t end = 0;
+  for (const Case &c : cases) {
+    const MboxWord &w = starts[c.channel];
+    uint64_t dump = first_dump_sample(w);
+    uint32_t word = c.update ? updates[c.channel].code_word : w.code_word;
+    end = std::max(end, next_dump_sample(w, dump, word, 2));
+  }
+  h.run_to(end + 50);
+  h.run(300);
+
+  h.compare(check, true, true, true);
+  expect_each_once(check, h);
+  expect_counters(check, h);
+
+  const Layout &l = meas_layout();
+  for (const Case &c : cases) {
+    const MboxWord &w = starts[c.channel];
+    std::vector<const CorrDump *> own;
+    for (const auto &d : h.rtl_dumps)
+      if (d.channel == c.channel && d.gen == w.gen) own.push_back(&d);
+    uint64_t first = first_dump_sample(w);
+    uint32_t word = c.update ? updates[c.channel].code_word : w.code_word;
+    uint64_t second = next_dump_sample(w, first, word, 2);
+    std::string kind = format("channel %d (%d chips, d = %d%s)", c.channel, c.length, c.spacing,
+                              c.update ? ", update" : "");
+    if (own.size() < 2) {
+      check.fail(format("%s: %zu dumps", kind.c_str(), own.size()));
+      continue;
+    }
+    check.expect(own[0]->epoch == 1 && own[0]->epoch_count == first,
+                 format("%s: first dump %s, expected epoch 1 at %llu", kind.c_str(), describe(*own[0]).c_str(),
+                        (unsigned long long)first));
+    check.expect(own[1]->epoch == 2 && own[1]->epoch_count == second,
+                 format("%s: second dump %s, expected epoch 2 at %llu", kind.c_str(), describe(*own[1]).c_str(),
+                        (unsigned long long)second));
+    for (size_t k = 0; k < 2; k++) {
+      bool latched = own[k]->ip_half != 0 || own[k]->qp_half != 0;
+      check.expect(latched == (c.length == 10230),
+                   format("%s: dump %zu with half (%d, %d)", kind.c_str(), k, own[k]->ip_half, own[k]->qp_half));
+    }
+    if (!c.update) continue;
+
+    // the new carrier word from D on, C/N0 and lock at once
+    const MboxWord &u = updates[c.channel];
+    uint64_t epoch = epoch_of[c.channel];
+    bool found = false;
+    for (const auto &b : h.rtl_meas) {
+      if (l.get(b, "count") != epoch || int(l.get(b, "channel")) != c.channel) continue;
+      found = true;
+      uint32_t carrier = epoch == first ? u.carrier_word : w.carrier_word;
+      check.expect(l.get(b, "active") == 1 && l.get(b, "epoch") == 1 && l.get(b, "carrier_word") == carrier &&
+                       int(l.get(b, "cn0")) == u.cn0 && int(l.get(b, "lock")) == u.lock,
+                   format("%s: epoch at D%+d active %d E %u carrier word %08x cn0 %d, expected E 1 word %08x cn0 %d",
+                          kind.c_str(), int(int64_t(epoch) - int64_t(first)), int(l.get(b, "active")),
+                          uint32_t(l.get(b, "epoch")), uint32_t(l.get(b, "carrier_word")), int(l.get(b, "cn0")),
+                          carrier, u.cn0));
+    }
+    check.expect(found, format("%s: no measurement at %llu", kind.c_str(), (unsigned long long)epoch));
+  }
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("first_dump_after_start", check.ok(), check.why());
+}
+
+// Every acknowledge field for every op: starts in time and late, stops, applied updates, updates with another
+// generation and to an idle slot, and op MBOX_NONE, on every channel of both engines, with generations that use all
+// eight bits. Entries for channels beyond the build are mixed in and must not be acknowledged.
+void test_mbox_ack_fields(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = true;
+  h.run_to(100);
+  const uint32_t half_chip = 0x8000'0000u;
+  const int rounds = 9;
+  std::vector<int> current(CHANNELS, 0);
+  for (int round = 0; round < rounds; round++) {
+    for (int c = 0; c < CHANNELS; c++) {
+      int gen = (0x35 * c + 0x80 * (round % 2) + round) & 0xff;
+      if (c == 0) gen = round % 2 ? 0xff : 0x00;
+      MboxWord w;
+      switch (round) {
+        case 0:
+        case 7:
+          w = start_word(c, gen, c % 3, 1 + c % 3, 3000 * c, 0, h.count + 400, 0, 1 + c, 60);
+          w.code_word = half_chip;
+          current[c] = gen;
+          break;
+        case 1:
+          w = simple(MBOX_UPDATE, c, current[c]);
+          w.carrier_word = 777 * uint32_t(c);
+          w.code_word = half_chip + 99;
+          w.cn0 = 200 + c;
+          break;
+        case 2:
+          w = simple(MBOX_UPDATE, c, current[c] ^ 0x80);
+          break;
+        case 3:
+          w = simple(MBOX_NONE, c, gen);
+          break;
+        case 4:
+          w = simple(MBOX_STOP, c, gen);
+          current[c] = gen;
+          break;
+        case 5:
+          // same generation as the stop, to an idle slot
+          w = simple(MBOX_UPDATE, c, current[c]);
+          break;
+        case 6:
+          w = start_word(c, gen, 0, 1, 0, 0, 1 + uint64_t(c), 0, 1 + c, 60);
+          break;
+        default:
+          w = simple(MBOX_NONE, c, 0);
+      }
+      h.send(w);
+    }
+    h.send(simple(MBOX_UPDATE, CHANNELS + round, 1));
+    h.send(simple(MBOX_NONE, 127 - round, 2));
+    h.run_to(h.count + 300);
+  }
+  h.run(300);
+
+  h.compare(check, true, true, false);
+  expect_each_once(check, h);
+  expect_counters(check, h);
+
+  std::map<int, std::deque<const Written *>> sent;
+  for (const auto &w : h.written) sent[w.word.channel].push_back(&w);
+  std::map<std::string, int> kinds;
+  int high_gen = 0;
+  for (const auto &a : h.acks) {
+    const MboxAck &ack = a.ack;
+    if (ack.channel >= CHANNELS) {
+      check.fail(format("acknowledge for channel %d", ack.channel));
+      continue;
+    }
+    auto &queue = sent[ack.channel];
+    if (queue.empty()) {
+      check.fail(format("acknowledge for channel %d without an entry", ack.channel));
+      continue;
+    }
+    const Written *w = queue.front();
+    queue.pop_front();
+    uint64_t r = h.read_sample(ack.channel, w->cycle);
+    bool late = w->word.op == MBOX_START && w->word.start_count <= r;
+    check.expect(ack.gen == w->word.gen && ack.op == w->word.op && ack.late == late,
+                 format("channel %d: acknowledge gen %d op %d late %d for an entry with gen %d op %d read at %llu, "
+                        "late %d expected",
+                        ack.channel, ack.gen, ack.op, ack.late, w->word.gen, w->word.op, (unsigned long long)r, late));
+    kinds[format("op %d late %d", ack.op, ack.late)]++;
+    high_gen += ack.gen >= 0x80;
+  }
+  std::string text;
+  for (const auto &[kind, n] : kinds) text += format(" %s (%d)", kind.c_str(), n);
+  std::printf("mbox_ack_fields: acknowledges%s, %d with generation bit 7 set\n", text.c_str(), high_gen);
+  check.expect(kinds.size() == 5 && high_gen > 0, format("acknowledge kinds:%s", text.c_str()));
+  uint32_t discards = h.model.discard_count + uint32_t(h.dropped_channels);
+  check.expect(h.model.discard_count == 4 * CHANNELS && h.dropped_channels == 2 * rounds,
+               format("%u discards in the model, %d entries beyond the build", discards, h.dropped_channels));
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("mbox_ack_fields", check.ok(), check.why());
+}
+
+// drn_time announces sample S two cycles after the tick of S - 2, 18 cycles ahead at a tick every 10 cycles
+constexpr int ANNOUNCE_LEAD = 18;
+
+struct StreamTally {
+  int epochs = 0;
+  int delivered = 0;
+  int whole = 0;
+  int cut = 0;
+  int mislabelled = 0;
+  uint32_t dropped = 0;
+};
+
+bool same_latch(const Layout &l, const Bits &b, const MeasEntry &m) {
+  return l.get(b, "channel") == uint64_t(m.channel) && l.get(b, "gen") == uint64_t(m.gen) &&
+         l.get(b, "active") == uint64_t(m.active) && l.get(b, "epoch") == m.epoch &&
+         l.get(b, "chip") == uint64_t(m.chip) && l.get(b, "code_fraction") == m.code_fraction &&
+         l.get(b, "carrier_cycles") == m.carrier_cycles && l.get(b, "carrier_fraction") == m.carrier_fraction &&
+         l.get(b, "carrier_word") == m.carrier_word && l.get(b, "cn0") == uint64_t(m.cn0) &&
+         l.get(b, "lock") == uint64_t(m.lock);
+}
+
+// Every entry taken against the model's latch of its channel at the entry's count and the offset announced for that
+// count, the stream in runs of one count that start at channel 0 and rise by one with last on the last channel, and
+// every announced epoch either delivered whole or its missing entries in MEAS_DROP_COUNT. The model latches every
+// announced sample, so an entry sent with the label of another epoch shows as a mismatch and is traced to its latch.
+StreamTally expect_meas_stream(Checker &check, Harness &h, const std::string &name) {
+  StreamTally tally;
+  const Layout &l = meas_layout();
+  std::map<std::pair<uint64_t, int>, const MeasEntry *> latches;
+  for (const auto &m : h.model.meas) latches[{m.count, m.channel}] = &m;
+  std::map<uint64_t, int> per_count;
+  uint64_t run_count = 0;
+  int previous = -1;
+  for (size_t k = 0; k < h.rtl_meas.size(); k++) {
+    const Bits &b = h.rtl_meas[k];
+    uint64_t count = l.get(b, "count");
+    int channel = int(l.get(b, "channel"));
+    int64_t offset = int64_t(l.get(b, "offset"));
+    bool last = l.get(b, "last") != 0;
+    per_count[count]++;
+
+    // runs of one count
+    bool start_of_run = k == 0 || count != run_count;
+    if (start_of_run) {
+      check.expect(channel == 0, format("%s: entry %zu (count %llu) opens its run with channel %d", name.c_str(), k,
+                                        (unsigned long long)count, channel));
+      check.expect(k == 0 || count > run_count,
+                   format("%s: entry %zu with count %llu after count %llu", name.c_str(), k,
+                          (unsigned long long)count, (unsigned long long)run_count));
+    } else {
+      check.expect(channel == previous + 1,
+                   format("%s: entry %zu, channel %d after channel %d within count %llu", name.c_str(), k, channel,
+                          previous, (unsigned long long)count));
+    }
+    check.expect(last == (channel == CHANNELS - 1),
+                 format("%s: entry %zu, channel %d with last %d", name.c_str(), k, channel, int(last)));
+    run_count = count;
+    previous = channel;
+
+    // the latch the entry names
+    auto it = latches.find({count, channel});
+    auto announced = h.epoch_at.find(count);
+    if (it == latches.end() || announced == h.epoch_at.end()) {
+      check.fail(format("%s: entry %zu, channel %d with count %llu, which was not announced", name.c_str(), k,
+                        channel, (unsigned long long)count));
+      continue;
+    }
+    if (same_latch(l, b, *it->second) && offset == announced->second) continue;
+    tally.mislabelled++;
+    std::string source = "no latch of the model";
+    for (const auto &m : h.model.meas)
+      if (m.channel == channel && same_latch(l, b, m)) {
+        source = format("the latch of count %llu (offset %lld)", (unsigned long long)m.count, (long long)m.offset);
+        break;
+      }
+    check.fail(format("%s: entry %zu, channel %d sent with count %llu offset %lld, holds %s", name.c_str(), k,
+                      channel, (unsigned long long)count, (long long)offset, source.c_str()));
+  }
+
+  // each announced epoch whole or counted, and at most two entries of a cut epoch after the tick that cut it
+  for (auto it = h.epoch_at.begin(); it != h.epoch_at.end(); ++it) {
+    uint64_t count = it->first;
+    tally.epochs++;
+    int n = per_count.count(count) ? per_count[count] : 0;
+    (n == CHANNELS ? tally.whole : tally.cut)++;
+    auto next = std::next(it);
+    if (n == CHANNELS || next == h.epoch_at.end() || !h.tick_at.count(next->first)) continue;
+    uint64_t cut = h.tick_at[next->first];
+    int after = 0;
+    for (size_t k = 0; k < h.rtl_meas.size(); k++)
+      after += l.get(h.rtl_meas[k], "count") == count && h.meas_cycles[k] >= cut;
+    check.expect(after <= 2, format("%s: %d entries of epoch %llu taken after the tick of epoch %llu", name.c_str(),
+                                    after, (unsigned long long)count, (unsigned long long)next->first));
+  }
+  tally.delivered = int(h.rtl_meas.size());
+  RegResult drops = h.regs.read(0x01C);
+  tally.dropped = drops.data;
+  uint32_t expected = uint32_t(tally.epochs * CHANNELS - tally.delivered);
+  check.expect(drops.done && !drops.error && drops.data == expected,
+               format("%s: MEAS_DROP_COUNT %u for %d epochs and %d entries delivered, %u expected", name.c_str(),
+                      drops.data, tally.epochs, tally.delivered, expected));
+  return tally;
+}
+
+// slots for the epoch tests: most run with their own words, channels 6 and 17 stay idle
+void start_meas_slots(Harness &h, uint32_t seed) {
+  std::mt19937 rng(seed);
+  for (int c = 0; c < CHANNELS; c++) {
+    if (c == 6 || c == 17) continue;
+    h.send(start_word(c, 1 + c, c % 3, 1 + c % 3, int32_t(rng() % 2000000) - 1000000, int32_t(rng() % 4000) - 2000,
+                      100 + 5 * uint64_t(c), uint32_t(rng()), 1 + c, 200 + 17 * c));
+  }
+  h.run_to(400);
+}
+
+// announces epochs as drn_time does for the given samples, each with an offset of its own
+void announce_all(Harness &h, const std::vector<uint64_t> &samples) {
+  for (uint64_t s : samples) h.announce_before(s, int64_t(s) * 7 - 50000, ANNOUNCE_LEAD);
+}
+
+std::string describe_tally(const StreamTally &t) {
+  return format("%d epochs, %d whole, %d cut, %d entries delivered, %d mislabelled, MEAS_DROP_COUNT %u", t.epochs,
+                t.whole, t.cut, t.delivered, t.mislabelled, t.dropped);
+}
+
+// EPOCH_PERIOD 1 for 20 samples on its own, then 1 for 20 samples followed by 2 for ten epochs, as drn_time
+// announces them, with meas_ready high. An epoch far from the others then has to stream whole. MEAS_DROP_COUNT is
+// read after each group, so the report shows where entries went missing.
+void test_epoch_period_1_and_2(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  start_meas_slots(h, 41);
+  std::vector<std::vector<uint64_t>> groups(3);
+  uint64_t first = h.count + 40;
+  for (int k = 0; k < 20; k++) groups[0].push_back(first + uint64_t(k));
+  first = groups[0].back() + 300;
+  for (int k = 0; k < 20; k++) groups[1].push_back(first + uint64_t(k));
+  for (int k = 1; k <= 10; k++) groups[1].push_back(first + 19 + 2 * uint64_t(k));
+  groups[2].push_back(groups[1].back() + 300);
+  const char *names[3] = {"P = 1", "P = 1 then 2", "alone"};
+  std::string text;
+  uint32_t counted = 0;
+  const Layout &l = meas_layout();
+  for (int g = 0; g < 3; g++) {
+    announce_all(h, groups[g]);
+    h.run_to(groups[g].back() + 100);
+    RegResult drops = h.regs.read(0x01C);
+    int sent = 0;
+    for (const auto &b : h.rtl_meas) {
+      uint64_t count = l.get(b, "count");
+      sent += count >= groups[g].front() && count <= groups[g].back();
+    }
+    text += format(" %s: %zu epochs, %d entries sent, %u counted as dropped;", names[g], groups[g].size(), sent,
+                   drops.data - counted);
+    counted = drops.data;
+  }
+  h.run(300);
+
+  h.compare(check, true, true, false);
+  StreamTally tally = expect_meas_stream(check, h, "epoch_period_1_and_2");
+  int alone_entries = 0;
+  for (const auto &b : h.rtl_meas) alone_entries += l.get(b, "count") == groups[2][0];
+  check.expect(alone_entries == CHANNELS, format("epoch %llu after the close ones: %d entries",
+                                                 (unsigned long long)groups[2][0], alone_entries));
+  std::printf("epoch_period_1_and_2:%s %s\n", text.c_str(), describe_tally(tally).c_str());
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("epoch_period_1_and_2", check.ok(), check.why());
+}
+
+// Epochs P = 2, 3, 4, 5, 9, 11 and 100 samples apart, each period in a group of its own. The next announcement comes
+// before the stream of an epoch starts for P = 3 and 4 and while it runs for P = 5. With 20 channels the stream of
+// an epoch may end 41 cycles after its tick, so for P = 9 and 11 meas_ready is held low from 24 cycles after the tick
+// until 6 cycles after the next announcement, which then arrives while the stream is under way as it does on the
+// large build with meas_ready high. At P = 100 meas_ready is low for 30 cycles.
+void test_epoch_label_close_epochs(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  h.stall_outputs = false;
+  start_meas_slots(h, 43);
+  struct Group {
+    int period;
+    int epochs;
+    int hold_from;
+    int hold_to;
+  };
+  const Group groups[] = {{2, 6, 0, 0},   {3, 4, 0, 0},    {4, 4, 0, 0},     {5, 4, 0, 0},
+                          {9, 4, 24, 78}, {11, 4, 24, 98}, {100, 3, 25, 55}};
+  std::vector<uint64_t> samples;
+  uint64_t next = h.count + 40;
+  for (const Group &g : groups) {
+    for (int k = 0; k < g.epochs; k++) {
+      uint64_t s = next + uint64_t(g.period * k);
+      samples.push_back(s);
+      uint64_t tick = h.tick_cycle(s);
+      if (g.hold_to > g.hold_from) h.meas_holds.push_back({tick + uint64_t(g.hold_from), tick + uint64_t(g.hold_to)});
+    }
+    next = samples.back() + 300;
+  }
+  uint64_t alone = next;
+  samples.push_back(alone);
+  announce_all(h, samples);
+  h.run_to(alone + 100);
+  h.run(300);
+
+  h.compare(check, true, true, false);
+  StreamTally tally = expect_meas_stream(check, h, "epoch_label_close_epochs");
+
+  // per group, for the report
+  const Layout &l = meas_layout();
+  std::string text;
+  size_t index = 0;
+  std::map<std::pair<uint64_t, int>, const MeasEntry *> latches;
+  for (const auto &m : h.model.meas) latches[{m.count, m.channel}] = &m;
+  for (const Group &g : groups) {
+    int sent = 0;
+    int wrong = 0;
+    uint64_t from = samples[index];
+    uint64_t to = samples[index + size_t(g.epochs) - 1];
+    int behind = 0;
+    for (size_t k = 0; k < h.rtl_meas.size(); k++) {
+      const Bits &b = h.rtl_meas[k];
+      uint64_t count = l.get(b, "count");
+      if (count < from || count > to) continue;
+      sent++;
+      auto it = latches.find({count, int(l.get(b, "channel"))});
+      bool own = it != latches.end() && same_latch(l, b, *it->second) &&
+                 int64_t(l.get(b, "offset")) == it->second->offset;
+      wrong += !own;
+      // taken after the next epoch of the group was announced
+      uint64_t following = count + uint64_t(g.period);
+      behind += following <= to && h.meas_cycles[k] >= h.tick_at[following] - ANNOUNCE_LEAD;
+    }
+    text += format(" P %d: %d sent, %d after the next announcement, %d mislabelled;", g.period, sent, behind, wrong);
+    if (g.period > 2 && g.period < 100)
+      check.expect(behind > 0, format("P %d: no entry taken after the next announcement", g.period));
+    index += size_t(g.epochs);
+  }
+  int alone_entries = 0;
+  for (const auto &b : h.rtl_meas) alone_entries += l.get(b, "count") == alone;
+  check.expect(alone_entries == CHANNELS,
+               format("epoch %llu after the close ones: %d entries", (unsigned long long)alone, alone_entries));
+  std::printf("epoch_label_close_epochs:%s %s\n", text.c_str(), describe_tally(tally).c_str());
+  check.expect(bench_errors(h) == 0, "design assertion failed");
+  results.check("epoch_label_close_epochs", check.ok(), check.why());
+}
+
+// reads CHAN_STATUS and CHAN_EPOCH of every channel and expects them at 0
+void expect_status_zero(Checker &check, Harness &h, const std::string &when) {
+  for (int c = 0; c < CHANNELS; c++) {
+    RegResult status = h.regs.read(uint16_t(0x100 + 8 * c));
+    RegResult epoch = h.regs.read(uint16_t(0x104 + 8 * c));
+    check.expect(status.done && !status.error && status.data == 0 && epoch.done && !epoch.error && epoch.data == 0,
+                 format("%s: channel %d CHAN_STATUS %08x CHAN_EPOCH %u", when.c_str(), c, status.data, epoch.data));
+  }
+}
+
+// ticks exactly once and waits until every slot has written that visit back
+void tick_once(Harness &h) {
+  h.tick_phase = 0;
+  h.ticking = true;
+  uint64_t before = h.count;
+  while (h.count == before) h.run(1);
+  h.ticking = false;
+  h.run(30);
+}
+
+// after reset the status copies read 0 until a start, also once every slot has been visited
+void expect_fresh_slots(Checker &check, Harness &h, const std::string &when) {
+  h.ticking = false;
+  h.count = 0;
+  h.run(100);
+  expect_status_zero(check, h, when + ", before the first tick");
+  tick_once(h);
+  expect_status_zero(check, h, when + ", after one tick");
+  h.tick_phase = 0;
+  h.ticking = true;
+  h.run_to(40);
+  expect_status_zero(check, h, when + ", after 40 ticks");
+
+  // a start after reset counts its epochs from 0
+  const int channel = 13;
+  MboxWord w = start_word(channel, 1, 1, 2, 5000, 0, h.count + 20, 0, 3, 50);
+  w.code_word = 0x8000'0000u;
+  h.send(w);
+  h.run_to(h.count + 10);
+  RegResult status = h.regs.read(uint16_t(0x100 + 8 * channel));
+  RegResult epoch = h.regs.read(uint16_t(0x104 + 8 * channel));
+  check.expect(status.data == ((1u << 8) | SLOT_ARMED) && epoch.data == 0,
+               format("%s: armed channel %d CHAN_STATUS %08x CHAN_EPOCH %u", when.c_str(), channel, status.data,
+                      epoch.data));
+  h.run_to(w.start_count + 250);
+  status = h.regs.read(uint16_t(0x100 + 8 * channel));
+  epoch = h.regs.read(uint16_t(0x104 + 8 * channel));
+  int64_t diff = int64_t(epoch.data) - int64_t(h.model.epoch(channel));
+  check.expect(status.data == ((1u << 8) | SLOT_RUNNING) && h.model.epoch(channel) >= 2 && diff >= -1 && diff <= 1,
+               format("%s: running channel %d CHAN_STATUS %08x CHAN_EPOCH %u, model %u", when.c_str(), channel,
+                      status.data, epoch.data, h.model.epoch(channel)));
+  h.run(300);
+  h.compare(check, true, true, true);
+  expect_each_once(check, h);
+}
+
+// Every slot run to E > 0 and reset asserted in each of the ten slot cycles of a sweep, then the power-up reset of
+// three models with their own random initial state. CHAN_STATUS and CHAN_EPOCH read 0 before the first tick, after
+// one tick and after 40, and a start then counts from 0. Each model is made and dropped in turn, so that no two
+// coverage sets are open at once.
+void test_status_after_reset(Results &results) {
+  Checker check;
+  const uint32_t half_chip = 0x8000'0000u;
+  // a model joins the context only at time 0, after the one before it has gone
+  Verilated::threadContextp()->time(0);
+  {
+    auto h = std::make_unique<Harness>(7);
+    h->bench.arm_watchdog(10'000'000);
+    h->bench.new_errors();
+    for (int k = 0; k < 10; k++) {
+      h->restart();
+      h->stall_outputs = true;
+      for (int c = 0; c < CHANNELS; c++) {
+        MboxWord w = start_word(c, 20 + c, c % 3, 1 + c % 3, 7000 * (c - 10), 0, 50 + c, 0x0bad'cafeu * uint32_t(c),
+                                1 + c, 40 + c);
+        w.code_word = half_chip + uint32_t(c);
+        h->send(w);
+      }
+      h->run_to(600);
+      int counted = 0;
+      for (int c = 0; c < CHANNELS; c++) counted += h->regs.read(uint16_t(0x104 + 8 * c)).data >= 3;
+      check.expect(counted == CHANNELS, format("reset in slot cycle %d: %d channels at E >= 3 before it", k, counted));
+      uint64_t reset_cycle = h->tick_cycle(h->count + 2) + 1 + uint64_t(k);
+      h->run(reset_cycle - h->bench.cycle);
+      h->bench.assert_reset();
+      h->clear();
+      h->ticking = false;
+      h->run(4);
+      h->bench.top.rst_n = 1;
+      expect_fresh_slots(check, *h, format("reset in slot cycle %d", k));
+      check.expect(bench_errors(*h) == 0, format("reset in slot cycle %d: design assertion failed", k));
+    }
+  }
+  const int seed = Verilated::threadContextp()->randSeed();
+  for (int other : {2, 3, 4}) {
+    Verilated::threadContextp()->time(0);
+    Verilated::threadContextp()->randSeed(other);
+    auto h = std::make_unique<Harness>(uint32_t(other));
+    Verilated::threadContextp()->randSeed(seed);
+    h->bench.arm_watchdog(10'000'000);
+    h->bench.new_errors();
+    h->restart();
+    expect_fresh_slots(check, *h, format("power-up with seed %d", other));
+    check.expect(bench_errors(*h) == 0, format("power-up with seed %d: design assertion failed", other));
+  }
+  results.check("status_after_reset", check.ok(), check.why());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2025,6 +2592,12 @@ int main(int argc, char **argv) {
     test_latch_every_slot(results, *h);
     test_reset_mid_sweep(results, *h);
     test_visible_latencies(results, *h);
+    test_first_dump_after_start(results, *h);
+    test_mbox_ack_fields(results, *h);
+    test_epoch_period_1_and_2(results, *h);
+    test_epoch_label_close_epochs(results, *h);
+    h.reset();
+    test_status_after_reset(results);
   } catch (const std::exception &e) {
     results.check("harness", false, e.what());
   }
