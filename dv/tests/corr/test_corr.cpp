@@ -2363,8 +2363,12 @@ void test_epoch_period_1_and_2(Results &results, Harness &h) {
       uint64_t count = l.get(b, "count");
       sent += count >= groups[g].front() && count <= groups[g].back();
     }
+    uint32_t missing = uint32_t(groups[g].size()) * CHANNELS - uint32_t(sent);
     text += format(" %s: %zu epochs, %d entries sent, %u counted as dropped;", names[g], groups[g].size(), sent,
                    drops.data - counted);
+    check.expect(drops.data - counted == missing,
+                 format("%s: %zu epochs, %d entries sent, %u counted as dropped, %u expected", names[g],
+                        groups[g].size(), sent, drops.data - counted, missing));
     counted = drops.data;
   }
   h.run(300);
