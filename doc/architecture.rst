@@ -84,6 +84,26 @@ decodes the codeword, ``drn_msg`` checks the CRC and the seconds of week, and
 epochs from ``drn_time`` latch every slot on the same sample, and the host
 writes one measurement entry per active channel.
 
+Unit boundaries
+---------------
+
+Each unit of ``drn_top`` is laid out as a block of its own, and the block
+constraints (``syn/constraints.sdc``) give every port 30 % of the 1,629 ps
+period outside the block. A path that leaves one unit, passes through the
+logic of a second and comes back, or goes on to a third, needs the budgets of
+two ports within one period, and on the chip it runs between separately
+placed blocks. Every valid and every ready that crosses a unit boundary must
+therefore be driven by a flop of the unit that sends it, and no signal may
+run combinationally from an input of a unit to an output of the same unit.
+
+The mailbox of ``drn_corr`` follows the rule with flags in place of a ready.
+``drn_corr`` exports ``mbox_empty``, one flop per channel, and ``drn_trk``
+selects the flag of the channel of its held word. Both units decide the write
+from that flag in the same cycle, so the accepted writes are the same as with
+a ready decoded from the word's channel, without the path from ``drn_trk``
+through the channel decode of ``drn_corr`` back into the state RAM enable of
+``drn_trk``.
+
 Generations
 -----------
 

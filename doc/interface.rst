@@ -126,6 +126,23 @@ sample input (3 on the large build, 1 on the small build).
      - 1
      - Interrupt, a level.
 
+Handshakes between units
+------------------------
+
+The units of ``drn_top`` are placed as separate blocks, and every port of a
+block is given 30 % of the period outside it. Every valid and every ready
+that crosses a unit boundary must therefore be driven by a flop of the unit
+that sends it, and no signal may run combinationally from an input of a unit
+to one of its outputs, except for the paths that the architecture chapter
+lists (section Unit boundaries). The ports of ``drn_top`` follow the same rule,
+because they are the ports of ``drn_fe``, ``drn_time`` and ``drn_host``.
+
+The mailbox writes of ``drn_trk`` to ``drn_corr`` have no ready.
+``drn_corr`` exports one empty flag per channel (``mbox_empty``, a flop each),
+and a word is written in the cycle in which ``mbox_valid`` and the flag of
+the word's channel are high. Both units decide the write from the same flag
+in the same cycle.
+
 Register space
 --------------
 

@@ -1662,7 +1662,10 @@ corr
 ~~~~
 
 The top wraps ``drn_corr`` with three inputs, two engines and 20 channels, so
-input selection is exercised on a build that simulates quickly. The testbench
+input selection is exercised on a build that simulates quickly. The wrapper
+gives the testbench a ``mbox_ready`` formed as a writer forms it, the
+``mbox_empty`` flag of the word's channel, or high from the second cycle
+after reset for a channel beyond the build. The testbench
 drives a tick every 10 cycles with counts from 0 after reset and random
 4-bit samples with 2 % blanked. It models each tick once every slot has been
 visited, applying a mailbox entry written in cycle w to the first visit of
@@ -1744,8 +1747,8 @@ trk
 ~~~
 
 The top is ``drn_trk`` on the large build. The testbench plays the
-correlator. It accepts mailbox words with ``mbox_ready`` low one cycle in
-eight, acknowledges each word 6 cycles later (a start is late when its
+correlator. It accepts mailbox words with every ``mbox_empty`` flag low one
+cycle in eight, acknowledges each word 6 cycles later (a start is late when its
 sample is no later than the current count plus 20), and drives the tick
 with the sample count of the last dump. Every dump, command and handover is
 passed to the model in the order the design takes them (a dump ahead of a

@@ -45,10 +45,12 @@ Ports
    * - ``carrier_sense[c]``
      - in
      - Carrier sense bit of channel c from ``drn_trk``, the value in force.
-   * - ``mbox_valid``, ``mbox_ready``, ``mbox``
-     - in, out, in
-     - Mailbox writes from ``drn_trk``. ``mbox_ready`` depends combinationally
-       on ``mbox.channel``.
+   * - ``mbox_valid``, ``mbox``
+     - in
+     - Mailbox writes from ``drn_trk`` (see Mailbox).
+   * - ``mbox_empty[c]``
+     - out
+     - Mailbox of channel c empty, one flop per channel.
    * - ``mbox_ack_valid``, ``mbox_ack``
      - out
      - One acknowledge per mailbox entry read by a slot, one-cycle pulse.
@@ -327,10 +329,15 @@ Mailbox
 -------
 
 Each slot has one mailbox entry with three states: empty, full and
-acknowledging. ``mbox_ready`` is high when the channel of ``mbox`` is at or
-above the build's channel count or its mailbox is empty, and it is low during
-reset and in the first cycle after it. A write fills the entry. An entry
-written in cycle w (``mbox_valid`` and ``mbox_ready`` high) is read by the
+acknowledging. ``mbox_empty[c]`` is high while the entry of channel c is
+empty, and it is low during reset and in the first cycle after it. The flags
+are flops and are exported whole, so the writer selects the flag of its own
+channel and no path runs from ``mbox`` through the unit to a handshake
+output. An entry is written in a cycle in which ``mbox_valid`` and
+``mbox_empty[mbox.channel]`` are high, and the writer must hold ``mbox_valid``
+and ``mbox`` until that cycle. The flag falls in the next cycle, and only a
+write makes it fall. A write fills the entry. An entry
+written in cycle w is read by the
 first visit of its slot whose stage 0 falls in cycle w + 1 or later, and the
 entry becomes acknowledging. Two cycles later the acknowledge (channel,
 generation of the entry, op, late) enters the engine's acknowledge queue, and
@@ -339,8 +346,10 @@ a round robin over the engines sends one acknowledge per cycle on
 presented, so a channel has at most one mailbox entry outstanding. The
 acknowledge follows the read by at least 4 cycles.
 
-A mailbox entry whose channel is at or above the build's channel count is
-accepted, counted in ``DISCARD_COUNT`` and dropped without an acknowledge.
+A mailbox entry whose channel is at or above the build's channel count has
+no flag. It is accepted in any cycle with ``mbox_valid`` high from the second
+cycle after reset, counted in ``DISCARD_COUNT`` and dropped without an
+acknowledge.
 
 The entry is applied before the sample of the visit in which it is read.
 
@@ -459,7 +468,7 @@ FIFOs, the acknowledge queues and the measurement queue, clears the pending
 epoch and the counters, and sets the noise register to all ones. The slot
 register files, code generator state, mailbox contents and measurement
 buffers are not reset, and nothing reads them before they are written.
-``mbox_ready`` is low during reset and in the first cycle after it, and
+``mbox_empty`` is low during reset and in the first cycle after it, and
 ``dump_valid``, ``meas_valid`` and ``mbox_ack_valid`` are low during reset.
 
 The unit has no soft control of its own. A ``MBOX_STOP`` idles one slot and
@@ -527,11 +536,14 @@ not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
 apart, and that the register file is read only for the slot of the current
 cycle and written only for the slot that was read 9 cycles earlier (both
 against a reference counted from the tick). ``drn_corr_mbox`` checks that a
-mailbox is written only when empty and that the acknowledge queue never
+mailbox is written only when empty, that an empty flag is never set on an
+occupied entry and that the acknowledge queue never
 overflows, ``drn_corr_accum`` that the dump FIFO never overflows, and
 ``drn_corr_meas`` that every slot latched the same sample count for an epoch.
 ``drn_corr`` checks that the engines latch an epoch in the same cycle, that an
-epoch is announced ahead of its sample and that held outputs stay stable.
+epoch is announced ahead of its sample, that held outputs stay stable, that
+the mailbox flags are low in reset and that a flag falls exactly in the cycle
+after a write to its channel.
 
 The exclusivity of the register file is also proved with SymbiYosys on one
 engine with a single input (``dv/formal/corr_slot``). The harness keeps its
@@ -553,9 +565,6 @@ Limitations
 * The measurement buffer is single, and only one epoch announcement is held.
   An epoch arriving during the stream of the previous one cuts it short as
   described above.
-* ``mbox_ready`` is decoded combinationally from ``mbox.channel`` (engine and
-  slot compare, then a mailbox state select). The path from ``drn_trk``
-  through this decode and back has not been timed.
 * The pipeline carries the whole slot context from stage 0 to stage 9, about
   1,000 flops per stage and engine before synthesis removes unused bits. The
   area has not been measured.

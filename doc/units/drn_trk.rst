@@ -45,9 +45,13 @@ Ports
      - in, out, in
      - Correlator dumps. ``dump_ready`` is high while the sequencer can take
        a dump (see Sequencer).
-   * - ``mbox_valid``, ``mbox_ready``, ``mbox``
-     - out, in, out
+   * - ``mbox_valid``, ``mbox``
+     - out
      - Mailbox writes to ``drn_corr``. Held stable until accepted.
+   * - ``mbox_empty[c]``
+     - in
+     - Mailbox flags of ``drn_corr``. A word is accepted in the cycle in
+       which the flag of its own channel is high.
    * - ``mbox_ack_valid``, ``mbox_ack``
      - in
      - One acknowledge per mailbox word read by the slot.
@@ -113,12 +117,16 @@ it picks the first ready job in this order:
 A job is not picked while a completion report of the sequencer is still
 waiting for the ``cmd_done`` port. ``dump_ready`` is high exactly when the
 sequencer is idle, has no such report waiting and has no command, handover or
-loss to run, so it never depends on ``dump_valid``.
+loss to run, so it never depends on ``dump_valid``. The mailbox word is
+accepted when ``mbox_empty`` of its channel is high. The unit selects that
+flag itself with the channel of the held word, so the state RAM enable and
+the job step that wait for the mailbox see a flop of ``drn_corr`` through one
+multiplexer and no logic of ``drn_corr`` that depends on this unit.
 
 A dump update has a fixed length. The mailbox word is offered 86 cycles after
 the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
-after the mailbox accepts it, so an update with ``mbox_ready`` high takes 87
-cycles. That is well inside the budget of 1,000 cycles per update, and 80
+after the mailbox accepts it, so an update whose channel has an empty mailbox
+takes 87 cycles. That is well inside the budget of 1,000 cycles per update, and 80
 dumps of one epoch clear in 6,960 cycles when the mailboxes do not stall
 (deadline test of ``make test-trk``). The square root of the normalized Costas
 error takes one cycle per result bit and runs on every update, whether or not
@@ -863,6 +871,8 @@ The RTL checks these properties in simulation:
 
 * every mailbox word is written by the sequencer with the channel's current
   generation and is held stable until accepted,
+* every mailbox word names a channel of the build, so its ready is one of
+  the ``mbox_empty`` flags,
 * an update's mailbox word is accepted before the sample count reaches the
   dump's ``epoch_count`` plus 61,380 (the channel's next epoch),
 * ``cmd_valid`` and ``handover_valid`` payloads are stable until accepted,

@@ -11,8 +11,8 @@ module drn_corr
     input  drn_epoch_t                           epoch,
     input  logic          [Cfg.num_channels-1:0] carrier_sense,
     input  logic                                 mbox_valid,
-    output logic                                 mbox_ready,
     input  drn_mbox_t                            mbox,
+    output logic          [Cfg.num_channels-1:0] mbox_empty,
     output logic                                 mbox_ack_valid,
     output drn_mbox_ack_t                        mbox_ack,
     output logic                                 dump_valid,
@@ -162,9 +162,14 @@ module drn_corr
     end
   end
 
+  // the writer selects its channel's flag from mbox_empty, and the same flag decides the write here
   assign mbox_in_range = mbox.channel < CHANNEL_W'(NUM_CHANNELS);
-  assign mbox_ready = running && (!mbox_in_range || engine_mbox_empty[mbox_engine][mbox_slot]);
-  assign mbox_accept = mbox_valid && mbox_ready;
+  assign mbox_accept = mbox_valid &&
+      (mbox_in_range ? engine_mbox_empty[mbox_engine][mbox_slot] : running);
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_mbox_empty
+    assign mbox_empty[channel] = engine_mbox_empty[channel/SLOTS][channel%SLOTS];
+  end
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_mbox_write
     assign engine_mbox_write[engine] = mbox_accept && mbox_in_range &&
@@ -376,12 +381,29 @@ module drn_corr
   );
 
 `ifndef SYNTHESIS
+  logic [NUM_CHANNELS-1:0] check_mbox_empty;
+  logic [NUM_CHANNELS-1:0] check_mbox_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_mbox_empty   <= '0;
+      check_mbox_written <= '0;
+    end else begin
+      check_mbox_empty   <= mbox_empty;
+      check_mbox_written <= (mbox_accept && mbox_in_range) ? NUM_CHANNELS'(1) << mbox.channel : '0;
+    end
+  end
+
   a_mbox_write_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_mbox_write))
   else $error("drn_corr: mailbox write to more than one engine");
   a_mbox_not_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !mbox_ready)
-  else $error("drn_corr: mailbox ready during reset");
+  assert property (@(posedge clk) !rst_n |-> mbox_empty == '0)
+  else $error("drn_corr: mailbox empty flag high during reset");
+  a_mbox_flag_falls_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (check_mbox_empty & ~mbox_empty) == check_mbox_written)
+  else $error("drn_corr: mailbox empty flag fell without a write");
   a_dump_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_valid && !dump_ready |=> dump_valid && $stable(

@@ -25,6 +25,7 @@ module drn_corr_mbox
 
   drn_mbox_t mem[SLOTS];
   drn_mbox_state_e [SLOTS-1:0] state;
+  drn_mbox_state_e [SLOTS-1:0] state_next;
   drn_corr_ack_t ack_head;
   logic ack_push_ready;
   logic [$clog2(SLOTS+1)-1:0] ack_count;
@@ -33,18 +34,28 @@ module drn_corr_mbox
   assign read_data = mem[visit_slot];
 
   // an entry stays busy until its acknowledge leaves, so one slot never has two in the queue
+  always_comb begin
+    state_next = state;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (write && write_slot == SLOT_W'(slot)) begin
+        state_next[slot] = MBOX_FULL;
+      end else if (read && visit_slot == SLOT_W'(slot)) begin
+        state_next[slot] = MBOX_ACKING;
+      end else if (ack_pop && ack_head.slot == SLOT_W'(slot)) begin
+        state_next[slot] = MBOX_EMPTY;
+      end
+    end
+  end
+
+  // the empty flags leave the unit, so each is a flop of its own, low until the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= {SLOTS{MBOX_EMPTY}};
+      empty <= '0;
     end else begin
+      state <= state_next;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (write && write_slot == SLOT_W'(slot)) begin
-          state[slot] <= MBOX_FULL;
-        end else if (read && visit_slot == SLOT_W'(slot)) begin
-          state[slot] <= MBOX_ACKING;
-        end else if (ack_pop && ack_head.slot == SLOT_W'(slot)) begin
-          state[slot] <= MBOX_EMPTY;
-        end
+        empty[slot] <= state_next[slot] == MBOX_EMPTY;
       end
     end
   end
@@ -53,10 +64,6 @@ module drn_corr_mbox
     if (write) begin
       mem[write_slot] <= write_data;
     end
-  end
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_empty
-    assign empty[slot] = state[slot] == MBOX_EMPTY;
   end
 
   drn_fifo #(
@@ -80,8 +87,14 @@ module drn_corr_mbox
 `ifndef SYNTHESIS
   a_single_writer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write |-> state[write_slot] == MBOX_EMPTY && write_slot < SLOT_W'(SLOTS))
+      write |-> write_slot < SLOT_W'(SLOTS) && empty[write_slot] && state[write_slot] == MBOX_EMPTY)
   else $error("drn_corr_mbox: mailbox written while occupied");
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_empty_check
+    a_empty_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) empty[slot] |-> state[slot] == MBOX_EMPTY)
+    else $error("drn_corr_mbox: empty flag of slot %0d set on an occupied mailbox", slot);
+  end
 
   a_visit_range :
   assert property (@(posedge clk) disable iff (!rst_n) visit |-> visit_slot < SLOT_W'(SLOTS))

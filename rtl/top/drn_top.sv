@@ -102,8 +102,8 @@ module drn_top
   logic cmd_done_valid;
   drn_cmd_done_t cmd_done;
   logic mbox_valid;
-  logic mbox_ready;
   drn_mbox_t mbox;
+  logic [NUM_CHANNELS-1:0] mbox_empty;
   logic mbox_ack_valid;
   drn_mbox_ack_t mbox_ack;
   logic dump_valid;
@@ -269,8 +269,8 @@ module drn_top
       .epoch         (epoch),
       .carrier_sense (carrier_sense),
       .mbox_valid    (mbox_valid),
-      .mbox_ready    (mbox_ready),
       .mbox          (mbox),
+      .mbox_empty    (mbox_empty),
       .mbox_ack_valid(mbox_ack_valid),
       .mbox_ack      (mbox_ack),
       .dump_valid    (dump_valid),
@@ -304,8 +304,8 @@ module drn_top
       .dump_ready    (dump_ready),
       .dump          (dump),
       .mbox_valid    (mbox_valid),
-      .mbox_ready    (mbox_ready),
       .mbox          (mbox),
+      .mbox_empty    (mbox_empty),
       .mbox_ack_valid(mbox_ack_valid),
       .mbox_ack      (mbox_ack),
       .sym_valid     (sym_valid),

@@ -22,8 +22,8 @@ module drn_trk
     output logic dump_ready,
     input drn_dump_t dump,
     output logic mbox_valid,
-    input logic mbox_ready,
     output drn_mbox_t mbox,
+    input logic [Cfg.num_channels-1:0] mbox_empty,
     input logic mbox_ack_valid,
     input drn_mbox_ack_t mbox_ack,
     output logic sym_valid,
@@ -109,6 +109,16 @@ module drn_trk
   /* verilator lint_on UNUSEDSIGNAL */
   trk_state_t ram_wdata;
   trk_state_t ram_rdata;
+
+  // mailbox handshake
+  localparam int unsigned FLAGS = 2 ** ADDR_W;
+
+  logic [FLAGS-1:0] mbox_flags;
+  logic mbox_ready;
+
+  // the ready is the mailbox flag of the word's own channel, so no path runs through drn_corr and back
+  assign mbox_flags = FLAGS'(mbox_empty);
+  assign mbox_ready = mbox_flags[mbox.channel[ADDR_W-1:0]];
 
   function automatic logic [31:0] if_word(logic [INPUT_W-1:0] input_sel);
     return (int'(input_sel) < MAX_INPUTS) ? cfg.if_word[input_sel] : '0;
@@ -308,5 +318,12 @@ module drn_trk
   );
 
   assign chan_gen = gen;
+
+`ifndef SYNTHESIS
+  a_mbox_flag_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbox_valid |-> 32'(mbox.channel) < NUM_CHANNELS)
+  else $error("drn_trk: mailbox word for channel %0d has no empty flag", mbox.channel);
+`endif
 
 endmodule

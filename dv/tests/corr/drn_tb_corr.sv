@@ -31,6 +31,20 @@ module drn_tb_corr
     output drn_reg_rsp_t reg_rsp
 );
 
+  logic [Cfg.num_channels-1:0] mbox_empty;
+  logic running;
+
+  // the writer's view: its channel's empty flag, or any cycle after the first for a channel beyond the build
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  assign mbox_ready = (32'(mbox.channel) < Cfg.num_channels) ? mbox_empty[mbox.channel] : running;
+
   drn_corr #(
       .Cfg(Cfg)
   ) u_corr (
@@ -41,8 +55,8 @@ module drn_tb_corr
       .epoch(epoch),
       .carrier_sense(carrier_sense),
       .mbox_valid(mbox_valid),
-      .mbox_ready(mbox_ready),
       .mbox(mbox),
+      .mbox_empty(mbox_empty),
       .mbox_ack_valid(mbox_ack_valid),
       .mbox_ack(mbox_ack),
       .dump_valid(dump_valid),

@@ -91,7 +91,8 @@ class Harness {
     top.cmd_valid = 0;
     top.handover_valid = 0;
     top.dump_valid = 0;
-    top.mbox_ready = 0;
+    mbox_ready = false;
+    to_port(top.mbox_empty, Bits(CHANNELS));
     top.mbox_ack_valid = 0;
     top.slip_valid = 0;
     top.research_ready = 0;
@@ -116,7 +117,11 @@ class Harness {
     top.handover_valid = top.rst_n && ho_pending;
     if (ho_pending) to_port(top.handover, pack_handover(ho));
 
-    top.mbox_ready = top.rst_n && (mbox_stall == 0 || rng() % mbox_stall != 0);
+    // a stall holds every channel's mailbox flag low
+    mbox_ready = top.rst_n && (mbox_stall == 0 || rng() % mbox_stall != 0);
+    Bits flags(CHANNELS);
+    for (int c = 0; c < CHANNELS; c++) flags.set(c, mbox_ready);
+    to_port(top.mbox_empty, flags);
     top.research_ready = top.rst_n && !research_hold;
 
     top.mbox_ack_valid = 0;
@@ -195,7 +200,7 @@ class Harness {
       if (result == HO_FAILED && model.channel(ho.channel).research_pending)
         research_expected.push_back(model.research(ho.channel));
     }
-    if (top.mbox_valid && top.mbox_ready) {
+    if (top.mbox_valid && mbox_ready) {
       MboxWord w = unpack_mbox(from_port(top.mbox, mbox_layout().width()));
       seen.push_back(SentWord{cycle, w});
       check_word(w, cycle);
@@ -378,6 +383,7 @@ class Harness {
   bool ho_pending = false;
   Handover ho;
   int mbox_stall = 8;
+  bool mbox_ready = false;
   bool research_hold = false;
   uint64_t ack_delay = 6;
   std::deque<std::pair<uint64_t, MboxAck>> acks_due;
