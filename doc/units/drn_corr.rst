@@ -67,25 +67,362 @@ Slot schedule
 
 In the cycle ``tick.valid`` is high each engine latches the samples of every
 input, the sample count, the noise chip and the epoch flag of the tick. Cycle
-0 is the next cycle. Slot s enters the pipeline (stage 0) in cycle s and is
-written back in stage 9, in cycle s + 9. The pipeline has one slot in each
-stage, so the write-back of slot s lands before its next read in cycle s + 10
-and no bypass exists. Ticks must be at least 10 cycles apart. When the sample
-port pauses, the engines stop after slot 9 and wait for the next tick.
+0 is the next cycle. Slot s enters the pipeline (stage 0) in cycle s and
+leaves it after stage 9, in cycle s + 9. The pipeline has one slot in each
+stage, and a slot's next visit starts in cycle s + 10 at the earliest. Ticks
+must be at least 10 cycles apart. When the sample port pauses, the engines
+stop after slot 9 and wait for the next tick.
 
-``drn_corr_engine`` holds the sweep, the register file, the mailboxes and the
-stage registers. The logic between the registers is placed in three modules:
-``drn_corr_nco`` (stages 1 to 3, commands, oscillators and code),
-``drn_corr_accum`` (stages 4 to 8, wipe-off, accumulators, dumps and the next
-context) and ``drn_corr_meas`` (the measurement latch of stage 8 and its
-buffer). One record of type ``drn_corr_work_t`` carries a slot visit from
-stage to stage.
+Engine structure
+----------------
 
-The register file is split into a numeric bank and an accumulator bank of
-10 entries each. Both use the ``drn_ram_1r1w`` wrapper and stay in flops
-because each is below 4,096 bits. A per-slot valid bit in reset flops marks
-entries written since reset. An entry that is not valid reads as an idle
-slot with generation 0.
+``drn_corr_engine`` holds the sweep, the sweep banks, the mailboxes and the
+status registers. The stages are placed in three modules, each of which holds
+its own stage registers and the storage that only its stages use:
+
+* ``drn_corr_nco`` (stages 0 to 4) holds the numeric context register file,
+  the code generator and the mailbox outcome. It reads a slot's numeric
+  context in stage 0 and writes it back in stage 4.
+* ``drn_corr_accum`` (stages 4 to 7) holds the wipe-off multipliers, the
+  accumulator context register file and the dump FIFO. It reads a slot's
+  accumulators in stage 5 and writes them back in stage 7.
+* ``drn_corr_meas`` (stages 5 to 8) holds the measurement fields of a visit,
+  the measurement buffer and the carrier sense correction.
+
+Stage 4 is the hand-off. ``drn_corr_nco`` presents the visit there, and each
+of the other modules and the status pipeline of the engine registers the
+fields it uses and nothing else.
+
+Context storage
+~~~~~~~~~~~~~~~
+
+Both context register files and the measurement buffer are
+``drn_ram_1r1w`` arrays of 10 entries with ``MACRO`` set, which maps them to
+the platform's 32 x 46 register-file macro (``fakeregfile_32x46``) whatever
+their size. Rows 10 to 31 of each macro are unused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Word
+     - Macros
+     - Read
+     - Write
+   * - Numeric context
+     - 367 bits (``drn_corr_nco_t``)
+     - 8
+     - stage 0
+     - stage 4
+   * - Accumulator context
+     - 254 bits (``drn_corr_acc_t``)
+     - 6
+     - stage 5
+     - stage 7
+   * - Measurement buffer
+     - 193 bits (``drn_corr_meas_t``)
+     - 5
+     - ``drn_corr`` stream
+     - stage 8
+
+Every visit writes both contexts, also when nothing changes, so the write of
+a slot follows its read by a fixed number of cycles. A register file returns
+the word one cycle after its read (218 ps after the clock at the slow
+corner). A per-slot valid bit in reset flops beside the numeric context marks
+slots written since reset. It is sampled in stage 0 and travels with the
+visit, and a slot whose bit is clear reads as idle with generation 0 and
+zero accumulators.
+
+Three ways of holding the contexts were compared. ``make synth-engine``
+synthesizes one engine alone (``syn/run_synth.sh`` on ``drn_corr_engine``).
+On the previous structure, in which every stage carried the whole visit
+record and both contexts sat in 10-entry flop arrays, it gave 119,696 cells
+and 18,930 um^2 for the engine. The two flop arrays took 31,188 cells and
+4,676 um^2 of that for 6,210 context bits, 0.75 um^2 a bit with the 10:1
+read multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Area of the contexts
+     - Read path
+   * - Flop arrays (previous)
+     - 4,676 um^2, measured
+     - 10:1 multiplexer on 621 bits
+   * - Ring of 10 context registers
+     - about 4,700 um^2, estimated
+     - none
+   * - Register-file macros (chosen)
+     - 1,154 um^2 (14 macros), library area
+     - 218 ps from the macro
+
+A ring removes the read multiplexer, but it rotates only while a sweep runs,
+and a write-back lands on a position that depends on whether the next sweep
+has started. Every bit then needs a hold multiplexer and a write
+multiplexer, which costs as much as the read multiplexer it replaces. The
+ring was estimated from the flop figures above and was not built. The
+macros need no flops and no multiplexer. Their halo of 5 um
+(``MACRO_PLACE_HALO``) makes each take about 430 um^2 of floorplan, which is
+still less than the flop arrays need at 40 % utilization.
+
+Sweep banks
+~~~~~~~~~~~
+
+The engine keeps the latched sample values of two sweeps in two banks
+(samples of every input, sample count, noise chip and epoch flag). A tick
+writes the bank that is not current and makes it current. A visit takes the
+number of the current bank in stage 0 and carries it, and each stage reads
+its values from that bank. Because ticks are at least 10 cycles apart, a bank
+is not rewritten before every visit that uses it has left stage 9.
+
+Pipeline
+~~~~~~~~
+
+Slot s is in stage k in cycle s + k. Each stage register holds the fields in
+the last column and is written every cycle. A valid bit per stage in reset
+flops marks the stages that hold a visit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 42 36
+
+   * - Stage
+     - Module
+     - Reads and computes
+     - Registers for the next stage
+   * - 0
+     - engine, ``drn_corr_nco``
+     - Sweep slot and current bank. Mailbox entry of the slot (the entry
+       becomes acknowledging). Read of the numeric context and the slot's
+       valid bit.
+     - Slot, bank, valid bit, command valid, command without its channel
+       (296 bits).
+   * - 1
+     - ``drn_corr_nco``
+     - Numeric context from the register file (idle if not valid). Sample of
+       the slot's input from the bank. The four compares of the start counts
+       against the sample count, in 32-bit halves. Prompt and late taps and
+       their valid bits, oscillator values, step 1 and the update.
+     - Slot, bank, valid bit, command, compare results, taps, oscillator
+       values, sample, update result, context after step 1 (367 bits).
+   * - 2
+     - ``drn_corr_nco``
+     - Late start, arm, kill and go. Carrier and code sums with carries.
+       Start and stop applied to the context. Acknowledge pushed. Multiplier
+       operands (sample, oscillator values) passed to ``drn_corr_accum``.
+     - Slot, bank, valid bit, arm, go, generator code (112 bits), taps,
+       blank flag, sums and carries, context after stage 2.
+   * - 3
+     - ``drn_corr_nco``
+     - Code generator of the slot (load on arm, advance on go and code
+       carry). Early chip, chip index, wrap, epoch and half marks. Cycle count
+       sum.
+     - Slot, bank, valid bit, arm, go, taps, blank flag, marks, early chip,
+       chip index, wrap, sums, context after stage 2.
+   * - 4
+     - ``drn_corr_nco``, ``drn_corr_accum``
+     - Epoch sum, history and fill. Next context (advanced when go) written
+       to the register file and the slot's valid bit set. Hand-off of the
+       visit. Wipe-off from the products (``drn_corr_accum``).
+     - In ``drn_corr_accum``: slot, bank, valid bit, arm, go, blank flag,
+       wiped sample, early chip, prompt entry, late chip, tap valid bits,
+       generation, epoch count. In ``drn_corr_meas``: slot, bank, go and the
+       measured fields. In the engine: slot and next status.
+   * - 5
+     - ``drn_corr_accum``
+     - Tap terms (noise chip from the bank). Read of the accumulator
+       context.
+     - Slot, bank, valid bit, arm, go, eight terms, prompt marks, blank
+       flag, generation, epoch count.
+   * - 6
+     - ``drn_corr_accum``
+     - Accumulators from the register file (zero if not valid or armed).
+       Sums, half-period latch and blank count.
+     - Slot, bank, go, dump flag, eight sums, halves, blank count, the
+       accumulators as read, generation, epoch count.
+   * - 7
+     - ``drn_corr_accum``
+     - Saturation. Accumulators written back (saturated sums when go, the
+       accumulators as read otherwise). Dump pushed (sample count from the
+       bank).
+     - Nothing.
+   * - 8
+     - ``drn_corr_meas``
+     - Carrier sense of the slot. Latch written to the buffer when the bank
+       carries the epoch flag.
+     - Nothing.
+   * - 9
+     - engine
+     - Status of the slot written.
+     - Nothing.
+
+The measured fields of a visit are the generation, E, the chip index x, phi,
+K, theta, the carrier word after step 1, C/N0 and lock, all from before the
+sample's advance (192 bits). The next status is the state, generation and E
+after the advance.
+
+Submodule ports
+~~~~~~~~~~~~~~~
+
+Every submodule port carries only fields that the submodule reads. The
+hand-off structures are ``drn_corr_accum_in_t`` and ``drn_corr_meas_in_t``.
+
+.. list-table:: ``drn_corr_nco``
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Signal
+     - Dir
+     - Bits
+     - Description
+   * - ``visit``, ``visit_slot``, ``visit_bank``
+     - in
+     - 1, 4, 1
+     - Stage 0 of a visit, its slot and its bank.
+   * - ``cmd_valid``, ``cmd``
+     - in
+     - 1, 303
+     - Mailbox entry read in stage 0.
+   * - ``samples``
+     - in
+     - 54
+     - Samples of both banks.
+   * - ``count``
+     - in
+     - 128
+     - Sample counts of both banks.
+   * - ``mult_i``, ``mult_q``, ``mult_cosine``, ``mult_sine``
+     - out
+     - 4 each
+     - Multiplier operands of stage 2.
+   * - ``ack_push``, ``ack_push_data``
+     - out
+     - 1, 22
+     - Acknowledge of stage 2.
+   * - ``evt_late``, ``evt_discard``
+     - out
+     - 1, 1
+     - Counter events.
+   * - ``hand_valid``, ``hand_slot``, ``hand_bank``, ``hand_go``
+     - out
+     - 1, 4, 1, 1
+     - Stage 4 of a visit.
+   * - ``hand_accum``
+     - out
+     - 50
+     - Fields for the accumulator stages.
+   * - ``hand_meas``
+     - out
+     - 192
+     - Measured fields.
+   * - ``hand_status``
+     - out
+     - 42
+     - Next status.
+
+.. list-table:: ``drn_corr_accum``
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Signal
+     - Dir
+     - Bits
+     - Description
+   * - ``mult_i``, ``mult_q``, ``mult_cosine``, ``mult_sine``
+     - in
+     - 4 each
+     - Multiplier operands of stage 2.
+   * - ``hand_valid``, ``hand_slot``, ``hand_bank``, ``hand_go``, ``hand``
+     - in
+     - 1, 4, 1, 1, 50
+     - Stage 4 of a visit.
+   * - ``noise``, ``count``
+     - in
+     - 2, 128
+     - Noise chips and sample counts of both banks.
+   * - ``dump_valid``, ``dump_pop``, ``dump``
+     - out, in, out
+     - 1, 1, 365
+     - Head of the dump FIFO.
+   * - ``evt_dump_drop``
+     - out
+     - 1
+     - Counter event.
+
+.. list-table:: ``drn_corr_meas``
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Signal
+     - Dir
+     - Bits
+     - Description
+   * - ``hand_valid``, ``hand_slot``, ``hand_bank``, ``hand_go``, ``hand``
+     - in
+     - 1, 4, 1, 1, 192
+     - Stage 4 of a visit.
+   * - ``epoch_hit``, ``count``
+     - in
+     - 2, 128
+     - Epoch flags and sample counts of both banks. The counts are read by
+       the assertion only.
+   * - ``carrier_sense``
+     - in
+     - 10
+     - Carrier sense of the engine's channels.
+   * - ``read``, ``read_slot``, ``read_data``
+     - in, in, out
+     - 1, 4, 193
+     - Buffer read by the stream, data one cycle later.
+   * - ``done``
+     - out
+     - 1
+     - Slot 9 latched, one cycle after its stage 8.
+
+``drn_corr_mbox`` keeps its ports. With the context and the pipeline spread
+over these modules, no module of the engine has more than about 900 ports.
+
+Slot exclusivity
+~~~~~~~~~~~~~~~~
+
+A slot's contexts are read and written only during its own visit, in fixed
+stages. The numeric context of slot s is read in cycle s and written in
+cycle s + 4, and its accumulators are read in cycle s + 5 and written in
+cycle s + 7. The next visit of the slot starts in cycle s + 10 or later, so
+every write lands before the next read of the same slot and no bypass
+exists. A read and a write of the same word never fall in one cycle. The
+address of every read and write is the slot number carried by the visit
+itself, and the stage valid bits come from the sweep, so no other slot's
+state can select a word.
+
+Commands, dumps and latches in a visit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A mailbox entry is read in stage 0 of a visit of its slot and applied within
+that visit. An update takes effect in stage 1. A start or stop takes effect
+in stage 2, where the acknowledge is also pushed, and a start loads the code
+generator in stage 3. The numeric context written in stage 4 holds the
+outcome, so the next visit sees it. A start clears the accumulators by
+reading them as zero in stage 6 of the same visit and writing them back in
+stage 7. An armed slot compares its start count with the sample count in
+stage 1 and runs from stage 2 of the visit of sample S. A dump is pushed in
+stage 7 with the accumulators as read in stage 6. The measurement latch is
+written in stage 8, with the carrier sense sampled in the same cycle, and
+``done`` follows slot 9 by one cycle. All of these happen in the same cycles
+as before this structure, so the visible latencies are unchanged.
+
+Reset in mid-sweep
+~~~~~~~~~~~~~~~~~~
+
+Reset clears the sweep, the current bank number, the stage valid bits, the
+valid bits of the numeric context, the status, the mailbox states, the code
+generators' load flags and the FIFOs. Visits in flight are dropped at once,
+and any context written before the reset is ignored, because every slot
+reads as idle with zero accumulators on its first visit after reset and is
+written back in that visit. The register files, the banks and the
+measurement buffer keep their contents and are not read before they are
+written again.
 
 Slot context
 ------------
@@ -457,8 +794,9 @@ Reset and soft controls
 Reset idles every slot with generation 0, empties the mailboxes, the dump
 FIFOs, the acknowledge queues and the measurement queue, clears the pending
 epoch and the counters, and sets the noise register to all ones. The slot
-register files, code generator state, mailbox contents and measurement
-buffers are not reset, and nothing reads them before they are written.
+register files, sweep banks, code generator state, mailbox contents and
+measurement buffers are not reset, and nothing reads them before they are
+written (see Reset in mid-sweep).
 ``mbox_ready`` is low during reset and in the first cycle after it, and
 ``dump_valid``, ``meas_valid`` and ``mbox_ack_valid`` are low during reset.
 
@@ -524,26 +862,32 @@ Assertions and formal proof
 
 Every module ends with concurrent assertions, compiled when ``SYNTHESIS`` is
 not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
-apart, and that the register file is read only for the slot of the current
-cycle and written only for the slot that was read 9 cycles earlier (both
-against a reference counted from the tick). ``drn_corr_mbox`` checks that a
-mailbox is written only when empty and that the acknowledge queue never
-overflows, ``drn_corr_accum`` that the dump FIFO never overflows, and
-``drn_corr_meas`` that every slot latched the same sample count for an epoch.
-``drn_corr`` checks that the engines latch an epoch in the same cycle, that an
-epoch is announced ahead of its sample and that held outputs stay stable.
+apart, that a visit enters stage 0 only for the slot of the current cycle and
+that the hand-off of stage 4 carries only the slot that entered 4 cycles
+earlier (both against a reference counted from the tick).
+``drn_corr_nco`` checks that the numeric context is written only for the
+slot it read 4 cycles earlier, and ``drn_corr_accum`` that the accumulators
+are read only for the slot handed off one cycle earlier and written only for
+the slot handed off three cycles earlier (against delayed copies of the read
+and of the hand-off). Together these give the schedule of the exclusivity
+proof below. ``drn_corr_mbox`` checks that a mailbox is written only when
+empty and that the acknowledge queue never overflows, ``drn_corr_accum``
+that the dump FIFO never overflows, and ``drn_corr_meas`` that every slot
+latched the same sample count for an epoch. ``drn_corr`` checks that the
+engines latch an epoch in the same cycle, that an epoch is announced ahead of
+its sample and that held outputs stay stable.
 
-The exclusivity of the register file is also proved with SymbiYosys on one
-engine with a single input (``dv/formal/corr_slot``). The harness keeps its
-own slot counter, started by the tick, and asserts in one expression that
-every read enable and every write enable of both banks matches that counter
-and its 9-cycle delayed copy. The proof runs in prove mode with the abc pdr
-engine, so it is unbounded. Reset is applied in the first cycle and may be
-applied again at any time. The harness assumes that ticks are at least 10
-cycles apart and that the mailbox, acknowledge, dump and measurement ports are
-driven as ``drn_corr`` drives them. Memory contents and all data inputs are
-left free. The same property runs in simulation as the two concurrent
-assertions on the register file above.
+The exclusivity of the context register files is also proved with
+SymbiYosys on one engine with a single input (``dv/formal/corr_slot``). The
+harness keeps its own slot counter, started by the tick, and asserts in one
+expression that the read and write enables and addresses of both register
+files match that counter and its copies delayed by 4, 5 and 7 cycles (numeric
+read in stage 0 and write in stage 4, accumulator read in stage 5 and write
+in stage 7). The proof runs in prove mode with the abc pdr engine, so it is
+unbounded. Reset is applied in the first cycle and may be applied again at
+any time. The harness assumes that ticks are at least 10 cycles apart and
+that the mailbox, acknowledge, dump and measurement ports are driven as
+``drn_corr`` drives them. Memory contents and all data inputs are left free.
 
 Limitations
 -----------
@@ -556,6 +900,5 @@ Limitations
 * ``mbox_ready`` is decoded combinationally from ``mbox.channel`` (engine and
   slot compare, then a mailbox state select). The path from ``drn_trk``
   through this decode and back has not been timed.
-* The pipeline carries the whole slot context from stage 0 to stage 9, about
-  1,000 flops per stage and engine before synthesis removes unused bits. The
-  area has not been measured.
+* The dump FIFO (10 records of 365 bits), the mailbox entries and the code
+  generator state are still flop arrays read through 10:1 multiplexers.
