@@ -15,7 +15,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= /
 export CCACHE_NOHASHDIR ?= 1
 
-.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure synth synth-small pnr clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: all lint elab test $(addprefix test-,$(SUITES)) coverage formal mutants measure synth synth-small synth-engine pnr clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
 
@@ -64,6 +64,10 @@ synth: | $(BUILD)
 
 synth-small: | $(BUILD)
 	@syn/run_synth.sh $(BUILD)/synth drn_top_small
+
+# one correlator engine alone
+synth-engine: | $(BUILD)
+	@syn/run_synth.sh $(BUILD)/synth drn_corr_engine
 
 pnr: | $(BUILD)
 	@syn/run_pnr.sh $(BUILD)/pnr
