@@ -120,3 +120,8 @@ sync ring, which takes 20 macros of 256 x 64 per bank instead of 60 of
 512 x 8. The macros have no write mask, so every
 write is a whole word, and the single-port macros need a stated port schedule
 wherever two users share one RAM.
+
+``drn_ram_1r1w`` also takes a parameter ``MACRO``, which maps a smaller array
+to the 32 x 46 register-file macro. The correlator engines set it for their
+slot contexts and measurement buffers, which are read every cycle and would
+otherwise need a wide read multiplexer of flops.

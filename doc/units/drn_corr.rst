@@ -4,11 +4,13 @@ Correlators (drn_corr)
 ``drn_corr`` holds ``Cfg.num_engines`` correlator engines (8 on the large
 build, 2 on the small build). Each engine serves 10 channel slots by time
 multiplexing one datapath, so every slot processes every sample. Channel c
-lives in engine c / 10, slot c mod 10. The state of a slot (oscillators,
-accumulators, code history and status) is kept in the engine's slot register
-file, which is read when the slot enters the pipeline and written back when it
-leaves, and nothing else reads or writes it. The code state of the slots is
-held in one ``drn_cgen`` instance per engine with 10 slots.
+lives in engine c / 10, slot c mod 10. The numeric context of a slot
+(oscillators, code history, words and state) and its accumulators are kept in
+two slot register files of the engine, and the code generator state in one
+``drn_cgen`` instance per engine with 10 slots. Each is read and written only
+during the slot's own visit, in fixed stages (see Slot exclusivity). A copy of
+each slot's state, generation and epoch count for the registers is kept in
+engine flops.
 
 ``drn_trk`` is the only source of commands. It writes a one-entry mailbox per
 slot, and the slot applies the command during its own visit. At each code
@@ -83,7 +85,8 @@ its own stage registers and the storage that only its stages use:
 * ``drn_corr_nco`` (stages 0 to 4) holds the numeric context register file,
   the code generator and the mailbox outcome. It reads a slot's numeric
   context in stage 0 and writes it back in stage 4.
-* ``drn_corr_accum`` (stages 4 to 7) holds the wipe-off multipliers, the
+* ``drn_corr_accum`` (stages 2 to 7) holds the wipe-off multipliers, which
+  take their operands in stage 2 and give the products in stage 4, the
   accumulator context register file and the dump FIFO. It reads a slot's
   accumulators in stage 5 and writes them back in stage 7.
 * ``drn_corr_meas`` (stages 5 to 8) holds the measurement fields of a visit,
@@ -130,8 +133,9 @@ a slot follows its read by a fixed number of cycles. A register file returns
 the word one cycle after its read (218 ps after the clock at the slow
 corner). A per-slot valid bit in reset flops beside the numeric context marks
 slots written since reset. It is sampled in stage 0 and travels with the
-visit, and a slot whose bit is clear reads as idle with generation 0 and
-zero accumulators.
+visit. A slot whose bit is clear reads as the all-zero context (idle,
+generation 0, E = 0 and every other field 0), forced in stage 1, and its
+accumulators read as zero in stage 6, whatever the register files hold.
 
 Three ways of holding the contexts were compared. ``make synth-engine``
 synthesizes one engine alone (``syn/run_synth.sh`` on ``drn_corr_engine``).
@@ -196,8 +200,7 @@ flops marks the stages that hold a visit.
      - Sweep slot and current bank. Mailbox entry of the slot (the entry
        becomes acknowledging). Read of the numeric context and the slot's
        valid bit.
-     - Slot, bank, valid bit, command valid, command without its channel
-       (296 bits).
+     - Slot, bank, valid bit, command valid, command (296 bits).
    * - 1
      - ``drn_corr_nco``
      - Numeric context from the register file (idle if not valid). Sample of
@@ -219,11 +222,14 @@ flops marks the stages that hold a visit.
        carry). Early chip, chip index, wrap, epoch and half marks. Cycle count
        sum.
      - Slot, bank, valid bit, arm, go, taps, blank flag, marks, early chip,
-       chip index, wrap, sums, context after stage 2.
+       chip index, wrap, carrier and code sums, code carry, cycle count sum,
+       context after stage 2.
    * - 4
      - ``drn_corr_nco``, ``drn_corr_accum``
-     - Epoch sum, history and fill. Next context (advanced when go) written
-       to the register file and the slot's valid bit set. Hand-off of the
+     - Epoch sum, history and fill. Next context written to the register
+       file and the slot's valid bit set. When go, the context takes the
+       state running, theta, K, phi, E, H and F from the sums of stages 2 to
+       4, and adv takes the code carry. Hand-off of the
        visit. Wipe-off from the products (``drn_corr_accum``).
      - In ``drn_corr_accum``: slot, bank, valid bit, arm, go, blank flag,
        wiped sample, early chip, prompt entry, late chip, tap valid bits,
@@ -282,8 +288,9 @@ hand-off structures are ``drn_corr_accum_in_t`` and ``drn_corr_meas_in_t``.
      - Stage 0 of a visit, its slot and its bank.
    * - ``cmd_valid``, ``cmd``
      - in
-     - 1, 303
-     - Mailbox entry read in stage 0.
+     - 1, 296
+     - Mailbox entry read in stage 0, without its channel
+       (``drn_corr_cmd_t``).
    * - ``samples``
      - in
      - 54
@@ -299,7 +306,9 @@ hand-off structures are ``drn_corr_accum_in_t`` and ``drn_corr_meas_in_t``.
    * - ``ack_push``, ``ack_push_data``
      - out
      - 1, 22
-     - Acknowledge of stage 2.
+     - Acknowledge of stage 2 (``drn_corr_ack_t``). The data holds the slot
+       (4 bits), for the mailbox state, and the acknowledge itself, which is
+       the channel (7), generation (8), op (2) and late flag (1).
    * - ``evt_late``, ``evt_discard``
      - out
      - 1, 1
@@ -362,11 +371,10 @@ hand-off structures are ``drn_corr_accum_in_t`` and ``drn_corr_meas_in_t``.
      - in
      - 1, 4, 1, 1, 192
      - Stage 4 of a visit.
-   * - ``epoch_hit``, ``count``
+   * - ``epoch_hit``
      - in
-     - 2, 128
-     - Epoch flags and sample counts of both banks. The counts are read by
-       the assertion only.
+     - 2
+     - Epoch flags of both banks.
    * - ``carrier_sense``
      - in
      - 10
@@ -380,8 +388,11 @@ hand-off structures are ``drn_corr_accum_in_t`` and ``drn_corr_meas_in_t``.
      - 1
      - Slot 9 latched, one cycle after its stage 8.
 
-``drn_corr_mbox`` keeps its ports. With the context and the pipeline spread
-over these modules, no module of the engine has more than about 900 ports.
+``drn_corr_mbox`` keeps its ports. With clock and reset, ``drn_corr_nco``
+has 819 ports, ``drn_corr_accum`` 573 and ``drn_corr_meas`` 412.
+``drn_corr_engine`` itself keeps the ports it had, 1,433 on the large build,
+of which 420 are the status copies of its 10 slots and 365 the dump head.
+The engine is therefore laid out as its submodule blocks rather than whole.
 
 Slot exclusivity
 ~~~~~~~~~~~~~~~~
@@ -728,8 +739,13 @@ Measurement epochs
 ------------------
 
 A one-cycle ``epoch.valid`` announces a measurement at sample count S with
-time offset ``epoch.offset``. One announcement is held, and a newer one
-replaces it. The announcement must arrive before the tick of sample S.
+time offset ``epoch.offset``. The announcement must arrive before the tick of
+sample S, and announcements must come in increasing order of S. Up to two
+are held in order of arrival, and the tick whose count equals the older one
+is the epoch sample. ``drn_time`` announces S two samples ahead, so two are
+held when the epoch period is 1 sample. An announcement that arrives while
+two are held is dropped, and the ``num_channels`` entries it would have given
+are counted in ``MEAS_DROP_COUNT``.
 
 When sample S is processed every slot latches, into its engine's measurement
 buffer, the values with which it processes that sample: E, the chip index x
@@ -758,8 +774,10 @@ The entry does not carry the bit, which ``drn_trk`` shows in ``CHAN_STATUS``.
 When the last slot has latched, the epoch is streamed from the buffer. The
 stream sends one ``drn_meas_t`` per channel of the build, in channel order,
 with ``count`` = S and ``offset`` from the announcement, and sets ``last`` on
-channel ``num_channels - 1``. The entries pass through a two-entry queue and
-leave at up to one per cycle.
+channel ``num_channels - 1``. Count and offset are copied from the
+announcement at the tick of S and again into the stream's own register when
+the stream starts, so later announcements do not change them. The entries
+pass through a two-entry queue and leave at up to one per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -784,9 +802,12 @@ previous epoch is still running, the stream stops. Entries already read from
 the buffer (at most two) are still delivered. The entries not yet sent are
 dropped and counted in ``MEAS_DROP_COUNT``, so the epoch ends without an
 entry flagged ``last``. The new epoch then streams from channel 0 as usual.
-If two epoch samples are so close that the second latch starts before the
-first has finished (less than two sample periods apart), the first epoch is
-not sent and all its entries are counted as dropped.
+The last slot of an epoch latches 19 cycles after the tick of S. If the tick
+of the next epoch sample comes earlier than that, the epoch is not sent and
+all its entries are counted as dropped. With ticks 10 cycles apart, an epoch
+period of 1 sample therefore drops every epoch whole, and a period of 2
+samples cuts every stream in the cycle it would send its first entry. At
+both periods no entry is sent and every entry is counted.
 
 Reset and soft controls
 -----------------------
@@ -823,6 +844,10 @@ Errors and counters
      - Dump dropped, ``DUMP_DROP_COUNT`` + 1.
    * - Epoch stream cut by the next epoch
      - Unsent entries dropped, added to ``MEAS_DROP_COUNT``.
+   * - Next epoch tick before the last slot has latched
+     - Epoch not sent, ``num_channels`` added to ``MEAS_DROP_COUNT``.
+   * - Announcement while two are held
+     - Announcement dropped, ``num_channels`` added to ``MEAS_DROP_COUNT``.
 
 The dump FIFO fills only when ``drn_trk`` leaves a dump untaken for a whole
 code period, because each slot dumps at most once per period. That is an
@@ -862,41 +887,49 @@ Assertions and formal proof
 
 Every module ends with concurrent assertions, compiled when ``SYNTHESIS`` is
 not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
-apart, that a visit enters stage 0 only for the slot of the current cycle and
+apart, that a visit enters stage 0 only for the slot of the current cycle,
 that the hand-off of stage 4 carries only the slot that entered 4 cycles
-earlier (both against a reference counted from the tick).
-``drn_corr_nco`` checks that the numeric context is written only for the
-slot it read 4 cycles earlier, and ``drn_corr_accum`` that the accumulators
-are read only for the slot handed off one cycle earlier and written only for
-the slot handed off three cycles earlier (against delayed copies of the read
-and of the hand-off). Together these give the schedule of the exclusivity
-proof below. ``drn_corr_mbox`` checks that a mailbox is written only when
-empty and that the acknowledge queue never overflows, ``drn_corr_accum``
-that the dump FIFO never overflows, and ``drn_corr_meas`` that every slot
-latched the same sample count for an epoch. ``drn_corr`` checks that the
-engines latch an epoch in the same cycle, that an epoch is announced ahead of
-its sample and that held outputs stay stable.
+earlier (both against a reference counted from the tick), and that a
+mailbox entry read by a visit names the visit's channel. ``drn_corr_nco``
+checks that the numeric context and the slot's valid bit are written only
+for the slot it read 4 cycles earlier and that the code generator is
+selected, loaded and advanced only for the slot it read 3 cycles earlier,
+and ``drn_corr_accum`` that the accumulators are read only for the slot
+handed off one cycle earlier and written only for the slot handed off three
+cycles earlier (each against delayed copies of the module's own input).
+Together these give the schedule of the exclusivity proof below.
+``drn_corr_mbox`` checks that a mailbox is written only when empty and that
+the acknowledge queue never overflows, ``drn_corr_accum`` that the dump FIFO
+never overflows, and ``drn_corr_meas`` that the 10 latches of an epoch are
+the slots 0 to 9 in 10 consecutive cycles, which is one sweep and so one
+sample count. ``drn_corr`` checks that the engines latch an epoch in the same
+cycle, that an epoch is announced ahead of its sample and after the one
+before, and that held outputs stay stable.
 
-The exclusivity of the context register files is also proved with
-SymbiYosys on one engine with a single input (``dv/formal/corr_slot``). The
-harness keeps its own slot counter, started by the tick, and asserts in one
-expression that the read and write enables and addresses of both register
-files match that counter and its copies delayed by 4, 5 and 7 cycles (numeric
-read in stage 0 and write in stage 4, accumulator read in stage 5 and write
-in stage 7). The proof runs in prove mode with the abc pdr engine, so it is
+The exclusivity of the per-slot state is also proved with SymbiYosys on one
+engine with a single input (``dv/formal/corr_slot``). The harness keeps its
+own slot counter, started by the tick, and its copies of the counter delayed
+by 3, 4, 5 and 7 cycles. It asserts in one expression that the read and
+write enables and addresses of both register files match that counter
+(numeric read in stage 0 and write in stage 4, accumulator read in stage 5
+and write in stage 7), that the code generator's slot select matches it in
+stage 3 and is loaded or advanced only there, and that a valid bit of the
+numeric context is set only for the slot of stage 4 and never cleared except
+by reset. The proof runs in prove mode with the abc pdr engine, so it is
 unbounded. Reset is applied in the first cycle and may be applied again at
 any time. The harness assumes that ticks are at least 10 cycles apart and
 that the mailbox, acknowledge, dump and measurement ports are driven as
 ``drn_corr`` drives them. Memory contents and all data inputs are left free.
+The status copies are written from the hand-off in stage 9 and are not part
+of the proof.
 
 Limitations
 -----------
 
 * A dump that finds the dump FIFO full is counted and lost. The FIFO is not
   deeper because ``drn_trk`` takes a dump within a few thousand cycles.
-* The measurement buffer is single, and only one epoch announcement is held.
-  An epoch arriving during the stream of the previous one cuts it short as
-  described above.
+* The measurement buffer is single. An epoch arriving during the stream of
+  the previous one cuts it short as described above.
 * ``mbox_ready`` is decoded combinationally from ``mbox.channel`` (engine and
   slot compare, then a mailbox state select). The path from ``drn_trk``
   through this decode and back has not been timed.
