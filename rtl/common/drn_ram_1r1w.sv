@@ -1,6 +1,8 @@
 module drn_ram_1r1w #(
     parameter type T = logic [31:0],
     parameter int unsigned DEPTH = 64,
+    // map to a register-file macro whatever the size
+    parameter bit MACRO = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -12,10 +14,15 @@ module drn_ram_1r1w #(
     output T                  rdata
 );
 
+  // a forced macro is the shallow register file
+  if (MACRO && DEPTH > 32) begin : g_macro_depth
+    $error("drn_ram_1r1w: MACRO set on an array deeper than 32 words");
+  end
+
 `ifdef DRN_ASAP7
   localparam int unsigned WIDTH = $bits(T);
   localparam int unsigned FLOP_LIMIT = 4096;
-  localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_LIMIT;
+  localparam bit USE_MACRO = MACRO || WIDTH * DEPTH > FLOP_LIMIT;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
