@@ -33,14 +33,11 @@ module drn_corr_engine
     output logic                              evt_dump_drop
 );
 
+  localparam int unsigned HAND_STAGE = 4;
   localparam int unsigned LAST_STAGE = SLOTS - 1;
   localparam logic [CHANNEL_W-1:0] BASE_CHANNEL = CHANNEL_W'(ENGINE * SLOTS);
 
-  // sample latch and slot sweep
-  drn_sample_t [NUM_INPUTS-1:0] sample_q;
-  logic [COUNT_W-1:0] count_q;
-  logic noise_q;
-  logic epoch_hit_q;
+  // slot sweep
   logic sweep_active;
   logic [SLOT_W-1:0] sweep_slot;
 
@@ -61,81 +58,33 @@ module drn_corr_engine
     end
   end
 
+  // sweep banks, one written per tick
+  logic bank_current;
+  drn_sample_t [1:0][NUM_INPUTS-1:0] bank_samples;
+  logic [1:0][COUNT_W-1:0] bank_count;
+  logic [1:0] bank_noise;
+  logic [1:0] bank_epoch_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_current <= 1'b0;
+    end else if (tick.valid) begin
+      bank_current <= !bank_current;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tick.valid) begin
-      sample_q    <= samples;
-      count_q     <= tick.count;
-      noise_q     <= noise;
-      epoch_hit_q <= epoch_hit;
-    end
-  end
-
-  // pipeline registers
-  drn_corr_work_t                stage0;
-  drn_corr_work_t [         3:1] nco_stage_d;
-  drn_corr_work_t [         8:4] accum_stage_d;
-  drn_corr_work_t [LAST_STAGE:1] stage_q;
-  logic           [LAST_STAGE:1] valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LAST_STAGE-1:1], sweep_active};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage_q <= {accum_stage_d, nco_stage_d, stage0};
-  end
-
-  // slot context register file
-  logic [SLOTS-1:0] ctx_valid;
-  logic ctx_write;
-  logic [SLOT_W-1:0] ctx_write_slot;
-  drn_corr_nco_t nco_rdata;
-  drn_corr_acc_t acc_rdata;
-
-  assign ctx_write = valid_q[LAST_STAGE];
-  assign ctx_write_slot = stage_q[LAST_STAGE].slot;
-
-  drn_ram_1r1w #(
-      .T    (drn_corr_nco_t),
-      .DEPTH(SLOTS)
-  ) u_nco_ctx (
-      .clk  (clk),
-      .we   (ctx_write),
-      .waddr(ctx_write_slot),
-      .wdata(stage_q[LAST_STAGE].nco),
-      .re   (sweep_active),
-      .raddr(sweep_slot),
-      .rdata(nco_rdata)
-  );
-
-  drn_ram_1r1w #(
-      .T    (drn_corr_acc_t),
-      .DEPTH(SLOTS)
-  ) u_acc_ctx (
-      .clk  (clk),
-      .we   (ctx_write),
-      .waddr(ctx_write_slot),
-      .wdata(stage_q[LAST_STAGE].acc),
-      .re   (sweep_active),
-      .raddr(sweep_slot),
-      .rdata(acc_rdata)
-  );
-
-  // contents are unknown until a slot is first written back after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_valid <= '0;
-    end else if (ctx_write) begin
-      ctx_valid[ctx_write_slot] <= 1'b1;
+      bank_samples[!bank_current]   <= samples;
+      bank_count[!bank_current]     <= tick.count;
+      bank_noise[!bank_current]     <= noise;
+      bank_epoch_hit[!bank_current] <= epoch_hit;
     end
   end
 
   // mailboxes
   drn_mbox_t mbox_read_data;
+  drn_corr_cmd_t cmd;
   drn_corr_ack_t ack_push_data;
   logic mbox_read;
   logic ack_push;
@@ -158,79 +107,126 @@ module drn_corr_engine
       .ack          (ack)
   );
 
-  // stage 0, context and mailbox read
-  always_comb begin
-    stage0 = '0;
-    stage0.slot = sweep_slot;
-    stage0.samples[NUM_INPUTS-1:0] = sample_q;
-    stage0.count = count_q;
-    stage0.noise = noise_q;
-    stage0.epoch_hit = epoch_hit_q;
-    stage0.cmd_valid = mbox_read;
-    stage0.cmd = mbox_read_data;
-    stage0.ctx_valid = ctx_valid[sweep_slot];
-  end
+  assign cmd = '{
+          op: mbox_read_data.op,
+          gen: mbox_read_data.gen,
+          input_sel: mbox_read_data.input_sel,
+          code: mbox_read_data.code,
+          carrier_word: mbox_read_data.carrier_word,
+          code_word: mbox_read_data.code_word,
+          start_count: mbox_read_data.start_count,
+          code_fraction: mbox_read_data.code_fraction,
+          spacing: mbox_read_data.spacing,
+          cn0: mbox_read_data.cn0,
+          lock: mbox_read_data.lock
+      };
 
-  // stages 1 to 3, commands, oscillators and code
+  // stages 0 to 4, commands, oscillators and code
+  logic [LO_W-1:0] mult_i;
+  logic [LO_W-1:0] mult_q;
+  logic [LO_W-1:0] mult_cosine;
+  logic [LO_W-1:0] mult_sine;
+  logic hand_valid;
+  logic [SLOT_W-1:0] hand_slot;
+  logic hand_bank;
+  logic hand_go;
+  drn_corr_accum_in_t hand_accum;
+  drn_corr_meas_in_t hand_meas;
+  drn_corr_status_t hand_status;
+
   drn_corr_nco #(
       .NUM_INPUTS  (NUM_INPUTS),
       .BASE_CHANNEL(BASE_CHANNEL)
   ) u_nco (
       .clk          (clk),
       .rst_n        (rst_n),
-      .valid        (valid_q[3:2]),
-      .stage_q      (stage_q[3:1]),
-      .nco_rdata    (nco_rdata),
-      .acc_rdata    (acc_rdata),
-      .stage_d      (nco_stage_d),
+      .visit        (sweep_active),
+      .visit_slot   (sweep_slot),
+      .visit_bank   (bank_current),
+      .cmd_valid    (mbox_read),
+      .cmd          (cmd),
+      .samples      (bank_samples),
+      .count        (bank_count),
+      .mult_i       (mult_i),
+      .mult_q       (mult_q),
+      .mult_cosine  (mult_cosine),
+      .mult_sine    (mult_sine),
       .ack_push     (ack_push),
       .ack_push_data(ack_push_data),
       .evt_late     (evt_late),
-      .evt_discard  (evt_discard)
+      .evt_discard  (evt_discard),
+      .hand_valid   (hand_valid),
+      .hand_slot    (hand_slot),
+      .hand_bank    (hand_bank),
+      .hand_go      (hand_go),
+      .hand_accum   (hand_accum),
+      .hand_meas    (hand_meas),
+      .hand_status  (hand_status)
   );
 
-  // stages 4 to 8, wipe-off, accumulators and dumps
+  // stages 2 to 7, wipe-off, accumulators and dumps
   drn_corr_accum #(
       .BASE_CHANNEL(BASE_CHANNEL)
   ) u_accum (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mult_i          (stage_q[2].sample.i),
-      .mult_q          (stage_q[2].sample.q),
-      .mult_cosine     (stage_q[2].cosine),
-      .mult_sine       (stage_q[2].sine),
-      .dump_stage_valid(valid_q[7]),
-      .stage_q         (stage_q[8:4]),
-      .stage_d         (accum_stage_d),
-      .dump_valid      (dump_valid),
-      .dump_pop        (dump_pop),
-      .dump            (dump),
-      .evt_dump_drop   (evt_dump_drop)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mult_i       (mult_i),
+      .mult_q       (mult_q),
+      .mult_cosine  (mult_cosine),
+      .mult_sine    (mult_sine),
+      .hand_valid   (hand_valid),
+      .hand_slot    (hand_slot),
+      .hand_bank    (hand_bank),
+      .hand_go      (hand_go),
+      .hand         (hand_accum),
+      .noise        (bank_noise),
+      .count        (bank_count),
+      .dump_valid   (dump_valid),
+      .dump_pop     (dump_pop),
+      .dump         (dump),
+      .evt_dump_drop(evt_dump_drop)
   );
 
-  // stage 8, measurement latch
+  // stages 5 to 8, measurement latch
   drn_corr_meas u_meas (
       .clk          (clk),
       .rst_n        (rst_n),
-      .stage_valid  (valid_q[8]),
+      .hand_valid   (hand_valid),
+      .hand_slot    (hand_slot),
+      .hand_bank    (hand_bank),
+      .hand_go      (hand_go),
+      .hand         (hand_meas),
+      .epoch_hit    (bank_epoch_hit),
       .carrier_sense(carrier_sense),
-      .stage        (stage_q[8]),
       .read         (meas_read),
       .read_slot    (meas_slot),
       .read_data    (meas_data),
       .done         (meas_done)
   );
 
-  // stage 9, write back
+  // stages 5 to 9, status copies
+  logic [LAST_STAGE:HAND_STAGE+1] status_valid_q;
+  logic [LAST_STAGE:HAND_STAGE+1][SLOT_W-1:0] status_slot_q;
+  drn_corr_status_t [LAST_STAGE:HAND_STAGE+1] status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_valid_q <= '0;
+    end else begin
+      status_valid_q <= {status_valid_q[LAST_STAGE-1:HAND_STAGE+1], hand_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    status_slot_q <= {status_slot_q[LAST_STAGE-1:HAND_STAGE+1], hand_slot};
+    status_q <= {status_q[LAST_STAGE-1:HAND_STAGE+1], hand_status};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;
-    end else if (ctx_write) begin
-      status[ctx_write_slot] <= '{
-          state: stage_q[LAST_STAGE].nco.state,
-          gen: stage_q[LAST_STAGE].nco.gen,
-          epoch: stage_q[LAST_STAGE].nco.epoch
-      };
+    end else if (status_valid_q[LAST_STAGE]) begin
+      status[status_slot_q[LAST_STAGE]] <= status_q[LAST_STAGE];
     end
   end
 
@@ -263,15 +259,27 @@ module drn_corr_engine
   assert property (@(posedge clk) disable iff (!rst_n) tick.valid |-> check_since >= 4'(SLOTS - 1))
   else $error("drn_corr_engine: ticks closer than one sample period");
 
-  a_ctx_read_own_slot :
+  a_visit_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_active == (check_since < 4'(SLOTS)) && (!sweep_active || sweep_slot == SLOT_W'(check_since)))
-  else $error("drn_corr_engine: context read outside the slot's read stage");
+  else $error("drn_corr_engine: visit outside the slot's stage 0");
 
-  a_ctx_write_own_slot :
+  a_hand_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_write == check_valid[LAST_STAGE] && (!ctx_write || ctx_write_slot == check_slot[LAST_STAGE]))
-  else $error("drn_corr_engine: context written outside the slot's write stage");
+      hand_valid == check_valid[HAND_STAGE] &&
+      (!hand_valid || hand_slot == check_slot[HAND_STAGE]))
+  else $error("drn_corr_engine: hand-off outside the slot's stage 4");
+
+  a_status_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid_q[LAST_STAGE] == check_valid[LAST_STAGE] &&
+      (!status_valid_q[LAST_STAGE] || status_slot_q[LAST_STAGE] == check_slot[LAST_STAGE]))
+  else $error("drn_corr_engine: status written outside the slot's stage 9");
+
+  a_mbox_own_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbox_read |-> mbox_read_data.channel == BASE_CHANNEL + CHANNEL_W'(sweep_slot))
+  else $error("drn_corr_engine: mailbox entry of another channel read");
 `endif
 
 endmodule

@@ -90,56 +90,47 @@ package drn_corr_pkg;
   typedef logic signed [WIPE_W-1:0] drn_corr_wipe_t;
   typedef logic signed [ACC_W:0] drn_corr_sum_t;
 
-  // one slot visit as it moves down the engine pipeline
+  // mailbox entry as a visit applies it, the slot standing for the channel
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    drn_sample_t [MAX_INPUTS-1:0] samples;
-    drn_sample_t sample;
-    logic [COUNT_W-1:0] count;
-    logic noise;
-    logic epoch_hit;
-    logic cmd_valid;
-    drn_mbox_t cmd;
+    drn_mbox_op_e op;
+    logic [GEN_W-1:0] gen;
+    logic [INPUT_W-1:0] input_sel;
+    drn_code_t code;
+    logic [31:0] carrier_word;
+    logic [31:0] code_word;
+    logic [COUNT_W-1:0] start_count;
+    logic [31:0] code_fraction;
+    logic [1:0] spacing;
+    logic [CN0_W-1:0] cn0;
+    logic [LOCK_W-1:0] lock;
+  } drn_corr_cmd_t;
+
+  // stage 4 hand-off to the accumulator stages
+  typedef struct packed {
     logic ctx_valid;
-    drn_corr_nco_t nco;
-    drn_corr_acc_t acc;
-    logic start_lt_high;
-    logic start_eq_high;
-    logic start_le_low;
-    logic armed_eq_high;
-    logic armed_eq_low;
-    logic update_ok;
-    drn_corr_tap_t prompt;
-    drn_corr_tap_t late;
-    logic prompt_valid;
-    logic late_valid;
-    logic signed [LO_W-1:0] cosine;
-    logic signed [LO_W-1:0] sine;
-    logic late_start;
     logic arm;
-    logic kill;
-    logic go;
-    logic [31:0] carrier_sum;
-    logic carrier_carry;
-    logic [31:0] code_sum;
-    logic code_carry;
-    logic [31:0] cycles_sum;
+    logic blank;
     logic early;
+    drn_corr_tap_t prompt;
+    logic prompt_valid;
+    logic late_chip;
+    logic late_valid;
+    logic [GEN_W-1:0] gen;
+    logic [31:0] epoch;
+  } drn_corr_accum_in_t;
+
+  // stage 4 hand-off to the measurement latch, values from before the advance
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;
+    logic [31:0] epoch;
     logic [CHIP_W-1:0] index;
-    logic wrap;
-    logic mark_epoch;
-    logic mark_half;
-    drn_corr_wipe_t wipe_i;
-    drn_corr_wipe_t wipe_q;
-    logic [31:0] epoch_sum;
-    drn_corr_tap_t [HISTORY-1:0] history;
-    logic [FILL_W-1:0] fill;
-    drn_corr_wipe_t [NUM_ACC-1:0] contribution;
-    drn_corr_sum_t [NUM_ACC-1:0] total;
-    logic signed [ACC_W-1:0] ip_half;
-    logic signed [ACC_W-1:0] qp_half;
-    logic [CHIP_W-1:0] blanked;
-  } drn_corr_work_t;
+    logic [31:0] code_phase;
+    logic [31:0] carrier_cycles;
+    logic [31:0] carrier_phase;
+    logic [31:0] carrier_word;
+    logic [CN0_W-1:0] cn0;
+    logic [LOCK_W-1:0] lock;
+  } drn_corr_meas_in_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;

@@ -18,7 +18,6 @@ module drn_corr_slot_harness
 );
 
   localparam int unsigned SLOTS = SLOTS_PER_ENGINE;
-  localparam int unsigned WRITE_STAGE = SLOTS - 1;
   localparam logic [3:0] IDLE = 4'hF;
 
   logic [SLOTS-1:0] mbox_empty;
@@ -64,12 +63,21 @@ module drn_corr_slot_harness
   );
 
   // reference schedule counted from the tick
+  localparam int unsigned CGEN_STAGE = 3;
+  localparam int unsigned NCO_WRITE_STAGE = 4;
+  localparam int unsigned ACC_READ_STAGE = 5;
+  localparam int unsigned ACC_WRITE_STAGE = 7;
+  localparam int unsigned DELAYS = ACC_WRITE_STAGE;
+
   logic started = 1'b0;
   logic [3:0] since;
-  logic [WRITE_STAGE:1] read_valid_delay;
-  logic [WRITE_STAGE:1][SLOT_W-1:0] read_slot_delay;
+  logic [DELAYS:1] read_valid_delay;
+  logic [DELAYS:1][SLOT_W-1:0] read_slot_delay;
   logic expect_read;
   logic [SLOT_W-1:0] expect_read_slot;
+  logic [SLOTS-1:0] valid_bits_before;
+  logic [SLOTS-1:0] valid_bits_set;
+  logic reset_before;
 
   assign expect_read = since < 4'(SLOTS);
   assign expect_read_slot = SLOT_W'(since);
@@ -85,9 +93,19 @@ module drn_corr_slot_harness
       end else if (since != IDLE) begin
         since <= since + 1'b1;
       end
-      read_valid_delay <= {read_valid_delay[WRITE_STAGE-1:1], expect_read};
+      read_valid_delay <= {read_valid_delay[DELAYS-1:1], expect_read};
     end
-    read_slot_delay <= {read_slot_delay[WRITE_STAGE-1:1], expect_read_slot};
+    read_slot_delay <= {read_slot_delay[DELAYS-1:1], expect_read_slot};
+    valid_bits_before <= u_engine.u_nco.ctx_valid;
+    reset_before <= !rst_n;
+  end
+
+  // the valid bit that the write of stage 4 may set, one cycle later
+  always_comb begin
+    valid_bits_set = '0;
+    if (read_valid_delay[NCO_WRITE_STAGE+1]) begin
+      valid_bits_set[read_slot_delay[NCO_WRITE_STAGE+1]] = 1'b1;
+    end
   end
 
   // environment
@@ -102,17 +120,27 @@ module drn_corr_slot_harness
     assume (!meas_read || meas_slot < SLOT_W'(SLOTS));
   end
 
-  // exclusivity of both context banks
+  // exclusivity of both context register files, the code generator and the valid bits
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert ((u_engine.u_nco_ctx.re == expect_read) && (u_engine.u_acc_ctx.re == expect_read) &&
-          (!expect_read || (u_engine.u_nco_ctx.raddr == expect_read_slot &&
-           u_engine.u_acc_ctx.raddr == expect_read_slot)) &&
-          (u_engine.u_nco_ctx.we == read_valid_delay[WRITE_STAGE]) &&
-          (u_engine.u_acc_ctx.we == read_valid_delay[WRITE_STAGE]) &&
-          (!read_valid_delay[WRITE_STAGE] ||
-           (u_engine.u_nco_ctx.waddr == read_slot_delay[WRITE_STAGE] &&
-            u_engine.u_acc_ctx.waddr == read_slot_delay[WRITE_STAGE])));
+      assert ((u_engine.u_nco.u_ctx.re == expect_read) &&
+          (!expect_read || u_engine.u_nco.u_ctx.raddr == expect_read_slot) &&
+          (u_engine.u_nco.u_ctx.we == read_valid_delay[NCO_WRITE_STAGE]) &&
+          (!read_valid_delay[NCO_WRITE_STAGE] ||
+           u_engine.u_nco.u_ctx.waddr == read_slot_delay[NCO_WRITE_STAGE]) &&
+          (u_engine.u_accum.u_ctx.re == read_valid_delay[ACC_READ_STAGE]) &&
+          (!read_valid_delay[ACC_READ_STAGE] ||
+           u_engine.u_accum.u_ctx.raddr == read_slot_delay[ACC_READ_STAGE]) &&
+          (u_engine.u_accum.u_ctx.we == read_valid_delay[ACC_WRITE_STAGE]) &&
+          (!read_valid_delay[ACC_WRITE_STAGE] ||
+           u_engine.u_accum.u_ctx.waddr == read_slot_delay[ACC_WRITE_STAGE]) &&
+          (read_valid_delay[CGEN_STAGE] ||
+           (!u_engine.u_nco.u_cgen.load && !u_engine.u_nco.u_cgen.advance)) &&
+          (!read_valid_delay[CGEN_STAGE] ||
+           u_engine.u_nco.u_cgen.slot == read_slot_delay[CGEN_STAGE]) &&
+          (reset_before ||
+           (u_engine.u_nco.ctx_valid & ~(valid_bits_before | valid_bits_set)) == '0) &&
+          (reset_before || (valid_bits_before & ~u_engine.u_nco.ctx_valid) == '0));
     end
   end
 
