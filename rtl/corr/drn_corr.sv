@@ -54,40 +54,62 @@ module drn_corr
     end
   end
 
-  // measurement epoch schedule
-  logic epoch_pending;
-  logic [COUNT_W-1:0] epoch_pending_count;
-  logic signed [COUNT_W-1:0] epoch_pending_offset;
+  // measurement epoch schedule, two announcements held in order of arrival
+  logic epoch_first_valid;
+  logic epoch_second_valid;
+  logic [COUNT_W-1:0] epoch_first_count;
+  logic [COUNT_W-1:0] epoch_second_count;
+  logic signed [COUNT_W-1:0] epoch_first_offset;
+  logic signed [COUNT_W-1:0] epoch_second_offset;
   logic epoch_hit;
+  logic epoch_drop;
+  logic epoch_take;
+  logic epoch_to_first;
   logic [COUNT_W-1:0] latch_count;
   logic signed [COUNT_W-1:0] latch_offset;
   logic [1:0] latch_outstanding;
   logic latch_done;
 
-  assign epoch_hit = tick.valid && epoch_pending && tick.count == epoch_pending_count;
+  assign epoch_hit = tick.valid && epoch_first_valid && tick.count == epoch_first_count;
+
+  // the hit frees the first place in the cycle it happens
+  assign epoch_drop = epoch.valid && epoch_second_valid && !epoch_hit;
+  assign epoch_take = epoch.valid && !epoch_drop;
+  assign epoch_to_first = epoch_take && (epoch_hit ? !epoch_second_valid : !epoch_first_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_pending <= 1'b0;
-      latch_outstanding <= '0;
+      epoch_first_valid  <= 1'b0;
+      epoch_second_valid <= 1'b0;
+      latch_outstanding  <= '0;
     end else begin
-      if (epoch.valid) begin
-        epoch_pending <= 1'b1;
-      end else if (epoch_hit) begin
-        epoch_pending <= 1'b0;
+      if (epoch_hit) begin
+        epoch_first_valid  <= epoch_second_valid || epoch_take;
+        epoch_second_valid <= epoch_second_valid && epoch_take;
+      end else begin
+        epoch_first_valid  <= epoch_first_valid || epoch_take;
+        epoch_second_valid <= epoch_second_valid || (epoch_take && epoch_first_valid);
       end
       latch_outstanding <= latch_outstanding + 2'(epoch_hit) - 2'(latch_done);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (epoch.valid) begin
-      epoch_pending_count  <= epoch.count;
-      epoch_pending_offset <= epoch.offset;
+    if (epoch_hit) begin
+      epoch_first_count  <= epoch_second_count;
+      epoch_first_offset <= epoch_second_offset;
+    end
+    if (epoch_to_first) begin
+      epoch_first_count  <= epoch.count;
+      epoch_first_offset <= epoch.offset;
+    end
+    if (epoch_take && !epoch_to_first) begin
+      epoch_second_count  <= epoch.count;
+      epoch_second_offset <= epoch.offset;
     end
     if (epoch_hit) begin
-      latch_count  <= epoch_pending_count;
-      latch_offset <= epoch_pending_offset;
+      latch_count  <= epoch_first_count;
+      latch_offset <= epoch_first_offset;
     end
   end
 
@@ -292,7 +314,8 @@ module drn_corr
     end else begin
       inflight <= stream_issue;
       meas_drop <= (stream_skip ? (CHANNEL_W + 1)'(NUM_CHANNELS) : '0) +
-          ((epoch_hit && stream_active) ? (CHANNEL_W + 1)'(NUM_CHANNELS) - {1'b0, stream_channel} : '0);
+          ((epoch_hit && stream_active) ? (CHANNEL_W + 1)'(NUM_CHANNELS) - {1'b0, stream_channel} : '0) +
+          (epoch_drop ? (CHANNEL_W + 1)'(NUM_CHANNELS) : '0);
       if (stream_start) begin
         stream_active <= 1'b1;
         stream_engine <= '0;
@@ -413,6 +436,12 @@ module drn_corr
       epoch.valid && (tick.valid || check_ticked) |->
       epoch.count > (tick.valid ? tick.count : check_tick_count))
   else $error("drn_corr: measurement epoch announced too late");
+
+  a_epoch_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch.valid && epoch_first_valid |->
+      epoch.count > (epoch_second_valid ? epoch_second_count : epoch_first_count))
+  else $error("drn_corr: measurement epochs announced out of order");
 
   a_epoch_latched_together :
   assert property (@(posedge clk) disable iff (!rst_n)
