@@ -394,6 +394,78 @@ has 819 ports, ``drn_corr_accum`` 573 and ``drn_corr_meas`` 412.
 of which 420 are the status copies of its 10 slots and 365 the dump head.
 The engine is therefore laid out as its submodule blocks rather than whole.
 
+Area and timing
+~~~~~~~~~~~~~~~
+
+``make synth-engine`` gave the figures below for one engine of the large
+build (three inputs), before and after this structure. Macro area is the
+library area of ``fakeregfile_32x46`` (82.4 um^2 each). Both netlists meet
+the 1,629 ps period at the slow corner with a worst slack of +661.4 ps, on
+the path from the stage 3 valid bit through ``drn_cgen`` into the stage 4
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - um^2 before
+     - Cells after
+     - um^2 after
+     - Macros after
+   * - engine's own logic
+     - 14,304
+     - 4,736.2
+     - 2,722
+     - 460.4
+     - 0
+   * - numeric context array
+     - 18,426
+     - 2,764.0
+     - (in ``u_nco``)
+     -
+     -
+   * - accumulator context array
+     - 12,762
+     - 1,911.8
+     - (in ``u_accum``)
+     -
+     -
+   * - ``u_nco``
+     - 15,631
+     - 1,875.7
+     - 14,641
+     - 3,069.3
+     - 8
+   * - ``u_accum``
+     - 31,412
+     - 3,727.9
+     - 24,902
+     - 3,964.7
+     - 6
+   * - ``u_meas``
+     - 10,094
+     - 1,502.0
+     - 1,202
+     - 738.6
+     - 5
+   * - ``u_mbox``
+     - 17,067
+     - 2,412.5
+     - 17,067
+     - 2,412.5
+     - 0
+   * - Engine
+     - 119,696
+     - 18,930.1
+     - 60,534
+     - 10,645.5
+     - 19
+
+The largest block is ``u_accum``. Of its cells, 19,845 (2,742.4 um^2) are
+the dump FIFO, whose 10 records are still flops, and ``drn_cgen`` takes 9,310
+cells (1,343.7 um^2) of ``u_nco``.
+
 Slot exclusivity
 ~~~~~~~~~~~~~~~~
 
@@ -934,4 +1006,5 @@ Limitations
   slot compare, then a mailbox state select). The path from ``drn_trk``
   through this decode and back has not been timed.
 * The dump FIFO (10 records of 365 bits), the mailbox entries and the code
-  generator state are still flop arrays read through 10:1 multiplexers.
+  generator state are still flop arrays read through 10:1 multiplexers, and
+  together they are more than half of the engine's area (see Area and timing).

@@ -186,6 +186,8 @@ period, so that paths between units are timed as well. Nets are buffered by
 (`timing.rpt` beside the netlist) gives cells, area and macros per unit, the
 worst slack per unit, the worst paths and the failing endpoints of each
 unit, and the script fails on a missing section or on negative slack.
+`make synth-engine` runs the same script on one correlator engine
+(`drn_corr_engine`) alone, and the correlator chapter gives its figures.
 
 Slang gives every instance a module of its own, so instances whose
 elaborated logic is the same are merged before synthesis, while modules that
