@@ -4614,8 +4614,8 @@ properties as concurrent assertions, which run in the Verilator suites.
      - Property
    * - ``corr_slot``
      - ``abc pdr``, unbounded
-     - A channel's context is read and written only in its own slot (see the
-       correlator chapter).
+     - A channel's contexts, code generator state and valid bit are used
+       only in the stages of its own visit (see the correlator chapter).
    * - ``ring/order``, ``once``, ``overwrite``, ``count``
      - bounded, depth 12 from reset
      - Ordering, nothing written twice, no overwrite of a slot in flight or
