@@ -448,6 +448,17 @@ module drn_corr_nco
     check_slot <= {check_slot[3:1], visit_slot};
   end
 
+  // valid bits as the visits of stage 4 would set them
+  logic [SLOTS-1:0] check_ctx_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_ctx_valid <= '0;
+    end else if (check_valid[4]) begin
+      check_ctx_valid[check_slot[4]] <= 1'b1;
+    end
+  end
+
   a_cgen_no_load_and_advance :
   assert property (@(posedge clk) disable iff (!rst_n) !(cgen_load && cgen_advance))
   else $error("drn_corr_nco: code generator loaded and advanced together");
@@ -457,6 +468,10 @@ module drn_corr_nco
       (check_valid[3] || (!cgen_load && !cgen_advance)) &&
       (!check_valid[3] || cgen_slot == check_slot[3]))
   else $error("drn_corr_nco: code generator used outside the slot's stage 3");
+
+  a_ctx_valid_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid == check_ctx_valid)
+  else $error("drn_corr_nco: valid bit set outside the slot's stage 4");
 
   a_ctx_write_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
