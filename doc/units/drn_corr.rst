@@ -203,7 +203,7 @@ flops marks the stages that hold a visit.
      - Slot, bank, valid bit, command valid, command (296 bits).
    * - 1
      - ``drn_corr_nco``
-     - Numeric context from the register file (idle if not valid). Sample of
+     - Numeric context from the register file (all zero if not valid). Sample of
        the slot's input from the bank. The four compares of the start counts
        against the sample count, in 32-bit halves. Prompt and late taps and
        their valid bits, oscillator values, step 1 and the update.
@@ -960,8 +960,9 @@ Assertions and formal proof
 Every module ends with concurrent assertions, compiled when ``SYNTHESIS`` is
 not defined. ``drn_corr_engine`` checks that ticks are at least 10 cycles
 apart, that a visit enters stage 0 only for the slot of the current cycle,
-that the hand-off of stage 4 carries only the slot that entered 4 cycles
-earlier (both against a reference counted from the tick), and that a
+that the hand-off of stage 4 and the status write of stage 9 carry only the
+slot that entered 4 and 9 cycles earlier (all against a reference counted
+from the tick), and that a
 mailbox entry read by a visit names the visit's channel. ``drn_corr_nco``
 checks that the numeric context and the slot's valid bit are written only
 for the slot it read 4 cycles earlier and that the code generator is
@@ -992,8 +993,8 @@ unbounded. Reset is applied in the first cycle and may be applied again at
 any time. The harness assumes that ticks are at least 10 cycles apart and
 that the mailbox, acknowledge, dump and measurement ports are driven as
 ``drn_corr`` drives them. Memory contents and all data inputs are left free.
-The status copies are written from the hand-off in stage 9 and are not part
-of the proof.
+The status copies are not part of the proof. Their write is checked by the
+engine's assertion above in simulation only.
 
 Limitations
 -----------
