@@ -95,6 +95,7 @@ two ports within one period, and on the chip it runs between separately
 placed blocks. Every valid and every ready that crosses a unit boundary must
 therefore be driven by a flop of the unit that sends it, and no signal may
 run combinationally from an input of a unit to an output of the same unit.
+The paths in the table below are the exceptions.
 
 The mailbox of ``drn_corr`` follows the rule with flags in place of a ready.
 ``drn_corr`` exports ``mbox_empty``, one flop per channel, and ``drn_trk``
@@ -103,6 +104,74 @@ from that flag in the same cycle, so the accepted writes are the same as with
 a ready decoded from the word's channel, without the path from ``drn_trk``
 through the channel decode of ``drn_corr`` back into the state RAM enable of
 ``drn_trk``.
+
+``syn/check_boundaries.sh <folder> <top>`` finds the paths on the RTL. It
+elaborates the build with Yosys, hierarchy kept, and follows every output bit
+of each unit back through the unit and its submodules to the unit's inputs,
+stopping at flops and at RAM read ports with a registered output. Bitwise
+cells and multiplexers are followed bit by bit, and every other word-level
+cell counts each output bit as depending on every input bit, so a path can
+be reported that the gates do not have, but none is missed. RAMs are taken
+as their behavioural wrappers, whose read data come from a register as those
+of the ASAP7 macros do. The script fails when it finds a path that
+``syn/boundary_paths.txt`` does not list, or misses one that it lists.
+``make synth`` adds the section ``unit boundary paths`` to its timing report,
+which lists from the netlist every timed path that enters a unit at an input
+pin and leaves it at an output pin, with its slack before buffering
+(``syn/boundary_report.tcl`` in OpenSTA). A report without the section
+fails.
+
+The table below is the result of ``syn/check_boundaries.sh`` for
+``drn_top_large`` and ``drn_top_small`` on the RTL that introduced the
+mailbox flags, where both builds gave the same paths. ``make synth`` has not
+been run on that RTL, so the netlist section has not confirmed it. Each path
+is one or two gates deep. Inside the unit it must fit in the 40 % of the
+period that the two port budgets leave, 651.6 ps less the 40 ps clock
+uncertainty, and the units at its ends must keep their 30 %.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 18 46
+
+   * - Unit
+     - Output
+     - Inputs
+     - Reason
+   * - ``drn_snap``
+     - ``cap_ctl.start``
+     - ``tick.valid`` (``drn_time``)
+     - The start pulse to the front ends falls on the tick of the first
+       sample. A registered pulse would come one cycle after its tick.
+   * - ``drn_snap``
+     - ``cap_req_ready``
+     - ``cap_abort`` (``drn_acq``)
+     - A request in the cycle of ``cap_abort`` is refused in that cycle,
+       as the ``drn_snap`` chapter specifies. The path starts and ends in
+       ``drn_acq``.
+   * - ``drn_snap``
+     - ``replay_req_ready``
+     - ``cap_abort``, ``cap_req_valid`` (``drn_acq``)
+     - As above, and a capture request wins a tie with a replay request.
+       The path starts and ends in ``drn_acq``.
+   * - ``drn_acq``
+     - ``evt_handover``
+     - ``handover_ready`` (``drn_trk``)
+     - The event pulses in the cycle in which ``drn_trk`` takes the
+       handover, and goes to ``drn_host``.
+   * - ``drn_acq``
+     - ``research_ready``
+     - ``research.channel`` and ``research.gen`` (``drn_trk``), ``reg_req``
+       (``drn_host``)
+     - A duplicate re-search is looked up by its channel, and a host submit
+       written in the same cycle wins the queue port. The path from
+       ``drn_trk`` returns to ``drn_trk``, the same shape as the former
+       mailbox ready. A skid register at the re-search input of ``drn_acq``
+       would remove it at the cost of one cycle per request.
+   * - ``drn_ldpc``
+     - ``cw_rd_valid``
+     - ``reg_req`` (``drn_host``)
+     - A flush written by the host cancels a codeword read to ``drn_fsync``
+       in the cycle of the write.
 
 Generations
 -----------

@@ -95,6 +95,15 @@ Missed targets
   missed by 5.6 ps on an earlier state of the RTL. Units are timed before
   placement, and placement can take thin margins such as these and the
   +47.2 ps of ``drn_trk``.
+* Six paths still run combinationally from an input of a unit to one of its
+  outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
+  chapter, Unit boundaries, found by ``syn/check_boundaries.sh`` on the RTL).
+  The ready of ``drn_acq`` for re-search requests depends on the request's
+  channel and generation, so a path leaves ``drn_trk``, passes the duplicate
+  lookup of ``drn_acq`` and returns into ``drn_trk``, the shape of the former
+  mailbox ready. None of the six has been timed in the netlist section of
+  ``make synth``, because the whole builds have not been synthesized since
+  that section was added.
 * CI misses its limit of 30 minutes of wall time on 8 cores by 46 s and
   meets its 3 hours of CPU time. The last run of ``.ci/run`` on a clean
   clone passed in 30 min 46 s and 162.6 minutes of CPU time (README), with a

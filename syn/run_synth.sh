@@ -87,8 +87,13 @@ flow_value() {
 DRN_NETLIST="$netlist" DRN_TOP="$top" DRN_SDC="$root/syn/constraints.sdc" \
   DRN_LIBS="$(flow_value LIB_FILES)" DRN_LEFS="$(flow_value TECH_LEF) $(flow_value SC_LEF) $lefs" \
   openroad -no_init -threads "$cores" -exit "$root/syn/synth_report.tcl" 2>&1 | grep -v '^Warning' >"$work/timing.rpt" || true
+# combinational paths through each unit, from OpenSTA alone, which keeps the unit pins
+DRN_NETLIST="$netlist" DRN_TOP="$top" DRN_SDC="$root/syn/constraints.sdc" DRN_LIBS="$(flow_value LIB_FILES)" \
+  sta -no_init -threads "$cores" -exit "$root/syn/boundary_report.tcl" 2>&1 |
+  grep -v '^Warning' | sed -n '/^unit boundary paths/,$p' >>"$work/timing.rpt" || true
 cat "$work/timing.rpt"
-for section in "^cells by unit" "^worst slack by unit" "^worst setup paths" "^tns max " "^wns max "; do
+for section in "^cells by unit" "^worst slack by unit" "^worst setup paths" "^tns max " "^wns max " \
+  "^unit boundary paths$" "^unit boundary paths found: "; do
   if ! grep -q "$section" "$work/timing.rpt"; then
     echo "FAIL synth $top: report section '$section' missing"
     exit 1

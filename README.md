@@ -185,7 +185,10 @@ period, so that paths between units are timed as well. Nets are buffered by
 `repair_design` before timing, and only data pins are timed. The report
 (`timing.rpt` beside the netlist) gives cells, area and macros per unit, the
 worst slack per unit, the worst paths and the failing endpoints of each
-unit, and the script fails on a missing section or on negative slack.
+unit, and the script fails on a missing section or on negative slack. Its
+last section lists every path that runs combinationally through a unit from
+an input pin to an output pin (`doc/architecture.rst`, Unit boundaries), and
+`syn/check_boundaries.sh` finds the same paths on the elaborated RTL.
 
 Slang gives every instance a module of its own, so instances whose
 elaborated logic is the same are merged before synthesis, while modules that
