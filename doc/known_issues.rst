@@ -95,6 +95,14 @@ Missed targets
   missed by 5.6 ps on an earlier state of the RTL. Units are timed before
   placement, and placement can take thin margins such as these and the
   +47.2 ps of ``drn_trk``.
+* ``drn_trk`` synthesized alone with the mailbox flags
+  (``NUM_CORES=3 syn/run_synth.sh <folder> drn_trk``, 107,272 cells) meets
+  613.8 MHz with +24.9 ps, on the path from a ``mbox_empty`` port, which
+  arrives at 30 % of the period, through the flag select and the sequencer
+  to the enables of the nine state RAM macros (10 levels). The select takes
+  213 ps of it, and two ``OR3x1`` cells that drive the enables take 704 ps.
+  Without the parasitics of a layout no cell is upsized there. An and-or
+  select in place of the indexed one gave +18.9 ps and was not kept.
 * Six paths still run combinationally from an input of a unit to one of its
   outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
   chapter, Unit boundaries, found by ``syn/check_boundaries.sh`` on the RTL).
