@@ -185,7 +185,9 @@ period, so that paths between units are timed as well. Nets are buffered by
 `repair_design` before timing, and only data pins are timed. The report
 (`timing.rpt` beside the netlist) gives cells, area and macros per unit, the
 worst slack per unit, the worst paths and the failing endpoints of each
-unit, and the script fails on a missing section or on negative slack.
+unit, and the script fails on a missing section or on negative slack. Its
+last section lists every path that runs combinationally through a unit from
+an input pin to an output pin (`doc/architecture.rst`, Unit boundaries).
 `make synth-engine` runs the same script on one correlator engine
 (`drn_corr_engine`) alone, and the correlator chapter gives its figures.
 
