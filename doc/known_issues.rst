@@ -9,19 +9,7 @@ are also listed in ``dv/tests/known_failures.txt``, so they do not fail
 Failing tests
 -------------
 
-* ``corr/epoch_period_1_and_2`` fails on the present RTL. Twenty epochs
-  one sample apart (``EPOCH_PERIOD`` 1, each announced 18 cycles before its
-  tick as ``drn_time`` does) gave the 20 entries of the last epoch and
-  nothing else, and ``MEAS_DROP_COUNT`` stayed at 0. The 380 entries of the
-  other 19 epochs were neither sent nor counted, against the chapter's rule
-  that an epoch followed by another less than two samples later is counted
-  as dropped. Twenty epochs one sample apart followed by ten two samples
-  apart lose 19 epochs in the same way, and the epochs two samples apart
-  are cut and counted as the chapter gives. By the chapter's rules the
-  announcement of S + 1 arrives 8 cycles before the tick of S and replaces
-  the one held for S, so S is never latched (see the specification gap
-  below). Every entry that was sent carried the count and offset of its own
-  latch, and an epoch far from the others streamed whole.
+No test fails, and ``dv/tests/known_failures.txt`` is empty.
 
 Missed targets
 --------------
@@ -576,21 +564,13 @@ visible latencies say "or more" for waiting behind other engines and for
 stalls, and ``corr/visible_latencies`` takes them as exact when neither
 occurs.
 
-The correlator chapter holds one epoch announcement, which a newer one
-replaces, and the time base allows ``EPOCH_PERIOD`` 1. The announcement of
-S + 1 then arrives before the tick of S, so by that rule no epoch is ever
-latched, while the chapter's last rule on measurement epochs says that the
-first of two epochs less than two samples apart is not sent and is counted
-as dropped. The reason it gives does not hold either, because at a tick
-every 10 cycles the latch of S ends 18 cycles after its tick and the latch of
-S + 1 starts a cycle later. The chapter does not say whether a replaced
-announcement is an epoch. ``corr/epoch_period_1_and_2`` takes every
-announced epoch as one that is sent whole or counted, and otherwise checks
-only what the chapter states: entries labelled with the count and offset of
-their own latch, drops counted, and no stall of the stream. The chapter also
-gives "at most two" entries still delivered after a cut without a cycle, so
-the tests count the entries of a cut epoch taken from the tick of the
-cutting epoch on.
+The correlator chapter held one epoch announcement, which a newer one
+replaced, while the time base allows ``EPOCH_PERIOD`` 1, so at that period no
+epoch was latched and none was counted. The unit now holds two
+announcements, and the chapter gives the outcome at periods 1 and 2, which
+``corr/epoch_period_1_and_2`` checks. The chapter gives "at most two"
+entries still delivered after a cut without a cycle, so the tests count the
+entries of a cut epoch taken from the tick of the cutting epoch on.
 
 A reading of the RTL for the outcome of ``CTRL.ENABLE`` written 0 and then 1
 during a table check found that the second check started while the first
