@@ -1840,7 +1840,7 @@ in the order of their sample and slot.
        channel 0 with ``last`` on channel 19, at most two entries of a cut
        epoch leave after the tick that cut it, every epoch is sent whole or
        its missing entries are in ``MEAS_DROP_COUNT``, and the epoch alone
-       streams whole. Known failure (``doc/known_issues.rst``).
+       streams whole.
    * - ``epoch_label_close_epochs``
      - The checks of ``epoch_period_1_and_2`` on groups of epochs 2, 3, 4, 5,
        9, 11 and 100 samples apart. The next announcement arrives before the
