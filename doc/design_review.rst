@@ -10,7 +10,8 @@ A review of the code-phase refinement, the per-channel soft scale and the
 lock detector produced rows R4-1 to R4-7. A review of the drift shift taken
 from each bin's own frequency produced rows R5-1 to R5-6, and a review of
 the 20 Hz set-0 loop, the lock detector values and the rate clear of a
-failed confirmation run produced rows R6-1 onward.
+failed confirmation run produced rows R6-1 to R6-6. A review of the
+correlator engine on register-file contexts produced rows R7-1 to R7-9.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -667,3 +668,85 @@ the last column come from the make target of the suite named.
      - The chapter gives the time constant and the residual errors.
      - ``trk/dll_set0_settle`` (0.095 chip after 60 updates, 0.024 after
        144, time constant 60.3 to 60.6 updates).
+   * - R7-1
+     - The stage 3 register of the redesigned engine kept the code sums but
+       not the code carry, while stage 4 writes ``adv`` from it. On a
+       1,023-chip code at spacing 1, the visit that wraps from chip 1,022
+       writes ``adv`` back as 0, so the next visit sets no epoch mark and no
+       dump, half-period latch or pending-word swap ever follows while the
+       epoch count keeps counting.
+     - high
+     - Stage 3 carries the code carry, and stage 4 takes ``adv`` from it.
+     - ``corr/first_dump_after_start`` (codes of 1,023 and 10,230 chips at
+       spacings 1 to 3, against the model)
+   * - R7-2
+     - A slot whose valid bit is clear read as idle with generation 0, but
+       its epoch count came from the register-file row. A channel run to
+       epoch 37 and reset showed ``CHAN_EPOCH`` 37 after the first tick
+       with no start since reset, and a random or unknown value after power-up.
+     - medium
+     - A slot that is not valid reads as the all-zero context in stage 1
+       and as zero accumulators in stage 6.
+     - ``corr/status_after_reset`` (reset in each slot cycle, then three
+       power-ups from random state)
+   * - R7-3
+     - With ``EPOCH_PERIOD`` 1 the announcement of S + 1 arrives before the
+       tick of S and replaced the single held announcement, so no epoch was
+       latched and none was counted (real on the RTL before the redesign).
+     - medium
+     - The unit holds two announcements in order of arrival. A third adds
+       ``num_channels`` to ``MEAS_DROP_COUNT``, and the chapter gives the
+       outcome at periods 1 and 2.
+     - ``corr/epoch_period_1_and_2``
+   * - R7-4
+     - If the stream took count and offset from the held announcement, a
+       later announcement arriving during a stream would relabel the
+       remaining entries (periods 2 to 11 on the large build).
+     - medium
+     - None needed: the stream sends the copy taken at its epoch's tick. The
+       chapter now says so.
+     - ``corr/epoch_label_close_epochs`` (periods 2 to 11 and 100, with
+       ``meas_ready`` held low)
+   * - R7-5
+     - The chapter gave the acknowledge as 22 bits but listed 18 bits of
+       fields.
+     - low
+     - The chapter lists every acknowledge field with its width (slot,
+       channel, generation, op, late).
+     - ``corr/mbox_ack_fields``
+   * - R7-6
+     - Two submodule ports carried fields that the submodule does not read:
+       the channel of the command into ``drn_corr_nco`` and a 128-bit count
+       into ``drn_corr_meas`` read only by an assertion.
+     - low
+     - The command port drops the channel, and the measurement check uses
+       the latch order instead of the count.
+     - ``make lint`` with no waiver on these ports, ``make synth-engine``
+       with no unconnected input
+   * - R7-7
+     - The chapter's bound of about 900 ports held for the stage modules but
+       not for ``drn_corr_engine`` itself.
+     - low
+     - The chapter gives each module's port count from the netlist, and the
+       engine is laid out as its four blocks.
+     - ``make synth-engine`` (nco 819, accum 573, meas 412, mbox 672,
+       engine 1,433 ports)
+   * - R7-8
+     - Stale text described one register file read on entry and written on
+       leaving, and the wrong stage range of ``drn_corr_accum``. The RAM
+       wrapper's new ``MACRO`` parameter was not in the architecture
+       chapter.
+     - low
+     - Text corrected.
+     - Documentation only.
+   * - R7-9
+     - The exclusivity proof covered the enables and addresses of the two
+       register files only. A code generator indexed with the stage 2 slot
+       passed it.
+     - low
+     - The proof and the engine's assertions also cover the code
+       generator's slot select, load and advance in stage 3 and the valid
+       bits.
+     - ``make formal`` (``corr_slot``). On copies, the code generator
+       indexed with the stage 2 slot and the valid bit indexed with the
+       stage 3 slot each failed the proof.
