@@ -70,6 +70,8 @@ module drn_acq_refine
   } refine_state_e;
 
   refine_state_e state;
+  logic [CELL_W-1:0] peak_q;
+  logic [CELL_W-1:0] floor_q;
   logic [CELL_W-1:0] left_value;
   logic [CELL_W-1:0] right_value;
   logic [CELL_W-1:0] early_value;
@@ -125,9 +127,12 @@ module drn_acq_refine
   logic signed [SUM_W-1:0] fine_total;
   logic signed [CODE_FINE_W-1:0] fine_rounded;
 
+  // one subtraction, whose borrow clamps the result
   function automatic logic [CELL_W-1:0] above_floor(logic [CELL_W-1:0] value,
                                                     logic [CELL_W-1:0] level);
-    return (value > level) ? value - level : '0;
+    logic [CELL_W:0] difference;
+    difference = {1'b0, value} - {1'b0, level};
+    return difference[CELL_W] ? '0 : difference[CELL_W-1:0];
   endfunction
 
   assign diff_scaled = COMPARE_W'(diff_size) << DIFF_SHIFT;
@@ -141,6 +146,8 @@ module drn_acq_refine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= R_IDLE;
+      peak_q <= '0;
+      floor_q <= '0;
       left_value <= '0;
       right_value <= '0;
       early_value <= '0;
@@ -163,7 +170,12 @@ module drn_acq_refine
           end
         end
 
-        R_LEFT: state <= R_RIGHT;
+        // the winning cell is held here, which keeps the selection of the dwell off the floor step
+        R_LEFT: begin
+          peak_q  <= peak;
+          floor_q <= floor;
+          state   <= R_RIGHT;
+        end
 
         R_RIGHT: state <= R_EARLY;
 
@@ -182,21 +194,21 @@ module drn_acq_refine
         R_WAIT: begin
           wait_count <= wait_count - 1'b1;
           if (wait_count == 2'd2) begin
-            early_value <= early_inside ? rd_value : floor;
+            early_value <= early_inside ? rd_value : floor_q;
           end
           if (wait_count == 2'd1) begin
-            late_value <= late_inside ? rd_value : floor;
+            late_value <= late_inside ? rd_value : floor_q;
             state <= R_FLOOR;
           end
         end
 
         // floor removed, clamped at zero
         R_FLOOR: begin
-          peak_clear <= above_floor(peak, floor);
-          left_clear <= above_floor(left_value, floor);
-          right_clear <= above_floor(right_value, floor);
-          early_clear <= above_floor(early_value, floor);
-          late_clear <= above_floor(late_value, floor);
+          peak_clear <= above_floor(peak_q, floor_q);
+          left_clear <= above_floor(left_value, floor_q);
+          right_clear <= above_floor(right_value, floor_q);
+          early_clear <= above_floor(early_value, floor_q);
+          late_clear <= above_floor(late_value, floor_q);
           state <= R_DIFF;
         end
 
@@ -509,6 +521,10 @@ module drn_acq_refine
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == R_IDLE)
   else $error("drn_acq_refine: start while a refinement runs");
+  a_cell_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {R_RIGHT, R_EARLY, R_LATE, R_WAIT, R_FLOOR} |-> peak == peak_q && floor == floor_q)
+  else $error("drn_acq_refine: winning cell changed during the read-back");
   a_step_range :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> step != -3'sd4)
   else $error("drn_acq_refine: step out of range");
