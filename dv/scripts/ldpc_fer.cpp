@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -40,6 +41,7 @@ struct Options {
   int resamples = 4000;
   std::string table = "dv/tests/cases/ldpc_h.txt";
   std::vector<double> amplitudes;
+  double through = 0;
 };
 
 // frames of one point, split by which decoder failed
@@ -60,16 +62,74 @@ struct Outcome {
   bool float_error = false;
 };
 
+// prompts of a channel tracking the frame at the given noise-free amplitude, scaled from the loop's own amplitude
+// estimate as drn_trk does and shifted into soft symbols as drn_fsync does. `draws` holds four unit normals per
+// symbol (prompt i and q, noise tap i and q), the warm-up symbols first, and `data` their signs.
+std::vector<std::array<int, 6>> soft_from_prompts(const std::vector<double> &draws, const std::vector<int> &data,
+                                                  double sigma, double amplitude) {
+  size_t symbols = data.size();
+  std::vector<int> soft(symbols);
+  uint64_t avg_p = 0;
+  uint64_t avg_n = 0;
+  bool primed = false;
+  for (size_t n = 0; n < symbols; n++) {
+    int64_t ip = std::llround(amplitude * (data[n] + sigma * draws[4 * n]));
+    int64_t qp = std::llround(amplitude * sigma * draws[4 * n + 1]);
+    int64_t in = std::llround(amplitude * sigma * draws[4 * n + 2]);
+    int64_t qn = std::llround(amplitude * sigma * draws[4 * n + 3]);
+    int64_t signal = int64_t(avg_p) - int64_t(avg_n);
+    int64_t estimate = signal > 0 ? int64_t(drn::trk::isqrt(uint64_t(signal))) : 0;
+    int32_t prompt = drn::trk::soft_prompt(int32_t(drn::trk::sat(ip, 24)), estimate);
+    soft[n] = drn::FsyncModel::soft_symbol(prompt, SOFT_SHIFT);
+    int64_t P = ip * ip + qp * qp;
+    int64_t N = in * in + qn * qn;
+    if (!primed) {
+      avg_p = uint64_t(P);
+      avg_n = uint64_t(N);
+      primed = true;
+    } else {
+      avg_p = uint64_t(int64_t(avg_p) + ((P - int64_t(avg_p)) >> CN0_K));
+      avg_n = uint64_t(int64_t(avg_n) + ((N - int64_t(avg_n)) >> CN0_K));
+    }
+  }
+  std::vector<std::array<int, 6>> values((symbols - WARM_SYMBOLS) / 6);
+  for (size_t v = 0; v < values.size(); v++)
+    for (int b = 0; b < 6; b++) values[v][size_t(b)] = soft[WARM_SYMBOLS + 6 * v + (5 - b)];
+  return values;
+}
+
 Outcome run_frame(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options, double ebn0,
                   std::mt19937 &rng, bool want_fixed, bool want_float) {
   drn::Symbols message(drn::LDPC_K);
   for (auto &symbol : message) symbol = rng() & 63;
   auto codeword = code.encode(message);
-  std::vector<double> received;
-  auto llrs = drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, rng, &received);
   Outcome outcome;
-  if (want_fixed) outcome.fixed_error = fixed.decode(drn::soft_from_received(received, options.scale), false).decisions != codeword;
-  if (want_float) outcome.float_error = drn::decode_float(code, llrs, options.limit).symbols != codeword;
+  if (options.through <= 0) {
+    std::vector<double> received;
+    auto llrs = drn::awgn_llrs(drn::symbols_to_bits(codeword), ebn0, 0.5, rng, &received);
+    if (want_fixed)
+      outcome.fixed_error = fixed.decode(drn::soft_from_received(received, options.scale), false).decisions != codeword;
+    if (want_float) outcome.float_error = drn::decode_float(code, llrs, options.limit).symbols != codeword;
+    return outcome;
+  }
+
+  // through the tracking scale, with the floating-point decoder on the channel values of the same prompts
+  double sigma = std::sqrt(1.0 / (2.0 * 0.5 * std::pow(10.0, ebn0 / 10.0)));
+  auto bits = drn::symbols_to_bits(codeword);
+  std::vector<int> data(WARM_SYMBOLS + bits.size());
+  for (size_t n = 0; n < data.size(); n++)
+    data[n] = n < WARM_SYMBOLS ? ((rng() & 1) ? -1 : 1) : (bits[n - WARM_SYMBOLS] ? -1 : 1);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::vector<double> draws(4 * data.size());
+  for (auto &d : draws) d = normal(rng);
+  if (want_fixed)
+    outcome.fixed_error = fixed.decode(soft_from_prompts(draws, data, sigma, options.through), false).decisions != codeword;
+  if (want_float) {
+    std::vector<double> llrs(bits.size());
+    for (size_t n = 0; n < bits.size(); n++)
+      llrs[n] = 2.0 * (data[WARM_SYMBOLS + n] + sigma * draws[4 * (WARM_SYMBOLS + n)]) / (sigma * sigma);
+    outcome.float_error = drn::decode_float(code, llrs, options.limit).symbols != codeword;
+  }
   return outcome;
 }
 
@@ -155,42 +215,6 @@ double percentile(std::vector<double> values, double q) {
   std::sort(values.begin(), values.end());
   size_t at = std::min(values.size() - 1, size_t(q * (values.size() - 1) + 0.5));
   return values[at];
-}
-
-// prompts of a channel tracking the frame at the given noise-free amplitude, scaled from the loop's own amplitude
-// estimate as drn_trk does and shifted into soft symbols as drn_fsync does. `draws` holds four unit normals per
-// symbol (prompt i and q, noise tap i and q), the warm-up symbols first, and `data` their signs.
-std::vector<std::array<int, 6>> soft_from_prompts(const std::vector<double> &draws, const std::vector<int> &data,
-                                                  double sigma, double amplitude) {
-  size_t symbols = data.size();
-  std::vector<int> soft(symbols);
-  uint64_t avg_p = 0;
-  uint64_t avg_n = 0;
-  bool primed = false;
-  for (size_t n = 0; n < symbols; n++) {
-    int64_t ip = std::llround(amplitude * (data[n] + sigma * draws[4 * n]));
-    int64_t qp = std::llround(amplitude * sigma * draws[4 * n + 1]);
-    int64_t in = std::llround(amplitude * sigma * draws[4 * n + 2]);
-    int64_t qn = std::llround(amplitude * sigma * draws[4 * n + 3]);
-    int64_t signal = int64_t(avg_p) - int64_t(avg_n);
-    int64_t estimate = signal > 0 ? int64_t(drn::trk::isqrt(uint64_t(signal))) : 0;
-    int32_t prompt = drn::trk::soft_prompt(int32_t(drn::trk::sat(ip, 24)), estimate);
-    soft[n] = drn::FsyncModel::soft_symbol(prompt, SOFT_SHIFT);
-    int64_t P = ip * ip + qp * qp;
-    int64_t N = in * in + qn * qn;
-    if (!primed) {
-      avg_p = uint64_t(P);
-      avg_n = uint64_t(N);
-      primed = true;
-    } else {
-      avg_p = uint64_t(int64_t(avg_p) + ((P - int64_t(avg_p)) >> CN0_K));
-      avg_n = uint64_t(int64_t(avg_n) + ((N - int64_t(avg_n)) >> CN0_K));
-    }
-  }
-  std::vector<std::array<int, 6>> values((symbols - WARM_SYMBOLS) / 6);
-  for (size_t v = 0; v < values.size(); v++)
-    for (int b = 0; b < 6; b++) values[v][size_t(b)] = soft[WARM_SYMBOLS + 6 * v + (5 - b)];
-  return values;
 }
 
 // frame errors of the decoder model behind the per-channel scale, one count per amplitude, on shared noise
@@ -336,6 +360,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--scale") options.scale = value;
     else if (key == "--resamples") options.resamples = std::max(1, int(value));
     else if (key == "--table") options.table = argv[a + 1];
+    else if (key == "--through") options.through = value;
     else if (key == "--amplitudes") {
       options.amplitudes.clear();
       for (const char *p = argv[a + 1]; *p;) {
@@ -357,7 +382,7 @@ int main(int argc, char **argv) {
   if (!parse(argc, argv, options)) {
     std::fprintf(stderr, "usage: ldpc_fer [--from dB] [--to dB] [--step dB] [--errors N] [--max-frames N] "
                          "[--threads N] [--seed N] [--offset N] [--limit N] [--scale X] [--resamples N] [--table file] "
-                         "[--amplitudes A,B,...]\n");
+                         "[--amplitudes A,B,...] [--through A]\n");
     return 2;
   }
   auto code = drn::LdpcCode::load(options.table);
@@ -366,8 +391,14 @@ int main(int argc, char **argv) {
   fixed.limit = options.limit;
   if (!options.amplitudes.empty()) return run_scales(code, fixed, options);
 
-  std::printf("fixed-point model: offset %d, soft scale %.2f, limit %d; floating-point reference: limit %d\n",
-              options.offset, options.scale, options.limit, options.limit);
+  if (options.through > 0)
+    std::printf("fixed-point model behind the per-channel soft prompt scale at amplitude %.0f (CN0_K %d, SOFT_SHIFT "
+                "%d, %d symbols tracked before each frame), offset %d, limit %d; floating-point reference on the same "
+                "prompts: limit %d\n",
+                options.through, CN0_K, SOFT_SHIFT, WARM_SYMBOLS, options.offset, options.limit, options.limit);
+  else
+    std::printf("fixed-point model: offset %d, soft scale %.2f, limit %d; floating-point reference: limit %d\n",
+                options.offset, options.scale, options.limit, options.limit);
   std::printf("%7s %9s %8s %10s %8s %10s\n", "Eb/N0", "frames", "fixed", "fixed FER", "float", "float FER");
 
   // a decoder drops out once a point with enough errors lies below the target
@@ -470,7 +501,8 @@ int main(int argc, char **argv) {
     return 1;
   }
   bool met = gap <= GAP_LIMIT_DB;
-  std::printf("%s: fixed-point decoder %.3f dB behind the floating-point decoder\n", met ? "met" : "missed", gap);
+  std::printf("%s: fixed-point decoder%s %.3f dB behind the floating-point decoder\n", met ? "met" : "missed",
+              options.through > 0 ? " behind the soft prompt scale" : "", gap);
   std::printf("%d passed, %d failed\n", met ? 1 : 0, met ? 0 : 1);
   return met ? 0 : 1;
 }
