@@ -2082,8 +2082,8 @@ bugs. Each was applied to a copy of the tree, located by its text, and
 
 The table was drawn before the unit was split into smaller modules. M05 is
 still on its recorded line of ``drn_trk_chan.sv``. The other five rows
-sit in ``drn_trk_seq.sv`` (M12 on line 234, M02 on 239, M15 on 402, M13 on
-443 and M06 on 528) and were found by the lines around them in the version
+sit in ``drn_trk_seq.sv`` (M12 on line 259, M02 on 264, M15 on 443, M13 on
+495 and M06 on 587) and were found by the lines around them in the version
 of ``drn_trk.sv`` from which the table was drawn, because the text of M12
 alone occurs several times.
 

@@ -67,8 +67,8 @@ Soft symbols
 ------------
 
 The prompt p (24-bit two's complement) arrives already scaled by drn_trk from
-its channel's own amplitude, so that a noise-free prompt has the magnitude
-10,240 on every channel (tracking chapter, Soft prompt). It is scaled by the
+its channel's averaged amplitude, so that a noise-free prompt has the
+magnitude 10,240 on every channel (tracking chapter, Soft prompt). It is scaled by the
 shift s in ``SOFT_SHIFT`` (0 to 23) with rounding half away from zero and
 saturation to the symmetric range of -31 to +31:
 

@@ -377,12 +377,21 @@ Operating point
 
 The decoder is tuned for soft values in which a noise-free bit of amplitude
 1 is scaled to 10 (before rounding and clipping to 31), with ``OFFSET`` at
-its reset value of 3. The frame error rate target (within 0.3 dB of the
-floating-point belief-propagation decoder at a frame error rate of 10^-2 on
-AWGN) is judged at this operating point only. drn_trk scales the prompt of
-every channel from that channel's own amplitude, and the reset
-``SOFT_SHIFT`` of drn_fsync puts the result at 10 (tracking chapter, Soft
-prompt), so ``OFFSET`` is left at 3 in operation.
+its reset value of 3. drn_trk scales the prompt of every channel from that
+channel's averaged amplitude, and the reset ``SOFT_SHIFT`` of drn_fsync puts
+the result at 10 (tracking chapter, Soft prompt), so ``OFFSET`` is left at 3
+in operation.
+
+The frame error rate target (within 0.3 dB of the floating-point
+belief-propagation decoder at a frame error rate of 10^-2 on AWGN) applies
+to the decoder as it is fed in operation. The soft symbols are those of one
+channel whose prompts and noise taps carry the noise of the frame's Eb/N0,
+scaled by drn_trk with the reset ``CN0_K`` of 5 and requantized by
+drn_fsync with the reset ``SOFT_SHIFT`` of 10, after the channel has tracked
+256 symbols ahead of the codeword. The floating-point decoder receives the
+channel values of the same prompts. The 10^-2 point behind the scale must
+move by no more than 0.1 dB when the noise-free prompt amplitude is one
+eighth or eight times the nominal 10,240.
 
 ``OFFSET`` and the scale are chosen together, because the offset stands for
 the metric of a symbol missing from a list, in the units of the soft values.

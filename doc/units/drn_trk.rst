@@ -92,8 +92,9 @@ reset or from an older assignment is ever used.
 The RAM word holds the input, PRN, code parameters and spacing of the
 assignment, the loop filter state, the C/N0 and lock filters, the lock
 counters, the update count, the pull-in count and the held bit (section
-Lock detectors), the FLL gate bit (section Gains), a primed bit, the last
-code word and the sample count of the last dump's epoch.
+Lock detectors), the FLL gate bit (section Gains), a primed bit, the soft
+amplitude (section Soft prompt), the last code word and the sample count of
+the last dump's epoch.
 
 Sequencer
 ---------
@@ -487,15 +488,27 @@ Soft prompt
 
 The prompt sent to ``drn_fsync`` is ``ip`` scaled by the channel's own
 amplitude, so that a noise-free prompt of any C/N0 reaches the decoder at the
-same scale. The amplitude is ``a = isqrt(S)``, the value that the normalized
-Costas error uses (S from the stored averages before this update, a = 0 when
-S is 0 or less). It is computed on every update, whatever the lock state.
-With e the index of the most significant one of a and m the 5 bits of a just
-below it (zero-filled when e < 5):
+same scale. The amplitude is the soft amplitude ``b`` of the RAM word (24
+bits, 0 after a start), an average of ``a = isqrt(S)``, the value that the
+normalized Costas error uses (S from the stored averages before this update,
+a = 0 when S is 0 or less). It is updated on every update, whatever the lock
+state, before the prompt is scaled:
 
 .. code-block:: text
 
-   if a == 0:
+   k  = min(SOFT_K, msb(u + 1))        (SOFT_K = 8, u as in Gains)
+   b' = b + ((a - b) >>> k)            (26 bits signed, arithmetic shift)
+
+msb(x) is the index of the most significant one of x. The shift grows with
+the update count, so b is about the mean of the roots since the start until
+u reaches 255, and from then on an average over 2^SOFT_K = 256 updates. The
+new value b' lies between b and a and is written back with the rest of the
+word. With e the index of the most significant one of b' and m the 5 bits of
+b' just below it (zero-filled when e < 5):
+
+.. code-block:: text
+
+   if b' == 0:
      soft_prompt = 0
    else:
      soft_prompt = sat(rnd(ip * SOFT_NORM[m], e + 6), 24)
@@ -509,13 +522,21 @@ below it (zero-filled when e < 5):
 
 The product is exact (45 bits signed). The factor divides by the middle of
 the interval of amplitudes that share e and m, so a noise-free prompt of
-amplitude a comes out at 10,240 within 1.6 %, and at 10 after the reset
+amplitude b' comes out at 10,240 within 1.6 %, and at 10 after the reset
 ``SOFT_SHIFT`` of 10 in ``drn_fsync``, which is the scale at which the
 decoder's frame error rate is specified (``drn_ldpc`` chapter, Operating
-point). The estimate S follows the 2^CN0_K-dump C/N0 averages, so the scale
-settles with them after a start. Until S is above 0, which needs the
-averages primed by one update, every soft prompt is 0, a symbol that
-carries no decision.
+point).
+
+The root a follows the 2^CN0_K-dump C/N0 averages, which near the decoder's
+operating point (about 2 dB Eb/N0, 29 dB-Hz) vary by roughly 15 % over a
+frame. The soft amplitude averages a once more over 256 updates, because a
+scale that moves within a codeword weights its symbols wrongly against each
+other and cost the decoder about 0.15 dB. The first prompt after a start is 0,
+and so is every prompt until S has been above 0 once, which needs the averages
+primed by one update. The running mean of the first updates includes the
+zero root of the first update, so b reads low and the prompts high at first
+(by a factor of two on the second update), until the weight of that root has
+decayed.
 
 Outputs of an update
 ~~~~~~~~~~~~~~~~~~~~

@@ -130,6 +130,12 @@ int32_t soft_prompt(int32_t ip, int64_t amplitude) {
   return int32_t(sat(rnd(int64_t(ip) * SOFT_NORM[m], e + 6), 24));
 }
 
+// running mean of the root that turns into an average of 2^SOFT_K updates once the update count reaches it
+int64_t soft_amplitude(int64_t previous, int64_t root, int updates) {
+  int shift = std::min(SOFT_K, msb(uint64_t(updates) + 1));
+  return previous + ((root - previous) >> shift);
+}
+
 }  // namespace trk
 
 using namespace trk;
@@ -325,6 +331,7 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   // while pulling in, the set-0 fll acts once the c/n0 averages are trusted and its gate is on, and the pll runs
   // without its rate term. The gate turns on at 1 dB below WEAK_CN0 and off only beyond 3 dB below it.
   int u = ch.updates;
+  ch.soft_amp = soft_amplitude(ch.soft_amp, ch.amplitude, u);
   int cl_bound = regs.cn0_k >= 7 ? 255 : (1 << (regs.cn0_k + 1));
   if (u < cl_bound)
     ch.fll_gate = false;
@@ -462,7 +469,7 @@ bool TrkModel::update(const CorrDump &dump, MboxWord &word, SymbolOut &symbol, b
   word.spacing = ch.spacing;
   word.cn0 = cn0;
   word.lock = lock;
-  symbol = SymbolOut{dump.channel, ch.gen, soft_prompt(dump.ip, ch.amplitude), lock, dump.epoch_count};
+  symbol = SymbolOut{dump.channel, ch.gen, soft_prompt(dump.ip, ch.soft_amp), lock, dump.epoch_count};
   return true;
 }
 

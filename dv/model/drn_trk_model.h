@@ -105,6 +105,8 @@ uint64_t isqrt(uint64_t v);
 int log2q(uint64_t v);
 int cn0(uint64_t avg_p, uint64_t avg_n);
 int32_t soft_prompt(int32_t ip, int64_t amplitude);
+constexpr int SOFT_K = 8;
+int64_t soft_amplitude(int64_t previous, int64_t root, int updates);
 }  // namespace trk
 
 class TrkModel {
@@ -181,6 +183,9 @@ class TrkModel {
     bool pulling = false;
     int64_t amplitude = 0;
     uint32_t carrier_word = 0;
+
+    // loop-state word, behind the soft prompt
+    int64_t soft_amp = 0;
   };
 
   const Channel &channel(int c) const { return chan_[c]; }

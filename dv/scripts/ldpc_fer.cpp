@@ -62,8 +62,8 @@ struct Outcome {
   bool float_error = false;
 };
 
-// prompts of a channel tracking the frame at the given noise-free amplitude, scaled from the loop's own amplitude
-// estimate as drn_trk does and shifted into soft symbols as drn_fsync does. `draws` holds four unit normals per
+// prompts of a channel tracking the frame at the given noise-free amplitude, scaled from the loop's own averaged
+// amplitude as drn_trk does and shifted into soft symbols as drn_fsync does. `draws` holds four unit normals per
 // symbol (prompt i and q, noise tap i and q), the warm-up symbols first, and `data` their signs.
 std::vector<std::array<int, 6>> soft_from_prompts(const std::vector<double> &draws, const std::vector<int> &data,
                                                   double sigma, double amplitude) {
@@ -71,6 +71,7 @@ std::vector<std::array<int, 6>> soft_from_prompts(const std::vector<double> &dra
   std::vector<int> soft(symbols);
   uint64_t avg_p = 0;
   uint64_t avg_n = 0;
+  int64_t smoothed = 0;
   bool primed = false;
   for (size_t n = 0; n < symbols; n++) {
     int64_t ip = std::llround(amplitude * (data[n] + sigma * draws[4 * n]));
@@ -78,8 +79,9 @@ std::vector<std::array<int, 6>> soft_from_prompts(const std::vector<double> &dra
     int64_t in = std::llround(amplitude * sigma * draws[4 * n + 2]);
     int64_t qn = std::llround(amplitude * sigma * draws[4 * n + 3]);
     int64_t signal = int64_t(avg_p) - int64_t(avg_n);
-    int64_t estimate = signal > 0 ? int64_t(drn::trk::isqrt(uint64_t(signal))) : 0;
-    int32_t prompt = drn::trk::soft_prompt(int32_t(drn::trk::sat(ip, 24)), estimate);
+    int64_t root = signal > 0 ? int64_t(drn::trk::isqrt(uint64_t(signal))) : 0;
+    smoothed = drn::trk::soft_amplitude(smoothed, root, int(std::min<size_t>(n, 255)));
+    int32_t prompt = drn::trk::soft_prompt(int32_t(drn::trk::sat(ip, 24)), smoothed);
     soft[n] = drn::FsyncModel::soft_symbol(prompt, SOFT_SHIFT);
     int64_t P = ip * ip + qp * qp;
     int64_t N = in * in + qn * qn;
@@ -122,8 +124,10 @@ Outcome run_frame(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const
   std::normal_distribution<double> normal(0.0, 1.0);
   std::vector<double> draws(4 * data.size());
   for (auto &d : draws) d = normal(rng);
-  if (want_fixed)
-    outcome.fixed_error = fixed.decode(soft_from_prompts(draws, data, sigma, options.through), false).decisions != codeword;
+  if (want_fixed) {
+    auto soft = soft_from_prompts(draws, data, sigma, options.through);
+    outcome.fixed_error = fixed.decode(soft, false).decisions != codeword;
+  }
   if (want_float) {
     std::vector<double> llrs(bits.size());
     for (size_t n = 0; n < bits.size(); n++)
@@ -220,9 +224,9 @@ double percentile(std::vector<double> values, double q) {
 // frame errors of the decoder model behind the per-channel scale, one count per amplitude, on shared noise
 int run_scales(const drn::LdpcCode &code, const drn::EmsDecoder &fixed, const Options &options) {
   const size_t count = options.amplitudes.size();
-  std::printf("decoder model behind the per-channel soft prompt scale (CN0_K %d, SOFT_SHIFT %d, %d symbols tracked "
-              "before each frame), the same noise at every amplitude\n",
-              CN0_K, SOFT_SHIFT, WARM_SYMBOLS);
+  std::printf("decoder model behind the per-channel soft prompt scale (CN0_K %d, SOFT_K %d, SOFT_SHIFT %d, %d symbols "
+              "tracked before each frame), the same noise at every amplitude\n",
+              CN0_K, drn::trk::SOFT_K, SOFT_SHIFT, WARM_SYMBOLS);
   std::printf("%7s %9s %17s", "Eb/N0", "frames", "errors scaled x10");
   for (double a : options.amplitudes) std::printf(" %9s%-8.0f", "errors at ", a);
   std::printf(" %s\n", "frames decided differently from the first amplitude");
@@ -392,10 +396,11 @@ int main(int argc, char **argv) {
   if (!options.amplitudes.empty()) return run_scales(code, fixed, options);
 
   if (options.through > 0)
-    std::printf("fixed-point model behind the per-channel soft prompt scale at amplitude %.0f (CN0_K %d, SOFT_SHIFT "
-                "%d, %d symbols tracked before each frame), offset %d, limit %d; floating-point reference on the same "
-                "prompts: limit %d\n",
-                options.through, CN0_K, SOFT_SHIFT, WARM_SYMBOLS, options.offset, options.limit, options.limit);
+    std::printf("fixed-point model behind the per-channel soft prompt scale at amplitude %.0f (CN0_K %d, SOFT_K %d, "
+                "SOFT_SHIFT %d, %d symbols tracked before each frame), offset %d, limit %d; floating-point reference "
+                "on the same prompts: limit %d\n",
+                options.through, CN0_K, drn::trk::SOFT_K, SOFT_SHIFT, WARM_SYMBOLS, options.offset, options.limit,
+                options.limit);
   else
     std::printf("fixed-point model: offset %d, soft scale %.2f, limit %d; floating-point reference: limit %d\n",
                 options.offset, options.scale, options.limit, options.limit);

@@ -131,6 +131,8 @@ module drn_trk_loop
   logic settled_lock;
 
   // soft prompt scale
+  logic [5:0] soft_step;
+  logic signed [ROOT_W:0] soft_delta;
   logic [5:0] soft_exp;
   logic soft_zero;
   logic [SOFT_FACTOR_W-1:0] soft_factor;
@@ -203,6 +205,13 @@ module drn_trk_loop
       result = 8'(bits << (6'd8 - exponent));
     end
     return result;
+  endfunction
+
+  // running mean of the amplitude until the update count reaches 2^SOFT_K
+  function automatic logic [5:0] soft_shift(logic [UPDATE_COUNT_W-1:0] updates);
+    logic [5:0] index;
+    index = leading_one(POWER_W'(updates) + 1'b1);
+    return (index > 6'(SOFT_K)) ? 6'(SOFT_K) : index;
   endfunction
 
   function automatic logic [SOFT_MANT_W-1:0] soft_mantissa(logic [ROOT_W-1:0] bits,
@@ -421,6 +430,7 @@ module drn_trk_loop
         pulling <= !phase_lock_q && st.pl_count == '0;
         fll_on <= phase_lock_q || (st.pl_count == '0 && fll_gate_next);
         st.fll_gate <= fll_gate_next;
+        soft_step <= soft_shift(st.updates);
         if (fold) begin
           st.freq <= freq_from_word(fold_carrier - if_word(st.input_sel));
           st.rate <= '0;
@@ -429,18 +439,22 @@ module drn_trk_loop
 
       S_WAIT_ROOT: norm_use <= phase_lock_q && signal_power > 0 && cn0_q < cfg.weak_cn0;
 
-      // soft prompt scale from the amplitude's leading one
-      S_NORM_ISSUE: begin
-        soft_exp  <= leading_one(POWER_W'(root));
-        soft_zero <= root == '0;
+      // soft amplitude average, then the scale from its leading one
+      S_NORM_ISSUE: soft_delta <= $signed({1'b0, root}) - $signed({1'b0, st.soft_amp});
+      S_NORM_SCALE: begin
+        st.soft_amp <= ROOT_W'($signed({1'b0, st.soft_amp}) + (soft_delta >>> soft_step));
       end
-      S_NORM_WAIT: soft_factor <= SOFT_NORM[soft_mantissa(root, soft_exp)];
+      S_NORM_PRODUCT: begin
+        if (wait_count == '0) begin
+          soft_exp  <= leading_one(POWER_W'(st.soft_amp));
+          soft_zero <= st.soft_amp == '0;
+        end else begin
+          soft_factor <= SOFT_NORM[soft_mantissa(st.soft_amp, soft_exp)];
+        end
+      end
 
       // powers and discriminators
       S_SUMS: begin
-        soft_round <= wide_t'($signed(
-            soft_product
-        )) + (wide_t'(1) <<< (soft_exp + 6'(SOFT_SHIFT_BIAS - 1)));
         power_p <= term[M_IP2] + term[M_QP2];
         power_d <= term[M_IP2] - term[M_QP2];
         power_n <= term[M_IN2] + term[M_QN2];
@@ -450,18 +464,18 @@ module drn_trk_loop
 
       // filter errors
       S_GAIN_P: begin
-        soft_prompt <= soft_zero ? '0 : ACC_W'(saturate(
-            soft_round >>> (soft_exp + 6'(SOFT_SHIFT_BIAS)), ACC_W
-        ));
-        avg_p <= power_p - wide_t'(st.avg_p);
-        avg_n <= power_n - wide_t'(st.avg_n);
-        lp_d <= power_d - wide_t'(st.lp_d);
-        lp_p <= power_p - wide_t'(st.lp_p);
+        avg_p  <= power_p - wide_t'(st.avg_p);
+        avg_n  <= power_n - wide_t'(st.avg_n);
+        lp_d   <= power_d - wide_t'(st.lp_d);
+        lp_p   <= power_p - wide_t'(st.lp_p);
         fl_avg <= (FLL_AVG_W + 2)'(freq_error) - (FLL_AVG_W + 2)'(st.fl_avg);
       end
 
       // filter updates, shift and add in separate cycles
       S_GAIN_W: begin
+        soft_round <= wide_t'($signed(
+            soft_product
+        )) + (wide_t'(1) <<< (soft_exp + 6'(SOFT_SHIFT_BIAS - 1)));
         if (st.primed) begin
           avg_p <= avg_p >>> cfg.cn0_k;
           avg_n <= avg_n >>> cfg.cn0_k;
@@ -477,6 +491,9 @@ module drn_trk_loop
       end
 
       S_FILTER: begin
+        soft_prompt <= soft_zero ? '0 : ACC_W'(saturate(
+            soft_round >>> (soft_exp + 6'(SOFT_SHIFT_BIAS)), ACC_W
+        ));
         if (st.primed) begin
           avg_p <= wide_t'(st.avg_p) + avg_p;
           avg_n <= wide_t'(st.avg_n) + avg_n;
@@ -660,6 +677,19 @@ module drn_trk_loop
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) update_start |-> step == S_IDLE)
   else $error("drn_trk_loop: job started while busy");
+
+  // the new soft amplitude lies between the previous one, which is root - soft_delta, and the root
+  logic signed [ROOT_W+1:0] soft_moved;
+  logic signed [ROOT_W+1:0] soft_step_size;
+  logic soft_between;
+  assign soft_step_size = (ROOT_W + 2)'(soft_delta);
+  assign soft_moved = $signed({2'b0, st.soft_amp}) - $signed({2'b0, root}) + soft_step_size;
+  assign soft_between = soft_step_size < 0 ? soft_moved <= 0 && soft_moved >= soft_step_size :
+      soft_moved >= 0 && soft_moved <= soft_step_size;
+
+  a_soft_amp_between :
+  assert property (@(posedge clk) disable iff (!rst_n) step == S_NORM_SCALE |=> soft_between)
+  else $error("drn_trk_loop: soft amplitude outside its previous value and the root");
 
   a_failed_run_clears_rate :
   assert property (@(posedge clk) disable iff (!rst_n) step == S_LOCKS && run_failed |=> rate_acc == '0)

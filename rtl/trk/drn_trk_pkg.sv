@@ -47,6 +47,9 @@ package drn_trk_pkg;
   localparam logic [SHIFT_W-1:0] NORM_SHIFT = 5'd14;
   localparam int unsigned ROOT_W = POWER_W / 2;
 
+  // soft amplitude averaged over up to 2^SOFT_K updates
+  localparam int unsigned SOFT_K = 8;
+
   // soft prompt scale, 10,240 x 2^12 / (65 + 2m) for the 5 bits m below the amplitude's leading one
   localparam int unsigned SOFT_MANT_W = 5;
   localparam int unsigned SOFT_FACTOR_W = 21;
@@ -216,6 +219,7 @@ package drn_trk_pkg;
     logic held;
     logic fll_gate;
     logic primed;
+    logic [ROOT_W-1:0] soft_amp;
     logic [31:0] code_word;
     logic [COUNT_W-1:0] last_epoch;
   } trk_state_t;

@@ -414,6 +414,7 @@ module drn_trk_seq
             held: 1'b0,
             fll_gate: 1'b0,
             primed: 1'b0,
+            soft_amp: '0,
             code_word: start_q.code_word,
             last_epoch: start_q.start_count
         };

@@ -2576,6 +2576,84 @@ void test_soft_prompt(Results &results, Harness &h) {
   results.check("soft_prompt", check.ok(), check.why());
 }
 
+// random prompt and noise taps at amplitudes stepping over a factor of up to 64, and a retask part way, so that the
+// soft amplitude average runs through its growing shift twice on one channel
+void test_soft_scale_random(Results &results, Harness &h) {
+  Checker check;
+  h.restart();
+  std::map<int, Track> tracks;
+  connect(h, tracks);
+  std::mt19937 rng(4242);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  const int channels[4] = {3, 27, 52, 79};
+  const int retasked = 27;
+  std::map<int, double> amplitude;
+  std::map<int, double> sigma;
+  for (int k = 0; k < 4; k++) {
+    Track &t = tracks[channels[k]];
+    t.gen = DumpGen(311 + k);
+    t.gen.cn0_dbhz = 45;
+    amplitude[channels[k]] = std::pow(2.0, 6.0 + 14.0 * uniform(rng));
+    sigma[channels[k]] = 0.2 + 0.6 * uniform(rng);
+    h.command(host_start(channels[k], 10 + k, 0.0, h.now + 10000));
+  }
+  h.settle();
+  size_t first = h.symbols_seen.size();
+  auto draw = [&](double x) { return int32_t(std::lround(std::max(-8388000.0, std::min(8388000.0, x)))); };
+  for (int epoch = 0; epoch < 900; epoch++) {
+    if (epoch == 450) {
+      h.command(host_start(retasked, 30, 0.0, h.now + 10000));
+      h.settle();
+    }
+
+    // amplitude steps of up to a factor of 8 either way, kept inside the dump width
+    if (epoch % 150 == 149)
+      for (auto &[channel, a] : amplitude)
+        a = std::max(16.0, std::min(1048576.0, a * std::pow(2.0, 6.0 * uniform(rng) - 3.0)));
+
+    uint64_t epoch_count = 0;
+    for (auto &[channel, t] : tracks) {
+      if (!t.started) continue;
+      CorrDump d = t.gen.next();
+      double a = amplitude[channel];
+      double s = sigma[channel];
+      int sign = (rng() & 1) ? 1 : -1;
+      d.ip = draw(a * (sign + s * normal(rng)));
+      d.qp = draw(a * s * normal(rng));
+      d.inoise = draw(a * s * normal(rng));
+      d.qnoise = draw(a * s * normal(rng));
+      d.ip_half = draw(0.5 * d.ip + 0.5 * a * s * normal(rng));
+      d.qp_half = draw(0.5 * d.qp + 0.5 * a * s * normal(rng));
+      t.data[d.epoch_count] = sign;
+      epoch_count = std::max(epoch_count, d.epoch_count);
+      h.dumps.push_back(d);
+      t.dumps++;
+    }
+    if (epoch_count) h.now = epoch_count + 5;
+    if (!h.bench.wait_for([&h] { return h.dumps.empty() && h.expected.empty(); }, 20000)) {
+      h.note(format("epoch %d: dumps or mailbox words still outstanding after 20,000 cycles", epoch));
+      break;
+    }
+    h.bench.step(20);
+  }
+  h.settle();
+
+  std::map<int, int> count;
+  std::map<int, int> nonzero;
+  for (size_t n = first; n < h.symbols_seen.size(); n++) {
+    count[h.symbols_seen[n].channel]++;
+    nonzero[h.symbols_seen[n].channel] += h.symbols_seen[n].prompt != 0;
+  }
+  for (int channel : channels)
+    check.expect(count[channel] >= 850 && nonzero[channel] >= 800,
+                 format("channel %d: %d symbols, %d of them not 0", channel, count[channel], nonzero[channel]));
+  check.expect(h.mismatches == 0, h.why());
+  check.expect(h.bench.new_errors() == 0, "design assertion failed");
+  std::printf("  soft scale: %zu symbols compared\n", h.symbols_seen.size() - first);
+  results.check("soft_scale_random", check.ok(), check.why());
+}
+
 // a start on the right frequency with a costas error of 0.2 cycle, under the top_dr lock settings: the loop closes
 // the phase by running its carrier a few hertz off the truth, and lock waits for the error to fall below the
 // declaration angle
@@ -3214,6 +3292,7 @@ int main(int argc, char **argv) {
     test_pull_limit_below_declaration(results, *h);
     test_command_none(results, *h);
     test_soft_prompt(results, *h);
+    test_soft_scale_random(results, *h);
     test_start_phase_error(results, *h);
     test_start_phase_pull_in(results, *h);
     test_failed_run_rate(results, *h);
