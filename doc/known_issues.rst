@@ -171,7 +171,10 @@ Missed targets
 * The decoder frame error rate is measured on the models only (``make
   measure``). The RTL is matched with the model on the 174 jobs of ``ldpc``
   and the 16 of ``backend``, not on the frames of the measurement. The
-  interval covers counting noise only.
+  interval covers counting noise only. The amplitude run of
+  ``run_ldpc_fer.sh`` ends a point on its blocks in the order in which they
+  finish, so its counts vary with the thread count and the load (+0.005
+  and +0.002 dB with 3 threads, +0.004 and +0.001 dB with one).
 * ``backend`` runs two channels at a time, without resets or retasks, and
   its models decide each frame when its job is queued.
 * Mutants. Every unit with rows is in ``dv/mutants/enabled_units.txt``, so
@@ -487,18 +490,15 @@ Design weaknesses
   full instead of dropping. The correlators cut the stream at the next epoch
   and count the unsent entries in ``MEAS_DROP_COUNT``, so every drop is
   still counted, but in ``drn_corr`` rather than in the ring.
-* The soft prompt scale costs the decoder about 0.13 to 0.17 dB at a frame
-  error rate of 10^-2 in the model (``make measure``, the scale run of
-  ``run_ldpc_fer.sh``, and a run of the same program at 1.6 and 1.7 dB).
-  Behind the scale the decoder model crosses 10^-2 at 1.906 dB, where the
-  same noise scaled straight to 10 gives 2.5 times fewer frame errors, and
-  the plain scale crosses at 1.74 to 1.78 dB. The amplitude comes from the
-  C/N0 averages of 2^CN0_K = 32 dumps, and near 2 dB Eb/N0 its estimate
-  varies by roughly 15 % (reasoned from the averaging, not measured), so
-  the soft values move around their operating point. With that cost the
-  distance to the floating-point decoder would be about 0.33 dB, above the
-  0.3 dB target, which the decoder chapter judges at the plain operating
-  point only.
+* The soft amplitude of ``drn_trk`` averages the root of the C/N0
+  averages over up to 256 updates, so it follows a change of the signal
+  amplitude (a C/N0 step or fading) with a time constant of about 0.3 s
+  at 1 ms symbols. The decoder's frame error rate behind the scale
+  (``make measure``) is measured at a constant amplitude, with the reset
+  ``CN0_K`` of 5 and 256 symbols of tracking ahead of each codeword only. A
+  codeword that begins sooner after a start, or that spans an amplitude
+  change, sees a scale that is off by more than in the measurement, and
+  this has not been measured.
 * ``drn_mult`` forms its partial products as vector operations, so a
   multiply simulates about 2.5 times slower than the ``*`` operator, and
   suites with many multipliers (``acq_cycles``, ``top_e2e``) run longer.

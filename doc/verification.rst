@@ -34,10 +34,12 @@ Running
      - Builds and runs one suite (for example ``make test-host``).
    * - ``dv/scripts/run_ldpc_fer.sh [folder] [options]``
      - Measures the frame error rate of the decoder model against the
-       floating-point decoder, and the decoder behind the soft prompt scale
-       at three amplitudes, part of ``make measure``. Options of
+       floating-point decoder at the plain operating point and behind the
+       soft prompt scale, and the decoder behind the scale at three
+       amplitudes, part of ``make measure``. Options of
        ``dv/scripts/ldpc_fer.cpp`` (for example ``--offset``, ``--scale``,
-       ``--errors``) follow the folder and apply to the first run.
+       ``--errors``, ``--through``) follow the folder and apply to the
+       first run.
    * - ``python3 dv/gen/gen_codes.py``
      - Writes ``dv/tests/cases/codes.txt``.
    * - ``python3 dv/gen/gen_ldpc.py``
@@ -1471,29 +1473,48 @@ these runs closes with ``0 failed``.
      - 60,000 cycles
      - 44,170 cycles
      - ``make test-ldpc``
-   * - Frame error rate of the decoder at 10^-2, distance to the
-       floating-point model
+   * - Frame error rate of the decoder at 10^-2 behind the soft prompt
+       scale, distance to the floating-point model on the same prompts
      - 0.3 dB
-     - 0.21 dB (1.78 against 1.58 dB), 95 % interval 0.17 to 0.24 dB
-     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``)
+     - 0.203 dB (1.778 against 1.575 dB), 95 % interval 0.176 to 0.230 dB
+     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``, second run)
+   * - Frame error rate of the decoder at 10^-2 at the plain operating
+       point, distance to the floating-point model
+     - 0.3 dB
+     - 0.207 dB (1.783 against 1.576 dB), 95 % interval 0.172 to 0.244 dB
+     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``, first run)
    * - Move of the decoder's 10^-2 point at one eighth and at eight times
        the nominal prompt amplitude, behind the soft prompt scale
      - 0.1 dB
-     - -0.006 dB and -0.000 dB
-     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``, run on its own)
+     - +0.005 dB and +0.002 dB
+     - ``make measure`` (``dv/scripts/run_ldpc_fer.sh``, third run)
 
 The frame error rate is measured on the decoder model and the
 floating-point belief-propagation decoder (both at 32 iterations), not on
 the RTL. The ``ldpc`` suite shows the RTL bit-exact with the model on its own
-jobs. Both decoders see the same noisy frames on a 0.1 dB grid, and every
-point runs until each decoder that still needs it has 100 frame errors, so
-both points that bracket 10^-2 carry at least 100 errors. The crossings are
-interpolated log-linearly. The interval comes from 4,000 redraws of the error
-counts of every point, paired between the two decoders, and covers counting
-noise only, not the interpolation between grid points. The decoder runs at
-the chapter's operating point (``OFFSET`` 3, a noise-free bit scaled to 10).
+jobs, and ``trk`` and ``fsync`` show the soft prompt and the soft symbol
+bit-exact with theirs. Both decoders see the same noisy frames on a 0.1 dB
+grid, and every point runs until each decoder that still needs it has 100
+frame errors, so both points that bracket 10^-2 carry at least 100 errors.
+The crossings are interpolated log-linearly. The interval comes from 4,000
+redraws of the error counts of every point, paired between the two
+decoders, and covers counting noise only, not the interpolation between
+grid points.
 
-.. list-table:: Frame error rate, ``make measure``
+The first run feeds the decoder at the chapter's operating point
+(``OFFSET`` 3, a noise-free bit scaled to 10), with the noise scaled
+straight to 10. The second run feeds it as in operation. For every frame a
+channel is simulated at the prompt level, with 256 symbols of random data
+and then the 972 codeword bits, each with Gaussian noise of the point's
+Eb/N0 on the prompt, its quadrature and the two noise taps, at a noise-free
+prompt amplitude of 10,240. The C/N0 averages of the tracking model
+(``CN0_K`` 5) give the root, ``soft_amplitude`` and ``soft_prompt`` of the
+model scale the prompt, and the frame sync model's rounding and saturation
+with the reset ``SOFT_SHIFT`` of 10 give the soft symbol. The
+floating-point decoder receives the channel values 2y / sigma^2 of the same
+prompts.
+
+.. list-table:: Decoder at the plain operating point, ``make measure``, first run
    :header-rows: 1
    :widths: 20 20 20 20 20
 
@@ -1523,23 +1544,85 @@ the chapter's operating point (``OFFSET`` 3, a noise-free bit scaled to 10).
      - not run
      - 8.89 x 10^-3
 
-The floating-point decoder crosses 10^-2 between 1.5 dB (1.73 x 10^-2) and
-1.6 dB (8.42 x 10^-3). It is not run once a point with 100 errors lies below
-10^-2.
+.. list-table:: Decoder behind the soft prompt scale, ``make measure``, second run
+   :header-rows: 1
+   :widths: 20 20 20 20 20
 
-The second run of ``run_ldpc_fer.sh`` puts the soft prompt scale of the
-tracking chapter in front of the decoder model. For every frame a channel
-is simulated at the prompt level, with 256 symbols of random data and then
-the 972 codeword bits, each with Gaussian noise on the prompt, its quadrature
-and the two noise taps. The C/N0 averages of the model (``CN0_K`` 5) give
-the amplitude estimate, ``soft_prompt`` of the tracking model scales the
-prompt, and the frame sync model's rounding and saturation with the reset
-``SOFT_SHIFT`` of 10 give the soft symbol. The same noise is run at a
-noise-free prompt amplitude of 10,240 (the nominal, which the scale maps to
-10), 1,280 and 81,920, and the 10^-2 points of the three curves are compared.
-Every point runs until each amplitude has 40 frame errors or 10,000 frames.
+   * - Eb/N0 (dB)
+     - Frames
+     - Decoder errors
+     - Floating-point errors
+     - Decoder FER
+   * - 1.5
+     - 5,750
+     - 354
+     - 105
+     - 6.16 x 10^-2
+   * - 1.6
+     - 12,250
+     - 379
+     - 100
+     - 3.09 x 10^-2
+   * - 1.7
+     - 5,000
+     - 100
+     - not run
+     - 2.00 x 10^-2
+   * - 1.8
+     - 12,250
+     - 101
+     - not run
+     - 8.24 x 10^-3
 
-.. list-table:: Decoder behind the soft prompt scale, ``make measure``
+The floating-point decoder crosses 10^-2 between 1.5 and 1.6 dB in both
+runs (1.73 and 8.42 x 10^-3 on the plain noise, 1.83 x 10^-2 and 8.16 x
+10^-3 on the prompts). It is not run once a point with 100 errors lies below
+10^-2. The same run on the scale of the previous design, which took the
+root of the 32-dump averages directly, crossed at 1.901 dB against 1.575 dB,
+a distance of 0.326 dB (95 % interval 0.286 to 0.352 dB), which missed the
+target (``dv/scripts/ldpc_fer.cpp --through 10240`` on that model).
+
+The previous scale moved within a codeword, because the root of the C/N0
+averages varies by roughly 15 % near 2 dB Eb/N0 with a correlation time of
+about 32 symbols, and a min-sum decoder loses when the symbols of one
+codeword are weighted against each other by a varying factor. The
+candidates were compared on the same 4,000 frames at 1.9 dB with 256
+symbols of tracking ahead of each codeword, by a program outside the make
+targets that uses the model's arithmetic. They gave these frame errors:
+
+.. list-table:: Soft scale candidates at 1.9 dB, 4,000 frames
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Candidate
+     - Frame errors
+   * - Previous scale, root of the 32-dump averages
+     - 39
+   * - True amplitude, no estimate
+     - 19
+   * - Noise scaled straight to 10
+     - 20
+   * - Root held until update 64, then averaged over 64, 128 or 256 updates
+     - 23, 23 and 24
+   * - Root averaged with the growing shift, at most 128 or 256 updates
+     - 22 and 23
+
+An earlier comparison with 1,024 symbols ahead of each codeword gave 33
+errors for the previous scale, 14 for the true amplitude, 17 for C/N0
+averages of 2^8 dumps, 19 for the root averaged over 64 updates and 34
+and 40 for a scale target of 8 and 12 in place of 10, so a different target
+does not help. The averaged root with the growing shift was chosen. It
+adds one 24-bit field to the loop-state word, a subtractor, a shifter of 0
+to 8 places and an adder to ``drn_trk_loop``, whereas longer C/N0 averages
+would need two more 48-bit fields and a second square root.
+
+The third run puts the scale in front of the decoder model at a noise-free
+prompt amplitude of 10,240 (the nominal, which the scale maps to 10), 1,280
+and 81,920 on the same noise, and compares the 10^-2 points of the three
+curves. Every point runs until each amplitude has 40 frame errors or 10,000
+frames.
+
+.. list-table:: Decoder behind the soft prompt scale, ``make measure``, third run
    :header-rows: 1
    :widths: 12 12 14 14 14 14 20
 
@@ -1550,44 +1633,53 @@ Every point runs until each amplitude has 40 frame errors or 10,000 frames.
      - Errors at 1,280
      - Errors at 81,920
      - Frames decided differently from 10,240
-   * - 1.8
-     - 2,550
-     - 17
+   * - 1.6
+     - 1,600
+     - 42
      - 44
+     - 49
+     - 43
+     - 20
+   * - 1.7
+     - 2,400
+     - 39
      - 46
-     - 44
-     - 2
-   * - 1.9
-     - 4,000
-     - 17
+     - 47
      - 41
+     - 16
+   * - 1.8
+     - 3,400
+     - 38
      - 40
+     - 43
      - 41
-     - 3
-   * - 2.0
-     - 6,400
-     - 15
+     - 20
+   * - 1.9
+     - 9,050
+     - 39
      - 42
      - 40
      - 41
-     - 5
+     - 21
 
-The nominal amplitude crosses 10^-2 at 1.906 dB, one eighth of it at
-1.900 dB (-0.006 dB) and eight times it at 1.905 dB (-0.000 dB), within
+The nominal amplitude crosses 10^-2 at 1.817 dB, one eighth of it at
+1.822 dB (+0.005 dB) and eight times it at 1.819 dB (+0.002 dB), within
 the 0.1 dB asked. The three amplitudes fall on the same entry of
 ``SOFT_NORM``, because they are octaves apart, so they differ only in the
-rounding of the prompt and of the amplitude estimate.
+rounding of the prompt and of the amplitude. The column of the plain scale
+decodes the same noise scaled straight to 10 and crosses at 1.812 dB, so
+on these 40-error points the scale costs 0.006 dB (not a target). Before
+the amplitude was averaged, this run (then from 1.8 dB, so on other noise)
+crossed at 1.906, 1.900 and 1.905 dB, with about 2.5 times as many errors as
+the plain scale.
 
-The column of the plain scale decodes the same noise scaled straight to 10,
-as the comparison with the floating-point decoder does. It has about 2.5
-times fewer errors than the scaled channel at every point. A run of the
-same program alone at 1.6 and 1.7 dB (other noise, since the noise depends
-on the point's place in the run) gave 17 and 21 errors in 750 and 1,600
-frames with the plain scale against 45 and 43 at 10,240, which puts the
-plain scale's 10^-2 point near 1.74 dB, on few errors. The scale therefore
-costs about 0.13 to 0.17 dB at the 10^-2 point (against 1.78 dB in the
-comparison above and 1.74 dB here), which is listed in the known issues.
-The column and that run are not a target.
+The figures come from one run of ``dv/scripts/run_ldpc_fer.sh`` with
+``DRN_FER_THREADS`` 3, not of the whole ``make measure``. It closed with
+``4 passed, 0 failed`` in 1,123 s. The first two runs give the same counts
+with any thread count, and the first reproduced its earlier runs exactly.
+The third run ends a point on the blocks in the order in which they finish,
+so its counts depend on the thread count and the load. With one thread it
+gave +0.004 dB and +0.001 dB (1.825 and 1.822 dB against 1.820 dB).
 
 Not covered
 -----------
@@ -1635,8 +1727,8 @@ simulation.
        integer square root, gain sets, the pull-in FLL gate with the PLL
        rate term held out while pulling in, FLL, PLL and DLL filters, C/N0 with ``log2q``, the phase lock run and hold
        thresholds, code lock, the pull-in bound, the false-lock step, the
-       soft prompt scale, starts, stops, the handover conversion, loss of
-       lock and the re-search request.
+       soft amplitude and the soft prompt scale, starts, stops, the handover
+       conversion, loss of lock and the re-search request.
    * - ``drn_dump_gen``
      - Dumps of one channel for a given C/N0, Doppler, Doppler rate and jerk,
        computed from the signal and the replica NCO words. Mailbox words are
@@ -2001,6 +2093,15 @@ channel, fed with the mailbox words of the design.
        symbols the mean soft prompt, with the data sign of the dump
        generator removed, is within 5 % of 10,240 on each channel. Every
        symbol is bit-exact against the model.
+   * - ``soft_scale_random``
+     - Four channels (3, 27, 52 and 79) fed for 900 epochs with random
+       prompts, quadratures and noise taps on a fixed seed, each at its own
+       noise level (0.2 to 0.8 of the amplitude) and an amplitude between
+       2^6 and 2^20 that steps by up to a factor of 8 either way every 150
+       epochs. Channel 27 is retasked at epoch 450, so its soft amplitude
+       restarts from 0 and runs through the growing shift again. Every
+       symbol (3,600 in all) is bit-exact against the model, and each channel
+       gives at least 850 symbols, 800 of them not 0.
    * - ``start_phase_error``
      - The lock settings of ``top_dr`` (``CN0_K`` 1, ``PL_K`` 1,
        ``PL_CONFIRM`` 2) with the former 10 Hz set-0 gains written by the
@@ -2176,9 +2277,10 @@ Results
 
 The counts are from ``make test-corr`` and ``make test-trk``. The ``trk``
 count was taken with the tracking RTL that carries the phase lock run and
-hold thresholds, the pull-in bound with its floor, the soft prompt scale,
-the pull-in FLL gate bit with its hysteresis and the rate state cleared by a
-false-lock step, and with the tests and model of this chapter. Every test
+hold thresholds, the pull-in bound with its floor, the soft prompt scale
+with its averaged amplitude, the pull-in FLL gate bit with its hysteresis
+and the rate state cleared by a false-lock step, and with the tests and
+model of this chapter. Every test
 matched the model word for word and symbol for symbol, so no model and RTL
 disagreement is open.
 
@@ -2195,7 +2297,7 @@ disagreement is open.
      - 0
      -
    * - ``trk``
-     - 48
+     - 52
      - 0
      -
 
@@ -2319,7 +2421,8 @@ The following is not verified by the suites ``corr`` and ``trk``:
   gate switches for a channel whose estimate stays near the threshold is
   not measured by any test.
 * The soft prompt scale is compared symbol for symbol in every closed-loop
-  test, and its mean is checked at 31, 38 and 48 dB-Hz only. The saturation
+  test and on random dumps in ``soft_scale_random``, and its mean is checked
+  at 31, 38 and 48 dB-Hz only. The saturation
   of a soft prompt at 24 bits, which needs a prompt far above its average
   amplitude, is not driven.
 

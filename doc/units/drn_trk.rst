@@ -497,7 +497,7 @@ state, before the prompt is scaled:
 .. code-block:: text
 
    k  = min(SOFT_K, msb(u + 1))        (SOFT_K = 8, u as in Gains)
-   b' = b + ((a - b) >>> k)            (26 bits signed, arithmetic shift)
+   b' = b + ((a - b) >>> k)            (25 bits signed, arithmetic shift)
 
 msb(x) is the index of the most significant one of x. The shift grows with
 the update count, so b is about the mean of the roots since the start until
@@ -527,16 +527,17 @@ amplitude b' comes out at 10,240 within 1.6 %, and at 10 after the reset
 decoder's frame error rate is specified (``drn_ldpc`` chapter, Operating
 point).
 
-The root a follows the 2^CN0_K-dump C/N0 averages, which near the decoder's
-operating point (about 2 dB Eb/N0, 29 dB-Hz) vary by roughly 15 % over a
-frame. The soft amplitude averages a once more over 256 updates, because a
-scale that moves within a codeword weights its symbols wrongly against each
-other and cost the decoder about 0.15 dB. The first prompt after a start is 0,
-and so is every prompt until S has been above 0 once, which needs the averages
-primed by one update. The running mean of the first updates includes the
-zero root of the first update, so b reads low and the prompts high at first
-(by a factor of two on the second update), until the weight of that root has
-decayed.
+The root a follows the 2^CN0_K-dump C/N0 averages, so near the decoder's
+operating point (about 2 dB Eb/N0, 29 dB-Hz) it varies by roughly 15 % from
+one group of about 32 updates to the next. The soft amplitude averages a
+once more over 256 updates, because a scale that moves within a codeword
+weights its symbols wrongly against each other, which cost the decoder
+about 0.12 dB when the prompt was scaled by a itself. Every prompt is 0
+while b' is 0. This holds for the first prompt after a start and at least
+until S has been above 0 once, which needs the averages primed by one
+update. The running mean includes the zero root of the first update, so b
+reads low and the prompts high at first (by a factor of two on the second
+update), until the weight of that root has decayed.
 
 Outputs of an update
 ~~~~~~~~~~~~~~~~~~~~

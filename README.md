@@ -167,8 +167,9 @@ RTL.
 | Handover pull-in at 35 dB-Hz, as above (model) | 95 % | 89.5 % and 87.0 % (missed) | `make measure` (`run_loop_stats.sh` run alone) |
 | Runs setting phase lock beyond 45 degrees of true error, same runs (model) | none | none of 1,200 | `make measure` (`run_loop_stats.sh` run alone) |
 | Locks dropped in a run with no slip, same runs (model) | none | none | `make measure` (`run_loop_stats.sh` run alone) |
-| LDPC FER distance to floating point at 10^-2 (model) | 0.3 dB or less | 0.21 dB (95 % interval 0.17 to 0.24 dB) at the plain operating point; the soft prompt scale adds about 0.13 to 0.17 dB (see `doc/known_issues.rst`) | `make measure` |
-| Move of the LDPC 10^-2 point at one eighth and eight times the nominal amplitude, behind the soft prompt scale (model) | 0.1 dB or less | -0.006 dB and -0.000 dB | `make measure` (`run_ldpc_fer.sh`, run on its own) |
+| LDPC FER distance to floating point at 10^-2, behind the soft prompt scale as in operation (model) | 0.3 dB or less | 0.203 dB (95 % interval 0.176 to 0.230 dB); 0.326 dB (0.286 to 0.352 dB) with the scale before its amplitude was averaged | `make measure` (`run_ldpc_fer.sh`, second run) |
+| LDPC FER distance to floating point at 10^-2, plain operating point (model) | 0.3 dB or less | 0.207 dB (95 % interval 0.172 to 0.244 dB) | `make measure` (`run_ldpc_fer.sh`, first run) |
+| Move of the LDPC 10^-2 point at one eighth and eight times the nominal amplitude, behind the soft prompt scale (model) | 0.1 dB or less | +0.005 dB and +0.002 dB | `make measure` (`run_ldpc_fer.sh`, third run) |
 | LDPC latency at 32 iterations | 60,000 cycles or fewer | 44,170 cycles | `make test-ldpc` |
 | Loop update per dump | 1,000 cycles or fewer | 86 cycles; 80 dumps in 6,960 cycles | `make test-trk` |
 
