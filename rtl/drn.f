@@ -62,6 +62,7 @@ rtl/fsync/drn_fsync_chan.sv
 rtl/fsync/drn_fsync.sv
 rtl/ldpc/drn_ldpc_pkg.sv
 rtl/ldpc/drn_ldpc_select.sv
+rtl/ldpc/drn_ldpc_combine.sv
 rtl/ldpc/drn_ldpc_check.sv
 rtl/ldpc/drn_ldpc_table.sv
 rtl/ldpc/drn_ldpc_queue.sv

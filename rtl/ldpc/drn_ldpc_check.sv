@@ -20,18 +20,6 @@ module drn_ldpc_check
 
   typedef entry_t [LIST_LEN-1:0] entries_t;
 
-  function automatic dense_t combine(dense_t acc, logic first, entry_t entry, dense_t other);
-    dense_t shifted;
-    dense_t result;
-    shifted = xor_permute(other, entry.symbol);
-    for (int unsigned s = 0; s < GF_SIZE; s++) begin
-      metric_t candidate;
-      candidate = sat_add(entry.metric, shifted[s]);
-      result[s] = (first || candidate < acc[s]) ? candidate : acc[s];
-    end
-    return result;
-  endfunction
-
   logic [STEP_W-1:0] step;
   logic first;
 
@@ -55,8 +43,6 @@ module drn_ldpc_check
   dense_t fwd_dense1;
   dense_t fwd_dense3;
   edge_t [WEIGHT-1:0] fwd_edges;
-  dense_t acc_a;
-  dense_t acc_b;
 
   // output k combines the three other edges
   logic out_stage_valid;
@@ -65,7 +51,6 @@ module drn_ldpc_check
   dense_t back_b;
   edge_t [WEIGHT-1:0] back_edges;
   logic back_valid;
-  dense_t [WEIGHT-1:0] acc_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,20 +68,41 @@ module drn_ldpc_check
     end
   end
 
-  // the accumulators load only while their slot carries a row, and the entry that
-  // closes a slot is combined again into the stage registers at start, where
-  // synthesis merges the two copies
+  // accumulators
+  drn_ldpc_combine u_combine_a (
+      .clk       (clk),
+      .accumulate(fwd_valid),
+      .load      (start),
+      .first     (first),
+      .entry     (fwd_shift[0][0]),
+      .other     (fwd_dense1),
+      .out_dense (back_a)
+  );
+
+  drn_ldpc_combine u_combine_b (
+      .clk       (clk),
+      .accumulate(fwd_valid),
+      .load      (start),
+      .first     (first),
+      .entry     (fwd_shift[2][0]),
+      .other     (fwd_dense3),
+      .out_dense (back_b)
+  );
+
+  // output k takes its partner k ^ 1 with the accumulator of the other pair
+  for (genvar k = 0; k < WEIGHT; k++) begin : g_out
+    drn_ldpc_combine u_combine (
+        .clk       (clk),
+        .accumulate(back_valid),
+        .load      (start),
+        .first     (first),
+        .entry     (back_shift[k^1][0]),
+        .other     (k < WEIGHT / 2 ? back_b : back_a),
+        .out_dense (out_dense[k])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    if (fwd_valid) begin
-      acc_a <= combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
-      acc_b <= combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
-    end
-    if (back_valid) begin
-      acc_out[0] <= combine(acc_out[0], first, back_shift[1][0], back_b);
-      acc_out[1] <= combine(acc_out[1], first, back_shift[0][0], back_b);
-      acc_out[2] <= combine(acc_out[2], first, back_shift[3][0], back_a);
-      acc_out[3] <= combine(acc_out[3], first, back_shift[2][0], back_a);
-    end
     if (start) begin
       for (int unsigned k = 0; k < WEIGHT; k++) begin
         fwd_shift[k]  <= in_lists[k].entries;
@@ -106,13 +112,7 @@ module drn_ldpc_check
       fwd_dense1 <= expand(in_lists[1], offset);
       fwd_dense3 <= expand(in_lists[3], offset);
       fwd_edges <= in_edges;
-      back_a <= combine(acc_a, first, fwd_shift[0][0], fwd_dense1);
-      back_b <= combine(acc_b, first, fwd_shift[2][0], fwd_dense3);
       back_edges <= fwd_edges;
-      out_dense[0] <= combine(acc_out[0], first, back_shift[1][0], back_b);
-      out_dense[1] <= combine(acc_out[1], first, back_shift[0][0], back_b);
-      out_dense[2] <= combine(acc_out[2], first, back_shift[3][0], back_a);
-      out_dense[3] <= combine(acc_out[3], first, back_shift[2][0], back_a);
       out_edges <= back_edges;
     end else begin
       for (int unsigned k = 0; k < WEIGHT; k++) begin
