@@ -61,6 +61,8 @@ rtl/fsync/drn_fsync_ring.sv
 rtl/fsync/drn_fsync_chan.sv
 rtl/fsync/drn_fsync.sv
 rtl/ldpc/drn_ldpc_pkg.sv
+rtl/ldpc/drn_ldpc_radix.sv
+rtl/ldpc/drn_ldpc_rank.sv
 rtl/ldpc/drn_ldpc_select.sv
 rtl/ldpc/drn_ldpc_combine.sv
 rtl/ldpc/drn_ldpc_check.sv
