@@ -61,6 +61,7 @@ rtl/fsync/drn_fsync_ring.sv
 rtl/fsync/drn_fsync_chan.sv
 rtl/fsync/drn_fsync.sv
 rtl/ldpc/drn_ldpc_pkg.sv
+rtl/ldpc/drn_ldpc_expand.sv
 rtl/ldpc/drn_ldpc_radix.sv
 rtl/ldpc/drn_ldpc_rank.sv
 rtl/ldpc/drn_ldpc_select.sv
@@ -68,6 +69,7 @@ rtl/ldpc/drn_ldpc_combine.sv
 rtl/ldpc/drn_ldpc_check.sv
 rtl/ldpc/drn_ldpc_table.sv
 rtl/ldpc/drn_ldpc_queue.sv
+rtl/ldpc/drn_ldpc_decide.sv
 rtl/ldpc/drn_ldpc_core.sv
 rtl/ldpc/drn_ldpc.sv
 rtl/msg/drn_msg.sv

@@ -68,6 +68,24 @@ module drn_ldpc_check
     end
   end
 
+  drn_ldpc_expand u_expand1 (
+      .clk      (clk),
+      .load     (start),
+      .clear    (1'b0),
+      .list     (in_lists[1]),
+      .offset   (offset),
+      .out_dense(fwd_dense1)
+  );
+
+  drn_ldpc_expand u_expand3 (
+      .clk      (clk),
+      .load     (start),
+      .clear    (1'b0),
+      .list     (in_lists[3]),
+      .offset   (offset),
+      .out_dense(fwd_dense3)
+  );
+
   // accumulators
   drn_ldpc_combine u_combine_a (
       .clk       (clk),
@@ -109,11 +127,9 @@ module drn_ldpc_check
         fwd_lists[k]  <= in_lists[k].entries;
         back_shift[k] <= fwd_lists[k];
       end
-      fwd_dense1 <= expand(in_lists[1], offset);
-      fwd_dense3 <= expand(in_lists[3], offset);
-      fwd_edges <= in_edges;
+      fwd_edges  <= in_edges;
       back_edges <= fwd_edges;
-      out_edges <= back_edges;
+      out_edges  <= back_edges;
     end else begin
       for (int unsigned k = 0; k < WEIGHT; k++) begin
         if (fwd_valid) begin

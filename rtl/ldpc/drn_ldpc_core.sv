@@ -34,8 +34,6 @@ module drn_ldpc_core
   localparam int unsigned ITER_CYCLES = LAST_OUT + OUT_TAIL + 1;
   localparam int unsigned CYCLE_W = $clog2(ITER_CYCLES);
   localparam int unsigned SLOT_INDEX_W = CYCLE_W - SLOT_PHASE_W;
-  localparam int unsigned GROUPS = 8;
-  localparam int unsigned GROUP_SIZE = GF_SIZE / GROUPS;
 
   typedef struct packed {
     edge_t ctx;
@@ -44,32 +42,10 @@ module drn_ldpc_core
   } vn_tag_t;
 
   typedef struct packed {
-    metric_t metric;
-    gf_t symbol;
-  } best_t;
-
-  typedef struct packed {
     logic [VAR_W-1:0] column;
     gf_t coef;
     logic [ROW_W-1:0] row;
   } app_info_t;
-
-  // a holds the lower symbols, so it wins a tie
-  function automatic best_t better(best_t a, best_t b);
-    return (b.metric < a.metric) ? b : a;
-  endfunction
-
-  function automatic best_t best_of_eight(best_t [GROUPS-1:0] item);
-    best_t [GROUPS/2-1:0] pairs;
-    best_t [GROUPS/4-1:0] quads;
-    for (int unsigned i = 0; i < GROUPS / 2; i++) begin
-      pairs[i] = better(item[2*i], item[2*i+1]);
-    end
-    for (int unsigned i = 0; i < GROUPS / 4; i++) begin
-      quads[i] = better(pairs[2*i], pairs[2*i+1]);
-    end
-    return better(quads[0], quads[1]);
-  endfunction
 
   function automatic logic [MSG_ADDR_W-1:0] message_addr(logic [VAR_W-1:0] column, logic second);
     return {column, second};
@@ -309,9 +285,17 @@ module drn_ldpc_core
   always_ff @(posedge clk) begin
     if (vn2_valid) begin
       vn3_intrinsic <= intrinsic(vn_intrinsic_rdata);
-      vn3_message   <= first_iter ? '0 : expand(bank_rdata[!write_bank], iter_offset);
     end
   end
+
+  drn_ldpc_expand u_expand_vn (
+      .clk      (clk),
+      .load     (vn2_valid),
+      .clear    (first_iter),
+      .list     (bank_rdata[!write_bank]),
+      .offset   (iter_offset),
+      .out_dense(vn3_message)
+  );
 
   always_comb begin
     for (int unsigned x = 0; x < GF_SIZE; x++) begin
@@ -431,22 +415,6 @@ module drn_ldpc_core
   assign app_intrinsic_raddr = cn_edge.column;
 
   // decision on the second edge of each column
-  logic app1_valid;
-  list_t app1_list;
-  app_info_t app1_edge;
-  logic app2_valid;
-  dense_t app2_intrinsic;
-  dense_t app2_first;
-  dense_t app2_own;
-  app_info_t app2_edge;
-  logic app3_valid;
-  dense_t app3_total;
-  app_info_t app3_edge;
-  logic app4_valid;
-  best_t [GROUPS-1:0] app4_groups;
-  logic [VAR_W-1:0] app4_column;
-  gf_t app4_coef;
-  logic [ROW_W-1:0] app4_row;
   logic app5_valid;
   gf_t app5_symbol;
   logic [VAR_W-1:0] app5_column;
@@ -455,88 +423,35 @@ module drn_ldpc_core
   logic [ROW_W-1:0] app5_first_row;
   gf_t app5_first_coef;
 
-  function automatic dense_t total_of(dense_t intrinsic_metrics, dense_t first, dense_t own);
-    dense_t total;
-    for (int unsigned x = 0; x < GF_SIZE; x++) begin
-      total[x] = sat_add(sat_add(intrinsic_metrics[x], first[x]), own[x]);
-    end
-    return total;
-  endfunction
-
-  function automatic best_t [GROUPS-1:0] groups_of(dense_t total);
-    best_t [GROUPS-1:0] best;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      best_t [GROUP_SIZE-1:0] members;
-      for (int unsigned i = 0; i < GROUP_SIZE; i++) begin
-        members[i] = '{metric: total[g*GROUP_SIZE+i], symbol: gf_t'(g * GROUP_SIZE + i)};
-      end
-      best[g] = best_of_eight(members);
-    end
-    return best;
-  endfunction
-
-  function automatic gf_t winner(best_t [GROUPS-1:0] groups);
-    // only the symbol of the winner is used
-    // verilator lint_off UNUSEDSIGNAL
-    best_t overall;
-    // verilator lint_on UNUSEDSIGNAL
-    overall = best_of_eight(groups);
-    return overall.symbol;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      app1_valid <= 1'b0;
-      app2_valid <= 1'b0;
-      app3_valid <= 1'b0;
-      app4_valid <= 1'b0;
-      app5_valid <= 1'b0;
-    end else begin
-      app1_valid <= app_read && !flush;
-      app2_valid <= app1_valid && !flush;
-      app3_valid <= app2_valid && !flush;
-      app4_valid <= app3_valid && !flush;
-      app5_valid <= app4_valid && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (app_read) begin
-      app1_list <= cn_list;
-      app1_edge <= cn_edge;
-    end
-    if (app1_valid) begin
-      app2_intrinsic <= intrinsic(app_intrinsic_rdata);
-      app2_first <= expand(bank_rdata[write_bank], iter_offset);
-      app2_own <= expand(app1_list, iter_offset);
-      app2_edge <= app1_edge;
-    end
-    if (app2_valid) begin
-      app3_total <= total_of(app2_intrinsic, app2_first, app2_own);
-      app3_edge  <= app2_edge;
-    end
-    if (app3_valid) begin
-      app4_groups <= groups_of(app3_total);
-      app4_column <= app3_edge.column;
-      app4_coef <= app3_edge.coef;
-      app4_row <= app3_edge.row;
-    end
-    if (app4_valid) begin
-      app5_symbol <= winner(app4_groups);
-      app5_column <= app4_column;
-      app5_coef <= app4_coef;
-      app5_row <= app4_row;
-      app5_first_row <= first_row;
-      app5_first_coef <= first_coef;
-    end
-  end
+  drn_ldpc_decide u_decide (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .in_valid       (app_read),
+      .in_list        (cn_list),
+      .in_column      (cn_edge.column),
+      .in_coef        (cn_edge.coef),
+      .in_row         (cn_edge.row),
+      .offset         (iter_offset),
+      .intrinsic_rdata(app_intrinsic_rdata),
+      .first_rdata    (bank_rdata[write_bank]),
+      .first_column   (first_column),
+      .first_row      (first_row),
+      .first_coef     (first_coef),
+      .out_valid      (app5_valid),
+      .out_symbol     (app5_symbol),
+      .out_column     (app5_column),
+      .out_coef       (app5_coef),
+      .out_row        (app5_row),
+      .out_first_row  (app5_first_row),
+      .out_first_coef (app5_first_coef)
+  );
 
   // syndrome and decisions
   gf_t own_term;
   gf_t first_term;
 
-  assign first_column = app4_column;
-  assign own_term = gf_mul(app5_coef, app5_symbol);
+  assign own_term   = gf_mul(app5_coef, app5_symbol);
   assign first_term = gf_mul(app5_first_coef, app5_symbol);
 
   always_ff @(posedge clk or negedge rst_n) begin
