@@ -92,4 +92,10 @@ module drn_ldpc_radix
     end
   end
 
+`ifndef SYNTHESIS
+  a_count_below_list :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_count < TALLY_W'(LIST_LEN))
+  else $error("drn_ldpc_radix: %0d keys below the threshold", out_count);
+`endif
+
 endmodule

@@ -100,4 +100,11 @@ module drn_ldpc_rank
     end
   end
 
+`ifndef SYNTHESIS
+  a_rank_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_rank[GF_SIZE-1] == TALLY_W'(LIST_LEN))
+  else $error("drn_ldpc_rank: %0d symbols ranked", out_rank[GF_SIZE-1]);
+`endif
+
 endmodule
