@@ -257,11 +257,19 @@ Missed targets
   floorplan, not a measurement. This third layout has not been run.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) has not been laid out.
-* ``drn_ldpc_check``, ``drn_ldpc_core`` and both ``drn_ldpc_select``
-  modules are past 40,000 cells on their own and have no submodules, so
-  ``drn_ldpc`` cannot be laid out in blocks of that size without a change of
-  RTL. ``drn_acq`` at 64 lanes is still past 113,000 cells and ``drn_trk``
-  at 20 channels past 81,000, so both need submodule blocks. ``drn_corr``
+* Every module of ``drn_ldpc`` is under 40,000 cells after synthesis
+  (decoder chapter, Division for layout), but none of its blocks has been
+  laid out. The selector blocks and the remainders of ``drn_ldpc_select``,
+  ``drn_ldpc_check`` and ``drn_ldpc_core`` have no thin top in
+  ``syn/blocks/`` yet.
+* The division of ``drn_ldpc_select`` into radix, rank and compaction
+  modules is not proved equivalent to the undivided selector. The
+  sequential check paired most registers of the two forms and then did not
+  decide the rest. The check node and the core were proved equivalent, and
+  the selectors rest on ``make test-ldpc``, ``make test-backend`` and a
+  random comparison in simulation.
+* ``drn_acq`` at 64 lanes is still past 113,000 cells and ``drn_trk`` at 20
+  channels past 81,000, so both need submodule blocks. ``drn_corr``
   (980,923 cells) has not been divided.
 * With ``NUM_CORES=3`` on this shared machine, detailed routing took
   54 minutes for ``drn_cgen`` and 35 minutes for ``drn_time``, both under

@@ -16,12 +16,55 @@ check nodes are lists of 16 (symbol, metric) entries, where a metric is a
 64-entry vectors, so the only truncation is the selection of 16 entries when
 a message is stored.
 
-The unit is built from ``drn_ldpc`` (registers, job queue control and frame
-output), ``drn_ldpc_queue`` (job queue), ``drn_ldpc_table`` (parity-check
-table and table check), ``drn_ldpc_core`` (codeword load and iterations),
-``drn_ldpc_check`` (check-node datapath) and ``drn_ldpc_select`` (selection of
-the 16 best entries). Private types, constants and the GF(64) functions are in
-``drn_ldpc_pkg``.
+The unit is built from the modules below. Private types, constants and the
+GF(64) functions are in ``drn_ldpc_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``drn_ldpc``
+     - unit top
+     - Registers, job queue control and frame output
+   * - ``drn_ldpc_queue``
+     - ``u_queue``
+     - Job queue
+   * - ``drn_ldpc_table``
+     - ``u_table``
+     - Parity-check table and table check
+   * - ``drn_ldpc_core``
+     - ``u_core``
+     - Codeword load, iteration control, message and soft-value stores,
+       variable-node sums, syndrome and decisions
+   * - ``drn_ldpc_select``
+     - ``u_core.u_select_vn``, ``u_core.u_select_cn``
+     - Selection of the 16 best entries: compaction, smallest metric and
+       normalization
+   * - ``drn_ldpc_radix``
+     - ``g_radix[0]`` to ``g_radix[12]`` of each selector
+     - One step of the radix search for the sixteenth smallest key, one key
+       bit per step
+   * - ``drn_ldpc_rank``
+     - ``u_rank`` of each selector
+     - Rank of the selected symbols, a prefix count in two stages
+   * - ``drn_ldpc_check``
+     - ``u_core.u_check``
+     - Check-node datapath: row slots and entry shift registers
+   * - ``drn_ldpc_combine``
+     - ``u_combine_a``, ``u_combine_b`` and ``g_out[0]`` to ``g_out[3]`` of
+       the check node
+     - Combination K(U, D) of one accumulator, with its output register
+   * - ``drn_ldpc_expand``
+     - ``u_expand1``, ``u_expand3`` of the check node, ``u_expand_vn`` of the
+       core, ``u_expand_first``, ``u_expand_own`` of the decision
+     - Expansion E(L) of one list into a register
+   * - ``drn_ldpc_decide``
+     - ``u_core.u_decide``
+     - Decision on the second edge of each column, from the a posteriori sum
+       to the chosen symbol
 
 Ports
 -----
@@ -397,7 +440,8 @@ Synthesis
 ---------
 
 ``drn_ldpc`` was synthesized as its own top with ``syn/run_synth.sh <folder>
-drn_ldpc``, the script behind ``make synth``, from the RTL of this chapter.
+drn_ldpc``, the script behind ``make synth``, from the RTL of this chapter
+before its division (next section).
 It has 320,561 cells, 52,089 um^2 and 33 macros, and it meets 613.8 MHz at
 the slow corner with a worst setup slack of +251.8 ps, on one radix step of
 the check-node selector. The worst path that ends in ``drn_ldpc`` itself,
@@ -405,6 +449,149 @@ the check-node selector. The worst path that ends in ``drn_ldpc`` itself,
 only because the unit's ports carry an input budget of 30 % of the period.
 The table check (``drn_ldpc_table``) has a worst slack of +480.1 ps. Nets
 were buffered by ``repair_design`` and only data pins were timed.
+
+On the divided RTL the same command, run with ``NUM_CORES=3``, gave 323,009
+cells, 52,436 um^2 and 33 macros. The worst setup slack is +264.3 ps, on the
+same path from the register request port, and the worst inside
+``drn_ldpc_core`` is +325.8 ps.
+
+Division for layout
+-------------------
+
+The check node, the selectors and the core are divided along their
+pipelines, so that no module of the decoder is past 40,000 cells after
+synthesis. The cell counts below come from ``syn/run_synth.sh <folder>
+drn_ldpc`` with ``NUM_CORES=3`` on the divided RTL, and each counts a module
+without its submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 12 34
+
+   * - Module
+     - Cells
+     - Instances
+     - Ports (bits)
+   * - ``drn_ldpc``
+     - 7,345
+     - 1
+     - 1,527
+   * - ``drn_ldpc_queue``
+     - 164
+     - 1
+     - 250
+   * - ``drn_ldpc_table``
+     - 18,489
+     - 1
+     - 103
+   * - ``drn_ldpc_core``
+     - 28,440
+     - 1
+     - 600
+   * - ``drn_ldpc_decide``
+     - 12,660
+     - 1
+     - 557
+   * - ``drn_ldpc_expand``
+     - 9,007
+     - 5
+     - 670
+   * - ``drn_ldpc_check``
+     - 9,968
+     - 1
+     - 2,886
+   * - ``drn_ldpc_combine``
+     - 14,516
+     - 6
+     - 913
+   * - ``drn_ldpc_select``, variable side (``u_select_vn``)
+     - 12,403
+     - 1
+     - 730
+   * - ``drn_ldpc_select``, check side (``u_select_cn``)
+     - 12,273
+     - 1
+     - 724
+   * - ``drn_ldpc_rank``, variable side
+     - 9,270
+     - 1
+     - 1,610
+   * - ``drn_ldpc_rank``, check side
+     - 9,382
+     - 1
+     - 1,604
+   * - ``drn_ldpc_radix``, variable side
+     - 2,201 to 3,094 each, 35,315 together
+     - 13
+     - 1,233
+   * - ``drn_ldpc_radix``, check side
+     - 2,191 to 2,800 each, 33,394 together
+     - 13
+     - 1,227
+
+For layout the decoder divides into the following blocks, each under 40,000
+cells with its submodules:
+
+* each ``drn_ldpc_combine``, six blocks,
+* ``drn_ldpc_decide`` with its two expansions (30,674 cells),
+* each of the other three ``drn_ldpc_expand`` instances,
+* ``drn_ldpc_table``,
+* in each selector, ``drn_ldpc_rank``, the thirteen ``drn_ldpc_radix``
+  steps (35,315 and 33,394 cells together) and the rest of ``drn_ldpc_select``,
+* the rest of ``drn_ldpc_check``, the rest of ``drn_ldpc_core``, and
+  ``drn_ldpc`` with ``drn_ldpc_queue``.
+
+``drn_ldpc_combine``, ``drn_ldpc_decide``, ``drn_ldpc_expand`` and
+``drn_ldpc_table`` have no parameters and can be laid out as they are. The
+selector modules take their tag type from the core, and the remainders
+need their submodules left out, so these blocks need thin tops in
+``syn/blocks/``, which are not written yet. None of the blocks has been laid
+out.
+
+Equivalence of the division
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every divided module was compared with its undivided form by a sequential
+equivalence check. Both forms were elaborated with Yosys and ``read_slang``
+and flattened, asynchronous resets were made synchronous, every register
+started at zero in both, and a miter of the two was handed to ABC ``dprove``,
+which proves its output constant by register correspondence and induction.
+The undivided forms and the scripts are not kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Module
+     - Compared as
+     - Result
+   * - ``drn_ldpc_check``
+     - whole, with its combinations and expansions
+     - equivalent
+   * - ``drn_ldpc_core``
+     - with its decision and expansion modules flattened, and its four
+       RAMs, both selectors and the check node cut at their ports: their
+       outputs are the same free inputs in both forms, and their inputs are
+       compared as outputs
+     - equivalent
+   * - ``drn_ldpc_select``
+     - whole, with ``TAG_T`` of ``edge_t``
+     - not closed
+
+The selector proof is open. ABC ``dsec`` cut the miter from 21,768 to
+10,760 registers by register correspondence and did not decide the rest in
+about 15 minutes, ``&scorr`` and ``dprove`` did not finish either, and a
+bounded check (``bmc3``) reached only 19 cycles, the latency of the selector,
+in 20 minutes. Yosys ``equiv_simple`` and ``equiv_induct``, with the
+registers paired by name, were stopped after 15 minutes with 6,892 of 7,865
+pairs undecided. A few pairs of the third radix stage had failed the
+induction step at depth two, which is not in itself a difference.
+
+The selectors are therefore checked by ``make test-ldpc`` and ``make
+test-backend``, which match the decoder with the bit-exact model, and by a
+comparison of the two forms in Verilator, whose testbench is not kept:
+20,000 cycles of random metrics, tags, valid and flush gave 13,567 lists
+with no difference.
 
 Not built
 ---------

@@ -360,7 +360,7 @@ submodules.
 | `drn_fe` | 41,845 | `drn_fe_notch` with its four multipliers (17,207), `drn_fe_blank` (7,278), `drn_fe_stats` (7,110), `drn_fe_snap` (5,151) and the rest of `drn_fe` (5,099). Every front end is built alike, so the configuration struct cannot make it smaller. |
 | `drn_host` | 50,515 | `drn_host_msg_ring` (23,148), the measurement ring (14,162), `drn_host_axi` (6,588), `drn_host_regs` (4,487) and `drn_host_apb` (1,776). The entry FIFOs are sized in `drn_host_pkg`, not by the configuration struct. |
 | `drn_trk` | 101,978 (large), 81,692 (20 channels) | At 20 channels `drn_trk_loop` with its submodules is 49,183 cells, so it goes in two blocks, its own logic with the lock detector and soft multiplier (26,321) and `drn_trk_ops` with the CORDIC and its multiplier (22,862). |
-| `drn_ldpc` | 320,929 | `drn_ldpc_table` (18,778) is the only large submodule under 40,000. `drn_ldpc_check` (115,629), `drn_ldpc_core` (69,490 without its submodules) and each `drn_ldpc_select` (52,863 and 53,311) are past it and have no submodules. Module figures from a run of `make synth-gate`, whose configuration gives these modules the same logic as the large build. |
+| `drn_ldpc` | 323,009 (`syn/run_synth.sh`) | Every module is under 40,000 cells. Blocks: the six `drn_ldpc_combine` of the check node (14,516 each), `drn_ldpc_decide` with its two `drn_ldpc_expand` (30,674), the three other `drn_ldpc_expand` (9,007 each), `drn_ldpc_table` (18,489), in each selector `drn_ldpc_rank` (9,270 and 9,382), the thirteen `drn_ldpc_radix` steps (35,315 and 33,394 together) and the rest of `drn_ldpc_select` (12,403 and 12,273), the rest of `drn_ldpc_check` (9,968), the rest of `drn_ldpc_core` (28,440), and `drn_ldpc` with `drn_ldpc_queue` (7,509). Module figures from `syn/run_synth.sh <folder> drn_ldpc`, each without its submodules. The selector blocks and the three remainders have no thin top yet. |
 | `drn_acq` | 521,266 | At 64 lanes and 10 channels (`make synth-gate`) its distinct modules still add up to more than 113,000 cells, mostly `drn_acq_regs` (38,320), `drn_acq_lanes` (26,206) and `drn_acq_ncoh` (20,355). |
 | `drn_corr` | 980,923 | not divided yet |
 
