@@ -87,14 +87,33 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` at 1,024 lanes met 613.8 MHz with only +7.7 ps inside the
-  whole large build in ``make synth`` (README), on the path from the dwell
-  index of its controller to the cleared-cell flags of the frequency
-  refinement that the single rounding of the code-phase step lengthened. As
-  a unit of its own, with its ports budgeted by ``syn/constraints.sdc``, it
-  missed by 5.6 ps on an earlier state of the RTL. Units are timed before
-  placement, and placement can take thin margins such as these and the
-  +47.2 ps of ``drn_trk``.
+* ``drn_acq`` at 1,024 lanes, synthesized as its own top with
+  ``syn/run_synth.sh <folder> drn_acq`` (README), misses 613.8 MHz on its
+  ports. The path from ``reg_req`` to ``research_ready`` has -46.8 ps and
+  the one from ``research`` to ``research_ready`` +10.3 ps, both with 30 % of
+  the period taken by each port delay of ``syn/constraints.sdc``. A host
+  submit on ``reg_req`` takes the queue port in the same cycle, and a
+  duplicate re-search is accepted and dropped by a lookup of its channel,
+  so ``research_ready`` depends on both without a register. The queue
+  rules of the acquisition chapter decide the acceptance in the cycle of
+  the offer, and a register there would change them, so the handshake has
+  been left as it is. Selecting the queue entry by the re-search push
+  instead of the host accept moved the worst of these paths to
+  ``research``, at -58.7 ps, and was not kept. The whole large build gave
+  at least +7.7 ps on these paths, with the real drivers of ``reg_req``
+  and the loads of ``research_ready``, but that run predates the present
+  RTL. The path from the
+  dwell index of the controller to the cleared cells of the frequency
+  refinement, which had +7.7 ps in that build, now starts at a register of
+  ``drn_acq_refine``.
+* ``drn_trk`` met 613.8 MHz with only +47.2 ps inside the whole large build
+  of ``make synth`` (README), on the path from its sequencer through the
+  correlator's slot logic to the state RAM enable. Read from the RTL, the
+  path returns as ``mbox_ready`` from the mailbox slot check of ``drn_corr``
+  and enables the state write of ``drn_trk_seq``. Synthesized as its own top, the unit has no
+  path under +175.8 ps. The path has not been given a register, and the
+  whole build has not been synthesized again. Units are timed before
+  placement, and placement can take a thin margin such as this one.
 * CI misses its limit of 30 minutes of wall time on 8 cores by 46 s and
   meets its 3 hours of CPU time. The last run of ``.ci/run`` on a clean
   clone passed in 30 min 46 s and 162.6 minutes of CPU time (README), with a

@@ -735,65 +735,74 @@ overflow of the partial write queue or the block and pass queues, no transform
 block before its word group was written, no transform block or refinement
 while the bin rates are computed, at most one access per noncoherent bank per
 cycle, FFT lanes in different address parities, no replay sample outside a
-pass, a sorted peak list, a step h within -4 to +4 and a ``code_fine`` within
--2 to +2, both settled when the refinement ends, and no capture request while
-a window, a pass test or a refinement of the previous capture is still
-running.
+pass, a sorted peak list, a winning cell that stays unchanged while the
+refinement reads its neighbours, a step h within -4 to +4 and a
+``code_fine`` within -2 to +2, both settled when the refinement ends, and no
+capture request while a window, a pass test or a refinement of the previous
+capture is still running.
 
 Synthesis
 ---------
 
-``drn_acq`` was synthesized as its own top with ``syn/run_synth.sh <folder>
-drn_acq``, the script behind ``make synth``, from the RTL as it stood before
-the sequencer was split into ``drn_acq_pass``, ``drn_acq_prop`` and
-``drn_acq_refine``. It has 491,803 cells, 109,092 um^2 and 22 macros, and it
-met 613.8 MHz at the slow corner with a worst setup slack of +1.6 ps. Nets
-were buffered by ``repair_design`` and only data pins were timed, so
-placement can still take that margin.
+``drn_acq`` has been synthesized as its own top at 1,024 lanes with
+``NUM_CORES=3 syn/run_synth.sh <folder> drn_acq``, the script behind ``make
+synth``, and timed whole at the slow corner before placement with the port
+delays of ``syn/constraints.sdc``. Nets were buffered by ``repair_design``
+and only data pins were timed. On the present RTL the unit has 546,024
+cells, 126,942 um^2 and 38 macros. Every path from a register to a
+register of the unit has at least +393.7 ps, on the code-phase limits of
+``drn_acq_refine``, and the unit misses 613.8 MHz only on the two paths from
+its input ports to ``research_ready`` (known issues).
 
-.. list-table:: Worst setup paths of that run
+The refinement holds the winning cell and the floor of its pass in
+registers of ``drn_acq_refine``, loaded in the cycle of the first neighbour
+read. The floor step starts from these registers, so the selection of the
+dwell by ``dwell_index`` ends at them. The floor step comes after the four
+read-backs, so the register adds no cycle, and ``make test-acq_cycles``
+still counts 4,565,170 and 4,581,695 cycles.
+
+.. list-table:: Worst setup paths of the unit runs
    :header-rows: 1
-   :widths: 34 12 54
+   :widths: 60 20 20
 
    * - Path
-     - Slack (ps)
-     - Status
-   * - Peak list to the second peak of the pass result (``drn_acq_detect``)
-     - +1.6
-     - The nearness tests are registered in the cycle before the result,
-       when the list is already final, so the result cycle keeps only a
-       maximum of four values. Synthesized alone in the same way,
-       ``drn_acq_detect`` has +697.6 ps at this endpoint, against +54.5 ps
-       without that register stage. ``drn_acq`` has not been synthesized
-       again as its own top.
-   * - Read pointer of the request queue through the generation check of the
-       head and back to the pointer (``drn_acq_regs``)
-     - +6.3
-     - The pop is formed from the sequencer's ``busy`` inside
-       ``drn_acq_regs``, which takes the loop of ``job_valid`` and ``job_pop``
-       through ``drn_acq_ctrl`` out of this path. The lookup of the head's
-       generation is unchanged. Synthesized alone with this pop,
-       ``drn_acq_regs`` has +392.2 ps on the read pointer. No run of
-       ``drn_acq_regs`` alone exists with the earlier pop.
-   * - Product of the shared 34 x 34 multiplier of the sequencer
-       (``drn_acq_ctrl``)
-     - +83.1
-     - Unchanged.
+     - Before the register (ps)
+     - Present RTL (ps)
+   * - ``reg_req`` port to ``research_ready`` (``drn_acq_regs``)
+     - -46.8
+     - -46.8
+   * - ``research`` port to ``research_ready``
+     - +10.3
+     - +10.3
+   * - Dwell index of ``drn_acq_ctrl`` to the cleared cells of
+       ``drn_acq_refine``, later the held winning cell to the cleared cells
+     - +79.2
+     - +413.1
+   * - Worst endpoint of ``drn_acq_refine`` (from the ``reg_req`` port at
+       present)
+     - +79.2
+     - +347.6
+   * - Worst endpoint of ``drn_acq_ctrl`` outside the refinement (from the
+       ``cap_rsp`` port)
+     - above +79.2
+     - +171.5
+   * - Worst endpoint of ``drn_acq_regs``
+     - +223.0
+     - +223.0
    * - Every endpoint of the lanes, the partial buffer, the FFTs, the
-       noncoherent RAM, the code RAM and the peak-list insertion
-     - above +200
-     - Unchanged.
+       noncoherent RAM, the code RAM and the pass test
+     - above +440
+     - above +440
 
-The split sequencer (``drn_acq_ctrl`` with its submodules) has been
-synthesized alone in the same way. Its worst setup slack is again +83.1 ps in
-that product, and every endpoint outside the product has at least +206.3 ps.
-None of these runs includes the 24-bit noncoherent cells, the comparison
-stage of ``drn_acq_eval``, the code-phase refinement, the request queue of
-eight registers, the bin rate table or the drift correction of the
-code-phase step. All of these are in the whole large build of ``make
-synth`` (README), in which the unit met 613.8 MHz with +376.9 ps. The four
-half-sample limits of the code-phase step and the single rounding of
-``code_fine`` came after that run and have not been synthesized.
+The figures of the register to register paths, the cleared cells, the
+refinement and the ``research`` port are not in the report of the script
+and were read from its netlist with an OpenSTA query under the same
+constraints.
+
+Inside the whole large build of ``make synth`` (README), which ran before
+the register was added, the unit met 613.8 MHz with +7.7 ps on the path from
+the dwell index to the cleared cells. The whole build has not been
+synthesized again.
 
 Not built
 ---------

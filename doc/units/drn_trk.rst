@@ -946,17 +946,45 @@ Settling for 10 s at 30 dB-Hz from the right frequency, which
 5 and ``PL_THRESH`` of 0.3. No slip there is a settling aim, not a stated
 target.
 
-``drn_trk`` has been synthesized flat and timed at the slow corner before
-placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
-delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
-+134 ps, on the path from the ``dump`` port to the state RAM enable, and
-every path inside the unit had more than +180 ps. The loop processor keeps
-single-cycle additions of up to 50 bits. It has not been placed or routed.
-That run predates the soft prompt multiplier, the hold threshold, the
-pull-in bound and the present FLL gate. Inside the whole large build of
-``make synth`` (README), with all of these and the rate clear of a failed
-confirmation run, the unit met 613.8 MHz with +47.2 ps, on the path from the
-sequencer through the correlator's slot logic to the state RAM enable.
+``drn_trk`` has been synthesized as its own top at 80 channels with
+``NUM_CORES=2 syn/run_synth.sh <folder> drn_trk``, the script behind ``make
+synth``, and timed at the slow corner before placement with the port delays
+of ``syn/constraints.sdc``. It has 107,271 cells, 16,828 um^2 and 9 macros,
+and it met 613.8 MHz with a worst setup slack of +175.8 ps. No path of the
+unit has less than +100 ps, so none was given a register. The loop
+processor keeps single-cycle additions of up to 50 bits. The unit has not
+been placed or routed.
+
+.. list-table:: Worst setup paths of the unit run
+   :header-rows: 1
+   :widths: 60 12 28
+
+   * - Path
+     - Slack (ps)
+     - Levels
+   * - ``slip`` port to an event counter of ``drn_trk_regs``
+     - +175.8
+     - 16
+   * - ``dump`` port to the job channel of ``drn_trk_seq``
+     - +188.1
+     - 20
+   * - Handover record of ``drn_trk_input`` to an event counter
+     - +188.8
+     - 27
+   * - Lock shift of ``drn_trk_loop`` into the multiplier of ``drn_trk_ops``
+     - +193.9
+     - 30
+   * - Inputs of the state RAM
+     - +222.2
+     -
+
+Inside the whole large build of ``make synth`` (README), the unit met
+613.8 MHz with +47.2 ps, on the path from the sequencer through the
+correlator's slot logic to the state RAM enable. In the RTL, the only return
+from ``drn_corr`` to that enable without a register is ``mbox_ready``, which
+the mailbox slot check of ``drn_corr`` forms from the mailbox request of
+``drn_trk_seq`` and which enables the state write of a taken update. The
+path has not been changed (``doc/known_issues.rst``).
 
 Not built
 ---------

@@ -245,6 +245,22 @@ on it with 320,561 cells, 52,089 um^2, 33 macros and a worst setup slack of
 +251.8 ps, on a radix step of the check-node selector, with 2 cores beside
 other work. The whole builds have not been synthesized with it.
 
+A unit of the large build is synthesized alone with `syn/run_synth.sh
+<folder> <unit>`, because the configuration struct of a unit defaults to
+the large one, and its ports then take the delays of
+`syn/constraints.sdc`. After the runs above, `drn_acq_refine` holds the
+winning cell in a register before its floor step. `NUM_CORES=3
+syn/run_synth.sh <folder> drn_acq` on the present RTL gave 546,024 cells,
+126,942 um^2 and 38 macros, at least +393.7 ps on every path from a register
+to a register (+413.1 ps on the former worst path, against +79.2 ps without
+the register, both read from the netlist with OpenSTA), and a worst setup
+slack of -46.8 ps on the port path from `reg_req` to `research_ready`
+(`doc/known_issues.rst`), so the script reports a failure. `NUM_CORES=2
+syn/run_synth.sh <folder> drn_trk` gave 107,271 cells, 16,828 um^2 and 9
+macros and a worst setup slack of +175.8 ps, from the `slip` port to an
+event counter of `drn_trk_regs`. The two runs took 33 and 12 minutes beside
+other work. The whole builds have not been synthesized with the register.
+
 ### Gate-level checks
 
 The gate-level checks run on `drn_top_gate` (`rtl/top/drn_top_gate.sv`),
