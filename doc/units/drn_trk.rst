@@ -119,9 +119,11 @@ waiting for the ``cmd_done`` port. ``dump_ready`` is high exactly when the
 sequencer is idle, has no such report waiting and has no command, handover or
 loss to run, so it never depends on ``dump_valid``. The mailbox word is
 accepted when ``mbox_empty`` of its channel is high. The unit selects that
-flag itself with the channel of the held word, so the state RAM enable and
-the job step that wait for the mailbox see a flop of ``drn_corr`` through one
-multiplexer and no logic of ``drn_corr`` that depends on this unit.
+flag itself with the channel of the held word, so the job step that waits for
+the mailbox sees a flop of ``drn_corr`` through one multiplexer and no logic
+of ``drn_corr`` that depends on this unit. No state RAM enable depends on the
+flag, because a dump update writes its RAM word back before the mailbox word
+is offered.
 
 A dump update has a fixed length. The mailbox word is offered 86 cycles after
 the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
@@ -531,11 +533,12 @@ Outputs of an update
 An update that does not end in a loss of lock writes one mailbox word
 (``MBOX_UPDATE`` with channel, generation, input, code, ``carrier_word``,
 ``code_word``, spacing, cn0 and lock, with ``start_count`` and
-``code_fraction`` 0), and in the cycle that the mailbox accepts it the RAM
-word is written back and ``sym_valid`` pulses with ``prompt = soft_prompt``,
-the new lock state and ``epoch_count`` of the dump. The lock field is bit 0
-code lock, bit 1 phase lock. The status flops (cn0, lock bits) take the new
-values in the same cycle.
+``code_fraction`` 0). The RAM word is written back in the last cycle of the
+update, the cycle before the mailbox word is offered, and no other job runs
+until the mailbox accepts the word. In the cycle after the acceptance
+``sym_valid`` pulses with ``prompt = soft_prompt``, the new lock state and
+``epoch_count`` of the dump. The lock field is bit 0 code lock, bit 1 phase
+lock. The status flops (cn0, lock bits) are written at the acceptance.
 
 Channel commands
 ----------------
@@ -959,14 +962,15 @@ target.
 ``drn_trk`` has been synthesized flat and timed at the slow corner before
 placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
 delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
-+134 ps, on the path from the ``dump`` port to the state RAM enable, and
-every path inside the unit had more than +180 ps. The loop processor keeps
-single-cycle additions of up to 50 bits. It has not been placed or routed.
-That run predates the soft prompt multiplier, the hold threshold, the
-pull-in bound and the present FLL gate. Inside the whole large build of
-``make synth`` (README), with all of these and the rate clear of a failed
-confirmation run, the unit met 613.8 MHz with +47.2 ps, on the path from the
-sequencer through the correlator's slot logic to the state RAM enable.
++115.8 ps, on the path from the ``dump`` port through the stale check of the
+dump to the enables of the nine state RAM macros (14 levels). The next path,
+at +166.8 ps, runs from the held handover record (``ho_q`` of
+``drn_trk_input``) to the event counters of ``drn_trk_regs``. The loop
+processor keeps single-cycle additions of up to 50 bits. The unit has not
+been placed or routed. Inside the whole large build of ``make synth``
+(README), in a run that predates the mailbox flags, the unit met 613.8 MHz
+with +47.2 ps, on the path from the sequencer through the correlator's slot
+logic to the state RAM enable.
 
 Not built
 ---------

@@ -352,10 +352,10 @@ module drn_trk_seq
 
       J_DUMP_RUN: begin
         if (loop_done) begin
+          ram_en = 1'b1;
+          ram_we = 1'b1;
           if (loop_loss) begin
             update_loss = 1'b1;
-            ram_en = 1'b1;
-            ram_we = 1'b1;
             job_next = J_IDLE;
           end else begin
             job_next = J_DUMP_OUT;
@@ -364,10 +364,10 @@ module drn_trk_seq
       end
 
       J_DUMP_OUT: begin
+        // the word was written back when the update ended, so the mailbox flag of drn_corr
+        // reaches no RAM enable, and the loop state is held until the next update
         if (mbox_ready) begin
           update_write = 1'b1;
-          ram_en = 1'b1;
-          ram_we = 1'b1;
           job_next = J_IDLE;
         end
       end
