@@ -104,6 +104,12 @@ a ready decoded from the word's channel, without the path from ``drn_trk``
 through the channel decode of ``drn_corr`` back into the state RAM enable of
 ``drn_trk``.
 
+The re-search port of ``drn_acq`` takes a request into an input register
+whose ready is a flop. The duplicate lookup and the arbitration with a host
+submit act on the registered request in the following cycle, so the path
+from the request of ``drn_trk`` through that lookup back to ``drn_trk`` is
+cut at the cost of one cycle per re-search.
+
 Generations
 -----------
 

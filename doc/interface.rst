@@ -143,6 +143,11 @@ and a word is written in the cycle in which ``mbox_valid`` and the flag of
 the word's channel are high. Both units decide the write from the same flag
 in the same cycle.
 
+The re-search port of ``drn_acq`` ends in an input register of two entries.
+``research_ready`` is high while that register has room, and ``drn_acq``
+checks a request for duplicates and for room in its queue only in the cycle
+after it accepted the request.
+
 Register space
 --------------
 

@@ -340,9 +340,12 @@ Missed targets
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
 * The queue model of the ``acq`` tests is stepped once per request and
-  event, not cycle by cycle with the design. Only ``research_flush_offer``
-  and the ``research_leave_*`` tests step it once for two events that meet
-  in one cycle. Those tests keep the unit busy with a re-search of a
+  event, not cycle by cycle with the design. Only ``research_flush_offer``,
+  ``research_leave_stale``, ``research_host_submit_arrival`` and
+  ``research_duplicate_host_submit`` step it for the acceptance of a
+  re-search and the next cycle, in which it meets another event, and
+  ``research_leave_run_*`` steps it cycle by cycle from the acceptance or
+  the leave to the later of the two. Those tests keep the unit busy with a re-search of a
   2,046-chip code whose record is held, so the entry that leaves to run in
   ``research_leave_run_*`` is one that ends at once, not a search.
 * ``acq/window_clamp_research_15`` runs a ten-window re-search of about
@@ -586,7 +589,7 @@ around the end of a check.
 Earlier gaps that the tests found have been settled in the chapters. A start
 clears ``adv`` and ``F`` of its correlator slot (``corr/start_clears_adv``),
 and ``snap_valid`` pulses three cycles apart are captured and replayed
-exactly (``snap/valid_spacing_three``). A duplicate re-search is accepted
-and dropped even in a cycle in which a host submit is queued
-(``acq/research_duplicate_host_submit``). Every settled rule now has a test
+exactly (``snap/valid_spacing_three``). A duplicate re-search is dropped
+even when it arrives at the queue in a cycle in which a host submit is
+queued (``acq/research_duplicate_host_submit``). Every settled rule now has a test
 of its own.

@@ -2678,9 +2678,10 @@ loaded host both take more than the default 1,800 s of wall time.
        ``RESULT.HANDED_OVER``.
    * - ``research_duplicate_host_submit``
      - A re-search is queued behind a running search, and its duplicate is
-       offered in the cycle in which a host submit is presented. The
-       duplicate is accepted and dropped in that cycle, the host request is
-       queued, and ``STATUS`` and ``DROPS`` match the queue model. After an
+       accepted in the cycle before a host submit is presented, so it
+       arrives with the submit. The duplicate is dropped in that cycle, the
+       host request is queued, and ``STATUS`` and ``DROPS`` match the queue
+       model. After an
        abort with flush and a new generation, the unit idles with one stale
        and one duplicate drop and no record.
    * - ``research_newer_gen``, ``research_duplicate_full``
@@ -2688,43 +2689,57 @@ loaded host both take more than the default 1,800 s of wall time.
        newer generation for the same channel arrives. The newer one is
        searched and returns its record, the stale one is dropped
        (``DROPS.STALE``) and a true duplicate is dropped. A duplicate is
-       accepted at a full queue, and a newer generation waits until an
-       abort and flush make room.
+       accepted and dropped at a full queue. A newer generation and a copy
+       of it are accepted into the input register, a third copy is refused
+       while both wait, and it is accepted once an abort and flush make
+       room.
    * - ``research_flush``
      - ``CMD.FLUSH`` with host requests and a re-search queued removes the
        host requests only. The re-search runs and returns its record.
    * - ``research_flush_offer``
      - A re-search of a 2,046-chip code ends REJECTED and its record is held
        at the port, so the unit stays busy while two host requests and a
-       re-search wait. ``CMD.FLUSH`` is then written twice, each in a cycle
-       in which a re-search is offered. A new one is accepted in that cycle
-       and queued behind the kept re-search, and a duplicate of the kept one
-       is accepted and dropped. ``STATUS``, ``DROPS``, the order of the
+       re-search wait. ``CMD.FLUSH`` is then written twice, each in the
+       cycle in which an accepted re-search arrives at the queue. A new one
+       is queued behind the kept re-search, and a duplicate of the kept one
+       is dropped. ``STATUS``, ``DROPS``, the order of the
        records and the absence of any capture match the queue model.
    * - ``research_leave_stale``
      - Two re-searches wait behind a held record. In one cycle the head's
        channel gets a new generation and a re-search of that channel with
-       the head's generation is offered. It is dropped as a duplicate while
+       the head's generation, accepted in the cycle before, arrives. It is dropped as a duplicate while
        the head leaves as stale, and the same re-search offered later is
        queued, because the channel's pending generation is now empty. The
        second head is then made stale in the cycle of an offer with the
-       newer generation, which is queued, and a repeat of it is a duplicate.
+       newer generation arriving, which is queued, and a repeat of it is a
+       duplicate.
        ``STATUS`` and ``DROPS`` after every step and the records match the
        queue model.
-   * - ``research_leave_run_before``, ``research_leave_run_same``,
-       ``research_leave_run_after``, ``research_leave_run_newer``,
-       ``research_leave_run_cycle``
+   * - ``research_host_submit_arrival``
+     - Seven host requests wait behind a held record. A re-search that is
+       not a duplicate is accepted in the cycle before a host submit is
+       presented, so both arrive at the queue together. The host request
+       takes the last place without an error and the re-search stays in
+       the input register. After a flush it is queued, and ``STATUS``,
+       ``DROPS`` and the records match the queue model.
+   * - ``research_leave_run_before``, ``research_leave_run_early``,
+       ``research_leave_run_same``, ``research_leave_run_after``,
+       ``research_leave_run_newer``, ``research_leave_run_cycle``
      - A rejected re-search waits behind a held record and leaves the queue
        to run after that record is taken. The cycle in which it leaves is
        read from its record, which is offered in the next cycle. A re-search
        of its channel with its generation is offered in the cycle of the
-       ``evt_done`` ahead of it, in the cycle in which it leaves and in the
-       cycle after, and one with a newer generation in the cycle in which it
-       leaves, each in its own run. The queue model is stepped with the offer
-       before, in or after the leave as seen, and ``STATUS``, ``DROPS`` and
-       the records match it, also after a second offer of the same request.
-       ``research_leave_run_cycle`` checks that two offers fell in the cycle
-       of the leave.
+       ``evt_done`` ahead of it, two cycles before it leaves (placed from
+       the release of the held record with the distance to ``evt_done`` of
+       the first run), in the cycle before it leaves and in the cycle in
+       which it leaves, and one with a newer generation in the cycle before
+       it leaves, each in its own run. The head leaves one cycle after
+       ``evt_done``, so the first run also arrives with the leave. The queue model is stepped
+       cycle by cycle from the acceptance or the leave, whichever is first,
+       to the later of the leave and the arrival, and ``STATUS``, ``DROPS``
+       and the records match it, also after a second offer of the same
+       request. ``research_leave_run_cycle`` checks that two offers arrived
+       at the queue in the cycle of the leave and one in the cycle before.
    * - ``research_abort_capture``, ``research_abort_replay``,
        ``abort_cmd_research``
      - A running re-search aborted during its capture, during its replay
@@ -3023,9 +3038,8 @@ suite.
 
 Not tested: a re-search of another code length whose generation is also
 stale, a host request with handover that leaves the queue in the cycle in
-which a re-search of its channel arrives, a host
-submit and a re-search that is not a duplicate in the same cycle, and
-``SCALE`` values other than the reset value. ``DRIFT`` other than its reset
+which a re-search of its channel arrives, and ``SCALE`` values other than
+the reset value. ``DRIFT`` other than its reset
 value runs on the model only (``drift_scale``), and ``PARTIAL_SHIFT`` of 0
 has its own group. The model reads
 "the pass is centred on" for a re-search as for a dwell, tau0 = (tau' - L/2)

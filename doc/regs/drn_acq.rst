@@ -413,15 +413,15 @@ A ``CMD`` write meets the unit in the cycle in which it is presented on
 
    * - Case
      - Outcome
-   * - ``CMD.SUBMIT`` and a re-search in one cycle
-     - The host request is queued and the re-search waits with
-       ``research_ready`` low. A duplicate re-search is accepted and dropped
-       in the same cycle.
+   * - ``CMD.SUBMIT`` and the arrival of a re-search from the input
+       register in one cycle
+     - The host request is queued and the re-search stays in the input
+       register. A duplicate re-search is dropped in the same cycle.
    * - ``CMD.SUBMIT`` at a full queue in the cycle the head leaves, to run
        or as stale
      - Refused with an error. The queue is judged full before the head
-       leaves, so the freed place stays empty. A re-search offered in that
-       cycle waits unless it is a duplicate.
+       leaves, so the freed place stays empty. A re-search that arrives in
+       that cycle waits unless it is a duplicate.
    * - ``CMD.SUBMIT`` with ``FLUSH`` in one write
      - Refused with an error, nothing queued or removed.
    * - ``CMD.ABORT`` with ``FLUSH`` in one write

@@ -28,14 +28,20 @@ Requests
 
 A request enters a queue of eight entries. Host requests are written through
 the staging registers of the acquisition region and submitted with
-``CMD.SUBMIT``. Re-search requests arrive from drn_trk on the ``research``
-port. Both kinds share the queue and are served in arrival order. When a host
-submit and a re-search arrive in the same cycle, the host request is queued and
-the re-search waits, with ``research_ready`` low in that cycle. A duplicate
-re-search (see below) takes no place in the queue, so it is accepted and
-dropped even in a cycle in which a host submit is queued. drn_trk
-holds ``research_valid`` and ``research`` unchanged until ``research_ready``
-is high, and an assertion checks this.
+``CMD.SUBMIT``. Re-search requests come from drn_trk on the ``research``
+port and pass through an input register of two entries (``drn_skid``).
+``research_ready`` is high while the input register has room. It is a flop of
+the register and does not depend on ``research_valid``, ``research`` or
+``reg_req``, so a request is normally accepted in the cycle in which it is
+offered. The request at the output of the input register arrives at the queue
+from the cycle after its acceptance, and the rules below apply to it in the
+cycle in which it arrives. Both kinds share the queue and are served in
+arrival order. When a host submit and a re-search arrive in the same cycle,
+the host request is queued and the re-search stays in the input register. A
+duplicate re-search (see below) takes no place in the queue, so it leaves the
+input register and is dropped even in a cycle in which a host submit is
+queued. drn_trk holds ``research_valid`` and ``research`` unchanged until
+``research_ready`` is high, and an assertion checks this.
 
 The head is the oldest entry. An entry is the head from the cycle after it is
 queued into an empty queue, or from the cycle after the entries ahead of it
@@ -57,13 +63,17 @@ re-search.
        ``Cfg.num_channels``, a code length other than 10,230, or FLUSH set in
        the same write
      - The write is refused with ``reg_rsp.error`` and nothing is queued.
-   * - Re-search that is not a duplicate, while the queue is full, or in
-       the first cycle after reset
+   * - Re-search that arrives while the queue is full and is not a
+       duplicate
+     - Stays in the input register. A second request can be accepted
+       behind it, and ``research_ready`` is then low until the first one
+       is queued.
+   * - Re-search offered during reset or in the first cycle after it
      - ``research_ready`` is low.
    * - Re-search whose generation equals its channel's pending generation
-       (a duplicate), from the first cycle after reset on
-     - Accepted, also with a full queue, and dropped. ``DROPS.DUPLICATE``
-       counts it.
+       (a duplicate) when it arrives
+     - Leaves the input register, also with a full queue, and is dropped.
+       ``DROPS.DUPLICATE`` counts it.
    * - Re-search at the head of the queue whose generation differs from
        ``chan_gen`` of its channel, checked in every cycle, also while a
        search runs
@@ -672,15 +682,17 @@ t and keeps the queued re-searches, in their order and with their pending
 generations, so every re-search still ends in a record. Cycle t is otherwise
 an ordinary cycle. The head leaves the queue as it would without the flush (a
 request that leaves in cycle t still runs, and a stale re-search is dropped
-and counted), and a re-search offered in cycle t is a duplicate, queued or
-refused by the same rules as in any other cycle. A queued one goes behind the
-kept re-searches. The running search is not affected. A write with both
-ABORT and FLUSH does both, and one with SUBMIT and FLUSH is refused.
+and counted), and a re-search that arrives in cycle t is a duplicate, queued
+or kept in the input register by the same rules as in any other cycle. A
+queued one goes behind the kept re-searches. The running search is not
+affected. A write with both ABORT and FLUSH does both, and one with SUBMIT
+and FLUSH is refused.
 
 ``rst_n`` clears the queue, the pending generations, the controller, the
-counters and the result registers. ``research_ready`` is low during reset and
-in the first cycle after it. RAM contents are not reset and every RAM word a
-search reads has been written earlier in the same search.
+counters, the input register and the result registers. ``research_ready`` is
+low during reset and in the first cycle after it. RAM contents are not reset
+and every RAM word a search reads has been written earlier in the same
+search.
 
 Ports
 -----

@@ -41,6 +41,8 @@ Ports
    * - ``research_valid``, ``research_ready``, ``research``
      - out, in, out
      - Re-search request to ``drn_acq``. Held stable until accepted.
+       ``drn_acq`` takes it into an input register, so it is normally
+       accepted in the cycle in which ``research_valid`` rises.
    * - ``dump_valid``, ``dump_ready``, ``dump``
      - in, out, in
      - Correlator dumps. ``dump_ready`` is high while the sequencer can take

@@ -580,12 +580,16 @@ AcqResult acq_aborted(const AcqRequest &request) {
 }
 
 void AcqQueue::step(Cycle &cycle, const std::vector<int> &chan_gen) {
-  // arrivals are judged on the state at the start of the cycle
+  // the port takes an offer while the input register has room, and the request at the register's output is judged
+  // on the state at the start of the cycle
   size_t occupied = entries_.size();
-  int channel = cycle.research.channel;
+  cycle.research_ready = cycle.research_valid && input_.size() < INPUT_DEPTH;
+  cycle.arrived = !input_.empty();
+  if (cycle.arrived) cycle.arrival = input_.front();
+  int channel = cycle.arrival.channel;
   cycle.submitted = cycle.submit && occupied < DEPTH;
-  cycle.duplicate = cycle.research_valid && pending_[size_t(channel)] == cycle.research.gen;
-  cycle.research_ready = cycle.duplicate || (cycle.research_valid && !cycle.submit && occupied < DEPTH);
+  cycle.duplicate = cycle.arrived && pending_[size_t(channel)] == cycle.arrival.gen;
+  cycle.queued = cycle.arrived && !cycle.duplicate && !cycle.submit && occupied < DEPTH;
 
   // a live head leaves to run when the unit takes it, a stale one leaves at once
   if (!entries_.empty()) {
@@ -609,12 +613,14 @@ void AcqQueue::step(Cycle &cycle, const std::vector<int> &chan_gen) {
     entry.research = false;
     entries_.push_back(entry);
   }
-  if (cycle.research_ready && !cycle.duplicate) {
-    AcqQueueEntry entry = cycle.research;
+  if (cycle.queued) {
+    AcqQueueEntry entry = cycle.arrival;
     entry.research = true;
     entries_.push_back(entry);
     pending_[size_t(channel)] = entry.gen;
   }
+  if (cycle.duplicate || cycle.queued) input_.pop_front();
+  if (cycle.research_ready) input_.push_back(cycle.research);
 
   // a flush keeps the re-searches in their order
   if (cycle.flush)

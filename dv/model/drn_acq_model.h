@@ -225,14 +225,16 @@ struct AcqQueueEntry {
   int tag = 0;
 };
 
-// request queue with the pending generation of every channel, stepped once per cycle
+// request queue with the pending generation of every channel and the two-entry re-search input register in front
+// of it, stepped once per cycle
 class AcqQueue {
  public:
   static constexpr int DEPTH = 8;
+  static constexpr size_t INPUT_DEPTH = 2;
   explicit AcqQueue(int channels) : pending_(size_t(channels), -1) {}
 
   struct Cycle {
-    // inputs of the cycle
+    // inputs of the cycle, with the re-search as offered on the port
     bool submit = false;
     AcqQueueEntry host;
     bool research_valid = false;
@@ -240,10 +242,13 @@ class AcqQueue {
     // the unit takes the head to run it
     bool leave = false;
     bool flush = false;
-    // outcomes of the cycle
+    // outcomes of the cycle, research_ready for the port and the others for the request at the input register
     bool submitted = false;
     bool research_ready = false;
+    bool arrived = false;
+    AcqQueueEntry arrival;
     bool duplicate = false;
+    bool queued = false;
     bool left = false;
     bool stale = false;
     AcqQueueEntry head;
@@ -254,12 +259,14 @@ class AcqQueue {
 
   int pending(int channel) const { return pending_[size_t(channel)]; }
   size_t size() const { return entries_.size(); }
+  size_t waiting() const { return input_.size(); }
   const std::deque<AcqQueueEntry> &entries() const { return entries_; }
   uint32_t duplicates = 0;
   uint32_t stales = 0;
 
  private:
   std::deque<AcqQueueEntry> entries_;
+  std::deque<AcqQueueEntry> input_;
   std::vector<int> pending_;
 };
 

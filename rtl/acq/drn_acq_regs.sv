@@ -101,6 +101,11 @@ module drn_acq_regs
   acq_job_t research_job;
   logic research_duplicate;
   logic research_push;
+  logic research_in_valid;
+  logic research_in_ready;
+  logic research_q_valid;
+  logic research_q_ready;
+  drn_research_t research_q;
   logic out_of_reset;
 
   // queue
@@ -146,24 +151,24 @@ module drn_acq_regs
 
   assign research_job = '{
           req: '{
-              input_sel: research.input_sel,
-              prn: research.prn,
-              code: research.code,
+              input_sel: research_q.input_sel,
+              prn: research_q.prn,
+              code: research_q.code,
               full: 1'b0,
-              start_phase: research.centre_phase,
+              start_phase: research_q.centre_phase,
               num_passes: PASS_W'(1),
               noncoh: cfg.research_noncoh,
-              nco_offset: research.doppler,
+              nco_offset: research_q.doppler,
               alpha: cfg.research_alpha,
               beta: cfg.research_beta,
               verify: 1'b0,
               fresh: 1'b1,
               handover: 1'b1,
-              channel: research.channel,
-              gen: research.gen,
+              channel: research_q.channel,
+              gen: research_q.gen,
               research: 1'b1
           },
-          phase_count: research.phase_count
+          phase_count: research_q.phase_count
       };
 
   // submit checks
@@ -175,12 +180,29 @@ module drn_acq_regs
       (!stage_handover || int'(stage_channel) < CHANNELS) &&
       stage_code.length == CHIP_W'(CODE_LENGTH);
 
+  // the port ready is a flop of the input register, so no path runs from the request of drn_trk
+  // through the duplicate lookup and the submit arbitration back to drn_trk
+  assign research_in_valid = research_valid && out_of_reset;
+  assign research_ready = research_in_ready && out_of_reset;
+
+  drn_skid #(
+      .T(drn_research_t)
+  ) u_research_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (research_in_valid),
+      .in_ready (research_in_ready),
+      .in_data  (research),
+      .out_valid(research_q_valid),
+      .out_ready(research_q_ready),
+      .out_data (research_q)
+  );
+
   // a host submit wins the queue port over a re-search
-  assign research_duplicate = pending_valid[CHANNEL_INDEX_W'(research.channel)] &&
-      pending_gen[CHANNEL_INDEX_W'(research.channel)] == research.gen;
-  assign research_ready = out_of_reset &&
-      (research_duplicate || (queue_ready && !(submit && submit_ok)));
-  assign research_push = research_valid && research_ready && !research_duplicate;
+  assign research_duplicate = pending_valid[CHANNEL_INDEX_W'(research_q.channel)] &&
+      pending_gen[CHANNEL_INDEX_W'(research_q.channel)] == research_q.gen;
+  assign research_q_ready = research_duplicate || (queue_ready && !(submit && submit_ok));
+  assign research_push = research_q_valid && research_q_ready && !research_duplicate;
 
   assign queue_push = (submit && submit_ok) || research_push;
   assign queue_in = (submit && submit_ok) ? host_job : research_job;
@@ -274,8 +296,8 @@ module drn_acq_regs
         pending_valid[CHANNEL_INDEX_W'(queue_head.req.channel)] <= 1'b0;
       end
       if (research_push) begin
-        pending_valid[CHANNEL_INDEX_W'(research.channel)] <= 1'b1;
-        pending_gen[CHANNEL_INDEX_W'(research.channel)]   <= research.gen;
+        pending_valid[CHANNEL_INDEX_W'(research_q.channel)] <= 1'b1;
+        pending_gen[CHANNEL_INDEX_W'(research_q.channel)]   <= research_q.gen;
       end
     end
   end
@@ -292,7 +314,7 @@ module drn_acq_regs
         result_q <= result;
         searches <= searches + 1'b1;
       end
-      if (research_valid && research_ready && research_duplicate && duplicate_drops != '1) begin
+      if (research_q_valid && research_q_ready && research_duplicate && duplicate_drops != '1) begin
         duplicate_drops <= duplicate_drops + 1'b1;
       end
       if (queue_valid && head_stale && stale_drops != '1) begin

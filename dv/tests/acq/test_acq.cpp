@@ -455,8 +455,10 @@ bool offer_research(Acq &a, const Search &s, uint32_t doppler, int cycles, bool 
   return accepted;
 }
 
+// the request reaches the queue in the cycle after its acceptance, so one more cycle passes before the caller goes on
 void drive_research(Acq &a, const Search &s, uint32_t doppler) {
-  if (!offer_research(a, s, doppler, 100)) a.bench.step();
+  offer_research(a, s, doppler, 100);
+  a.bench.step();
 }
 
 Search research_search(Acq &a, int prn, int channel, double hz) {
@@ -759,6 +761,9 @@ void model_research(drn::AcqQueue &queue, const std::vector<int> &gens, const Se
   cycle.research.gen = s.request.gen;
   cycle.research.tag = s.request.prn;
   queue.step(cycle, gens);
+  // the request leaves the input register in the next cycle
+  drn::AcqQueue::Cycle next;
+  queue.step(next, gens);
 }
 
 std::vector<int> gen_list(const Acq &a) { return std::vector<int>(a.gens.begin(), a.gens.end()); }
@@ -882,26 +887,39 @@ void research_duplicate_full(Acq &a, drn::Results &results) {
   bool taken = offer_research(a, s, s.request.nco_offset, 20);
   check.expect(taken == cycle.research_ready, format("duplicate at a full queue accepted %d, model %d", taken,
                                                      cycle.research_ready));
+  cycle = drn::AcqQueue::Cycle{};
+  queue.step(cycle, gen_list(a));
+  check.expect(cycle.duplicate, "model does not drop the duplicate at a full queue");
 
-  // the newer generation stays offered, since a request is never withdrawn
+  // the newer generation waits in the input register, a second copy fills it and the third stays offered, since a
+  // request is never withdrawn
   a.set_gen(17, 5);
   Search newer = s;
   newer.request.gen = 5;
   newer.request.phase_count = a.env.count;
   newer.request.centre_phase = 0;
-  cycle = drn::AcqQueue::Cycle{};
-  cycle.research_valid = true;
-  cycle.research = drn::AcqQueueEntry{true, 17, 5, 42};
-  queue.step(cycle, gen_list(a));
-  taken = offer_research(a, newer, newer.request.nco_offset, 20, true);
-  check.expect(taken == cycle.research_ready, format("newer generation at a full queue accepted %d, model %d", taken,
-                                                     cycle.research_ready));
+  for (int copy = 0; copy < 3; copy++) {
+    cycle = drn::AcqQueue::Cycle{};
+    cycle.research_valid = true;
+    cycle.research = drn::AcqQueueEntry{true, 17, 5, 42};
+    queue.step(cycle, gen_list(a));
+    taken = offer_research(a, newer, newer.request.nco_offset, 20, copy == 2);
+    check.expect(taken == cycle.research_ready && taken == (copy < 2),
+                 format("newer generation, copy %d at a full queue, accepted %d, model %d", copy, taken,
+                        cycle.research_ready));
+  }
+  status = a.regs.read(DRN_ACQ_STATUS).data;
+  check.expect(DRN_ACQ_STATUS_QUEUED(status) == queue.size() && queue.size() == drn::AcqQueue::DEPTH &&
+                   queue.waiting() == 2,
+               format("STATUS %08x with the input register full, model queues %zu and holds %zu", status,
+                      queue.size(), queue.waiting()));
   uint32_t now = a.regs.read(DRN_ACQ_DROPS).data;
   check.expect((now & 0xffff) - (drops & 0xffff) == queue.duplicates && (now >> 16) == (drops >> 16),
                format("DROPS %08x after %08x, model counts %u duplicates", now, drops, queue.duplicates));
 
-  // the flush keeps the stale re-search, which is dropped at the head, and makes room for the newer one. The
-  // offer is withdrawn in the cycle after its acceptance, which can fall inside the register write.
+  // the flush keeps the stale re-search, which is dropped at the head, and makes room for the newer one, so the
+  // input register takes the third copy. The offer is withdrawn in the cycle after its acceptance, which can fall
+  // inside the register write.
   bool accepted = false;
   a.bench.at_edge = [&] { accepted = accepted || (a.bench.top.research_valid && a.bench.top.research_ready); };
   a.bench.before_edge = [&] {
@@ -924,7 +942,7 @@ void research_duplicate_full(Acq &a, drn::Results &results) {
   a.bench.at_edge = nullptr;
   a.bench.before_edge = nullptr;
   a.bench.top.research_valid = 0;
-  check.expect(taken, "newer generation never accepted after the flush");
+  check.expect(taken, "third copy never accepted after the flush");
   drn::AcqQueueEntry ran;
   check.expect(model_next_research(queue, gen_list(a), ran) && ran.gen == 5 && queue.stales == 1,
                "model does not run the newer re-search");
@@ -973,7 +991,8 @@ void research_duplicate_host_submit(Acq &a, drn::Results &results) {
   drive_research(a, s, s.request.nco_offset);
   model_research(queue, gen_list(a), s);
 
-  // the duplicate rises together with the CMD write, which takes effect in the cycle it is presented
+  // the duplicate is taken by the input register in the cycle before the CMD write, which takes effect in the cycle
+  // it is presented, so both meet at the queue
   Search host = a.search(55, 1, 0, 1);
   a.stage(host);
   uint64_t submit_cycle = 0;
@@ -995,6 +1014,7 @@ void research_duplicate_host_submit(Acq &a, drn::Results &results) {
   };
   drn::to_port(a.bench.top.research, research_record(s, s.request.nco_offset));
   a.bench.top.research_valid = 1;
+  a.bench.step();
   auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
   a.bench.wait_for([&] { return accepted; }, 20);
   a.bench.step();
@@ -1002,15 +1022,17 @@ void research_duplicate_host_submit(Acq &a, drn::Results &results) {
   a.bench.before_edge = nullptr;
   a.bench.top.research_valid = 0;
 
+  drn::AcqQueue::Cycle offer;
+  offer.research_valid = true;
+  offer.research = drn::AcqQueueEntry{true, 18, s.request.gen, s.request.prn};
+  queue.step(offer, gen_list(a));
   drn::AcqQueue::Cycle cycle;
   cycle.submit = true;
   cycle.host.tag = 55;
-  cycle.research_valid = true;
-  cycle.research = drn::AcqQueueEntry{true, 18, s.request.gen, s.request.prn};
   queue.step(cycle, gen_list(a));
-  check.expect(cycle.submitted && cycle.duplicate && cycle.research_ready, "model does not take both");
+  check.expect(offer.research_ready && cycle.submitted && cycle.duplicate, "model does not take both");
   check.expect(submitted.done && !submitted.error, "host submit refused");
-  check.expect(accepted && submit_cycle != 0 && accept_cycle == submit_cycle,
+  check.expect(accepted && submit_cycle != 0 && accept_cycle + 1 == submit_cycle,
                format("duplicate accepted %d in cycle %llu, submit in cycle %llu", accepted,
                       (unsigned long long)accept_cycle, (unsigned long long)submit_cycle));
   uint32_t status = a.regs.read(DRN_ACQ_STATUS).data;
@@ -1119,6 +1141,7 @@ struct QueueWatch {
   std::vector<uint64_t> dones;
   std::vector<uint64_t> accepts;
   std::function<void(uint64_t)> drive;
+  std::function<void(uint64_t)> sample;
 
   void install(Acq &a) {
     a.bench.before_edge = [this, &a] {
@@ -1144,6 +1167,7 @@ struct QueueWatch {
         offering = false;
       }
       if (top.evt_done) dones.push_back(cycle);
+      if (sample) sample(cycle);
     };
   }
   static void remove(Acq &a) {
@@ -1172,7 +1196,7 @@ void model_settle(drn::AcqQueue &queue, const std::vector<int> &gens) {
   for (size_t n = 0; n <= drn::AcqQueue::DEPTH; n++) {
     drn::AcqQueue::Cycle idle;
     queue.step(idle, gens);
-    if (!idle.left) return;
+    if (!idle.left && !idle.duplicate && !idle.queued) return;
   }
 }
 
@@ -1208,8 +1232,7 @@ void hold_unit(Acq &a, QueueWatch &watch, drn::AcqQueue &queue, const Search &bl
   a.env.handover_hold = true;
   a.set_gen(blocker.request.channel, blocker.request.gen);
   drive_research(a, blocker, 0);
-  drn::AcqQueue::Cycle cycle = arrival(blocker);
-  queue.step(cycle, gen_list(a));
+  model_research(queue, gen_list(a), blocker);
   check.expect(a.bench.wait_for([&] { return a.bench.top.handover_valid != 0; }, 200), "blocking record not offered");
   drn::AcqQueue::Cycle leave;
   leave.leave = true;
@@ -1240,17 +1263,21 @@ void flush_offer(Acq &a, drn::Results &results) {
   a.set_gen(9, 3);
   Search fresh = short_research(a, 9, 3);
   for (const Search *offered : {&fresh, &kept}) {
+    // taken in the cycle before the flush, so it leaves the input register in the cycle of the flush
     watch.offer(a, *offered);
     uint64_t cycle = a.bench.cycle;
+    a.bench.step();
     auto write = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH);
     check.expect(write.done && !write.error, "flush refused");
     drn::AcqQueue::Cycle step = arrival(*offered);
-    step.flush = true;
     queue.step(step, gen_list(a));
+    drn::AcqQueue::Cycle flushing;
+    flushing.flush = true;
+    queue.step(flushing, gen_list(a));
     check.expect(a.bench.wait_for([&] { return watch.took; }, 100), "offer never accepted");
-    check.expect(watch.taken == cycle && step.research_ready,
-                 format("channel %d gen %d taken %llu cycles after the flush, model ready %d", offered->request.channel,
-                        offered->request.gen, (unsigned long long)(watch.taken - cycle), step.research_ready));
+    check.expect(watch.taken == cycle && step.research_ready && flushing.arrived,
+                 format("channel %d gen %d taken %lld cycles before the flush, model ready %d", offered->request.channel,
+                        offered->request.gen, (long long)(cycle + 1 - watch.taken), step.research_ready));
     check_counts(a, queue, drops, offered == &fresh ? "after a new re-search" : "after a duplicate", check);
   }
 
@@ -1288,17 +1315,20 @@ void leave_stale(Acq &a, drn::Results &results) {
   model_research(queue, gen_list(a), second);
   check_counts(a, queue, drops, "queued", check);
 
-  // the head goes stale in the cycle of the offer
+  // the head goes stale in the cycle after the offer is taken, in which the offer leaves the input register
   auto offer_as_stale = [&](const Search &offered, int channel, int gen, const char *when) {
-    a.set_gen(channel, gen);
     watch.offer(a, offered);
     uint64_t cycle = a.bench.cycle;
     drn::AcqQueue::Cycle step = arrival(offered);
     queue.step(step, gen_list(a));
+    a.bench.step();
+    a.set_gen(channel, gen);
+    drn::AcqQueue::Cycle next;
+    queue.step(next, gen_list(a));
     check.expect(a.bench.wait_for([&] { return watch.took; }, 100), format("%s: offer never accepted", when));
-    check.expect(watch.taken == cycle && step.research_ready && step.stale,
-                 format("%s: taken %llu cycles after the head went stale, model ready %d, head stale %d", when,
-                        (unsigned long long)(watch.taken - cycle), step.research_ready, step.stale));
+    check.expect(watch.taken == cycle && step.research_ready && next.arrived && next.stale,
+                 format("%s: taken %lld cycles before the head went stale, model ready %d, head stale %d", when,
+                        (long long)(cycle + 1 - watch.taken), step.research_ready, next.stale));
     a.bench.step(4);
     model_settle(queue, gen_list(a));
     check_counts(a, queue, drops, when, check);
@@ -1329,15 +1359,86 @@ void leave_stale(Acq &a, drn::Results &results) {
   results.check("research_leave_stale", check.ok(), check.why());
 }
 
+// a re-search that is not a duplicate arrives at the queue in the cycle of a host submit that takes its last place
+void host_submit_arrival(Acq &a, drn::Results &results) {
+  drn::Checker check;
+  drn::AcqQueue queue(Acq::CHANNELS);
+  QueueWatch watch;
+  watch.install(a);
+  uint32_t drops = a.regs.read(DRN_ACQ_DROPS).data;
+  hold_unit(a, watch, queue, short_research(a, 2, 1), check);
+  for (int n = 0; n < drn::AcqQueue::DEPTH - 1; n++) {
+    check.expect(!a.submit(a.search(40 + n, 1, 0, 1)).error, format("submit %d refused", n));
+    model_submit(queue, gen_list(a), 40 + n, false);
+  }
+  check_counts(a, queue, drops, "one place left", check);
+
+  // taken in the cycle before the CMD write, so it leaves the input register in the cycle of the submit
+  uint64_t submit_cycle = 0;
+  watch.sample = [&](uint64_t cycle) {
+    Bits request = drn::from_port(a.bench.top.reg_req, drn::reg_req_layout().width());
+    const auto &layout = drn::reg_req_layout();
+    if (!submit_cycle && layout.get(request, "valid") && layout.get(request, "write") &&
+        layout.get(request, "addr") == DRN_ACQ_CMD)
+      submit_cycle = cycle;
+  };
+  a.set_gen(11, 3);
+  Search waiting = short_research(a, 11, 3);
+  a.stage(a.search(47, 1, 0, 1));
+  watch.offer(a, waiting);
+  a.bench.step();
+  auto submitted = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT);
+  watch.sample = nullptr;
+  drn::AcqQueue::Cycle offer = arrival(waiting);
+  queue.step(offer, gen_list(a));
+  drn::AcqQueue::Cycle cycle;
+  cycle.submit = true;
+  cycle.host.tag = 47;
+  queue.step(cycle, gen_list(a));
+  check.expect(offer.research_ready && cycle.arrived && cycle.submitted && !cycle.queued,
+               "model does not queue the host request ahead of the re-search");
+  check.expect(submitted.done && !submitted.error, "host submit refused");
+  check.expect(watch.took && submit_cycle != 0 && watch.taken + 1 == submit_cycle,
+               format("re-search accepted %d in cycle %llu, submit in cycle %llu", watch.took,
+                      (unsigned long long)watch.taken, (unsigned long long)submit_cycle));
+  check_counts(a, queue, drops, "after the submit", check);
+  check.expect(queue.size() == drn::AcqQueue::DEPTH && queue.waiting() == 1,
+               format("model queues %zu and holds %zu", queue.size(), queue.waiting()));
+
+  // the flush leaves room, so the re-search is queued and runs after the held record
+  auto flush = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_FLUSH);
+  check.expect(flush.done && !flush.error, "flush refused");
+  drn::AcqQueue::Cycle flushing;
+  flushing.flush = true;
+  queue.step(flushing, gen_list(a));
+  model_settle(queue, gen_list(a));
+  check_counts(a, queue, drops, "after the flush", check);
+  std::vector<std::pair<int, int>> expected{{2, 1}};
+  drn::AcqQueueEntry ran;
+  while (model_next_research(queue, gen_list(a), ran)) expected.push_back({ran.channel, ran.gen});
+  check.expect(expected.size() == 2 && queue.size() == 0, "model does not run the re-search alone");
+  a.env.handover_hold = false;
+  a.bench.wait_for([&] { return a.env.evt_dones >= int(expected.size()); }, 2000);
+  a.bench.step(200);
+  check_records(a, expected, check);
+  check_counts(a, queue, drops, "at the end", check);
+  QueueWatch::remove(a);
+  check.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("research_host_submit_arrival", check.ok(), check.why());
+}
+
 // a re-search offered in a chosen cycle after the evt_done of the search ahead of a queued re-search of its channel,
 // which leaves the queue to run when the unit is idle. The cycle in which it leaves is read from its record, and
-// the model is stepped with the offer before, in or after that cycle.
+// the model is stepped with the offer leaving the input register before, in or after that cycle.
 struct LeaveRun {
   int leave = -1;
   int offered = -1;
+  int gap = -1;
 };
 
-LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int offset) {
+// With gap, the cycles from the release of the blocking record to evt_done in an earlier run, the offer is placed
+// from that release, so that it can fall before evt_done.
+LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int offset, int gap = -1) {
   drn::Checker check;
   drn::AcqQueue queue(Acq::CHANNELS);
   QueueWatch watch;
@@ -1353,40 +1454,42 @@ LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int
   // the blocking record is taken, the queued one is held, and the newer generation becomes current once the queued
   // entry has left, so that a queued offer is not stale
   uint64_t done = 0;
+  uint64_t released = 0;
   bool offered = false;
   watch.drive = [&](uint64_t cycle) {
     auto &top = a.bench.top;
     if (watch.accepts.size() == 1) a.env.handover_hold = true;
     if (top.evt_done && !done) done = cycle;
-    if (done && !offered && cycle == done + uint64_t(offset)) {
+    bool due = gap < 0 ? done && cycle == done + uint64_t(offset)
+                       : int64_t(cycle) == int64_t(released) + gap + offset;
+    if (!offered && due) {
       watch.offer(a, late);
       offered = true;
     }
     if (gen != 2 && watch.accepts.size() == 1 && top.handover_valid && a.gens[5] != gen) a.set_gen(5, gen);
   };
   a.env.handover_hold = false;
-  a.bench.wait_for([&] { return watch.offers.size() >= 2 && watch.took; }, 2000);
+  released = a.bench.cycle;
+  a.bench.wait_for([&] { return watch.offers.size() >= 2 && offered && watch.took; }, 2000);
   a.bench.step(20);
   watch.drive = nullptr;
   LeaveRun run;
-  if (check.expect(done && watch.took && watch.offers.size() >= 2, "the queued re-search never left")) {
+  if (check.expect(done && offered && watch.took && watch.offers.size() >= 2,
+                   "the queued re-search never left or the offer was never made")) {
     uint64_t leave = watch.offers[1] - 1;
     run.leave = int(leave - done);
-    run.offered = int(watch.taken - done);
-    drn::AcqQueue::Cycle step = arrival(late);
-    drn::AcqQueue::Cycle leaving;
-    leaving.leave = true;
+    run.offered = int(int64_t(watch.taken) - int64_t(done));
+    run.gap = int(done - released);
+    // every cycle from the first of the two events to the one in which the offer leaves the input register
     std::vector<int> before = gen_list(a);
     before[5] = 2;
-    if (watch.taken < leave) {
-      queue.step(step, before);
-      queue.step(leaving, before);
-    } else if (watch.taken == leave) {
-      step.leave = true;
-      queue.step(step, before);
-    } else {
-      queue.step(leaving, before);
-      queue.step(step, gen_list(a));
+    uint64_t first = std::min(watch.taken, leave);
+    uint64_t last = std::max(watch.taken + 1, leave);
+    for (uint64_t cycle = first; cycle <= last; cycle++) {
+      drn::AcqQueue::Cycle step;
+      if (cycle == watch.taken) step = arrival(late);
+      step.leave = cycle == leave;
+      queue.step(step, cycle <= leave ? before : gen_list(a));
     }
     check.expect(run.leave >= 1, format("the head left %d cycles after evt_done", run.leave));
     check_counts(a, queue, drops, "after the offer", check);
@@ -1413,21 +1516,24 @@ LeaveRun leave_run(Acq &a, drn::Results &results, const char *name, int gen, int
   return run;
 }
 
-// an offer in the cycle of evt_done finds where the head leaves, then the same generation in and after that
-// cycle and a newer one in it
+// an offer in the cycle of evt_done finds where the head leaves, then the same generation taken in the cycle before
+// and in that cycle, so that it leaves the input register with the head and after it, and a newer one with the head
 void leave_running(Acq &a, drn::Results &results, const std::function<void(const std::string &)> &begin) {
   begin("research_leave_run_before");
   LeaveRun probe = leave_run(a, results, "research_leave_run_before", 2, 0);
   int at = std::max(probe.leave, 1);
+  begin("research_leave_run_early");
+  LeaveRun early = leave_run(a, results, "research_leave_run_early", 2, at - 2, probe.gap);
   begin("research_leave_run_same");
-  LeaveRun same = leave_run(a, results, "research_leave_run_same", 2, at);
+  LeaveRun same = leave_run(a, results, "research_leave_run_same", 2, at - 1);
   begin("research_leave_run_after");
-  leave_run(a, results, "research_leave_run_after", 2, at + 1);
+  leave_run(a, results, "research_leave_run_after", 2, at);
   begin("research_leave_run_newer");
-  LeaveRun newer = leave_run(a, results, "research_leave_run_newer", 3, at);
-  results.check("research_leave_run_cycle", same.offered == same.leave && newer.offered == newer.leave,
-                format("offers taken %d and %d cycles after evt_done, the head left %d and %d cycles after it",
-                       same.offered, newer.offered, same.leave, newer.leave));
+  LeaveRun newer = leave_run(a, results, "research_leave_run_newer", 3, at - 1);
+  results.check("research_leave_run_cycle",
+                same.offered + 1 == same.leave && newer.offered + 1 == newer.leave && early.offered + 2 == early.leave,
+                format("offers taken %d, %d and %d cycles after evt_done, the head left %d, %d and %d cycles after it",
+                       same.offered, newer.offered, early.offered, same.leave, newer.leave, early.leave));
 }
 
 // CMD.ABORT while a re-search waits for its capture and while its replay runs
@@ -3335,6 +3441,7 @@ int main(int argc, char **argv) {
     if (group("research_duplicate_host_submit")) research_duplicate_host_submit(a, results);
     if (group("research_flush_offer")) flush_offer(a, results);
     if (group("research_leave_stale")) leave_stale(a, results);
+    if (group("research_host_submit_arrival")) host_submit_arrival(a, results);
     if (want("research_leave_run")) leave_running(a, results, begin);
     if (group("research_abort")) research_abort(a, results);
     if (group("research_max_age")) research_max_age(a, results);
