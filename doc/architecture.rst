@@ -105,6 +105,12 @@ a ready decoded from the word's channel, without the path from ``drn_trk``
 through the channel decode of ``drn_corr`` back into the state RAM enable of
 ``drn_trk``.
 
+The re-search port of ``drn_acq`` takes a request into an input register
+whose ready is a flop. The duplicate lookup and the arbitration with a host
+submit act on the registered request in the following cycle, so the path
+from the request of ``drn_trk`` through that lookup back to ``drn_trk`` is
+cut at the cost of one cycle per re-search.
+
 ``make synth`` ends its timing report with the section ``unit boundary
 paths``, which lists from the netlist every timed path that enters a unit at
 an input pin and leaves it at an output pin, with its slack before
@@ -150,15 +156,6 @@ keep their 30 %.
      - ``handover_ready`` (``drn_trk``)
      - The event pulses in the cycle in which ``drn_trk`` takes the
        handover, and goes to ``drn_host``.
-   * - ``drn_acq``
-     - ``research_ready``
-     - ``research.channel`` and ``research.gen`` (``drn_trk``), ``reg_req``
-       (``drn_host``)
-     - A duplicate re-search is looked up by its channel, and a host submit
-       written in the same cycle wins the queue port. The path from
-       ``drn_trk`` returns to ``drn_trk``, the same shape as the former
-       mailbox ready. A skid register at the re-search input of ``drn_acq``
-       would remove it at the cost of one cycle per request.
    * - ``drn_ldpc``
      - ``cw_rd_valid``
      - ``reg_req`` (``drn_host``)

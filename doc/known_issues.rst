@@ -87,42 +87,24 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` at 1,024 lanes, synthesized as its own top with
-  ``syn/run_synth.sh <folder> drn_acq`` (README), misses 613.8 MHz on its
-  ports. The path from ``reg_req`` to ``research_ready`` has -46.8 ps and
-  the one from ``research`` to ``research_ready`` +10.3 ps, both with 30 % of
-  the period taken by each port delay of ``syn/constraints.sdc``. A host
-  submit on ``reg_req`` takes the queue port in the same cycle, and a
-  duplicate re-search is accepted and dropped by a lookup of its channel,
-  so ``research_ready`` depends on both without a register. The queue
-  rules of the acquisition chapter decide the acceptance in the cycle of
-  the offer, and a register there would change them, so the handshake has
-  been left as it is. Selecting the queue entry by the re-search push
-  instead of the host accept moved the worst of these paths to
-  ``research``, at -58.7 ps, and was not kept. The whole large build gave
-  at least +7.7 ps on these paths, with the real drivers of ``reg_req``
-  and the loads of ``research_ready``, but that run predates the present
-  RTL. The path from the
-  dwell index of the controller to the cleared cells of the frequency
-  refinement, which had +7.7 ps in that build, now starts at a register of
-  ``drn_acq_refine``.
-* ``drn_trk`` synthesized alone with the mailbox flags
-  (``NUM_CORES=3 syn/run_synth.sh <folder> drn_trk``, 107,272 cells) meets
-  613.8 MHz with +24.9 ps, on the path from a ``mbox_empty`` port, which
-  arrives at 30 % of the period, through the flag select and the sequencer
-  to the enables of the nine state RAM macros (10 levels). The select takes
-  213 ps of it, and two ``OR3x1`` cells that drive the enables take 704 ps.
-  Without the parasitics of a layout no cell is upsized there. An and-or
-  select in place of the indexed one gave +18.9 ps and was not kept.
-* Six paths still run combinationally from an input of a unit to one of its
-  outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
-  chapter, Unit boundaries, found on the elaborated RTL).
-  The ready of ``drn_acq`` for re-search requests depends on the request's
-  channel and generation, so a path leaves ``drn_trk``, passes the duplicate
-  lookup of ``drn_acq`` and returns into ``drn_trk``, the shape of the former
-  mailbox ready. None of the six has been timed in the netlist section of
-  ``make synth``, because the whole builds have not been synthesized since
-  that section was added.
+* ``drn_acq`` at 1,024 lanes has not been synthesized since its re-search
+  input register was added. In the last unit run
+  (``syn/run_synth.sh <folder> drn_acq``, README), on the RTL with the held
+  winning cell of ``drn_acq_refine`` but without that register, it missed
+  613.8 MHz by 46.8 ps from the ``reg_req`` port to ``research_ready`` and
+  met it by +10.3 ps from ``research``, each with 30 % of the period taken
+  by each port delay. The register now takes the request into a flop, and
+  the duplicate lookup and the host-submit arbitration act on the
+  registered request, which removes both paths from the ports. Every other
+  path of that run had at least +171.5 ps, and the dwell index to the
+  cleared cells of the frequency refinement, +7.7 ps in the last whole
+  large build, had +413.1 ps.
+* Five paths still run combinationally from an input of a unit to one of
+  its outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
+  chapter, Unit boundaries, found on the elaborated RTL before the
+  re-search input register). None of them has been timed in the netlist
+  section of ``make synth``, because the whole builds have not been
+  synthesized since that section was added.
 * CI misses its limit of 30 minutes of wall time on 8 cores by 46 s and
   meets its 3 hours of CPU time. The last run of ``.ci/run`` on a clean
   clone passed in 30 min 46 s and 162.6 minutes of CPU time (README), with a
@@ -367,9 +349,12 @@ Missed targets
   acquisition or a re-search already starts its channel by a host command
   on the synthesized signal.
 * The queue model of the ``acq`` tests is stepped once per request and
-  event, not cycle by cycle with the design. Only ``research_flush_offer``
-  and the ``research_leave_*`` tests step it once for two events that meet
-  in one cycle. Those tests keep the unit busy with a re-search of a
+  event, not cycle by cycle with the design. Only ``research_flush_offer``,
+  ``research_leave_stale``, ``research_host_submit_arrival`` and
+  ``research_duplicate_host_submit`` step it for the acceptance of a
+  re-search and the next cycle, in which it meets another event, and
+  ``research_leave_run_*`` steps it cycle by cycle from the acceptance or
+  the leave to the later of the two. Those tests keep the unit busy with a re-search of a
   2,046-chip code whose record is held, so the entry that leaves to run in
   ``research_leave_run_*`` is one that ends at once, not a search.
 * ``acq/window_clamp_research_15`` runs a ten-window re-search of about
@@ -602,7 +587,7 @@ around the end of a check.
 Earlier gaps that the tests found have been settled in the chapters. A start
 clears ``adv`` and ``F`` of its correlator slot (``corr/start_clears_adv``),
 and ``snap_valid`` pulses three cycles apart are captured and replayed
-exactly (``snap/valid_spacing_three``). A duplicate re-search is accepted
-and dropped even in a cycle in which a host submit is queued
-(``acq/research_duplicate_host_submit``). Every settled rule now has a test
+exactly (``snap/valid_spacing_three``). A duplicate re-search is dropped
+even when it arrives at the queue in a cycle in which a host submit is
+queued (``acq/research_duplicate_host_submit``). Every settled rule now has a test
 of its own.

@@ -41,6 +41,8 @@ Ports
    * - ``research_valid``, ``research_ready``, ``research``
      - out, in, out
      - Re-search request to ``drn_acq``. Held stable until accepted.
+       ``drn_acq`` takes it into an input register, so it is normally
+       accepted in the cycle in which ``research_valid`` rises.
    * - ``dump_valid``, ``dump_ready``, ``dump``
      - in, out, in
      - Correlator dumps. ``dump_ready`` is high while the sequencer can take
@@ -120,9 +122,11 @@ waiting for the ``cmd_done`` port. ``dump_ready`` is high exactly when the
 sequencer is idle, has no such report waiting and has no command, handover or
 loss to run, so it never depends on ``dump_valid``. The mailbox word is
 accepted when ``mbox_empty`` of its channel is high. The unit selects that
-flag itself with the channel of the held word, so the state RAM enable and
-the job step that wait for the mailbox see a flop of ``drn_corr`` through one
-multiplexer and no logic of ``drn_corr`` that depends on this unit.
+flag itself with the channel of the held word, so the job step that waits for
+the mailbox sees a flop of ``drn_corr`` through one multiplexer and no logic
+of ``drn_corr`` that depends on this unit. No state RAM enable depends on the
+flag, because a dump update writes its RAM word back before the mailbox word
+is offered.
 
 A dump update has a fixed length. The mailbox word is offered 86 cycles after
 the cycle in which the dump is taken, and ``sym_valid`` pulses in the cycle
@@ -553,11 +557,12 @@ Outputs of an update
 An update that does not end in a loss of lock writes one mailbox word
 (``MBOX_UPDATE`` with channel, generation, input, code, ``carrier_word``,
 ``code_word``, spacing, cn0 and lock, with ``start_count`` and
-``code_fraction`` 0), and in the cycle that the mailbox accepts it the RAM
-word is written back and ``sym_valid`` pulses with ``prompt = soft_prompt``,
-the new lock state and ``epoch_count`` of the dump. The lock field is bit 0
-code lock, bit 1 phase lock. The status flops (cn0, lock bits) take the new
-values in the same cycle.
+``code_fraction`` 0). The RAM word is written back in the last cycle of the
+update, the cycle before the mailbox word is offered, and no other job runs
+until the mailbox accepts the word. In the cycle after the acceptance
+``sym_valid`` pulses with ``prompt = soft_prompt``, the new lock state and
+``epoch_count`` of the dump. The lock field is bit 0 code lock, bit 1 phase
+lock. The status flops (cn0, lock bits) are written at the acceptance.
 
 Channel commands
 ----------------
@@ -978,45 +983,18 @@ Settling for 10 s at 30 dB-Hz from the right frequency, which
 5 and ``PL_THRESH`` of 0.3. No slip there is a settling aim, not a stated
 target.
 
-``drn_trk`` has been synthesized as its own top at 80 channels with
-``NUM_CORES=2 syn/run_synth.sh <folder> drn_trk``, the script behind ``make
-synth``, and timed at the slow corner before placement with the port delays
-of ``syn/constraints.sdc``. It has 107,271 cells, 16,828 um^2 and 9 macros,
-and it met 613.8 MHz with a worst setup slack of +175.8 ps. No path of the
-unit has less than +100 ps, so none was given a register. The loop
+``drn_trk`` has been synthesized flat and timed at the slow corner before
+placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
+delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
++115.8 ps, on the path from the ``dump`` port through the stale check of the
+dump to the enables of the nine state RAM macros (14 levels). The next path,
+at +166.8 ps, runs from the held handover record (``ho_q`` of
+``drn_trk_input``) to the event counters of ``drn_trk_regs``. The loop
 processor keeps single-cycle additions of up to 50 bits. The unit has not
-been placed or routed.
-
-.. list-table:: Worst setup paths of the unit run
-   :header-rows: 1
-   :widths: 60 12 28
-
-   * - Path
-     - Slack (ps)
-     - Levels
-   * - ``slip`` port to an event counter of ``drn_trk_regs``
-     - +175.8
-     - 16
-   * - ``dump`` port to the job channel of ``drn_trk_seq``
-     - +188.1
-     - 20
-   * - Handover record of ``drn_trk_input`` to an event counter
-     - +188.8
-     - 27
-   * - Lock shift of ``drn_trk_loop`` into the multiplier of ``drn_trk_ops``
-     - +193.9
-     - 30
-   * - Inputs of the state RAM
-     - +222.2
-     -
-
-Inside the whole large build of ``make synth`` (README), the unit met
-613.8 MHz with +47.2 ps, on the path from the sequencer through the
-correlator's slot logic to the state RAM enable. In the RTL, the only return
-from ``drn_corr`` to that enable without a register is ``mbox_ready``, which
-the mailbox slot check of ``drn_corr`` forms from the mailbox request of
-``drn_trk_seq`` and which enables the state write of a taken update. The
-path has not been changed (``doc/known_issues.rst``).
+been placed or routed. Inside the whole large build of ``make synth``
+(README), in a run that predates the mailbox flags, the unit met 613.8 MHz
+with +47.2 ps, on the path from the sequencer through the correlator's slot
+logic to the state RAM enable.
 
 Not built
 ---------
