@@ -11,7 +11,8 @@ lock detector produced rows R4-1 to R4-7. A review of the drift shift taken
 from each bin's own frequency produced rows R5-1 to R5-6, and a review of
 the 20 Hz set-0 loop, the lock detector values and the rate clear of a
 failed confirmation run produced rows R6-1 to R6-6. A review of the
-correlator engine on register-file contexts produced rows R7-1 to R7-9.
+correlator engine on register-file contexts produced rows R7-1 to R7-9, and
+a code review of the units before their layouts produced rows R8-1 to R8-7.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -750,3 +751,85 @@ the last column come from the make target of the suite named.
      - ``make formal`` (``corr_slot``). On copies, the code generator
        indexed with the stage 2 slot and the valid bit indexed with the
        stage 3 slot each failed the proof.
+   * - R8-1
+     - ``drn_corr`` formed its mailbox ready from the channel of the request,
+       and ``drn_trk_seq`` used that ready to enable its state RAM. A path
+       left a register of ``drn_trk``, decoded the channel in ``drn_corr``
+       and returned into ``drn_trk`` (+47.2 ps in the last whole large
+       build), which no block layout with 30 % port budgets can time.
+     - high
+     - ``drn_corr`` exports one registered empty flag per channel, and
+       ``drn_trk`` selects its own. The interface and architecture chapters
+       state that every valid and ready crossing a unit boundary comes from
+       a flop, and list the exceptions with their budgets.
+     - ``corr/mbox_back_to_back`` (one slot and two slots of an engine in
+       consecutive cycles), ``trk`` and every ``top_*`` suite. The
+       ``unit boundary paths`` section of ``make synth`` lists the paths
+       through each unit from the netlist.
+   * - R8-2
+     - The ready of ``drn_acq`` for re-search requests came from the
+       duplicate lookup by the request's channel and from the host submit of
+       the same cycle, so a path left ``drn_trk``, passed ``drn_acq`` and
+       returned into ``drn_trk``. Alone, ``drn_acq`` missed 613.8 MHz on it
+       by 46.8 ps.
+     - medium
+     - An input register whose ready is a flop takes the request, and the
+       lookup and arbitration act on it a cycle later. Software sees the
+       request in the queue count one cycle after its acceptance.
+     - ``acq/research_host_submit_arrival``,
+       ``acq/research_leave_run_early`` and the moved cases
+       ``research_duplicate_host_submit``, ``research_flush_offer``,
+       ``research_leave_stale`` and ``research_duplicate_full``.
+   * - R8-3
+     - ``drn_ldpc_check``, ``drn_ldpc_core`` and each ``drn_ldpc_select``
+       were leaf modules of 53,000 to 116,000 cells, so the decoder could be
+       laid out neither whole nor in blocks of 40,000 cells.
+     - medium
+     - The accumulator combine, the list expansion, the radix steps, the
+       rank scan and the column decision are modules of their own. No leaf
+       has more than 28,440 cells.
+     - ``syn/run_synth.sh <folder> drn_ldpc`` (cell counts in the decoder
+       chapter). The check node and the core were proved equal to their
+       former versions with ABC, and the selector's proof did not close
+       (``doc/known_issues.rst``). ``make test-ldpc`` and ``make
+       test-backend``.
+   * - R8-4
+     - The large build's worst path ran from the dwell index of
+       ``drn_acq_ctrl`` to the cleared-cell flags of ``drn_acq_refine`` at
+       +7.7 ps before placement.
+     - medium
+     - ``drn_acq_refine`` holds the winning cell in a register before its
+       floor step, which adds no cycle.
+     - ``syn/run_synth.sh <folder> drn_acq`` (+413.1 ps on that path),
+       ``make test-acq`` and ``make test-acq_cycles`` (4,565,170 and
+       4,581,695 cycles, unchanged).
+   * - R8-5
+     - With the mailbox flags, ``drn_trk`` alone met 613.8 MHz by only
+       +24.9 ps, from the flag select through the sequencer to the enables
+       of its nine state RAM macros.
+     - medium
+     - The state word is written back in the cycle the update ends, not in
+       the cycle the mailbox takes the word, so the flag no longer reaches
+       the RAM enables.
+     - ``syn/run_synth.sh <folder> drn_trk`` (README), ``make test-trk`` and
+       the ``top_*`` suites.
+   * - R8-6
+     - The decoder was 0.21 dB from the floating-point decoder at its plain
+       operating point, but about 0.33 dB behind the per-channel soft prompt
+       scale as shipped, whose amplitude from 32-dump averages moves by
+       about 15 % near 2 dB.
+     - high
+     - The soft prompt divides by a running average of the amplitude over
+       up to 256 updates.
+     - ``make measure`` (``run_ldpc_fer.sh``: 0.203 dB behind the scale,
+       95 % interval 0.176 to 0.230 dB, moves of +0.005 and +0.002 dB at one
+       eighth and eight times the amplitude) and
+       ``trk/soft_scale_random`` (model and RTL bit for bit).
+   * - R8-7
+     - No test had carried a sample through a netlist. Only ``registers``
+       had passed at gate level, and ``code_lock`` was stopped before its
+       end.
+     - medium
+     - None yet.
+     - Not covered. ``make gate-sim`` with ``code_lock`` on a netlist of the
+       present RTL has not been run (``doc/known_issues.rst``).
