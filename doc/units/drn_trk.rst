@@ -983,15 +983,17 @@ Settling for 10 s at 30 dB-Hz from the right frequency, which
 5 and ``PL_THRESH`` of 0.3. No slip there is a settling aim, not a stated
 target.
 
-``drn_trk`` has been synthesized flat and timed at the slow corner before
-placement (``syn/run_synth.sh`` with ``drn_trk`` as the top, the port
-delays of ``syn/constraints.sdc``). It met 613.8 MHz with a worst slack of
-+115.8 ps, on the path from the ``dump`` port through the stale check of the
-dump to the enables of the nine state RAM macros (14 levels). The next path,
-at +166.8 ps, runs from the held handover record (``ho_q`` of
-``drn_trk_input``) to the event counters of ``drn_trk_regs``. The loop
-processor keeps single-cycle additions of up to 50 bits. The unit has not
-been placed or routed. Inside the whole large build of ``make synth``
+``drn_trk`` has been synthesized as its own top at 80 channels
+(``syn/run_synth.sh <folder> drn_trk``) and timed at the slow corner before
+placement with the port delays of ``syn/constraints.sdc``. It has 108,190
+cells, 17,288 um^2 and 10 macros, and it met 613.8 MHz with a worst slack
+of +147.7 ps, from the ``slip`` port to an event counter of
+``drn_trk_regs`` (18 levels). The next paths, at +157.1 ps, run from the
+``dump`` port through the stale check of the dump to the address of the
+state RAM (16 levels). The mailbox flag no longer reaches the RAM enables,
+because the state word is written back in the cycle the update ends. The
+loop processor keeps single-cycle additions of up to 50 bits. The unit has
+not been placed or routed. Inside the whole large build of ``make synth``
 (README), in a run that predates the mailbox flags, the unit met 613.8 MHz
 with +47.2 ps, on the path from the sequencer through the correlator's slot
 logic to the state RAM enable.
