@@ -244,27 +244,44 @@ the next ones from the lock shift of `drn_trk_loop` into its multiplier.
 | `drn_host` | 50,319 | 7,087 | 0 | +191.8 |
 | reset synchronizer and top | 7 | 1 | 0 | +797.9 |
 
-After these runs `drn_ldpc` gained the held table check, whose `CHECKING`
-covers the check's last tests. `syn/run_synth.sh <folder> drn_ldpc` passed
-on it with 320,561 cells, 52,089 um^2, 33 macros and a worst setup slack of
-+251.8 ps, on a radix step of the check-node selector, with 2 cores beside
-other work. The whole builds have not been synthesized with it.
+The tables above predate the new correlator engine, the exported mailbox
+flags, the divided decoder, the averaged soft scale, the held winning cell
+of `drn_acq_refine` and the re-search input register of `drn_acq`.
+
+`NUM_CORES=2 make synth-small` passed again on the RTL with the new
+correlator engine and the mailbox flags, but before the other four changes,
+in 76 minutes beside other work: 964,245 cells, 216,117 um^2, 172 macros and
+a worst setup slack of +191.8 ps (the measurement ring's read index to the
+message ring's issue index in `drn_host`, as before). `drn_corr` fell from
+249,769 cells and 39,229 um^2 to 131,929 cells and 22,729 um^2 with 38
+register-file macros. The `unit boundary paths` section listed 156 timed
+paths through `drn_snap`, `drn_acq` and `drn_ldpc`, all with at least
++737.8 ps and all of the shapes in the architecture chapter's table. Those
+through `drn_acq` from `drn_trk` back to `drn_trk` are the re-search ready,
+which the input register has since removed. The large build has not been
+synthesized again.
 
 A unit of the large build is synthesized alone with `syn/run_synth.sh
 <folder> <unit>`, because the configuration struct of a unit defaults to
-the large one, and its ports then take the delays of
-`syn/constraints.sdc`. After the runs above, `drn_acq_refine` holds the
-winning cell in a register before its floor step. `NUM_CORES=3
-syn/run_synth.sh <folder> drn_acq` on the present RTL gave 546,024 cells,
-126,942 um^2 and 38 macros, at least +393.7 ps on every path from a register
-to a register (+413.1 ps on the former worst path, against +79.2 ps without
-the register, both read from the netlist with OpenSTA), and a worst setup
-slack of -46.8 ps on the port path from `reg_req` to `research_ready`
-(`doc/known_issues.rst`), so the script reports a failure. `NUM_CORES=2
-syn/run_synth.sh <folder> drn_trk` gave 107,271 cells, 16,828 um^2 and 9
-macros and a worst setup slack of +175.8 ps, from the `slip` port to an
-event counter of `drn_trk_regs`. The two runs took 33 and 12 minutes beside
-other work. The whole builds have not been synthesized with the register.
+the large one, and its ports then take the delays of `syn/constraints.sdc`.
+The runs below were made beside other work.
+
+| Unit alone | RTL | Cells | Area (um^2) | Macros | Worst setup slack (ps) | Command |
+|---|---|---|---|---|---|---|
+| `drn_corr_engine` | former engine | 119,696 | 18,930 | 0 | +661.4 | `make synth-engine` |
+| `drn_corr_engine` | present | 60,534 | 10,646 | 19 | +661.4 | `make synth-engine` |
+| `drn_ldpc` | present | 323,009 | 52,436 | 33 | +264.3 | `syn/run_synth.sh <folder> drn_ldpc` |
+| `drn_trk` | present | 108,190 | 17,288 | 10 | +147.7 | `syn/run_synth.sh <folder> drn_trk` |
+| `drn_acq` | before the re-search input register | 546,024 | 126,942 | 38 | -46.8 | `syn/run_synth.sh <folder> drn_acq` |
+
+In the `drn_acq` run every path from a register to a register had at least
++393.7 ps, and the former worst path of the large build, from the dwell
+index to the cleared cells of the frequency refinement, had +413.1 ps
+(+79.2 ps without the held winning cell), both read from the netlist with
+OpenSTA. The failure was the port path from `reg_req` to `research_ready`,
+which the re-search input register removes (`doc/known_issues.rst`). The
+engine's figures per block are in the correlator chapter, and the decoder's
+per module in the decoder chapter.
 
 ### Gate-level checks
 
