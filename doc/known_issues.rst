@@ -282,8 +282,8 @@ Missed targets
   the selectors rest on ``make test-ldpc``, ``make test-backend`` and a
   random comparison in simulation.
 * ``drn_acq`` at 64 lanes is still past 113,000 cells and ``drn_trk`` at 20
-  channels past 81,000, so both need submodule blocks. ``drn_corr``
-  (980,923 cells) has not been divided.
+  channels past 81,000, so both need submodule blocks. The blocks of a
+  correlator engine (README, Layouts) have no thin top and no layout yet.
 * With ``NUM_CORES=3`` on this shared machine, detailed routing took
   54 minutes for ``drn_cgen`` and 35 minutes for ``drn_time``, both under
   12,000 cells, and 33 minutes for ``drn_host_regs`` (7,733 cells after

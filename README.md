@@ -400,7 +400,7 @@ submodules.
 | `drn_trk` | 101,978 (large), 81,692 (20 channels) | At 20 channels `drn_trk_loop` with its submodules is 49,183 cells, so it goes in two blocks, its own logic with the lock detector and soft multiplier (26,321) and `drn_trk_ops` with the CORDIC and its multiplier (22,862). |
 | `drn_ldpc` | 323,009 (`syn/run_synth.sh`) | Every module is under 40,000 cells. Blocks: the six `drn_ldpc_combine` of the check node (14,516 each), `drn_ldpc_decide` with its two `drn_ldpc_expand` (30,674), the three other `drn_ldpc_expand` (9,007 each), `drn_ldpc_table` (18,489), in each selector `drn_ldpc_rank` (9,270 and 9,382), the thirteen `drn_ldpc_radix` steps (35,315 and 33,394 together) and the rest of `drn_ldpc_select` (12,403 and 12,273), the rest of `drn_ldpc_check` (9,968), the rest of `drn_ldpc_core` (28,440), and `drn_ldpc` with `drn_ldpc_queue` (7,509). Module figures from `syn/run_synth.sh <folder> drn_ldpc`, each without its submodules. The selector blocks and the three remainders have no thin top yet. |
 | `drn_acq` | 521,266 | At 64 lanes and 10 channels (`make synth-gate`) its distinct modules still add up to more than 113,000 cells, mostly `drn_acq_regs` (38,320), `drn_acq_lanes` (26,206) and `drn_acq_ncoh` (20,355). |
-| `drn_corr` | 980,923 | not divided yet |
+| `drn_corr` | 980,923 (former engine) | Each engine is laid out as its blocks, measured with `make synth-engine` on the present engine: `drn_corr_accum` (24,902, 6 register-file macros), `drn_corr_mbox` (17,067), `drn_corr_nco` with `drn_cgen` (14,641, 8 macros), `drn_corr_meas` (1,202, 5 macros) and the rest of the engine (2,722). None has a thin top or a layout yet. |
 
 `drn_fsync` (37,424 cells in the large build) is under 40,000 cells. Its
 small-build top `drn_fsync_small` (20 channels) has 24,160 cells and 48
