@@ -200,20 +200,25 @@ Missed targets
   it is meant to stay within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
-  ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats`` and ``drn_fe_blank``
-  (``syn/blocks.txt``). ``drn_fe_blank`` meets setup at WC with only
-  +27.2 ps after routing. Each was last
+  ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats``, ``drn_fe_blank``
+  and ``drn_fe_notch`` (``syn/blocks.txt``). ``drn_fe_blank`` and
+  ``drn_fe_notch`` meet setup at WC with only +27.2 ps and +14.7 ps after
+  routing. Each was last
   run with the present settings and passes ``syn/check_pnr.sh`` at both
   corners (README, Layouts). ``drn_cgen`` is laid out with its own port
   budget of 15 % of the period, which is what its ports have inside the
   correlator engine (``syn/constraints.sdc`` gives the figures).
-* These seven blocks have no port latency in ``syn/config.mk``, so after
+* These eight blocks have no port latency in ``syn/config.mk``, so after
   clock tree synthesis the registers fed by input ports missed hold, by up
-  to 186 ps in ``drn_cgen`` and 172 ps in ``drn_time``. The hold repair at
+  to 186 ps in ``drn_cgen``, 172 ps in ``drn_time`` and 183 ps in
+  ``drn_fe_notch``. The hold repair at
   that stage inserted 462 buffers in ``drn_host_apb``, 1,094 in
   ``drn_host_regs`` and 915 in ``drn_fe_snap`` (13 % to 15 % of their cells
-  after layout), and 1,607 in ``drn_cgen`` and 627 in ``drn_time``, most of
-  the 1,943 and 1,112 repair buffers of those two layouts. Setting each
+  after layout), 1,607 in ``drn_cgen`` and 627 in ``drn_time``, most of
+  the 1,943 and 1,112 repair buffers of those two layouts, and 346 in
+  ``drn_fe_notch`` (2 % of its cells). The tree of ``drn_fe_notch``
+  measured 176 to 219 ps at WC and 108 to 141 ps at BC after clock tree
+  synthesis (``report_clock_latency`` on its ``4_1_cts.odb``). Setting each
   block's insertion delay as its port latency would remove most of these
   buffers, but it has not been run. A port latency takes effect only after
   a new synthesis of the block, because the synthesis step writes it into
@@ -234,7 +239,7 @@ Missed targets
   first) for lack of time, so it is not in ``syn/blocks.txt``.
 * The other blocks of the division in the README (Layouts), and the whole
   design at reduced size, have not been laid out to the end, so the release
-  check of ``make pnr`` is not met. Not laid out are ``drn_fe_notch``, the rest of ``drn_fe``, the
+  check of ``make pnr`` is not met. Not laid out are the rest of ``drn_fe``, the
   measurement ring of ``drn_host``, ``drn_trk_ops``, the rest of
   ``drn_trk_loop``, ``drn_fsync_small`` and ``drn_ldpc_table``. The
   measurement ring, the rest of ``drn_fe`` and the rest of ``drn_trk_loop``

@@ -139,7 +139,7 @@ minutes of wall time, depending on the load of the host
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
 synthesizes and times a build for ASAP7, and `make pnr` runs the reference
-flow on the blocks in `syn/blocks.txt` (seven blocks, which pass, see
+flow on the blocks in `syn/blocks.txt` (eight blocks, which pass, see
 Layouts below).
 The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
 checks below.
@@ -373,6 +373,7 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_fe_snap` | default (`Y_W` 17), as in `drn_fe` | 5,252 / 6,947 | 926 | +229.9 / +53.2 | +705.6 / +4.1 | 0 | 23 | passed |
 | `drn_fe_stats` | default, as in `drn_fe` | 7,096 / 10,880 | 1,351 | +202.3 / +53.7 | +702.2 / +4.5 | 0 | 24 | passed |
 | `drn_fe_blank` | default, as in `drn_fe` | 7,300 / 9,563 | 1,206 | +27.2 / +57.3 | +621.4 / +4.7 | 0 | 27 | passed |
+| `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,670 / 18,487 | 2,330 | +14.7 / +54.6 | +614.1 / +5.7 | 0 | 62 | passed |
 | `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / | | | | | | stopped in detailed routing |
 | `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | stopped in detailed routing |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | ended in detailed routing without a report |
@@ -383,7 +384,8 @@ The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
 between 8 and 17, and those of `drn_host_apb`, `drn_host_regs` and
 `drn_fe_snap` were measured in the same way under a load between 8 and 23.
 `drn_fe_stats` and `drn_fe_blank` ran with `NUM_CORES=4` on an otherwise
-quiet host.
+quiet host, and `drn_fe_notch` with `NUM_CORES=3` under a load between 18
+and 34.
 The cell count after layout includes the tap cells, the
 clock tree and the repair buffers, and the area is that of the standard
 cells. `doc/known_issues.rst` gives the state of the other units.
