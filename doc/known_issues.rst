@@ -239,11 +239,18 @@ Missed targets
   first) for lack of time, so it is not in ``syn/blocks.txt``.
 * The other blocks of the division in the README (Layouts), and the whole
   design at reduced size, have not been laid out to the end, so the release
-  check of ``make pnr`` is not met. Not laid out are the rest of ``drn_fe``, the
-  measurement ring of ``drn_host``, ``drn_trk_ops``, the rest of
-  ``drn_trk_loop``, ``drn_fsync_small`` and ``drn_ldpc_table``. The
-  measurement ring, the rest of ``drn_fe`` and the rest of ``drn_trk_loop``
-  have no thin top in ``syn/blocks/`` yet.
+  check of ``make pnr`` is not met. Not laid out are the rest of ``drn_fe``,
+  ``drn_trk_ops``, the rest of ``drn_trk_loop``, ``drn_fsync_small`` and
+  ``drn_ldpc_table``. The rest of ``drn_trk_loop`` has no thin top in
+  ``syn/blocks/`` yet.
+* The rest of ``drn_fe`` (5,099 cells, its alignment, DC removal,
+  requantizer, counters and register file) cannot be given a thin top,
+  because this logic is written in ``drn_fe`` itself around the four
+  submodules that are laid out on their own. A thin top cannot leave those
+  submodules out, and with them the block is the whole 41,845-cell unit.
+  It can be laid out once the logic is moved into a module of its own, or
+  as ``drn_fe`` with the four laid-out submodules as hard blocks (the
+  flow's ``BLOCKS`` abstracts), which ``syn/run_pnr.sh`` does not support.
 * ``drn_host_msg_ring``, the message ring of ``drn_host`` (23,148 cells
   after synthesis), was laid out once with a port latency of 200 ps, taken
   from the 174 to 202 ps tree of ``drn_cgen``. Its own tree measured 228 to
@@ -253,6 +260,25 @@ Missed targets
   stopped in the first iteration of detailed routing for lack of time, so
   it is not in ``syn/blocks.txt``. A latency of about 250 ps suits its tree
   better and has not been run.
+* ``drn_host_meas_ring``, the measurement ring of ``drn_host`` (14,111
+  cells after synthesis, thin top in ``syn/blocks/``), failed in two runs.
+  The first, with no port latency, stopped at clock tree synthesis when the
+  hold repair reached its buffer limit (RSZ-0060) with 2,428 endpoints,
+  mostly FIFO registers fed by input ports, missing hold by up to 206 ps. Its tree
+  measured 186 to 221 ps at WC and 118 to 145 ps at BC after clock tree
+  synthesis, without repair and with placement parasitics. The second run,
+  with a port latency of 190 ps, fixed 756 hold misses at clock tree
+  synthesis with 837 buffers and 806 after global routing with 1,810, and
+  routed with no DRC violation. With the extracted parasitics of the
+  routed block the tree is shorter, 152 to 174 ps at WC and 85 to 101 ps at
+  BC, so 865 output ports (all 512 of ``issue_entry``, 317 of ``status``
+  and 36 others) miss hold at BC by up to 22.9 ps (WC +36.8 / +48.2 ps, BC
+  +348.6 / -22.9 ps setup and hold, 19,441 cells, 2,408 um^2). The ring has registers fed by input ports,
+  which need a port latency near the WC tree, and output registers, which
+  need one near the BC tree, and the two trees differ by more than the
+  hold margin. A third setting has not been run. A hold margin that covers
+  the shorter routed tree (``HOLD_SLACK_MARGIN`` near 40 ps for this block)
+  is the likely fix.
 * ``drn_msg`` (35,347 cells after synthesis at 80 channels) was laid out
   twice with ``syn/run_pnr.sh``. In the first run the ports were timed on
   the ideal clock edge, and after clock tree synthesis 2,473 registers fed

@@ -375,6 +375,7 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_fe_blank` | default, as in `drn_fe` | 7,300 / 9,563 | 1,206 | +27.2 / +57.3 | +621.4 / +4.7 | 0 | 27 | passed |
 | `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,670 / 18,487 | 2,330 | +14.7 / +54.6 | +614.1 / +5.7 | 0 | 62 | passed |
 | `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / | | | | | | stopped in detailed routing |
+| `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 19,441 | 2,408 | +36.8 / +48.2 | +348.6 / -22.9 | 0 | 46 | failed, hold at BC |
 | `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | stopped in detailed routing |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | ended in detailed routing without a report |
 | `drn_snap` | large | 13,655 / | | | | | | not run with the present settings |
@@ -384,8 +385,8 @@ The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
 between 8 and 17, and those of `drn_host_apb`, `drn_host_regs` and
 `drn_fe_snap` were measured in the same way under a load between 8 and 23.
 `drn_fe_stats` and `drn_fe_blank` ran with `NUM_CORES=4` on an otherwise
-quiet host, and `drn_fe_notch` with `NUM_CORES=3` under a load between 18
-and 34.
+quiet host, and `drn_fe_notch` and `drn_host_meas_ring` with `NUM_CORES=3`
+under loads between 18 and 34 and between 8 and 19.
 The cell count after layout includes the tap cells, the
 clock tree and the repair buffers, and the area is that of the standard
 cells. `doc/known_issues.rst` gives the state of the other units.
@@ -398,7 +399,7 @@ submodules.
 | Unit | Cells | Blocks for layout |
 |---|---|---|
 | `drn_fe` | 41,845 | `drn_fe_notch` with its four multipliers (17,207), `drn_fe_blank` (7,278), `drn_fe_stats` (7,110), `drn_fe_snap` (5,151) and the rest of `drn_fe` (5,099). Every front end is built alike, so the configuration struct cannot make it smaller. |
-| `drn_host` | 50,515 | `drn_host_msg_ring` (23,148), the measurement ring (14,162), `drn_host_axi` (6,588), `drn_host_regs` (4,487) and `drn_host_apb` (1,776). The entry FIFOs are sized in `drn_host_pkg`, not by the configuration struct. |
+| `drn_host` | 50,515 | `drn_host_msg_ring` (23,148), the measurement ring `drn_host_meas_ring` (14,162), `drn_host_axi` (6,588), `drn_host_regs` (4,487) and `drn_host_apb` (1,776). The entry FIFOs are sized in `drn_host_pkg`, not by the configuration struct. |
 | `drn_trk` | 101,978 (large), 81,692 (20 channels) | At 20 channels `drn_trk_loop` with its submodules is 49,183 cells, so it goes in two blocks, its own logic with the lock detector and soft multiplier (26,321) and `drn_trk_ops` with the CORDIC and its multiplier (22,862). |
 | `drn_ldpc` | 323,009 (`syn/run_synth.sh`) | Every module is under 40,000 cells. Blocks: the six `drn_ldpc_combine` of the check node (14,516 each), `drn_ldpc_decide` with its two `drn_ldpc_expand` (30,674), the three other `drn_ldpc_expand` (9,007 each), `drn_ldpc_table` (18,489), in each selector `drn_ldpc_rank` (9,270 and 9,382), the thirteen `drn_ldpc_radix` steps (35,315 and 33,394 together) and the rest of `drn_ldpc_select` (12,403 and 12,273), the rest of `drn_ldpc_check` (9,968), the rest of `drn_ldpc_core` (28,440), and `drn_ldpc` with `drn_ldpc_queue` (7,509). Module figures from `syn/run_synth.sh <folder> drn_ldpc`, each without its submodules. The selector blocks and the three remainders have no thin top yet. |
 | `drn_acq` | 521,266 | At 64 lanes and 10 channels (`make synth-gate`) its distinct modules still add up to more than 113,000 cells, mostly `drn_acq_regs` (38,320), `drn_acq_lanes` (26,206) and `drn_acq_ncoh` (20,355). |
