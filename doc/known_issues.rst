@@ -258,25 +258,37 @@ Missed targets
   synthesis and took 1,455 buffers, and global routing added 857 more. It
   met setup (+50.1 ps) and hold (+7.5 ps) after global routing and was
   stopped in the first iteration of detailed routing for lack of time, so
-  it is not in ``syn/blocks.txt``. A latency of about 250 ps suits its tree
-  better and has not been run.
+  it is not in ``syn/blocks.txt``. A second run with 250 ps, inside its
+  tree of 226 to 274 ps at WC (148 to 188 ps at BC) after clock tree
+  synthesis, moved the hold misses to the output ports (``issue_entry``,
+  ``status``, ``issue_addr``). Clock tree synthesis fixed 1,353 of them with
+  783 buffers and global routing 1,344 with 3,232, against 1,455 and 857
+  buffers at 200 ps, and setup needed no repair. That run routed with no
+  DRC violation in 170 minutes (37,521 cells, 4,337 um^2) and met setup at
+  both corners (+60.0 and +356.0 ps) and hold at WC (+63.9 ps), but 1,286
+  output ports (all 1,024 of ``issue_entry``) missed hold at BC by up to
+  28.1 ps. As in ``drn_host_meas_ring``, the routed tree is shorter than
+  the one estimated at clock tree synthesis, and one port latency cannot
+  suit both the registers fed by input ports at WC and the output
+  registers at BC, so after two runs the block is listed as failed.
 * ``drn_host_meas_ring``, the measurement ring of ``drn_host`` (14,111
   cells after synthesis, thin top in ``syn/blocks/``), failed in two runs.
   The first, with no port latency, stopped at clock tree synthesis when the
   hold repair reached its buffer limit (RSZ-0060) with 2,428 endpoints,
-  mostly FIFO registers fed by input ports, missing hold by up to 206 ps. Its tree
-  measured 186 to 221 ps at WC and 118 to 145 ps at BC after clock tree
-  synthesis, without repair and with placement parasitics. The second run,
+  mostly FIFO registers fed by input ports, missing hold by up to
+  206 ps. Its tree measured 186 to 221 ps at WC and 118 to 145 ps at BC
+  after clock tree synthesis, without repair and with placement
+  parasitics. The second run,
   with a port latency of 190 ps, fixed 756 hold misses at clock tree
   synthesis with 837 buffers and 806 after global routing with 1,810, and
   routed with no DRC violation. With the extracted parasitics of the
   routed block the tree is shorter, 152 to 174 ps at WC and 85 to 101 ps at
   BC, so 865 output ports (all 512 of ``issue_entry``, 317 of ``status``
   and 36 others) miss hold at BC by up to 22.9 ps (WC +36.8 / +48.2 ps, BC
-  +348.6 / -22.9 ps setup and hold, 19,441 cells, 2,408 um^2). The ring has registers fed by input ports,
-  which need a port latency near the WC tree, and output registers, which
-  need one near the BC tree, and the two trees differ by more than the
-  hold margin. A third setting has not been run. A hold margin that covers
+  +348.6 / -22.9 ps setup and hold, 19,441 cells, 2,408 um^2). The ring
+  has registers fed by input ports, which need a port latency near the WC
+  tree, and output registers, which need one near the BC tree, and the
+  two trees differ by more than the hold margin. A third setting has not been run. A hold margin that covers
   the shorter routed tree (``HOLD_SLACK_MARGIN`` near 40 ps for this block)
   is the likely fix.
 * ``drn_msg`` (35,347 cells after synthesis at 80 channels) was laid out
@@ -290,7 +302,12 @@ Missed targets
   second run the clock tree stage met setup and fixed 995 hold misses with
   708 buffers, and global routing met setup after resizing one cell and
   fixed 688 hold misses with 518 buffers. The run ended in detailed routing
-  without a report, so ``drn_msg`` is not in ``syn/blocks.txt``.
+  without a report, so ``drn_msg`` is not in ``syn/blocks.txt``. A third
+  run with the same settings repeated the second at clock tree synthesis
+  (995 hold misses, 708 buffers), where its tree measured 281 to 340 ps at
+  WC and 187 to 240 ps at BC, and fixed 688 hold misses with 518 buffers
+  after global routing. It was in the first iteration of detailed routing
+  when this was written.
 * A layout of ``drn_snap`` with a 2 um macro halo stopped in power grid
   generation (PDN-0179, an unstrapped channel between two RAMs). The second,
   with the 5 um halo of ``syn/config.mk``, stopped its setup repair at
@@ -298,7 +315,15 @@ Missed targets
   with 2,581 endpoints short of the hold margin. These match the port clock
   problem of ``drn_msg`` (reasoned from the two logs), so ``syn/config.mk``
   gives ``drn_snap`` a port latency of 350 ps, an estimate for its larger
-  floorplan, not a measurement. This third layout has not been run.
+  floorplan, not a measurement. The third layout, with 350 ps, met setup at
+  clock tree synthesis and fixed 1,478 hold misses of up to 265 ps (the
+  ``desc`` registers) with 3,419 buffers. Its tree measured 495 to 640 ps
+  at WC and 338 to 500 ps at BC there, with the RAM clock pins at the far
+  end, so 350 ps is short of it, and a next run would take about 560 ps,
+  the median at WC. Global routing took 36 minutes to clear its overflow,
+  and the hold repair after it, on 775 endpoints at the RAM write data
+  missing by up to 156 ps (paths inside the block, not port paths), was
+  still running when this was written.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) has not been laid out.
 * Every module of ``drn_ldpc`` is under 40,000 cells after synthesis

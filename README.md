@@ -376,17 +376,18 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,670 / 18,487 | 2,330 | +14.7 / +54.6 | +614.1 / +5.7 | 0 | 62 | passed |
 | `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / | | | | | | stopped in detailed routing |
 | `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 19,441 | 2,408 | +36.8 / +48.2 | +348.6 / -22.9 | 0 | 46 | failed, hold at BC |
-| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | stopped in detailed routing |
-| `drn_msg` | large, 80 channels | 35,347 / | | | | | | ended in detailed routing without a report |
-| `drn_snap` | large | 13,655 / | | | | | | not run with the present settings |
+| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 37,521 | 4,337 | +60.0 / +63.9 | +356.0 / -28.1 | 0 | 170 | failed, hold at BC |
+| `drn_msg` | large, 80 channels | 35,347 / | | | | | | in detailed routing |
+| `drn_snap` | large | 13,661 / | | | | | | in global routing |
 
 The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
 `NUM_CORES=3` on this 8-core machine while other work kept its load
 between 8 and 17, and those of `drn_host_apb`, `drn_host_regs` and
 `drn_fe_snap` were measured in the same way under a load between 8 and 23.
 `drn_fe_stats` and `drn_fe_blank` ran with `NUM_CORES=4` on an otherwise
-quiet host, and `drn_fe_notch` and `drn_host_meas_ring` with `NUM_CORES=3`
-under loads between 18 and 34 and between 8 and 19.
+quiet host, and `drn_fe_notch`, `drn_host_meas_ring` and
+`drn_host_msg_ring` with `NUM_CORES=3` under loads between 18 and 34,
+between 8 and 19 and between 8 and 34.
 The cell count after layout includes the tap cells, the
 clock tree and the repair buffers, and the area is that of the standard
 cells. `doc/known_issues.rst` gives the state of the other units.
