@@ -105,12 +105,13 @@ Missed targets
   re-search input register). None of them has been timed in the netlist
   section of ``make synth``, because the whole builds have not been
   synthesized since that section was added.
-* CI misses its limit of 30 minutes of wall time on 8 cores by 46 s and
-  meets its 3 hours of CPU time. The last run of ``.ci/run`` on a clean
-  clone passed in 30 min 46 s and 162.6 minutes of CPU time (README), with a
-  synthesis and a layout running beside it on three cores each, against
-  37 min 21 s and 233.0 minutes in the landing before. A 2-core host would
-  need about 85 minutes. Every suite runs with coverage counters, which
+* CI misses its limit of 30 minutes of wall time on 8 cores and meets its
+  3 hours of CPU time. The last run of ``.ci/run`` on a clean clone passed
+  in 41 min 56 s and 113.5 minutes of CPU time (README), with three layouts
+  and two syntheses running beside it at a load of about 20, against
+  30 min 46 s and 162.6 minutes in the landing before with one synthesis and
+  one layout beside it. A 2-core host would need about an hour. Every suite
+  runs with coverage counters, which
   roughly double the run of a top-level suite. Running ``top_e2e``,
   ``top_sideband``, ``top_trk``, ``top_dr``, ``top_large`` and
   ``acq_cycles`` without counters would save about 20 minutes of CPU time.

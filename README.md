@@ -108,33 +108,30 @@ limit. The last run, on a clean clone of this tree on the 8-core host, was
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-It closed with `541 passed, 0 failed` in 30 min 46 s of wall time and
-162.6 minutes of CPU time (158 min 25 s user, 4 min 9 s system), while a
-synthesis and a layout ran beside it on three cores each, so the wall time
-misses its 30 minutes by 46 s on a host that was not idle and the CPU time
-meets its 3 hours. Against the previous landing's 37 min 21 s and 233.0
-minutes, the CPU time fell by clang's faster model code, the shared captures
-of the `acq` groups and the one-pass group that kills M19. At this CPU time
-a 2-core host would need about 85 minutes. The coverage run gave `tests:
-457 passed, 0 failed` (no test is listed as a known failure), 97.1 % of
-lines (1,450 of 1,493) and 98.2 % of branches (1,744 of 1,776) over `rtl/`,
-and all 42 cover points hit. `make mutants` gave 28 passed (M09 and M18
-waived, M30 proved equivalent) and `make formal` 10 passed.
+It closed with `556 passed, 0 failed` in 41 min 56 s of wall time and
+113.5 minutes of CPU time (110 min 48 s user, 2 min 42 s system), while three
+layouts on three cores each and two syntheses on two and three cores ran
+beside it (load about 20), so the wall time misses its 30 minutes on that
+host and the CPU time meets its 3 hours. At this CPU time a 2-core host would
+need about an hour. The coverage run gave `tests: 472 passed, 0 failed` (no
+test is listed as a known failure), 97.3 % of lines (1,475 of 1,516) and
+98.2 % of branches (1,775 of 1,808) over `rtl/`, and all 42 cover points
+hit. `make mutants` gave 28 passed (M09 and M18 waived, M30 proved
+equivalent) and `make formal` 10 passed.
 
 | Target | Wall | User CPU | System CPU |
 |---|---|---|---|
-| `make coverage` | 1,816 s | 6,768 s | 98 s |
-| `make mutants` | 1,512 s | 2,379 s | 137 s |
-| `make formal` | 60 s | 43 s | 3 s |
-| `make lint` | 143 s | 78 s | 1 s |
-| `make elab` | 369 s | 209 s | 7 s |
+| `make coverage` | 2,473 s | 4,863 s | 66 s |
+| `make mutants` | 1,730 s | 1,568 s | 87 s |
+| `make formal` | 73 s | 26 s | 2 s |
+| `make lint` | 255 s | 70 s | 1 s |
+| `make elab` | 388 s | 101 s | 4 s |
 
-The CPU time of the coverage run is led by `acq` (49 groups, 1,949 s),
-`top_e2e` (1,315 s), `acq_cycles` (945 s), `top_large`, `top_sideband` and
-`top_dr`, and the longest mutant rows are the proof of M30 (193 s), M17,
-M06 and M07. Without coverage, `make test-top_e2e` takes about 16 to 25
-minutes of wall time, depending on the load of the host
-(`doc/known_issues.rst`), against an aim of 10.
+The CPU time of the coverage run is led by `acq` (1,313 s in its groups),
+`acq_cycles`, `top_e2e`, `top_sideband`, `top_large` and `top_trk`, and the
+longest mutant row is the proof of M30. Without coverage, `make
+test-top_e2e` takes about 15 to 25 minutes of wall time, depending on the
+load of the host (`doc/known_issues.rst`), against an aim of 10.
 
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
