@@ -121,8 +121,12 @@ The table below was found on the elaborated RTL of ``drn_top_large`` and
 ``drn_top_small`` that introduced the mailbox flags, by following each unit
 output back through the Yosys netlist of the unit to its inputs, stopping
 at flops and registered RAM outputs. That reading is not part of the
-project's scripts, and the netlist section of ``make synth`` confirms or
-corrects the table. Each path is one or two gates deep. Inside the unit it
+project's scripts. The netlist section of ``make synth-gate`` on the
+present RTL found the same five paths (135 timed bit paths, at least
++865.7 ps before buffering), and that of ``make synth-small`` on the RTL
+before the re-search input register found these and the re-search ready
+(156 bit paths). The large build has not been synthesized with the
+section. Each path is one or two gates deep. Inside the unit it
 must fit in the 40 % of the period that the two port budgets leave,
 651.6 ps less the 40 ps clock uncertainty, and the units at its ends must
 keep their 30 %.

@@ -102,9 +102,9 @@ Missed targets
 * Five paths still run combinationally from an input of a unit to one of
   its outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
   chapter, Unit boundaries, found on the elaborated RTL before the
-  re-search input register). None of them has been timed in the netlist
-  section of ``make synth``, because the whole builds have not been
-  synthesized since that section was added.
+  re-search input register) and in the netlist of ``make synth-gate`` on
+  the present RTL, with at least +865.7 ps before buffering. The large
+  build has not been synthesized since that section was added.
 * CI misses its limit of 30 minutes of wall time on 8 cores and meets its
   3 hours of CPU time. The last run of ``.ci/run`` on a clean clone passed
   in 41 min 56 s and 113.5 minutes of CPU time (README), with three layouts
