@@ -341,6 +341,11 @@ Missed targets
 * ``drn_acq`` at 64 lanes is still past 113,000 cells and ``drn_trk`` at 20
   channels past 81,000, so both need submodule blocks. The blocks of a
   correlator engine (README, Layouts) have no thin top and no layout yet.
+* The own logic of ``drn_corr_engine`` (2,722 cells: the sweep, the two
+  sample banks and the status copies) has 1,433 ports, mostly the status
+  copies of its 10 slots (420) and the dump head (365), so it is not a block
+  of its own. It is meant to be laid out inside the rest of ``drn_corr``,
+  whose size has not been measured.
 * With ``NUM_CORES=3`` on this shared machine, detailed routing took
   54 minutes for ``drn_cgen`` and 35 minutes for ``drn_time``, both under
   12,000 cells, and 33 minutes for ``drn_host_regs`` (7,733 cells after
