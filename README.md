@@ -320,18 +320,19 @@ name back and renames the DPI arguments. Its tests are:
 | `code_lock` | a host start on a PRN cut to 511 chips at 54 dB-Hz, with `CL_THRESH` 140 and `CN0_K` 2, reaches code lock within 14 code periods of the start command |
 | `search_handover` | a fresh search of one pass of 64 lanes (32 chips) centred on a 50 dB-Hz satellite with a full code, FOUND within 2 half-chips of the synthesizer's phase, in its Doppler bin or a quarter bin from it, handed over to channel 6 and started there in generation 1 |
 
-`NUM_CORES=3 make synth-gate` passed on the RTL of this landing in 46
-minutes: 131 distinct modules, 888,670 standard cells, 75 macros,
-195,574 um^2 and a worst setup slack of +149.2 ps with no failing endpoint
-(the dwell index of `drn_acq_ctrl` to the cleared-cell flags of
-`drn_acq_refine`, 28 levels). `make gate-reset` passed on that netlist with
-7 passed, 0 failed (Icarus, about 7 minutes). `make gate-sim-rtl` passed
-with 4 passed, 0 failed (2.53 million cycles in 65 s). `make gate-sim` was
-last built on the netlist of an earlier state of the RTL, in about 104
-minutes on a loaded host, and passed `registers`, but `code_lock` had not
-ended after 51 minutes, below about 125 simulated cycles per second of CPU
-time, and the run was stopped, so `code_lock` and `search_handover` have not
-run at gate level (`doc/known_issues.rst`).
+`NUM_CORES=3 make synth-gate` passed on the RTL of this landing in 41
+minutes beside other work: 166 distinct modules, 836,343 standard cells, 94
+macros, 188,253 um^2 and a worst setup slack of +176.5 ps with no failing
+endpoint (the lock shift of `drn_trk_loop` into its multiplier, 30 levels).
+The correlator engine's 19 register-file macros replaced 25,000 cells of
+flops and multiplexers. `make gate-reset` passed on that netlist with
+7 passed, 0 failed (Icarus, about 4 minutes), and `make gate-sim-rtl` with
+4 passed, 0 failed (2.53 million cycles in 44 s). `make gate-sim` was last
+built on the netlist of an earlier state of the RTL, in about 104 minutes on
+a loaded host, and passed `registers`, but `code_lock` had not ended after
+51 minutes, below about 125 simulated cycles per second of CPU time, and the
+run was stopped, so `code_lock` and `search_handover` have not run at gate
+level (`doc/known_issues.rst`).
 
 ### Layouts
 
