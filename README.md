@@ -324,8 +324,8 @@ name back and renames the DPI arguments. Its tests are:
 minutes beside other work: 166 distinct modules, 836,343 standard cells, 94
 macros, 188,253 um^2 and a worst setup slack of +176.5 ps with no failing
 endpoint (the lock shift of `drn_trk_loop` into its multiplier, 30 levels).
-The correlator engine's 19 register-file macros replaced 25,000 cells of
-flops and multiplexers. `make gate-reset` passed on that netlist with
+The last run, on the RTL before the new correlator engine, gave 888,670
+cells, 75 macros and 195,574 um^2. `make gate-reset` passed on that netlist with
 7 passed, 0 failed (Icarus, about 4 minutes), and `make gate-sim-rtl` with
 4 passed, 0 failed (2.53 million cycles in 44 s). `make gate-sim` was last
 built on the netlist of an earlier state of the RTL, in about 104 minutes on
