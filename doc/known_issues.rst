@@ -151,11 +151,12 @@ Missed targets
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
   engine, 10 channels, 64 lanes, README), not on the small or large build.
   ``make synth-gate`` and ``make gate-reset`` pass on its netlist of the
-  present RTL (888,670 cells, README). The ``make gate-sim`` model, last
-  built on the netlist of an earlier state of the RTL, builds as one library per unit in
-  about 104 minutes on a loaded host, in three parts, against an aim of 40.
-  Its longest part is ``drn_corr`` (127,480 cells, 16 minutes of
-  verilation), and a clean build in one run has not been timed. In the run,
+  present RTL (836,343 cells, README). The ``make gate-sim`` model has not
+  been built on that netlist. On the netlist of an earlier state of the RTL
+  it built as one library per unit in about 104 minutes on a loaded host, in
+  three parts, against an aim of 40. Its longest part was ``drn_corr``
+  (127,480 cells then, 68,964 now, 16 minutes of verilation), and a clean
+  build in one run has not been timed. In the run,
   ``registers`` passed, and ``code_lock`` had not ended after 51 minutes
   (below about 125 cycles per second of CPU time, against the 318,845 cycles
   that the RTL needs to reach code lock), so ``code_lock`` and
