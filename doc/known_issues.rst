@@ -87,18 +87,6 @@ Missed targets
   half-bin capture offset puts -10 kHz at -10,312.5 Hz in its bin, a 4.2 dB
   loss in the 50 us partials. The 90 % target is met as the average over
   uniform Doppler only.
-* ``drn_acq`` at 1,024 lanes has not been synthesized since its re-search
-  input register was added. In the last unit run
-  (``syn/run_synth.sh <folder> drn_acq``, README), on the RTL with the held
-  winning cell of ``drn_acq_refine`` but without that register, it missed
-  613.8 MHz by 46.8 ps from the ``reg_req`` port to ``research_ready`` and
-  met it by +10.3 ps from ``research``, each with 30 % of the period taken
-  by each port delay. The register now takes the request into a flop, and
-  the duplicate lookup and the host-submit arbitration act on the
-  registered request, which removes both paths from the ports. Every other
-  path of that run had at least +171.5 ps, and the dwell index to the
-  cleared cells of the frequency refinement, +7.7 ps in the last whole
-  large build, had +413.1 ps.
 * Five paths still run combinationally from an input of a unit to one of
   its outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
   chapter, Unit boundaries, found on the elaborated RTL before the

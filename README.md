@@ -270,13 +270,17 @@ The runs below were made beside other work.
 | `drn_ldpc` | present | 323,009 | 52,436 | 33 | +264.3 | `syn/run_synth.sh <folder> drn_ldpc` |
 | `drn_trk` | present | 108,190 | 17,288 | 10 | +147.7 | `syn/run_synth.sh <folder> drn_trk` |
 | `drn_acq` | before the re-search input register | 546,024 | 126,942 | 38 | -46.8 | `syn/run_synth.sh <folder> drn_acq` |
+| `drn_acq` | present | 542,906 | 126,817 | 38 | +171.5 | `syn/run_synth.sh <folder> drn_acq` |
 
-In the `drn_acq` run every path from a register to a register had at least
-+393.7 ps, and the former worst path of the large build, from the dwell
-index to the cleared cells of the frequency refinement, had +413.1 ps
+In the first `drn_acq` run every path from a register to a register had at
+least +393.7 ps, and the former worst path of the large build, from the
+dwell index to the cleared cells of the frequency refinement, had +413.1 ps
 (+79.2 ps without the held winning cell), both read from the netlist with
-OpenSTA. The failure was the port path from `reg_req` to `research_ready`,
-which the re-search input register removes (`doc/known_issues.rst`). The
+OpenSTA. Its failure was the port path from `reg_req` to `research_ready`,
+which the re-search input register removed. In the run on the present RTL
+the worst path runs from the `cap_rsp` port to the capture count of
+`drn_acq_ctrl` (11 levels), and the only path through the unit is
+`handover_ready` to `evt_handover` (+581.9 ps). The
 engine's figures per block are in the correlator chapter, and the decoder's
 per module in the decoder chapter.
 
