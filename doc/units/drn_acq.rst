@@ -757,59 +757,61 @@ Synthesis
 ---------
 
 ``drn_acq`` has been synthesized as its own top at 1,024 lanes with
-``NUM_CORES=3 syn/run_synth.sh <folder> drn_acq``, the script behind ``make
-synth``, and timed whole at the slow corner before placement with the port
-delays of ``syn/constraints.sdc``. Nets were buffered by ``repair_design``
-and only data pins were timed. On the present RTL the unit has 546,024
-cells, 126,942 um^2 and 38 macros. Every path from a register to a
-register of the unit has at least +393.7 ps, on the code-phase limits of
-``drn_acq_refine``, and the unit misses 613.8 MHz only on the two paths from
-its input ports to ``research_ready`` (known issues).
+``syn/run_synth.sh <folder> drn_acq``, the script behind ``make synth``, and
+timed whole at the slow corner before placement with the port delays of
+``syn/constraints.sdc``. Nets were buffered by ``repair_design`` and only
+data pins were timed. On the present RTL the unit has 542,906 cells,
+126,817 um^2 and 38 macros, and it meets 613.8 MHz with a worst setup slack
+of +171.5 ps, from the ``cap_rsp`` port to the capture count of
+``drn_acq_ctrl`` (11 levels). The only path through the unit from an input
+to an output is ``handover_ready`` to ``evt_handover`` (+581.9 ps).
 
 The refinement holds the winning cell and the floor of its pass in
 registers of ``drn_acq_refine``, loaded in the cycle of the first neighbour
 read. The floor step starts from these registers, so the selection of the
 dwell by ``dwell_index`` ends at them. The floor step comes after the four
 read-backs, so the register adds no cycle, and ``make test-acq_cycles``
-still counts 4,565,170 and 4,581,695 cycles.
+still counts 4,565,170 and 4,581,695 cycles. The re-search input register
+removed the two paths from the input ports to ``research_ready``.
 
 .. list-table:: Worst setup paths of the unit runs
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 16 16 16
 
    * - Path
-     - Before the register (ps)
+     - Before both registers (ps)
+     - Held winning cell (ps)
      - Present RTL (ps)
    * - ``reg_req`` port to ``research_ready`` (``drn_acq_regs``)
      - -46.8
      - -46.8
+     - no path
    * - ``research`` port to ``research_ready``
      - +10.3
      - +10.3
+     - no path
    * - Dwell index of ``drn_acq_ctrl`` to the cleared cells of
        ``drn_acq_refine``, later the held winning cell to the cleared cells
      - +79.2
      - +413.1
-   * - Worst endpoint of ``drn_acq_refine`` (from the ``reg_req`` port at
-       present)
-     - +79.2
-     - +347.6
-   * - Worst endpoint of ``drn_acq_ctrl`` outside the refinement (from the
-       ``cap_rsp`` port)
+     - not read
+   * - Worst endpoint of ``drn_acq_ctrl`` (from the ``cap_rsp`` port)
      - above +79.2
+     - +171.5
      - +171.5
    * - Worst endpoint of ``drn_acq_regs``
      - +223.0
      - +223.0
+     - +284.9
    * - Every endpoint of the lanes, the partial buffer, the FFTs, the
        noncoherent RAM, the code RAM and the pass test
      - above +440
      - above +440
+     - above +440
 
-The figures of the register to register paths, the cleared cells, the
-refinement and the ``research`` port are not in the report of the script
-and were read from its netlist with an OpenSTA query under the same
-constraints.
+In the first two runs the figures of the cleared cells and the
+``research`` port are not in the report of the script and were read from
+its netlist with an OpenSTA query under the same constraints.
 
 Inside the whole large build of ``make synth`` (README), which ran before
 the register was added, the unit met 613.8 MHz with +7.7 ps on the path from
