@@ -296,8 +296,9 @@ Missed targets
   run with the same settings repeated the second at clock tree synthesis
   (995 hold misses, 708 buffers), where its tree measured 281 to 340 ps at
   WC and 187 to 240 ps at BC, and fixed 688 hold misses with 518 buffers
-  after global routing. It was in the first iteration of detailed routing
-  when this was written.
+  after global routing. It was stopped in the first iteration of detailed
+  routing (60 %, 5,208 violations) after 10 minutes of it, and
+  ``drn_msg`` stays out of ``syn/blocks.txt``.
 * A layout of ``drn_snap`` with a 2 um macro halo stopped in power grid
   generation (PDN-0179, an unstrapped channel between two RAMs). The second,
   with the 5 um halo of ``syn/config.mk``, stopped its setup repair at
@@ -316,6 +317,8 @@ Missed targets
   still running when this was written.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) has not been laid out.
+* ``drn_ldpc_table`` (18,489 cells after synthesis) has not been laid out. A
+  first run, with no port latency, was stopped in its synthesis step.
 * Every module of ``drn_ldpc`` is under 40,000 cells after synthesis
   (decoder chapter, Division for layout), but none of its blocks has been
   laid out. The selector blocks and the remainders of ``drn_ldpc_select``,
