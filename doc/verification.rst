@@ -1413,53 +1413,33 @@ apart only.
 Results
 -------
 
-The counts below are from ``make test-host``, ``make test-fsync``,
-``make test-msg``, ``make test-ldpc``, ``make test-backend``,
-``make test-top_smoke``, ``make test-fe`` and ``make test-snap`` on the RTL
-of this landing. Every failing test is a known failure, listed in
-``dv/tests/known_failures.txt`` and in the known issues chapter, so each of
-these runs closes with ``0 failed``.
+The counts below are those of the suites ``host``, ``fsync``, ``msg``,
+``ldpc``, ``backend``, ``top_smoke``, ``fe`` and ``snap`` in the last run of
+``.ci/run`` (the coverage run, with assertions on). No test of these suites
+is a known failure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 14 58
+   :widths: 30 20
 
    * - Suite
      - Passed
-     - Known failures
-     - Failing tests
    * - ``host``
-     - 18
-     - 0
-     -
+     - 31
    * - ``fsync``
-     - 11
-     - 0
-     -
+     - 15
    * - ``msg``
-     - 8
-     - 0
-     -
-   * - ``ldpc``
      - 14
-     - 0
-     -
+   * - ``ldpc``
+     - 20
    * - ``backend``
      - 2
-     - 0
-     -
    * - ``top_smoke``
-     - 4
-     - 1
-     - ``id_registers``
+     - 5
    * - ``fe``
-     - 29
-     - 0
-     -
+     - 33
    * - ``snap``
-     - 11
-     - 0
-     -
+     - 13
 
 .. list-table:: Targets
    :header-rows: 1
