@@ -313,8 +313,10 @@ Missed targets
   end, so 350 ps is short of it, and a next run would take about 560 ps,
   the median at WC. Global routing took 36 minutes to clear its overflow,
   and the hold repair after it, on 775 endpoints at the RAM write data
-  missing by up to 156 ps (paths inside the block, not port paths), was
-  still running when this was written.
+  missing by up to 156 ps (paths inside the block, not port paths),
+  ended, and the run was stopped in the first iteration of detailed
+  routing (50 %, 6,537 violations, 15 GB). The next run would take a port
+  latency of about 560 ps.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) has not been laid out.
 * ``drn_ldpc_table`` (18,489 cells after synthesis) has not been laid out. A

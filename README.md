@@ -380,7 +380,7 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 19,441 | 2,408 | +36.8 / +48.2 | +348.6 / -22.9 | 0 | 46 | failed, hold at BC |
 | `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 37,521 | 4,337 | +60.0 / +63.9 | +356.0 / -28.1 | 0 | 170 | failed, hold at BC |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | stopped in detailed routing |
-| `drn_snap` | large | 13,661 / | | | | | | in global routing |
+| `drn_snap` | large | 13,661 / | | | | | | stopped in detailed routing |
 
 The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
 `NUM_CORES=3` on this 8-core machine while other work kept its load
