@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # checks a finished layout: every net routed, no router DRC violation, no
-# negative setup or hold slack at any corner, and prints the block's figures
+# negative setup, hold, recovery or removal slack at any corner, and prints the
+# block's figures
 set -u
 work=$1
 block=$2
@@ -56,7 +57,7 @@ else
       fi
       continue
     fi
-    if [[ ! "$line" =~ ^([A-Z]+)\ (setup|hold)\ (-?[0-9]+\.[0-9])$ ]]; then
+    if [[ ! "$line" =~ ^([A-Z]+)\ (setup|hold|recovery|removal)\ (-?[0-9]+\.[0-9])$ ]]; then
       fail "unparsed line in 6_corners.rpt: '$line'"
       continue
     fi
@@ -65,7 +66,8 @@ else
       fail "negative ${BASH_REMATCH[2]} slack at ${BASH_REMATCH[1]}"
     fi
   done <"$corners"
-  for expected in "WC setup" "WC hold" "BC setup" "BC hold"; do
+  for expected in "WC setup" "WC hold" "WC recovery" "WC removal" \
+    "BC setup" "BC hold" "BC recovery" "BC removal"; do
     if [[ "$figures" != *"$expected "* ]]; then
       fail "$expected missing from 6_corners.rpt"
     fi
@@ -75,6 +77,18 @@ else
   fi
 fi
 
-echo "pnr $block: cells $cells macros $macros area_um2 $area drc $drc unrouted $unrouted slack_ps$figures"
+# span of the clock tree at each corner, which the port delays refer to
+latency=""
+for corner in WC BC; do
+  span=$(awk '/^rise -> rise/ {rise = 1} rise && /^ *-?[0-9.]+ +-?[0-9.]+ latency$/ {print $1 "-" $2; exit}' \
+    "$reports/6_clock_latency_$corner.rpt" 2>/dev/null)
+  if [ -z "$span" ]; then
+    fail "clock latency missing for $corner"
+    span="?"
+  fi
+  latency="$latency $corner $span"
+done
+
+echo "pnr $block: cells $cells macros $macros area_um2 $area drc $drc unrouted $unrouted slack_ps$figures clock_latency_ps$latency"
 [ "$status" -eq 0 ] && echo "PASS pnr $block"
 exit $status

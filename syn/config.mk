@@ -3,6 +3,8 @@ export DESIGN_NAME = $(DRN_DESIGN)
 export DESIGN_NICKNAME = $(DRN_DESIGN)
 export VERILOG_FILES = $(DRN_VERILOG_FILES)
 export SDC_FILE = $(DRN_ROOT)/syn/constraints.sdc
+# the constraints and the flow hooks source scripts beside them
+export DRN_ROOT
 export VERILOG_DEFINES = -D DRN_ASAP7 -D SYNTHESIS
 
 export SYNTH_HDL_FRONTEND = slang
@@ -26,28 +28,6 @@ export ADDITIONAL_LIBS = $(DRN_MACRO_LIBS)
 export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
-# Insertion delay of a block's clock tree in ps, for the port clock of
-# syn/constraints.sdc. Synthesis writes the constraints with this value
-# already applied, so a change takes effect only from a new synthesis. The value of drn_msg comes from the hold misses of its
-# first clock tree, and that of drn_snap is an estimate for its larger floorplan.
-ifeq ($(DRN_DESIGN),drn_msg)
-export DRN_IO_LATENCY = 300
-endif
-ifeq ($(DRN_DESIGN),drn_snap)
-export DRN_IO_LATENCY = 350
-endif
-# drn_host_msg_ring takes the 174 to 202 ps that the tree of drn_cgen measured
-# after clock tree synthesis, because its 4,096 FIFO bits are all written
-# from input ports and each would otherwise need a hold buffer.
-ifeq ($(DRN_DESIGN),drn_host_msg_ring)
-export DRN_IO_LATENCY = 200
-endif
-# drn_host_axi captures its 1,536 entry bits straight from input ports, and with
-# no port latency they missed hold by up to 151 ps after clock tree synthesis
-ifeq ($(DRN_DESIGN),drn_host_axi)
-export DRN_IO_LATENCY = 150
-endif
-
 # drn_host_apb has 1,052 ports on 180 um^2 of cells, and the edge of its die
 # at 40 % has room for 892 pins (PPL-0024)
 ifeq ($(DRN_DESIGN),drn_host_apb)
@@ -60,4 +40,6 @@ export SKIP_INCREMENTAL_REPAIR ?= 0
 # at the fast corner on shift registers, so the repair keeps a small margin
 export HOLD_SLACK_MARGIN ?= 8
 
+# port delays move to the pins of the built clock tree
+export POST_CTS_TCL = $(DRN_ROOT)/syn/port_clock_cts.tcl
 export POST_FINAL_REPORT_TCL = $(DRN_ROOT)/syn/corner_report.tcl

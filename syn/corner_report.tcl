@@ -1,13 +1,27 @@
-# worst setup and hold slack at each corner, and the nets left without
-# wires, read by syn/check_pnr.sh
+# worst setup, hold, recovery and removal slack at each corner, the span of
+# the clock tree, and the nets left without wires, read by syn/check_pnr.sh
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+# the worst path of each path group, sorted by the check at its end
+proc worst_by_check {corner delay} {
+  set worst [dict create]
+  foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1] {
+    set check [lindex [$path check_role] end]
+    set slack [get_property $path slack]
+    if {![dict exists $worst $check] || $slack < [dict get $worst $check]} {
+      dict set worst $check $slack
+    }
+  }
+  return $worst
+}
+
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup -max hold -min} {
-    # with no constrained path the worst slack is infinite, which is written
-    # as none so that syn/check_pnr.sh fails on it
-    set slack [worst_slack -corner $corner $delay]
-    if {abs($slack) < 1e20} {
-      puts $report [format "%s %s %.1f" $corner $check $slack]
+  set worst [dict merge [worst_by_check $corner max] [worst_by_check $corner min]]
+  # with no constrained path of a kind the figure is written as none, so that
+  # syn/check_pnr.sh fails on it
+  foreach check {setup hold recovery removal} {
+    if {[dict exists $worst $check]} {
+      puts $report [format "%s %s %.1f" $corner $check [dict get $worst $check]]
     } else {
       puts $report "$corner $check none"
     }
@@ -31,3 +45,8 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets $nets unrouted $unrouted"
 close $report
+
+# latency and skew of the tree at each corner, which the ports refer to
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner > $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
+}

@@ -11,8 +11,8 @@ read_sdc $::env(DRN_SDC)
 # buffer high-fanout and long-slew nets as placement would, before any timing
 repair_design
 
-# resets are unbuffered before placement, so only data pins are timed
-set sta_recovery_removal_checks_enabled 0
+# the release of the synchronized reset is timed at every clear pin
+set sta_recovery_removal_checks_enabled 1
 
 proc dict_or {dict_value key fallback} {
   if {[dict exists $dict_value $key]} {
@@ -107,6 +107,17 @@ foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint
 foreach unit [lsort [dict keys $per_unit]] {
   puts [format "failing endpoints shown for %s: %d" $unit [dict get $per_unit $unit]]
 }
+# the reset tree is buffered by repair_design above, like the data nets
+puts "recovery and removal"
+foreach {check delay} {recovery max removal min} {
+  set slack none
+  foreach path [find_timing_paths -path_delay $delay -path_group asynchronous -group_path_count 1] {
+    set slack [format %.1f [get_property $path slack]]
+  }
+  puts "$check $slack"
+}
+report_checks -path_delay max -path_group asynchronous -group_path_count 1 -digits 1
+
 puts "worst path detail"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 1
 report_tns -digits 1
