@@ -110,8 +110,8 @@ sample input (3 on the large build, 1 on the small build).
    * - ``bvalid``, ``bready``
      - in, out
      - 1
-     - Write response handshake. ``bready`` is high in every cycle except
-       during reset and the first cycle after it.
+     - Write response handshake. ``bready`` is high in every cycle after
+       the release cycle.
    * - ``event_in``
      - in
      - 1
@@ -248,12 +248,14 @@ responses are taken in issue order, each for the oldest outstanding burst.
 Reset behaviour at the ports
 ----------------------------
 
-While the logic is in reset, and in the cycle the synchronized reset is
-released, ``pready`` is low, ``awvalid`` and ``wvalid`` are low, ``bready`` is
-low, ``pps_out`` and ``irq`` are low, and sample strobes are ignored. An APB
-transfer that is in progress when ``rst_n`` asserts is abandoned without
-completion. The first APB transfer can start in the first cycle after the
-release, and its setup phase is then accepted normally. A transfer whose
+The synchronized reset is released at the second rising edge of ``clk`` at
+which ``rst_n`` is high, and the cycle that this edge starts is the release
+cycle. While the logic is in reset, and in the release cycle, ``pready`` is
+low, ``awvalid`` and ``wvalid`` are low, ``bready`` is low, ``pps_out`` and
+``irq`` are low, and sample strobes are ignored. An APB transfer that is in
+progress when ``rst_n`` asserts is abandoned without completion. The first
+APB transfer can start in the release cycle, and its setup phase is then
+accepted normally. A transfer whose
 setup phase falls in reset is taken in its access phase. A burst that has
 started when ``rst_n`` asserts is abandoned, so the AXI interconnect and
 memory must be reset together with the block.

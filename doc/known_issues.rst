@@ -451,9 +451,7 @@ Missed targets
   the one in which it is answered, while the chapters time other writes by
   the answer. In every case run, the design takes the cycle in which the
   write is seen: a write of ``EARLY``, ``STALE`` or ``EVT_OVERFLOW``
-  answered one cycle after its event leaves 1, an ``EVT_POP`` answered in
-  the cycle an edge enters a full FIFO makes room for it, and an
-  ``INVALIDATE`` answered one cycle after a request is accepted is accepted
+  answered one cycle after its event leaves 1, and an ``INVALIDATE`` answered one cycle after a request is accepted is accepted
   and the request is captured anew. The tests accept either outcome in that
   one cycle. The pages give no cycle for the counts of ``EPOCH_SKIP``,
   ``UNDERRUN`` and ``BLANK_CAPS``, for the load of the statistics registers
@@ -491,9 +489,9 @@ Design weaknesses
   drn_corr, drn_msg, drn_ldpc and drn_fsync. Each register page states its
   own rule.
 * An ``event_in`` that is high when reset is released is stamped as a
-  rising edge, and a write of ``EVT_POP`` meeting an edge while the event
-  FIFO is full drops the edge although the pop frees an entry (time
-  register page).
+  rising edge, and an ``EVT_POP`` write that comes too late for an edge
+  entering a full event FIFO drops the edge although the pop frees an
+  entry (time register page).
 * A handed-over channel starts with the error of its record. With
   ``code_fine`` a record names the whole input sample nearest to the first
   sample of chip 0 when its lane and both neighbours are read without noise,

@@ -238,9 +238,11 @@ Requests that meet
      - The delay restarts.
    * - Pulse rise while ``pps_out`` is high
      - The width restarts and the output stays high.
-   * - EVT_POP write and an edge in one cycle with the FIFO full
-     - The oldest stamp is removed and the edge is dropped and counted in
-       EVT_OVERFLOW.
+   * - EVT_POP write with the FIFO full and a rising edge of ``event_in``
+     - A write whose setup phase ends at or before the first clock edge that
+       samples ``event_in`` high makes room for the edge. A later write
+       removes the oldest stamp after the edge has been dropped and counted
+       in EVT_OVERFLOW.
    * - ``event_in`` high when reset is released
      - Seen as a rising edge and stamped with count 0 and phase 15 when no
        tick has come yet.
