@@ -96,6 +96,7 @@ module drn_acq_regs
   logic [31:0] rdata;
   logic submit;
   logic submit_ok;
+  logic submit_refused;
   logic flush;
   acq_job_t host_job;
   acq_job_t research_job;
@@ -173,12 +174,15 @@ module drn_acq_regs
 
   // submit checks
   assign submit = is_write && reg_req.addr == REG_CMD && reg_req.wdata[CMD_SUBMIT];
-  assign flush = is_write && reg_req.addr == REG_CMD && reg_req.wdata[CMD_FLUSH];
-  assign submit_ok = queue_ready && !flush && stage_noncoh != '0 &&
+  assign submit_ok = queue_ready && !reg_req.wdata[CMD_FLUSH] && stage_noncoh != '0 &&
       stage_noncoh <= 4'(MAX_NONCOH) && stage_start < PHASE_W'(HALF_CHIP_PHASES) &&
       (stage_full || stage_passes != '0) &&
       (!stage_handover || int'(stage_channel) < CHANNELS) &&
       stage_code.length == CHIP_W'(CODE_LENGTH);
+  assign submit_refused = submit && !submit_ok;
+
+  // a refused submit neither aborts nor flushes
+  assign flush = is_write && reg_req.addr == REG_CMD && reg_req.wdata[CMD_FLUSH] && !submit_refused;
 
   // the port ready is a flop of the input register, so no path runs from the request of drn_trk
   // through the duplicate lookup and the submit arbitration back to drn_trk
@@ -421,7 +425,7 @@ module drn_acq_regs
     end
   end
 
-  assign abort = is_write && reg_req.addr == REG_CMD && reg_req.wdata[CMD_ABORT];
+  assign abort = is_write && reg_req.addr == REG_CMD && reg_req.wdata[CMD_ABORT] && !submit_refused;
 
   // decode, read data and refusals
   always_comb begin

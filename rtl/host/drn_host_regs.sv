@@ -141,20 +141,22 @@ module drn_host_regs
       unique case (offset)
         RING_CTRL:
         rdata = {29'b0, 1'b0, ring_status[ring_sel].reset_pending, ring_enable[ring_sel]};
-        RING_STATUS:
-        rdata = {
-          17'b0,
-          ring_status[ring_sel].queued,
-          1'b0,
-          ring_status[ring_sel].outstanding,
-          2'b0,
-          ring_status[ring_sel].full,
-          ring_status[ring_sel].draining,
-          ring_status[ring_sel].reset_pending,
-          ring_status[ring_sel].idle,
-          ring_status[ring_sel].halted,
-          ring_status[ring_sel].running
-        };
+        RING_STATUS: begin
+          rdata = {
+            17'b0,
+            ring_status[ring_sel].queued,
+            1'b0,
+            ring_status[ring_sel].outstanding,
+            2'b0,
+            ring_status[ring_sel].full,
+            ring_status[ring_sel].draining,
+            ring_status[ring_sel].reset_pending,
+            ring_status[ring_sel].idle,
+            ring_status[ring_sel].halted,
+            ring_status[ring_sel].running
+          };
+          error = req.write;
+        end
         RING_BASE_LO: begin
           rdata = ring_base[ring_sel][31:0];
           error = req.write && ring_enable[ring_sel];
