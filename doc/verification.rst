@@ -452,6 +452,30 @@ slave on its master port.
      - A write to ID and a write with ``pstrb`` 0x3 answer PSLVERR, and ID
        reads back unchanged.
      - host, time, frame sync, decoder and message regions
+   * - ``refused_writes_<region>``, one test each for ``host``,
+       ``rings``, ``time``, ``fe``, ``snap``, ``acq``, ``corr``, ``trk``,
+       ``fsync``, ``ldpc`` and ``msg``
+     - With samples stopped after a reset, every register that a register
+       page marks RO is written with 0xFFFF_FFFF. The write must answer
+       PSLVERR, and the register must then read the value it had before.
+       Writes that a page refuses in a state reached from reset, or for the
+       all-ones value, are checked in the same way: ring ``BASE_LO``,
+       ``BASE_HI`` and ``SIZE`` while ``ENABLE`` is set, ``ADJ_AT`` and
+       ``ADJ_OFFSET`` while an adjustment is armed, ``EPOCH_NEXT`` while
+       epochs are on, ``EVT_POP`` on an empty FIFO and acquisition ``CMD``
+       (SUBMIT with FLUSH), the last two read back through ``EVT_STATUS``
+       and ``STATUS``, as well as ``SOFT_SHIFT``, decoder ``CONFIG`` and all
+       324 ``TABLE`` entries. Ring base and size, ``ADJ_AT``,
+       ``ADJ_OFFSET`` and ``EPOCH_NEXT`` are loaded with a non-zero value
+       before the refusing state is entered, so that a write that clears
+       them is seen as well, and are restored afterwards. Counters marked
+       "RO, write clears" are left out, because the write is accepted.
+       ``refused_writes_rings`` fails on the present RTL, where ``STATUS``
+       of both ring blocks answers a write without PSLVERR, and is listed in
+       ``dv/tests/known_failures.txt``.
+     - 554 registers (host 6, rings 28, time 17, front end 49, snapshot 10,
+       acquisition 17, correlator 43, tracking 22, frame sync 23, decoder
+       337, message 2)
    * - ``reset_mid_traffic``
      - ``rst_n`` asserted in the access phase of an APB read while samples
        flow, held for 7 to 9 cycles. ``pready``, ``awvalid``, ``wvalid``,
@@ -4237,6 +4261,13 @@ input 0's strobe.
      - APB setup in the first cycle after reset: four reads and a refused
        write.
      - read and write
+   * - ``refused_writes_<region>``
+     - The checks of ``top_smoke/refused_writes_<region>`` on the large
+       build, with front ends 0 to 2 and channels 0 to 79, before the
+       scenario starts. ``refused_writes_rings`` is a known failure, as on
+       the small build.
+     - 892 registers (front end 147, correlator 163, tracking 82, frame
+       sync 83, the other regions as on the small build)
    * - ``host_start_last_channel``
      - Host start of channel 79 (engine 7, slot 9) on input 1, PRN 11 cut to
        1,023 chips.
@@ -4786,7 +4817,9 @@ a feature or part of one, the last column says so.
        bursts, which the ``host`` suite covers.
    * - APB registers
      - ``top_smoke/id_registers``, ``top_smoke/read_only_and_strobes``,
-       ``top_large/id_registers``. Every suite programs the block over APB.
+       ``top_large/id_registers``, ``top_smoke/refused_writes_<region>`` and
+       ``top_large/refused_writes_<region>`` (writes to read-only and
+       refused registers). Every suite programs the block over APB.
      -
    * - Receiver time and epochs
      - ``top_e2e/time_steps``, ``top_dr/epochs_against_model`` (against

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "../tests/top_smoke/refused_writes.h"
 #include "Vdrn_top_gate.h"
 #include "drn_top_env.h"
 #include "verilated.h"
@@ -17,6 +18,8 @@ constexpr uint32_t CHANNELS = 10;
 constexpr uint32_t ENGINES = 1;
 constexpr uint32_t INPUTS = 1;
 constexpr int LANES = 64;
+// strobe to the last register update of a sample, with margin
+constexpr uint64_t SAMPLE_DRAIN_CYCLES = 100;
 
 constexpr double FS = drn::SignalSynth::SAMPLE_RATE;
 constexpr int CODE_LENGTH = 10230;
@@ -56,7 +59,8 @@ struct GateBench {
   }
 };
 
-// identification, the build's own configuration, and a read-write register
+// identification, the build's own configuration and a read-write register, then all ones into
+// every read-only register with one verdict per region
 void registers(GateBench &b, drn::Results &results) {
   drn::Checker check;
   auto &env = b.env;
@@ -74,6 +78,15 @@ void registers(GateBench &b, drn::Results &results) {
   auto absent = env.apb.read(uint16_t(DRN_REGION_BASE(DRN_REGION_FE1) + DRN_ID));
   check.expect(absent.done && absent.error, "absent front end 1 answered without pslverr");
   env.finish(check, results, "registers");
+
+  // samples paused, so that counters and estimates hold between the reads
+  env.samples.running = false;
+  env.bench.step(SAMPLE_DRAIN_CYCLES);
+  drn::RefusedWrites<Top> refused(env.apb, int(CHANNELS), int(INPUTS));
+  refused.each([&](const char *region, drn::Checker &region_check) {
+    env.finish(region_check, results, format("refused_writes_%s", region).c_str());
+  });
+  env.samples.running = true;
 }
 
 // a host start on the short code, tracked until the code lock bit is set

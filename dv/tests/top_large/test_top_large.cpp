@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../top_smoke/refused_writes.h"
 #include "Vdrn_top_large.h"
 #include "drn_top_env.h"
 #include "verilated.h"
@@ -155,6 +156,18 @@ void first_cycle_access(LargeBench &b, drn::Results &results) {
   check.expect(write.done && write.error, "first-cycle write to the id register not refused");
   env.samples.running = false;
   env.finish(check, results, "first_cycle_access");
+}
+
+// all ones into every read-only register of the three inputs and 80 channels, samples stopped
+void refused_writes(LargeBench &b, drn::Results &results) {
+  auto &env = b.env;
+  env.bench.reset(8);
+  env.bench.step(4);
+  env.bench.new_errors();
+  drn::RefusedWrites<Top> refused(env.apb, NUM_CHANNELS, PORTS);
+  refused.each([&](const char *region, drn::Checker &check) {
+    env.finish(check, results, format("refused_writes_%s", region).c_str());
+  });
 }
 
 struct Scenario {
@@ -385,6 +398,7 @@ int main(int argc, char **argv) {
     id_registers(b, results);
     reset_mid_traffic(b, results);
     first_cycle_access(b, results);
+    refused_writes(b, results);
     setup(b, results);
     start_search(b, s);
     start_tracking(b, s, results);

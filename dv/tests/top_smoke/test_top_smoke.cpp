@@ -11,6 +11,7 @@
 #include "drn_bench.h"
 #include "drn_regs.h"
 #include "drn_samples.h"
+#include "refused_writes.h"
 #include "verilated.h"
 
 namespace {
@@ -19,6 +20,8 @@ using Top = Vdrn_top_small;
 using drn::format;
 
 constexpr int NUM_REGIONS = 16;
+constexpr int NUM_CHANNELS = 20;
+constexpr int NUM_INPUTS = 1;
 constexpr uint16_t UNMAPPED_OFFSET = 0xFFC;
 
 bool region_present(int region) {
@@ -104,6 +107,16 @@ void read_only_and_strobes(Smoke &s, drn::Results &results) {
   }
   check.expect(s.bench.new_errors() == 0, "assertion failed in the design");
   results.check("read_only_and_strobes", check.ok(), check.why());
+}
+
+// all ones into every read-only register, one verdict per region, with samples stopped
+void refused_writes(Smoke &s, drn::Results &results) {
+  s.start();
+  drn::RefusedWrites<Top> refused(s.apb, NUM_CHANNELS, NUM_INPUTS);
+  refused.each([&](const char *region, drn::Checker &check) {
+    check.expect(s.bench.new_errors() == 0, "assertion failed in the design");
+    results.check(format("refused_writes_%s", region), check.ok(), check.why());
+  });
 }
 
 // reset asserted during an APB access phase with samples running
@@ -210,6 +223,7 @@ int main(int argc, char **argv) {
     code_table(results);
     id_registers(smoke, results);
     read_only_and_strobes(smoke, results);
+    refused_writes(smoke, results);
     reset_mid_traffic(smoke, results);
     first_cycle_access(smoke, results);
   } catch (const drn::Watchdog &stop) {
