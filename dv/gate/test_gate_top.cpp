@@ -3,7 +3,7 @@
 #include <cstdio>
 #include <vector>
 
-#include "../tests/top_smoke/refused_writes.h"
+#include "drn_refused_writes.h"
 #include "Vdrn_top_gate.h"
 #include "drn_top_env.h"
 #include "verilated.h"

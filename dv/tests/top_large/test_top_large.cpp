@@ -8,7 +8,7 @@
 #include <string>
 #include <vector>
 
-#include "../top_smoke/refused_writes.h"
+#include "drn_refused_writes.h"
 #include "Vdrn_top_large.h"
 #include "drn_top_env.h"
 #include "verilated.h"

@@ -11,7 +11,7 @@
 #include "drn_bench.h"
 #include "drn_regs.h"
 #include "drn_samples.h"
-#include "refused_writes.h"
+#include "drn_refused_writes.h"
 #include "verilated.h"
 
 namespace {
