@@ -51,6 +51,8 @@ module drn_fe_notch
   localparam logic signed [SUM_W-1:0] UNIT_NORM = SUM_W'(64'd1 << (2 * Z_FRAC));
 
   logic [8:0] stage;
+  logic [3:0] pole_shift_q;
+  logic [4:0] step_shift_q;
   y_t x_hold;
   logic blank_hold;
   f_t [NOTCHES-1:0] state;
@@ -149,6 +151,18 @@ module drn_fe_notch
     end
   end
 
+  // The shift settings are registered at the port, because each heads a shifter and an
+  // adder that fill most of the cycle. A new setting applies one cycle after it arrives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pole_shift_q <= '0;
+      step_shift_q <= '0;
+    end else begin
+      pole_shift_q <= pole_shift;
+      step_shift_q <= step_shift;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (x_valid) begin
       x_hold <= '{i: x_i, q: x_q};
@@ -243,8 +257,8 @@ module drn_fe_notch
   // pole term scaled to sample units, and its leak through the pole radius
   assign pole_i = P_W'(sum_i >>> Z_FRAC);
   assign pole_q = P_W'(sum_q >>> Z_FRAC);
-  assign leak_i = pole_i >>> pole_shift;
-  assign leak_q = pole_q >>> pole_shift;
+  assign leak_i = pole_i >>> pole_shift_q;
+  assign leak_q = pole_q >>> pole_shift_q;
 
   // notch outputs, y = x - leak, and the leak's complement for the next f
   assign first_in = x_hold;
@@ -336,8 +350,8 @@ module drn_fe_notch
 
   // gradient scaled by the step size in a stage of its own, ahead of the add
   always_ff @(posedge clk) begin
-    delta_i <= sum_i >>> (6'(G_SHIFT) + 6'(step_shift));
-    delta_q <= sum_q >>> (6'(G_SHIFT) + 6'(step_shift));
+    delta_i <= sum_i >>> (6'(G_SHIFT) + 6'(step_shift_q));
+    delta_q <= sum_q >>> (6'(G_SHIFT) + 6'(step_shift_q));
   end
 
   assign second_out = enable[1] ? second : second_in;
