@@ -343,20 +343,35 @@ level (`doc/known_issues.rst`).
 `make pnr` lays out each block of `syn/blocks.txt` with `syn/run_pnr.sh`
 from the one `syn/config.mk` and `syn/constraints.sdc`. `syn/check_pnr.sh`
 passes a block when the router reports no DRC violation, no signal net of
-the final layout is without wires, and neither the setup nor the hold slack
-is negative at the WC or the BC corner. It reads these figures from the
-flow's reports and from `6_corners.rpt`, which `syn/corner_report.tcl`
-writes at the end of the flow, and it fails on a missing report or figure
-and on any line it cannot parse. `syn/run_pnr.sh <folder> <block>` lays out
-a block that is not listed.
+the final layout is without wires, and none of the setup, hold, recovery
+and removal slacks is negative at the WC or the BC corner. It reads these
+figures from the flow's reports and from `6_corners.rpt` and the clock
+latency reports, which `syn/corner_report.tcl` writes at the end of the
+flow, and it fails on a missing report or figure and on any line it cannot
+parse. `syn/run_pnr.sh <folder> <block>` lays out a block that is not
+listed.
 
-The ports of a block are timed against a virtual clock that arrives with
-the block's own clock insertion delay (`DRN_IO_LATENCY` in
-`syn/config.mk`, 0 where it is not set), because the registers of the
-neighbouring units sit at the same depth of the chip's clock tree. Every
+The ports of a block are timed against its own clock tree, because the
+registers of the neighbouring units sit at the same depth of the chip's
+tree. Every input delay refers to the clock pin that the tree reaches
+first and every output delay to the pin that it reaches last
+(`syn/port_clock.tcl`), so each corner times the ports with that corner's
+insertion delay, taken at the end of the tree's span that is worse for
+hold. A port delay keeps one reference pin, so setup at the ports is
+credited with up to the skew of the tree (the span is in the table). Clock
+tree synthesis builds the tree against the pins that synthesis named, and
+the delays are then moved to the ends of the built tree
+(`syn/port_clock_cts.tcl`) before the repair after global routing. Every
 port has a maximum input or output delay of 30 % of the period (15 % for
 `drn_cgen`, the budget its ports have inside the correlator engine) and a
-minimum of 20 ps against that clock.
+minimum of 20 ps.
+
+The `rst_n` port of a block is, in the chip, the synchronized reset that
+`drn_reset_sync` drives in `drn_top`. It is timed as an input like the
+others, so its release must meet the recovery and removal checks of every
+flop that it clears. Only the `rst_n` pin of a build top, which feeds the
+synchronizer, and `event_in`, which enters through `drn_sync2`, are false
+paths.
 
 Every block is placed at a core utilization of 40 % except `drn_host_apb`,
 which is placed at 25 % because its 1,052 ports do not fit on the edge of
