@@ -424,6 +424,9 @@ A ``CMD`` write meets the unit in the cycle in which it is presented on
        that cycle waits unless it is a duplicate.
    * - ``CMD.SUBMIT`` with ``FLUSH`` in one write
      - Refused with an error, nothing queued or removed.
+   * - ``CMD.SUBMIT`` refused for a full queue or a staged field, with
+       ``ABORT`` in the same write
+     - Refused with an error. The running search goes on.
    * - ``CMD.ABORT`` with ``FLUSH`` in one write
      - Both take effect.
    * - ``CMD.ABORT`` in a cycle in which a record is offered, the result is
