@@ -2729,6 +2729,22 @@ loaded host both take more than the default 1,800 s of wall time.
        count, FLUSH, and the refused submits of the request checks (N of 0
        and 11, start phase 20,460, zero passes, handover channel 20, code
        length 10,229, FLUSH with SUBMIT).
+   * - ``queue_refused_flush``
+     - Two host requests wait behind a search in its capture. ``CMD``
+       written with SUBMIT and FLUSH, with a valid request staged, is
+       refused with an error and leaves ``STATUS`` unchanged (busy, two
+       queued). The search and then each request are aborted in turn, and
+       the two requests ask for their captures in queue order, with one and
+       then no request left in ``STATUS``.
+   * - ``queue_refused_abort``
+     - A search waits for its capture with one request queued. ``CMD``
+       written with SUBMIT and ABORT is refused with an error, once with N
+       of 0 staged and once at a full queue with a valid request staged.
+       After each write ``STATUS`` is unchanged, and no ``evt_done`` or
+       ``cap_abort`` follows for 20,000 cycles. A plain ``CMD.ABORT`` then
+       ends the search within 20,000 cycles with one ``cap_abort`` cycle and
+       ``RESULT`` ABORTED, and the queued request runs next. Both writes are
+       made only while the search waits for its capture.
    * - ``research_handover``
      - A re-search from the ``research`` port centred on the signal's phase
        at an earlier count. FOUND, handed over with the re-search's

@@ -419,6 +419,106 @@ void queue_full(Acq &a, drn::Results &results) {
   results.check("queue_full", check.ok(), check.why());
 }
 
+// SUBMIT refused in a write that also carries FLUSH or ABORT
+void queue_refused(Acq &a, drn::Results &results, const std::function<void(const std::string &)> &begin) {
+  // A plain abort in the capture wait ends the search well inside this window, which the last step checks, while the
+  // capture of N = 1 runs for about 1.26 million cycles.
+  constexpr int window = 20'000;
+  auto status = [&] { return a.regs.read(DRN_ACQ_STATUS).data; };
+  auto start_running = [&](drn::Checker &check, int prn, uint32_t seed) {
+    a.signal(0, prn, 0, 0, 0, seed);
+    Search running = a.search(prn, 1, 0, 1);
+    running.request.fresh = true;
+    a.env.clear_log();
+    check.expect(!a.submit(running).error, "first submit refused");
+    return check.expect(a.bench.wait_for([&] { return a.env.starts > 0; }, 100'000), "capture never started");
+  };
+
+  // nothing queued or removed
+  begin("queue_refused_flush");
+  drn::Checker flush;
+  if (start_running(flush, 40, 81)) {
+    for (int prn : {41, 42})
+      flush.expect(!a.submit(a.search(prn, 1, 0, 1)).error, format("submit of PRN %d refused", prn));
+    uint32_t before = status();
+    flush.expect((before & 3) == 1 && DRN_ACQ_STATUS_QUEUED(before) == 2,
+                 format("STATUS %08x with two queued", before));
+    a.stage(a.search(43, 1, 0, 1));
+    auto refused = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT | DRN_ACQ_CMD_FLUSH);
+    uint32_t after = status();
+    flush.expect(refused.done && refused.error, "SUBMIT with FLUSH accepted");
+    flush.expect(after == before, format("STATUS %08x after SUBMIT with FLUSH, %08x before", after, before));
+
+    // both queued requests still run, in order
+    int ran = 0;
+    for (int prn : {41, 42}) {
+      size_t captures = a.env.captures.size();
+      a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+      bool next = a.bench.wait_for([&] { return a.env.captures.size() > captures; }, 100'000);
+      if (!flush.expect(next, format("PRN %d never requested a capture", prn))) break;
+      int seen = a.env.captures.back().prn;
+      uint32_t queued = DRN_ACQ_STATUS_QUEUED(status());
+      flush.expect(seen == prn && int(queued) == 1 - ran,
+                   format("capture for PRN %d with %u queued, expected PRN %d with %d", seen, queued, prn, 1 - ran));
+      ran++;
+    }
+    a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT | DRN_ACQ_CMD_FLUSH);
+    bool idle = a.bench.wait_for([&] { return status() == 0; }, 200'000);
+    flush.expect(idle && a.env.evt_dones == ran + 1,
+                 format("idle %d with %d evt_done pulses, %d expected", idle, a.env.evt_dones, ran + 1));
+  }
+  flush.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("queue_refused_flush", flush.ok(), flush.why());
+
+  // the running search goes on
+  begin("queue_refused_abort");
+  drn::Checker abort;
+  if (start_running(abort, 20, 82)) {
+    abort.expect(!a.submit(a.search(21, 1, 0, 1)).error, "submit of PRN 21 refused");
+    auto refuse = [&](const Search &s, const char *what) {
+      uint32_t before = status();
+      a.stage(s);
+      auto refused = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_SUBMIT | DRN_ACQ_CMD_ABORT);
+      abort.expect(refused.done && refused.error, format("SUBMIT with ABORT accepted with %s", what));
+      a.bench.step(window);
+      uint32_t after = status();
+      abort.expect(a.env.evt_dones == 0 && a.env.abort_pulses == 0 && after == before,
+                   format("%s: %d evt_done pulses and %d cap_abort cycles within %d cycles, STATUS %08x after %08x",
+                          what, a.env.evt_dones, a.env.abort_pulses, window, after, before));
+    };
+    refuse(a.search(22, 0, 0, 1), "N of 0");
+
+    for (int n = 0; n < 8 && !(status() & DRN_ACQ_STATUS_FULL); n++) a.submit(a.search(23 + n, 1, 0, 1));
+    uint32_t full = status();
+    abort.expect((full & 3) == 3 && DRN_ACQ_STATUS_QUEUED(full) == 8, format("STATUS %08x with eight queued", full));
+    refuse(a.search(31, 1, 0, 1), "a full queue");
+
+    // the same abort alone ends the search inside the window
+    int dones = a.env.evt_dones;
+    int pulses = a.env.abort_pulses;
+    auto plain = a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT);
+    bool ended = a.wait_done(dones + 1, window);
+    abort.expect(plain.done && !plain.error && ended && a.env.abort_pulses == pulses + 1,
+                 format("plain abort: error %d, ended %d, %d cap_abort cycles", plain.error, ended,
+                        a.env.abort_pulses - pulses));
+    if (ended) {
+      a.bench.step(4);
+      uint32_t result = a.regs.read(DRN_ACQ_RESULT).data;
+      abort.expect(DRN_ACQ_OUTCOME(result) == DRN_ACQ_OUTCOME_ABORTED && DRN_ACQ_RESULT_PRN(result) == 20,
+                   format("RESULT %08x after the plain abort", result));
+    }
+
+    // the head runs next, then the rest is flushed
+    bool next = a.bench.wait_for([&] { return a.env.captures.size() > 1; }, 100'000);
+    abort.expect(next && a.env.captures.back().prn == 21, "PRN 21 did not run after the abort");
+    a.regs.write(DRN_ACQ_CMD, DRN_ACQ_CMD_ABORT | DRN_ACQ_CMD_FLUSH);
+    bool idle = a.bench.wait_for([&] { return status() == 0; }, 200'000);
+    abort.expect(idle && a.env.evt_dones == 2, format("idle %d with %d evt_done pulses", idle, a.env.evt_dones));
+  }
+  abort.expect(a.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("queue_refused_abort", abort.ok(), abort.why());
+}
+
 
 Bits research_record(const Search &s, uint32_t doppler) {
   const auto &layout = acq::research_layout();
@@ -3431,6 +3531,7 @@ int main(int argc, char **argv) {
     }
     if (group("noise")) noise_only(a, results);
     if (group("queue")) queue_full(a, results);
+    if (want("queue_refused")) queue_refused(a, results, begin);
     if (group("research")) research(a, results);
     if (want("research_centre") || want("research_centre_on_bin") || want("research_centre_quarter"))
       research_centre(a, results, begin, only);
