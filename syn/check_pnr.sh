@@ -57,6 +57,11 @@ else
       fi
       continue
     fi
+    # a block without reset flops has no recovery or removal check
+    if [[ "$line" =~ ^([A-Z]+)\ (recovery|removal)\ no_clear_pins$ ]]; then
+      figures="$figures ${BASH_REMATCH[1]} ${BASH_REMATCH[2]} none"
+      continue
+    fi
     if [[ ! "$line" =~ ^([A-Z]+)\ (setup|hold|recovery|removal)\ (-?[0-9]+\.[0-9])$ ]]; then
       fail "unparsed line in 6_corners.rpt: '$line'"
       continue

@@ -2,6 +2,11 @@
 # the clock tree, and the nets left without wires, read by syn/check_pnr.sh
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
+# the ports refer to the ends of the final tree
+source [file join $::env(DRN_ROOT) syn port_clock.tcl]
+drn_port_constraints
+set clear_pins [llength [all_registers -async_pins]]
+
 # the worst path of each path group, sorted by the check at its end
 proc worst_by_check {corner delay} {
   set worst [dict create]
@@ -20,7 +25,9 @@ foreach corner $::env(CORNERS) {
   # with no constrained path of a kind the figure is written as none, so that
   # syn/check_pnr.sh fails on it
   foreach check {setup hold recovery removal} {
-    if {[dict exists $worst $check]} {
+    if {$check in {recovery removal} && $clear_pins == 0} {
+      puts $report "$corner $check no_clear_pins"
+    } elseif {[dict exists $worst $check]} {
       puts $report [format "%s %s %.1f" $corner $check [dict get $worst $check]]
     } else {
       puts $report "$corner $check none"

@@ -1,16 +1,18 @@
 # Port delays of a block refer to clock pins of its own registers, so that the
 # port clock has the latency of the block's tree at each corner. A port delay
 # keeps a single reference pin, so each direction takes the pin that is worse
-# for hold, which is the earliest for inputs and the latest for outputs. Setup
-# at the ports is therefore credited with up to the skew of the tree. Before
-# clock tree synthesis every pin has the ideal arrival and the choice is moot,
-# so the layout moves the delays to the built tree (POST_CTS_TCL).
+# for hold, which is the earliest for inputs and the latest for outputs, ranked
+# by the early arrival that the hold checks use. Setup at the ports is
+# therefore credited with up to the skew of the tree. Before clock tree
+# synthesis every pin has the ideal arrival and the choice is moot, so the
+# layout moves the delays to the built tree after clock tree synthesis and
+# again to the final tree before the corner report.
 
 proc drn_clock_pin_span {} {
   set early ""
   set late ""
   foreach pin [all_registers -clock_pins] {
-    set arrival [get_property $pin arrival_max_rise]
+    set arrival [get_property $pin arrival_min_rise]
     if {![string is double -strict $arrival]} {
       continue
     }

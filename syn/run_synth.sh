@@ -93,7 +93,7 @@ DRN_NETLIST="$netlist" DRN_TOP="$top" DRN_SDC="$root/syn/constraints.sdc" DRN_RO
   grep -v '^Warning' | sed -n '/^unit boundary paths/,$p' >>"$work/timing.rpt" || true
 cat "$work/timing.rpt"
 for section in "^cells by unit" "^worst slack by unit" "^worst setup paths" "^tns max " "^wns max " \
-  "^unit boundary paths$" "^unit boundary paths found: " "^recovery and removal$"; do
+  "^unit boundary paths$" "^unit boundary paths found: "; do
   if ! grep -q "$section" "$work/timing.rpt"; then
     echo "FAIL synth $top: report section '$section' missing"
     exit 1
@@ -103,16 +103,4 @@ if grep -q "^wns max -" "$work/timing.rpt"; then
   echo "FAIL synth $top: negative setup slack"
   exit 1
 fi
-# a build top holds the reset synchronizer, so removal at its clear pins is
-# known before placement, while a unit top's removal starts at a port and is
-# signed off with hold in the layout
-checks="recovery"
-[[ "$top" == drn_top* ]] && checks="recovery removal"
-for check in $checks; do
-  slack=$(sed -n "/^recovery and removal$/,/^worst path detail$/s/^$check \(.*\)$/\1/p" "$work/timing.rpt")
-  if [[ ! "$slack" =~ ^[0-9]+\.[0-9]$ ]]; then
-    echo "FAIL synth $top: $check slack '$slack'"
-    exit 1
-  fi
-done
 echo "PASS synth $top"
