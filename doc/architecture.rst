@@ -192,10 +192,10 @@ depends on it before it is written.
 The synchronizer's second flop drives the asynchronous clear of every reset
 flop, and its release is launched by a clock edge, so it is timed like data.
 It must reach every clear pin within the cycle, less the recovery time, and
-not before the removal time has passed. The whole-build timing of ``make
-synth`` checks this from the synchronizer, and each layout checks it from the
-``rst_n`` port of its block. Only the pin that feeds the synchronizer is
-asynchronous.
+not before the removal time has passed. Each layout checks this from the
+``rst_n`` port of its block, which is given 30 % of the period for the
+distribution from the synchronizer to the block. Of the reset pins, only the
+one that feeds the synchronizer is asynchronous.
 
 Storage
 -------

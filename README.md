@@ -179,8 +179,10 @@ modules, so that every distinct module is synthesized once, with its
 submodules as black boxes, in jobs run side by side (`NUM_CORES` of them,
 every core by default). The module netlists are joined into one hierarchical
 netlist, which OpenSTA times whole at the slow corner against the 1,629 ps
-period, so that paths between units are timed as well. Nets are buffered by
-`repair_design` before timing, and only data pins are timed. The report
+period, so that paths between units are timed as well. `repair_design`
+resizes the drivers of overloaded nets before timing, but it inserts no
+buffers in an unplaced netlist, so only data pins are timed. The release of
+the synchronized reset is timed in the layouts instead (Layouts). The report
 (`timing.rpt` beside the netlist) gives cells, area and macros per unit, the
 worst slack per unit, the worst paths and the failing endpoints of each
 unit, and the script fails on a missing section or on negative slack. Its
