@@ -13,6 +13,8 @@ the 20 Hz set-0 loop, the lock detector values and the rate clear of a
 failed confirmation run produced rows R6-1 to R6-6. A review of the
 correlator engine on register-file contexts produced rows R7-1 to R7-9, and
 a code review of the units before their layouts produced rows R8-1 to R8-7.
+A review of the timed reset release and of the port clock taken from each
+block's own tree produced rows R9-1 to R9-3.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -833,3 +835,37 @@ the last column come from the make target of the suite named.
      - None yet.
      - Not covered. ``make gate-sim`` with ``code_lock`` on a netlist of the
        present RTL has not been run (``doc/known_issues.rst``).
+   * - R9-1
+     - With recovery and removal on in the whole-build timing, the
+       synchronizer of ``drn_top_gate`` drove 16,970 clear and preset pins
+       through one inverter, because ``repair_design`` inserts no buffers
+       before placement. Recovery came out at -8,320.4 ps, every unit showed
+       that slack, and the run failed as a setup miss.
+     - high
+     - The whole-build timing times data pins only. The release is timed in
+       each layout from the ``rst_n`` port of the block, whose input delay
+       gives the distribution from the synchronizer 30 % of the period. That
+       distribution itself needs a layout of the top (known issues).
+     - ``make synth-gate`` (timing report of the present script on its
+       netlist) and ``make pnr`` (recovery and removal at both corners).
+   * - R9-2
+     - A block without reset flops, such as ``drn_ldpc_combine``, has no
+       recovery or removal check, so the corner report wrote ``none`` and
+       ``syn/check_pnr.sh`` would fail a clean layout.
+     - medium
+     - The corner report writes ``no_clear_pins`` when the block has no
+       asynchronous clear or preset pin, and the check accepts that word
+       for recovery and removal only.
+     - Not covered by a run, because every block of ``syn/blocks.txt`` has
+       reset flops.
+   * - R9-3
+     - The reference pins were ranked by the late arrival at WC and chosen
+       once after clock tree synthesis, so at the final layouts they were
+       up to 1.7 ps from the ends of the BC span (``drn_cgen``, output hold
+       +81.7 ps against +80.0 ps at the true end).
+     - low
+     - The pins are ranked by the early arrival that hold uses, and the
+       corner report moves the port delays to the ends of the final tree
+       before it measures.
+     - ``make pnr`` (the corner report of the present script on each
+       layout, README).
