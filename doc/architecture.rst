@@ -123,7 +123,7 @@ output back through the Yosys netlist of the unit to its inputs, stopping
 at flops and registered RAM outputs. That reading is not part of the
 project's scripts. The netlist section of ``make synth-gate`` on the
 present RTL found the same five paths (135 timed bit paths, at least
-+865.7 ps before buffering), and that of ``make synth-small`` on the RTL
++856.4 ps before buffering), and that of ``make synth-small`` on the RTL
 before the re-search input register found these and the re-search ready
 (156 bit paths). The large build has not been synthesized with the
 section. Each path is one or two gates deep. Inside the unit it

@@ -91,25 +91,8 @@ Missed targets
   its outputs, in ``drn_snap``, ``drn_acq`` and ``drn_ldpc`` (architecture
   chapter, Unit boundaries, found on the elaborated RTL before the
   re-search input register) and in the netlist of ``make synth-gate`` on
-  the present RTL, with at least +865.7 ps before buffering. The large
+  the present RTL, with at least +856.4 ps before buffering. The large
   build has not been synthesized since that section was added.
-* CI misses its limit of 30 minutes of wall time on 8 cores and meets its
-  3 hours of CPU time. The last run of ``.ci/run`` on a clean clone passed
-  in 41 min 56 s and 113.5 minutes of CPU time (README), with three layouts
-  and two syntheses running beside it at a load of about 20, against
-  30 min 46 s and 162.6 minutes in the landing before with one synthesis and
-  one layout beside it. A 2-core host would need about an hour. Every suite
-  runs with coverage counters, which
-  roughly double the run of a top-level suite. Running ``top_e2e``,
-  ``top_sideband``, ``top_trk``, ``top_dr``, ``top_large`` and
-  ``acq_cycles`` without counters would save about 20 minutes of CPU time.
-  The counts of the last CI run merged without those six suites still give
-  97.1 % of lines and 97.9 % of branches (``verilator_coverage`` and
-  ``dv/scripts/coverage_summary.py`` on that run's files), but the cover
-  point ``top_saturated_in_lock`` is hit only by ``top_e2e``, so that
-  change waits for another test that hits it. A job that waits for a model that
-  another job is building holds its slot meanwhile, and a model build runs
-  four compiler processes in one slot.
 * ``top_e2e`` takes longer than its 10 minutes without coverage: 25 min 2 s
   of wall time and 1,113 s of CPU time for ``make test-top_e2e`` on the
   shared host, of which 944 s is the run. ``-O2`` was tried and not kept,
@@ -138,8 +121,10 @@ Missed targets
   unit (+251.8 ps) and has not been synthesized within the whole builds.
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
   engine, 10 channels, 64 lanes, README), not on the small or large build.
-  ``make synth-gate`` and ``make gate-reset`` pass on its netlist of the
-  present RTL (836,343 cells, README). The ``make gate-sim`` model has not
+  ``make synth-gate`` and ``make gate-reset`` pass on its netlist of this
+  landing's RTL before the registered shift settings of ``drn_fe_notch``
+  (838,019 cells, README), and the new register has not been through a
+  netlist. The ``make gate-sim`` model has not
   been built on that netlist. On the netlist of an earlier state of the RTL
   it built as one library per unit in about 104 minutes on a loaded host, in
   three parts, against an aim of 40. Its longest part was ``drn_corr``
@@ -148,7 +133,8 @@ Missed targets
   ``registers`` passed, and ``code_lock`` had not ended after 51 minutes
   (below about 125 cycles per second of CPU time, against the 318,845 cycles
   that the RTL needs to reach code lock), so ``code_lock`` and
-  ``search_handover`` have not run at gate level. Flops run through the
+  ``search_handover`` have not run at gate level, and the ``refused_writes``
+  verdicts of ``registers`` have run on the RTL only. Flops run through the
   cell models' primitive tables, and paths between units go through the
   calls of Verilator's library wrappers.
 * The RTL matched the acquisition model bit for bit on all 20 statistics
@@ -190,48 +176,43 @@ Missed targets
   it is meant to stay within. M23 left the table with the redundant sticky discard register of
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
-  ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats``, ``drn_fe_blank``
-  and ``drn_fe_notch`` (``syn/blocks.txt``). ``drn_fe_blank`` and
-  ``drn_fe_notch`` meet setup at WC with only +27.2 ps and +14.7 ps after
-  routing. Each was last
-  run with the present settings and passes ``syn/check_pnr.sh`` at both
-  corners (README, Layouts). ``drn_cgen`` is laid out with its own port
-  budget of 15 % of the period, which is what its ports have inside the
-  correlator engine (``syn/constraints.sdc`` gives the figures).
-* These eight blocks have no port latency in ``syn/config.mk``, so after
-  clock tree synthesis the registers fed by input ports missed hold, by up
-  to 186 ps in ``drn_cgen``, 172 ps in ``drn_time`` and 183 ps in
-  ``drn_fe_notch``. The hold repair at
-  that stage inserted 462 buffers in ``drn_host_apb``, 1,094 in
-  ``drn_host_regs`` and 915 in ``drn_fe_snap`` (13 % to 15 % of their cells
-  after layout), 1,607 in ``drn_cgen`` and 627 in ``drn_time``, most of
-  the 1,943 and 1,112 repair buffers of those two layouts, and 346 in
-  ``drn_fe_notch`` (2 % of its cells). The tree of ``drn_fe_notch``
-  measured 176 to 219 ps at WC and 108 to 141 ps at BC after clock tree
-  synthesis (``report_clock_latency`` on its ``4_1_cts.odb``). Setting each
-  block's insertion delay as its port latency would remove most of these
-  buffers, but it has not been run. A port latency takes effect only after
-  a new synthesis of the block, because the synthesis step writes it into
-  the block's constraints.
+  ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats``, ``drn_fe_blank``,
+  ``drn_fe_notch`` and ``drn_host_meas_ring`` (``syn/blocks.txt``). Each
+  passes ``syn/check_pnr.sh`` at both corners with the present port clock
+  and reset timing (README, Layouts), but ``drn_fe_blank``, ``drn_fe_notch``
+  and ``drn_host_meas_ring`` meet setup at WC with only +39.8, +46.2 and
+  +58.8 ps, and ``drn_cgen`` meets hold at BC with +0.7 ps on an input
+  path. ``drn_cgen`` is laid out with its own port budget of 15 % of the
+  period, which is what its ports have inside the correlator engine
+  (``syn/constraints.sdc`` gives the figures).
+* The port delays of a block refer to the clock pin that its tree reaches
+  first (inputs) or last (outputs), the end worse for hold, so setup at a
+  port is credited with up to the skew of the tree, 11 to 28 ps at WC in
+  the passing blocks. The choice of those pins after clock tree synthesis
+  ranks them by their early arrival, which is the BC order, and in
+  ``drn_fe_snap`` and ``drn_time`` the earliest pin at WC is another one.
+* The distribution of the synchronized reset from ``drn_reset_sync`` to the
+  units is not timed anywhere. Each layout gives it 30 % of the period at
+  the ``rst_n`` port of its block, and the whole-build timing of ``make
+  synth`` times data pins only, because ``repair_design`` inserts no
+  buffers in an unplaced netlist. When the whole-build report of
+  ``drn_top_gate`` timed recovery, the synchronizer drove 16,970 clear and
+  preset pins through one inverter and recovery came out at -8,320.4 ps
+  (design review, R9-1). It needs a layout of the top, which has not been
+  made.
+* A block without reset flops reports ``no_clear_pins`` for recovery and
+  removal, which ``syn/check_pnr.sh`` accepts. No block of
+  ``syn/blocks.txt`` is without reset flops, so that case has not run.
 * The first layout of ``drn_host_apb`` stopped at pin placement
   (PPL-0024), because its 1,052 ports need more than the 892 pin positions
-  of its die at 40 % utilization. ``syn/config.mk`` places it at 25 %, and
-  the second run passed.
-* ``drn_host_axi`` (6,805 cells after synthesis) was laid out twice. With
-  no port latency, the 1,084 entry registers that it loads straight from
-  input ports missed hold by up to 151 ps after clock tree synthesis, and
-  the hold repair stopped at its buffer limit (RSZ-0060) after 1,674
-  buffers. ``syn/config.mk`` now gives it a port latency of 150 ps. In the
-  second run the clock tree stage fixed 202 hold misses of at most 21 ps
-  with 125 buffers, and after global routing the flow reported +118.1 ps of
-  setup and +8.1 ps of hold slack on 8,744 cells. The run was stopped in
-  the second iteration of detailed routing (2,889 violations after the
-  first) for lack of time, so it is not in ``syn/blocks.txt``.
+  of its die at 40 % utilization. ``syn/config.mk`` places it at 25 %.
+AXI_ENTRY
 * The other blocks of the division in the README (Layouts), and the whole
   design at reduced size, have not been laid out to the end, so the release
   check of ``make pnr`` is not met. Not laid out are the rest of ``drn_fe``,
-  ``drn_trk_ops``, the rest of ``drn_trk_loop``, ``drn_fsync_small`` and
-  ``drn_ldpc_table``. The rest of ``drn_trk_loop`` has no thin top in
+  ``drn_trk_ops``, the rest of ``drn_trk_loop``, ``drn_fsync_small``, the
+  blocks of ``drn_ldpc`` and of the correlator engine, and the rest of
+  ``drn_host``. The rest of ``drn_trk_loop`` has no thin top in
   ``syn/blocks/`` yet.
 * The rest of ``drn_fe`` (5,099 cells, its alignment, DC removal,
   requantizer, counters and register file) cannot be given a thin top,
@@ -241,86 +222,18 @@ Missed targets
   It can be laid out once the logic is moved into a module of its own, or
   as ``drn_fe`` with the four laid-out submodules as hard blocks (the
   flow's ``BLOCKS`` abstracts), which ``syn/run_pnr.sh`` does not support.
-* ``drn_host_msg_ring``, the message ring of ``drn_host`` (23,148 cells
-  after synthesis), was laid out once with a port latency of 200 ps, taken
-  from the 174 to 202 ps tree of ``drn_cgen``. Its own tree measured 228 to
-  287 ps, so 4,127 endpoints missed hold by up to 80 ps after clock tree
-  synthesis and took 1,455 buffers, and global routing added 857 more. It
-  met setup (+50.1 ps) and hold (+7.5 ps) after global routing and was
-  stopped in the first iteration of detailed routing for lack of time, so
-  it is not in ``syn/blocks.txt``. A second run with 250 ps, inside its
-  tree of 226 to 274 ps at WC (148 to 188 ps at BC) after clock tree
-  synthesis, moved the hold misses to the output ports (``issue_entry``,
-  ``status``, ``issue_addr``). Clock tree synthesis fixed 1,353 of them with
-  783 buffers and global routing 1,344 with 3,232, against 1,455 and 857
-  buffers at 200 ps, and setup needed no repair. That run routed with no
-  DRC violation in 170 minutes (37,521 cells, 4,337 um^2) and met setup at
-  both corners (+60.0 and +356.0 ps) and hold at WC (+63.9 ps), but 1,286
-  output ports (all 1,024 of ``issue_entry``) missed hold at BC by up to
-  28.1 ps. As in ``drn_host_meas_ring``, the routed tree is shorter than
-  the one estimated at clock tree synthesis, and one port latency cannot
-  suit both the registers fed by input ports at WC and the output
-  registers at BC, so after two runs the block is listed as failed.
-* ``drn_host_meas_ring``, the measurement ring of ``drn_host`` (14,111
-  cells after synthesis, thin top in ``syn/blocks/``), failed in two runs.
-  The first, with no port latency, stopped at clock tree synthesis when the
-  hold repair reached its buffer limit (RSZ-0060) with 2,428 endpoints,
-  mostly FIFO registers fed by input ports, missing hold by up to
-  206 ps. Its tree measured 186 to 221 ps at WC and 118 to 145 ps at BC
-  after clock tree synthesis, without repair and with placement
-  parasitics. The second run,
-  with a port latency of 190 ps, fixed 756 hold misses at clock tree
-  synthesis with 837 buffers and 806 after global routing with 1,810, and
-  routed with no DRC violation. With the extracted parasitics of the
-  routed block the tree is shorter, 152 to 174 ps at WC and 85 to 101 ps at
-  BC, so 865 output ports (all 512 of ``issue_entry``, 317 of ``status``
-  and 36 others) miss hold at BC by up to 22.9 ps (WC +36.8 / +48.2 ps, BC
-  +348.6 / -22.9 ps setup and hold, 19,441 cells, 2,408 um^2). The ring
-  has registers fed by input ports, which need a port latency near the WC
-  tree, and output registers, which need one near the BC tree, and the
-  two trees differ by more than the hold margin. A third setting has not been run. A hold margin that covers
-  the shorter routed tree (``HOLD_SLACK_MARGIN`` near 40 ps for this block)
-  is the likely fix.
-* ``drn_msg`` (35,347 cells after synthesis at 80 channels) was laid out
-  twice with ``syn/run_pnr.sh``. In the first run the ports were timed on
-  the ideal clock edge, and after clock tree synthesis 2,473 registers fed
-  by input ports missed hold by up to 312 ps, because the tree delays their
-  clock while the port data arrive 20 ps after the edge. The hold repair was
-  still adding buffers after 1,090 iterations (3,411 buffers) when the run
-  was stopped. The ports are now timed against a virtual clock whose
-  latency is the block's insertion delay (300 ps for ``drn_msg``). In the
-  second run the clock tree stage met setup and fixed 995 hold misses with
-  708 buffers, and global routing met setup after resizing one cell and
-  fixed 688 hold misses with 518 buffers. The run ended in detailed routing
-  without a report, so ``drn_msg`` is not in ``syn/blocks.txt``. A third
-  run with the same settings repeated the second at clock tree synthesis
-  (995 hold misses, 708 buffers), where its tree measured 281 to 340 ps at
-  WC and 187 to 240 ps at BC, and fixed 688 hold misses with 518 buffers
-  after global routing. It was stopped in the first iteration of detailed
-  routing (60 %, 5,208 violations) after 10 minutes of it, and
-  ``drn_msg`` stays out of ``syn/blocks.txt``.
-* A layout of ``drn_snap`` with a 2 um macro halo stopped in power grid
-  generation (PDN-0179, an unstrapped channel between two RAMs). The second,
-  with the 5 um halo of ``syn/config.mk``, stopped its setup repair at
-  clock tree synthesis at -618 ps (the ``desc`` and ``cap_ctl`` registers)
-  with 2,581 endpoints short of the hold margin. These match the port clock
-  problem of ``drn_msg`` (reasoned from the two logs), so ``syn/config.mk``
-  gives ``drn_snap`` a port latency of 350 ps, an estimate for its larger
-  floorplan, not a measurement. The third layout, with 350 ps, met setup at
-  clock tree synthesis and fixed 1,478 hold misses of up to 265 ps (the
-  ``desc`` registers) with 3,419 buffers. Its tree measured 495 to 640 ps
-  at WC and 338 to 500 ps at BC there, with the RAM clock pins at the far
-  end, so 350 ps is short of it, and a next run would take about 560 ps,
-  the median at WC. Global routing took 36 minutes to clear its overflow,
-  and the hold repair after it, on 775 endpoints at the RAM write data
-  missing by up to 156 ps (paths inside the block, not port paths),
-  ended, and the run was stopped in the first iteration of detailed
-  routing (50 %, 6,537 violations, 15 GB). The next run would take a port
-  latency of about 560 ps.
+* ``drn_host_msg_ring`` (23,148 cells after synthesis), ``drn_msg``
+  (35,347 cells at 80 channels) and ``drn_snap`` (13,661 cells and 14 RAM
+  macros) have not been laid out with the present port clock. With a port
+  latency set by hand for both corners, ``drn_host_msg_ring`` routed in
+  170 minutes and missed hold at BC by 28.1 ps on 1,286 output ports after
+  two runs, and ``drn_msg`` and ``drn_snap`` were stopped or ended in
+  detailed routing after three runs each (``drn_snap`` at 15 GB). The
+  measurement ring, which failed the same way as the message ring, passes
+  with the present port clock.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) has not been laid out.
-* ``drn_ldpc_table`` (18,489 cells after synthesis) has not been laid out. A
-  first run, with no port latency, was stopped in its synthesis step.
+TABLE_ENTRY
 * Every module of ``drn_ldpc`` is under 40,000 cells after synthesis
   (decoder chapter, Division for layout), but none of its blocks has been
   laid out. The selector blocks and the remainders of ``drn_ldpc_select``,
@@ -340,11 +253,10 @@ Missed targets
   copies of its 10 slots (420) and the dump head (365), so it is not a block
   of its own. It is meant to be laid out inside the rest of ``drn_corr``,
   whose size has not been measured.
-* With ``NUM_CORES=3`` on this shared machine, detailed routing took
-  54 minutes for ``drn_cgen`` and 35 minutes for ``drn_time``, both under
-  12,000 cells, and 33 minutes for ``drn_host_regs`` (7,733 cells after
-  layout), so a block of 20,000 cells or more does not finish in an
-  hour.
+* With ``NUM_CORES=2`` on this shared machine, the nine blocks that pass
+  took 5 to 47 minutes each, the longest ``drn_host_meas_ring`` (17,092
+  cells after layout), so a block of 30,000 cells or more takes well over
+  an hour.
 * ``make coverage`` meets its targets over the whole RTL (README), but some
   files stay below 90 % on their own. In the last run of ``.ci/run`` these
   were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),

@@ -350,8 +350,8 @@ Results
 ~~~~~~~
 
 The last ``make coverage`` over every suite, run by ``.ci/run`` on a clean
-clone, hit 1,420 of 1,461 line points (97.2 %) and 1,715 of 1,748 branch
-points (98.1 %) of ``rtl/`` and every one of the 42 cover points. The files
+clone, hit 1,476 of 1,517 line points (97.3 %) and 1,777 of 1,810 branch
+points (98.2 %) of ``rtl/`` and every one of the 42 cover points. The files
 that stay below 90 % on their own are listed in the known issues chapter.
 
 Coverage run time
@@ -1459,7 +1459,7 @@ is a known failure.
    * - ``backend``
      - 2
    * - ``top_smoke``
-     - 5
+     - 16
    * - ``fe``
      - 33
    * - ``snap``
@@ -2646,8 +2646,11 @@ values of ``REQ_THRESH`` and ``VERIFY`` are the statistics settings.
 acq
 ~~~
 
-The suite's last run (``make test-acq``, 116 passed, 0 failed, on the RTL
-with the half-sample code-phase step) took 2,871 s of processor time, 84 s
+In the last run of ``.ci/run`` the suite gave 120 passed, 0 failed in
+1,079 s of processor time with coverage counters, the group
+``queue_refused`` among them (about 1 s). The last run of ``make test-acq``
+alone (116 passed, 0 failed, on the RTL with the half-sample code-phase
+step) took 2,871 s of processor time, 84 s
 of them for the build, and 919 s of wall time with three jobs on a host at a
 load average of about 22. Of the groups added with it, ``code_fine_wrap``
 takes 46 s of processor time (most of it the re-search on the design),

@@ -108,27 +108,26 @@ limit. The last run, on a clean clone of this tree on the 8-core host, was
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-It closed with `556 passed, 0 failed` in 41 min 56 s of wall time and
-113.5 minutes of CPU time (110 min 48 s user, 2 min 42 s system), while three
-layouts on three cores each and two syntheses on two and three cores ran
-beside it (load about 20), so the wall time misses its 30 minutes on that
-host and the CPU time meets its 3 hours. At this CPU time a 2-core host would
-need about an hour. The coverage run gave `tests: 472 passed, 0 failed` (no
-test is listed as a known failure), 97.3 % of lines (1,475 of 1,516) and
-98.2 % of branches (1,775 of 1,808) over `rtl/`, and all 42 cover points
-hit. `make mutants` gave 28 passed (M09 and M18 waived, M30 proved
-equivalent) and `make formal` 10 passed.
+It closed with `580 passed, 0 failed` in 25 min 19 s of wall time and
+95.7 minutes of CPU time (92 min 49 s user, 2 min 51 s system), while up to
+five layouts on two cores each and a synthesis on two cores ran beside it,
+so it meets both its 30 minutes and its 3 hours. At this CPU time a 2-core
+host would need about 50 minutes. The coverage run gave `tests: 496
+passed, 0 failed` (no test is listed as a known failure), 97.3 % of lines
+(1,476 of 1,517) and 98.2 % of branches (1,777 of 1,810) over `rtl/`, and
+all 42 cover points hit. `make mutants` gave 28 passed (M09 and M18 waived,
+M30 proved equivalent) and `make formal` 10 passed.
 
 | Target | Wall | User CPU | System CPU |
 |---|---|---|---|
-| `make coverage` | 2,473 s | 4,863 s | 66 s |
-| `make mutants` | 1,730 s | 1,568 s | 87 s |
-| `make formal` | 73 s | 26 s | 2 s |
-| `make lint` | 255 s | 70 s | 1 s |
-| `make elab` | 388 s | 101 s | 4 s |
+| `make coverage` | 1,493 s | 4,238 s | 69 s |
+| `make mutants` | 1,177 s | 1,175 s | 92 s |
+| `make formal` | 51 s | 20 s | 2 s |
+| `make lint` | 135 s | 48 s | 1 s |
+| `make elab` | 226 s | 75 s | 5 s |
 
-The CPU time of the coverage run is led by `acq` (1,313 s in its groups),
-`acq_cycles`, `top_e2e`, `top_sideband`, `top_large` and `top_trk`, and the
+The CPU time of the coverage run is led by `acq` (1,079 s in its groups),
+`top_e2e`, `acq_cycles`, `top_sideband`, `top_dr` and `top_large`, and the
 longest mutant row is the proof of M30. Without coverage, `make
 test-top_e2e` takes about 15 to 25 minutes of wall time, depending on the
 load of the host (`doc/known_issues.rst`), against an aim of 10.
@@ -136,7 +135,7 @@ load of the host (`doc/known_issues.rst`), against an aim of 10.
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
 synthesizes and times a build for ASAP7, and `make pnr` runs the reference
-flow on the blocks in `syn/blocks.txt` (eight blocks, which pass, see
+flow on the blocks in `syn/blocks.txt` (nine blocks, which pass, see
 Layouts below).
 The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
 checks below.
@@ -322,18 +321,22 @@ name back and renames the DPI arguments. Its tests are:
 
 | Test | Checks |
 |---|---|
-| `registers` | identification of three regions, `HW_CONFIG` (1 engine, 1 input, 10 channels), a write and read of `HO_MARGIN`, and the error of an absent region |
+| `registers` | identification of three regions, `HW_CONFIG` (1 engine, 1 input, 10 channels), a write and read of `HO_MARGIN`, and the error of an absent region, then, with one verdict per region (`refused_writes_<region>`), an all-ones write to every read-only register and to every register refused right after reset, answered with `pslverr` and leaving the value read before it |
 | `code_lock` | a host start on a PRN cut to 511 chips at 54 dB-Hz, with `CL_THRESH` 140 and `CN0_K` 2, reaches code lock within 14 code periods of the start command |
 | `search_handover` | a fresh search of one pass of 64 lanes (32 chips) centred on a 50 dB-Hz satellite with a full code, FOUND within 2 half-chips of the synthesizer's phase, in its Doppler bin or a quarter bin from it, handed over to channel 6 and started there in generation 1 |
 
-`NUM_CORES=3 make synth-gate` passed on the RTL of this landing in 41
-minutes beside other work: 166 distinct modules, 836,343 standard cells, 94
-macros, 188,253 um^2 and a worst setup slack of +176.5 ps with no failing
-endpoint (the lock shift of `drn_trk_loop` into its multiplier, 30 levels).
-The last run, on the RTL before the new correlator engine, gave 888,670
-cells, 75 macros and 195,574 um^2. `make gate-reset` passed on that netlist with
-7 passed, 0 failed (Icarus, about 4 minutes), and `make gate-sim-rtl` with
-4 passed, 0 failed (2.53 million cycles in 44 s). `make gate-sim` was last
+`NUM_CORES=2 make synth-gate` ran on the RTL of this landing before the
+registered shift settings of `drn_fe_notch`, in 32 minutes beside other
+work: 838,019 standard cells, 94 macros, 188,479 um^2 and a worst setup
+slack of +176.5 ps with no failing endpoint (the lock shift of
+`drn_trk_loop` into its multiplier, 30 levels), with the same 135 bit paths
+through units as before. That run still timed the recovery and removal of
+the reset release, which failed as R9-1 of `doc/design_review.rst`
+describes, so its figures come from the report of the present scripts run
+again on its netlist. `make gate-reset` passed on that netlist with 7
+passed, 0 failed (Icarus, about 4 minutes), and `make gate-sim-rtl` with
+15 passed, 0 failed, the `registers` test and its eleven `refused_writes_*`
+verdicts, one per region, among them. `make gate-sim` was last
 built on the netlist of an earlier state of the RTL, in about 104 minutes on
 a loaded host, and passed `registers`, but `code_lock` had not ended after
 51 minutes, below about 125 simulated cycles per second of CPU time, and the
@@ -361,9 +364,10 @@ first and every output delay to the pin that it reaches last
 insertion delay, taken at the end of the tree's span that is worse for
 hold. A port delay keeps one reference pin, so setup at the ports is
 credited with up to the skew of the tree (the span is in the table). Clock
-tree synthesis builds the tree against the pins that synthesis named, and
-the delays are then moved to the ends of the built tree
-(`syn/port_clock_cts.tcl`) before the repair after global routing. Every
+tree synthesis and its repair work against the pins that synthesis named.
+The delays are then moved to the ends of the built tree
+(`syn/port_clock_cts.tcl`) before the repair after global routing, and
+again to the ends of the final tree before the corner report measures. Every
 port has a maximum input or output delay of 30 % of the period (15 % for
 `drn_cgen`, the budget its ports have inside the correlator engine) and a
 minimum of 20 ps.
@@ -383,33 +387,43 @@ A unit past 40,000 cells after synthesis is laid out at a reduced
 configuration or as its largest submodules. The thin tops for this are in
 `syn/blocks/`, one per block, named after the block.
 
-| Block | Configuration | Cells after synthesis / layout | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Run time (min) | Result |
-|---|---|---|---|---|---|---|---|---|
-| `drn_cgen` | 10 slots, as in a correlator engine | 9,310 / 11,180 | 1,505 | +48.4 / +62.2 | +585.6 / +6.9 | 0 | 70 | passed |
-| `drn_time` | same in every build | 8,015 / 10,615 | 1,377 | +154.4 / +55.7 | +666.9 / +2.2 | 0 | 51 | passed |
-| `drn_host_apb` | default (`TIMEOUT` 16), as in `drn_host` | 1,774 / 3,063 | 256 | +506.9 / +57.9 | +831.5 / +6.6 | 0 | 15 | passed |
-| `drn_host_regs` | large | 4,438 / 7,733 | 856 | +248.5 / +61.1 | +711.8 / +4.6 | 0 | 44 | passed |
-| `drn_fe_snap` | default (`Y_W` 17), as in `drn_fe` | 5,252 / 6,947 | 926 | +229.9 / +53.2 | +705.6 / +4.1 | 0 | 23 | passed |
-| `drn_fe_stats` | default, as in `drn_fe` | 7,096 / 10,880 | 1,351 | +202.3 / +53.7 | +702.2 / +4.5 | 0 | 24 | passed |
-| `drn_fe_blank` | default, as in `drn_fe` | 7,300 / 9,563 | 1,206 | +27.2 / +57.3 | +621.4 / +4.7 | 0 | 27 | passed |
-| `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,670 / 18,487 | 2,330 | +14.7 / +54.6 | +614.1 / +5.7 | 0 | 62 | passed |
-| `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / | | | | | | stopped in detailed routing |
-| `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 19,441 | 2,408 | +36.8 / +48.2 | +348.6 / -22.9 | 0 | 46 | failed, hold at BC |
-| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 37,521 | 4,337 | +60.0 / +63.9 | +356.0 / -28.1 | 0 | 170 | failed, hold at BC |
-| `drn_msg` | large, 80 channels | 35,347 / | | | | | | stopped in detailed routing |
-| `drn_snap` | large | 13,661 / | | | | | | stopped in detailed routing |
+| Block | Configuration | Cells after synthesis / layout | Area (um^2) | WC setup / hold / recovery / removal (ps) | BC setup / hold / recovery / removal (ps) | Tree at WC / BC (ps) | DRC | Run time (min) | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `drn_cgen` | 10 slots, as in a correlator engine | 9,310 / 9,645 | 1,393 | +203.0 / +29.4 / +1,224.2 / +54.8 | +654.8 / +0.7 / +1,289.5 / +11.6 | 149 to 175 / 82 to 99 | 0 | 23 | passed |
+| `drn_time` | same in every build | 8,015 / 10,199 | 1,345 | +116.7 / +41.9 / +585.4 / +53.1 | +646.5 / +4.0 / +836.9 / +15.7 | 148 to 171 / 82 to 97 | 0 | 20 | passed |
+| `drn_host_apb` | default (`TIMEOUT` 16), as in `drn_host` | 1,774 / 2,705 | 230 | +531.3 / +41.3 / +947.6 / +51.2 | +848.2 / +5.7 / +1,024.9 / +13.2 | 77 to 88 / 40 to 46 | 0 | 5 | passed |
+| `drn_host_regs` | large | 4,726 / 7,015 | 803 | +321.5 / +36.5 / +682.7 / +41.1 | +729.7 / +5.0 / +911.3 / +7.6 | 137 to 164 / 70 to 85 | 0 | 29 | passed |
+| `drn_fe_snap` | default (`Y_W` 17), as in `drn_fe` | 5,252 / 6,325 | 880 | +356.9 / +44.1 / +761.4 / +65.0 | +752.7 / +4.9 / +941.2 / +16.6 | 113 to 132 / 61 to 74 | 0 | 19 | passed |
+| `drn_fe_stats` | default, as in `drn_fe` | 7,096 / 10,598 | 1,330 | +426.6 / +38.4 / +605.8 / +26.8 | +795.1 / +3.0 / +838.4 / +5.6 | 124 to 147 / 68 to 83 | 0 | 32 | passed |
+| `drn_fe_blank` | default, as in `drn_fe` | 7,300 / 9,019 | 1,165 | +39.8 / +45.3 / +753.7 / +40.2 | +609.9 / +3.9 / +923.8 / +13.2 | 117 to 141 / 65 to 76 | 0 | 28 | passed |
+| `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,887 / 18,006 | 2,298 | +46.2 / +48.8 / +709.4 / +52.7 | +597.4 / +4.7 / +900.1 / +9.8 | 146 to 174 / 81 to 99 | 0 | 44 | passed |
+| `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 17,092 | 2,238 | +58.8 / +33.7 / +770.7 / +57.3 | +362.9 / +1.9 / +924.0 / +6.9 | 154 to 181 / 87 to 105 | 0 | 47 | passed |
+| `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / | | | | | | | AXI_PLACEHOLDER |
+| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | | not laid out with the present port clock |
+| `drn_msg` | large, 80 channels | 35,347 / | | | | | | | not laid out with the present port clock |
+| `drn_snap` | large | 13,661 / | | | | | | | not laid out with the present port clock |
+| `drn_ldpc_table` | default, as in `drn_ldpc` | 18,489 / | | | | | | | TABLE_PLACEHOLDER |
 
-The figures of `drn_cgen` and `drn_time` come from `syn/run_pnr.sh` with
-`NUM_CORES=3` on this 8-core machine while other work kept its load
-between 8 and 17, and those of `drn_host_apb`, `drn_host_regs` and
-`drn_fe_snap` were measured in the same way under a load between 8 and 23.
-`drn_fe_stats` and `drn_fe_blank` ran with `NUM_CORES=4` on an otherwise
-quiet host, and `drn_fe_notch`, `drn_host_meas_ring` and
-`drn_host_msg_ring` with `NUM_CORES=3` under loads between 18 and 34,
-between 8 and 19 and between 8 and 34.
-The cell count after layout includes the tap cells, the
-clock tree and the repair buffers, and the area is that of the standard
-cells. `doc/known_issues.rst` gives the state of the other units.
+Every figure of a passing block comes from `syn/run_pnr.sh` with
+`NUM_CORES=2` on this 8-core machine, with up to five other layouts, a
+synthesis and the CI run beside it (load between 3 and 18). The layouts ran
+with the scripts before two refinements of the port clock (reference pins
+ranked by the early arrival, and chosen again on the final tree before the
+corner report), and the figures are those of the final report step run
+again with the present scripts on each finished layout. `drn_fe_notch` was
+laid out on the RTL with its registered shift settings (see below), the
+others on the RTL before that change, which does not touch them. The cell
+count after layout includes the tap cells, the clock tree and the repair
+buffers, and the area is that of the standard cells. The tree column gives
+the earliest and latest clock arrival at the register clock pins of the
+final layout (`report_clock_latency`), which is the span that the port
+delays refer to. `doc/known_issues.rst` gives the state of the other units.
+
+With the port clock at the block's own tree, the first layout of
+`drn_fe_notch` missed setup at WC by 19.4 ps on the path from the
+`pole_shift` port through the leak shifter and subtracter into `step_q`.
+The two shift settings now enter the notch through a register, and the
+block passes with +46.2 ps.
 
 The units past 40,000 cells divide as follows. A figure is the cell count
 after the synthesis step of `syn/run_pnr.sh` (the flow's `synth` target
