@@ -349,7 +349,8 @@ level (`doc/known_issues.rst`).
 from the one `syn/config.mk` and `syn/constraints.sdc`. `syn/check_pnr.sh`
 passes a block when the router reports no DRC violation, no signal net of
 the final layout is without wires, and none of the setup, hold, recovery
-and removal slacks is negative at the WC or the BC corner. It reads these
+and removal slacks is negative at the WC or the BC corner (a block without
+reset flops reports `no_clear_pins` for the last two). It reads these
 figures from the flow's reports and from `6_corners.rpt` and the clock
 latency reports, which `syn/corner_report.tcl` writes at the end of the
 flow, and it fails on a missing report or figure and on any line it cannot
