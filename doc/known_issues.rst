@@ -177,7 +177,8 @@ Missed targets
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
   ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats``, ``drn_fe_blank``,
-  ``drn_fe_notch`` and ``drn_host_meas_ring`` (``syn/blocks.txt``). Each
+  ``drn_fe_notch``, ``drn_host_meas_ring`` and ``drn_host_axi``
+  (``syn/blocks.txt``). Each
   passes ``syn/check_pnr.sh`` at both corners with the present port clock
   and reset timing (README, Layouts), but ``drn_fe_blank``, ``drn_fe_notch``
   and ``drn_host_meas_ring`` meet setup at WC with only +39.8, +46.2 and
@@ -206,14 +207,13 @@ Missed targets
 * The first layout of ``drn_host_apb`` stopped at pin placement
   (PPL-0024), because its 1,052 ports need more than the 892 pin positions
   of its die at 40 % utilization. ``syn/config.mk`` places it at 25 %.
-AXI_ENTRY
 * The other blocks of the division in the README (Layouts), and the whole
   design at reduced size, have not been laid out to the end, so the release
   check of ``make pnr`` is not met. Not laid out are the rest of ``drn_fe``,
   ``drn_trk_ops``, the rest of ``drn_trk_loop``, ``drn_fsync_small``, the
-  blocks of ``drn_ldpc`` and of the correlator engine, and the rest of
-  ``drn_host``. The rest of ``drn_trk_loop`` has no thin top in
-  ``syn/blocks/`` yet.
+  blocks of ``drn_ldpc``, of ``drn_acq`` and of the correlator engine, and
+  the three units named below. The rest of ``drn_trk_loop`` has no thin top
+  in ``syn/blocks/`` yet.
 * The rest of ``drn_fe`` (5,099 cells, its alignment, DC removal,
   requantizer, counters and register file) cannot be given a thin top,
   because this logic is written in ``drn_fe`` itself around the four
@@ -253,8 +253,8 @@ TABLE_ENTRY
   copies of its 10 slots (420) and the dump head (365), so it is not a block
   of its own. It is meant to be laid out inside the rest of ``drn_corr``,
   whose size has not been measured.
-* With ``NUM_CORES=2`` on this shared machine, the nine blocks that pass
-  took 5 to 47 minutes each, the longest ``drn_host_meas_ring`` (17,092
+* With ``NUM_CORES=2`` on this shared machine, the blocks that pass took
+  5 to 47 minutes each, the longest ``drn_host_meas_ring`` (17,092
   cells after layout), so a block of 30,000 cells or more takes well over
   an hour.
 * ``make coverage`` meets its targets over the whole RTL (README), but some
