@@ -232,8 +232,12 @@ Missed targets
   measurement ring, which failed the same way as the message ring, passes
   with the present port clock.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
-  cells and 48 RAM macros after synthesis) has not been laid out.
-TABLE_ENTRY
+  cells and 48 RAM macros after synthesis) failed in floorplanning twice.
+  At 40 % utilization the macro placer found no room for the standard cells
+  (MPL-0065), and at the 20 % of ``syn/config.mk`` the power grid left six
+  ``fakeram_512x8`` macros of ``drn_fsync_ring`` without a strap
+  (PDN-0233). The platform's power grid script would need a macro grid
+  that reaches these small macros, which the project's flow does not set.
 * Every module of ``drn_ldpc`` is under 40,000 cells after synthesis
   (decoder chapter, Division for layout), but none of its blocks has been
   laid out. The selector blocks and the remainders of ``drn_ldpc_select``,

@@ -33,6 +33,11 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(DRN_DESIGN),drn_host_apb)
 export CORE_UTILIZATION = 25
 endif
+# the 48 RAM macros of drn_fsync_small leave the standard cells no room at
+# 40 % (MPL-0065)
+ifeq ($(DRN_DESIGN),drn_fsync_small)
+export CORE_UTILIZATION = 20
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export SKIP_INCREMENTAL_REPAIR ?= 0
