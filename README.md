@@ -403,6 +403,7 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | | not laid out with the present port clock |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | | not laid out with the present port clock |
 | `drn_snap` | large | 13,661 / | | | | | | | not laid out with the present port clock |
+| `drn_fsync_small` | small, 20 channels | 24,160 / | | | | | | | failed in floorplanning (power grid of its RAM macros) |
 | `drn_ldpc_table` | default, as in `drn_ldpc` | 18,489 / | | | | | | | TABLE_PLACEHOLDER |
 
 Every figure of a passing block comes from `syn/run_pnr.sh` with
