@@ -382,7 +382,8 @@ paths.
 
 Every block is placed at a core utilization of 40 % except `drn_host_apb`,
 which is placed at 25 % because its 1,052 ports do not fit on the edge of
-the smaller die.
+the smaller die, and `drn_fsync_small`, which is placed at 20 % because its
+48 RAM macros leave the standard cells no room at 40 %.
 
 A unit past 40,000 cells after synthesis is laid out at a reduced
 configuration or as its largest submodules. The thin tops for this are in
@@ -413,20 +414,15 @@ between 3 and 18). `drn_host_axi` ran with the present scripts. The others
 ran with the scripts before two refinements of the port clock (reference
 pins ranked by the early arrival, and chosen again on the final tree before
 the corner report), and their figures are those of the final report step
-run again with the present scripts on each finished layout. `drn_fe_notch` was
-laid out on the RTL with its registered shift settings (see below), the
-others on the RTL before that change, which does not touch them. The cell
+run again with the present scripts on each finished layout. All ran on the
+RTL of this landing, except that the blocks other than `drn_fe_notch`,
+`drn_host_regs` and `drn_host_axi` ran before the changes to
+`drn_fe_notch` and `drn_host_regs`, which do not touch them. The cell
 count after layout includes the tap cells, the clock tree and the repair
 buffers, and the area is that of the standard cells. The tree column gives
 the earliest and latest clock arrival at the register clock pins of the
 final layout (`report_clock_latency`), which is the span that the port
 delays refer to. `doc/known_issues.rst` gives the state of the other units.
-
-With the port clock at the block's own tree, the first layout of
-`drn_fe_notch` missed setup at WC by 19.4 ps on the path from the
-`pole_shift` port through the leak shifter and subtracter into `step_q`.
-The two shift settings now enter the notch through a register, and the
-block passes with +46.2 ps.
 
 The units past 40,000 cells divide as follows. A figure is the cell count
 after the synthesis step of `syn/run_pnr.sh` (the flow's `synth` target
