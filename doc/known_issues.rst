@@ -177,8 +177,8 @@ Missed targets
   the lanes that it changed, and M31 was drawn in its place.
 * ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
   ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats``, ``drn_fe_blank``,
-  ``drn_fe_notch``, ``drn_host_meas_ring`` and ``drn_host_axi``
-  (``syn/blocks.txt``). Each
+  ``drn_fe_notch``, ``drn_host_meas_ring``, ``drn_host_axi`` and
+  ``drn_host_msg_ring`` (``syn/blocks.txt``). Each
   passes ``syn/check_pnr.sh`` at both corners with the present port clock
   and reset timing (README, Layouts), but ``drn_fe_blank``, ``drn_fe_notch``
   and ``drn_host_meas_ring`` meet setup at WC with only +39.8, +46.2 and
@@ -222,15 +222,12 @@ Missed targets
   It can be laid out once the logic is moved into a module of its own, or
   as ``drn_fe`` with the four laid-out submodules as hard blocks (the
   flow's ``BLOCKS`` abstracts), which ``syn/run_pnr.sh`` does not support.
-* ``drn_host_msg_ring`` (23,148 cells after synthesis), ``drn_msg``
-  (35,347 cells at 80 channels) and ``drn_snap`` (13,661 cells and 14 RAM
-  macros) have not been laid out with the present port clock. With a port
-  latency set by hand for both corners, ``drn_host_msg_ring`` routed in
-  170 minutes and missed hold at BC by 28.1 ps on 1,286 output ports after
-  two runs, and ``drn_msg`` and ``drn_snap`` were stopped or ended in
-  detailed routing after three runs each (``drn_snap`` at 15 GB). The
-  measurement ring, which failed the same way as the message ring, passes
-  with the present port clock.
+* ``drn_msg`` (35,347 cells at 80 channels) and ``drn_snap`` (13,661 cells
+  and 14 RAM macros) have not been laid out with the present port clock.
+  With a port latency set by hand for both corners, each was stopped or
+  ended in detailed routing after three runs (``drn_snap`` at 15 GB). Both
+  rings of ``drn_host``, which failed hold at BC in the same way, pass with
+  the present port clock.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) failed in floorplanning twice.
   At 40 % utilization the macro placer found no room for the standard cells
@@ -238,9 +235,19 @@ Missed targets
   ``fakeram_512x8`` macros of ``drn_fsync_ring`` without a strap
   (PDN-0233). The platform's power grid script would need a macro grid
   that reaches these small macros, which the project's flow does not set.
+* ``drn_ldpc_table`` (18,581 cells and 3 RAM macros after synthesis) failed
+  in two layouts. The first routed with no DRC violation but missed hold at
+  BC by 11.0 ps at a read address of a register-file macro, whose hold
+  time there is 50 ps, and met setup at WC with only +3.2 ps on the
+  combinational path from ``first_column`` to ``first_coef``, which the
+  30 % port budgets leave 40 % of the period. The second, with a hold
+  margin of 30 ps, stopped at clock tree synthesis when the hold repair
+  reached its buffer limit (RSZ-0060, 4,121 buffers), so the block is not in
+  ``syn/blocks.txt``. Registering the read address at the macro pins, or
+  the table's port outputs, would give both paths room.
 * Every module of ``drn_ldpc`` is under 40,000 cells after synthesis
-  (decoder chapter, Division for layout), but none of its blocks has been
-  laid out. The selector blocks and the remainders of ``drn_ldpc_select``,
+  (decoder chapter, Division for layout), but none of its blocks has passed
+  a layout. The selector blocks and the remainders of ``drn_ldpc_select``,
   ``drn_ldpc_check`` and ``drn_ldpc_core`` have no thin top in
   ``syn/blocks/`` yet.
 * The division of ``drn_ldpc_select`` into radix, rank and compaction

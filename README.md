@@ -135,7 +135,7 @@ load of the host (`doc/known_issues.rst`), against an aim of 10.
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
 synthesizes and times a build for ASAP7, and `make pnr` runs the reference
-flow on the blocks in `syn/blocks.txt` (ten blocks, which pass, see
+flow on the blocks in `syn/blocks.txt` (eleven blocks, which pass, see
 Layouts below).
 The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
 checks below.
@@ -401,22 +401,24 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,887 / 18,006 | 2,298 | +46.2 / +48.8 / +709.4 / +52.7 | +597.4 / +4.7 / +900.1 / +9.8 | 146 to 174 / 81 to 99 | 0 | 44 | passed |
 | `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 17,092 | 2,238 | +58.8 / +33.7 / +770.7 / +57.3 | +362.9 / +1.9 / +924.0 / +6.9 | 154 to 181 / 87 to 105 | 0 | 47 | passed |
 | `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / 9,602 | 1,140 | +180.8 / +34.0 / +940.5 / +62.1 | +424.3 / +2.8 / +1,027.2 / +14.2 | 116 to 136 / 64 to 77 | 0 | 17 | passed |
-| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / | | | | | | | not laid out with the present port clock |
+| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 28,889 | 3,708 | +78.6 / +36.3 / +660.2 / +99.8 | +383.6 / +5.6 / +896.0 / +29.7 | 174 to 209 / 102 to 128 | 0 | 41 | passed |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | | not laid out with the present port clock |
 | `drn_snap` | large | 13,661 / | | | | | | | not laid out with the present port clock |
 | `drn_fsync_small` | small, 20 channels | 24,160 / | | | | | | | failed in floorplanning (power grid of its RAM macros) |
-| `drn_ldpc_table` | default, as in `drn_ldpc` | 18,489 / | | | | | | | TABLE_PLACEHOLDER |
+| `drn_ldpc_table` | default, as in `drn_ldpc` | 18,581 / 21,351 | 3,578 | +3.2 / +58.0 / +594.0 / +51.9 | +304.2 / -11.0 / +860.3 / +13.3 | 200 to 234 / 116 to 138 | 0 | 33 | failed, hold at BC |
 
 Every figure of a passing block comes from `syn/run_pnr.sh` with
-`NUM_CORES=2` (`NUM_CORES=3` for `drn_host_axi`) on this 8-core machine,
-with up to five other layouts, a synthesis and the CI run beside it (load
-between 3 and 18). `drn_host_axi` ran with the present scripts. The others
+`NUM_CORES=2` (`NUM_CORES=3` for `drn_host_axi` and `drn_ldpc_table`) on
+this 8-core machine, with up to five other layouts, a synthesis and the CI
+run beside it (load between 3 and 18). `drn_host_axi`, `drn_host_msg_ring`
+and `drn_ldpc_table` ran with the present scripts. The others
 ran with the scripts before two refinements of the port clock (reference
 pins ranked by the early arrival, and chosen again on the final tree before
 the corner report), and their figures are those of the final report step
 run again with the present scripts on each finished layout. All ran on the
-RTL of this landing, except that the blocks other than `drn_fe_notch`,
-`drn_host_regs` and `drn_host_axi` ran before the changes to
+RTL of this landing, except that `drn_cgen`, `drn_time`, `drn_host_apb`,
+the three other blocks of `drn_fe` and `drn_host_meas_ring` ran before the
+changes to
 `drn_fe_notch` and `drn_host_regs`, which do not touch them. The cell
 count after layout includes the tap cells, the clock tree and the repair
 buffers, and the area is that of the standard cells. The tree column gives
