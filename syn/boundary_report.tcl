@@ -6,7 +6,6 @@ foreach lib $::env(DRN_LIBS) {
 read_verilog $::env(DRN_NETLIST)
 link_design $::env(DRN_TOP)
 read_sdc $::env(DRN_SDC)
-set sta_recovery_removal_checks_enabled 0
 
 # units sit under u_top in the shipped builds, and a unit top is its own unit with its ports as pins
 set unit_pattern {^drn_(fe|snap|acq|corr|trk|fsync|ldpc|msg|time|host)(_v[0-9]+)?$}

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# checks a finished layout: every net routed, no router DRC violation, no
-# negative setup, hold, recovery or removal slack at any corner, and prints the
-# block's figures
+# sign-off checks of a finished layout
 set -u
 work=$1
 block=$2

@@ -13,9 +13,6 @@ if {[llength [get_ports -quiet event_in]]} {
   set_false_path -from [get_ports event_in]
 }
 
-# Every other port, rst_n of a block among them, is timed against the clock at
-# the block's own registers, so its latency is the measured tree at each corner
-# once the clock is propagated. The reset of a block is the synchronized reset,
-# whose release must meet recovery and removal at every clear pin.
+# other ports, rst_n of a block too, refer to the block's own clock tree
 source [file join $::env(DRN_ROOT) syn port_clock.tcl]
 drn_port_constraints

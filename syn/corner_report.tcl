@@ -1,5 +1,4 @@
-# worst setup, hold, recovery and removal slack at each corner, the span of
-# the clock tree, and the nets left without wires, read by syn/check_pnr.sh
+# corner figures for syn/check_pnr.sh
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 # the ports refer to the ends of the final tree

@@ -8,14 +8,9 @@ read_verilog $::env(DRN_NETLIST)
 link_design $::env(DRN_TOP)
 read_sdc $::env(DRN_SDC)
 
-# resize the drivers of overloaded nets before any timing, as far as an
-# unplaced netlist allows (it gets no buffers)
-repair_design
-
-# Only data pins are timed. repair_design inserts no buffers in an unplaced
-# netlist, so the synchronized reset reaches every clear pin through the one
-# gate that drives it, and its release is timed in the layouts instead.
-set sta_recovery_removal_checks_enabled 0
+# buffer the overloaded nets, the synchronized reset among them, as an
+# unplaced netlist allows
+repair_design -pre_placement -buffer_gain 4.0
 
 proc dict_or {dict_value key fallback} {
   if {[dict exists $dict_value $key]} {
