@@ -180,8 +180,8 @@ Resets
 ------
 
 ``rst_n`` is the only hardware reset. It asserts asynchronously and is released
-through a reset synchronizer, so the logic leaves reset two clock edges after
-the pin rises. While the logic is in reset no port accepts a transfer: the APB
+through a reset synchronizer at the second rising edge of ``clk`` at which the
+pin is high. While the logic is in reset no port accepts a transfer: the APB
 slave holds ``pready`` low and the AXI valids are low. The AXI interconnect
 must be reset with ``rst_n``, because a reset between an address and its last
 data beat leaves a burst incomplete. Soft controls (acquisition abort, channel

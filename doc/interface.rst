@@ -253,12 +253,11 @@ which ``rst_n`` is high, and the cycle that this edge starts is the release
 cycle. While the logic is in reset, and in the release cycle, ``pready`` is
 low, ``awvalid`` and ``wvalid`` are low, ``bready`` is low, ``pps_out`` and
 ``irq`` are low, and sample strobes are ignored. An APB transfer that is in
-progress when ``rst_n`` asserts is abandoned without completion. The first
-APB transfer can start in the release cycle, and its setup phase is then
-accepted normally. A transfer whose
-setup phase falls in reset is taken in its access phase. A burst that has
-started when ``rst_n`` asserts is abandoned, so the AXI interconnect and
-memory must be reset together with the block.
+progress when ``rst_n`` asserts is abandoned without completion. The first APB
+transfer can start in the release cycle, and its setup phase is then accepted
+normally. A transfer whose setup phase falls in reset is taken in its access
+phase. A burst that has started when ``rst_n`` asserts is abandoned, so the
+AXI interconnect and memory must be reset together with the block.
 
 Interrupts
 ----------

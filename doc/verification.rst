@@ -470,9 +470,6 @@ slave on its master port.
        before the refusing state is entered, so that a write that clears
        them is seen as well, and are restored afterwards. Counters marked
        "RO, write clears" are left out, because the write is accepted.
-       ``refused_writes_rings`` fails on the present RTL, where ``STATUS``
-       of both ring blocks answers a write without PSLVERR, and is listed in
-       ``dv/tests/known_failures.txt``.
      - 554 registers (host 6, rings 28, time 17, front end 49, snapshot 10,
        acquisition 17, correlator 43, tracking 22, frame sync 23, decoder
        337, message 2)
@@ -4283,8 +4280,7 @@ input 0's strobe.
    * - ``refused_writes_<region>``
      - The checks of ``top_smoke/refused_writes_<region>`` on the large
        build, with front ends 0 to 2 and channels 0 to 79, before the
-       scenario starts. ``refused_writes_rings`` is a known failure, as on
-       the small build.
+       scenario starts.
      - 892 registers (front end 147, correlator 163, tracking 82, frame
        sync 83, the other regions as on the small build)
    * - ``host_start_last_channel``

@@ -174,15 +174,15 @@ Entry FIFOs
 ~~~~~~~~~~~
 
 Each ring has a four-entry FIFO in front of the bus. ``msg_ready`` is high in
-every cycle except during reset and the first cycle after it. A message entry
-that finds its FIFO full is dropped and counted in ``DROP_FIFO``, so
-``drn_msg`` is never held by the bus.
+every cycle after the release cycle. A message entry that finds its FIFO full
+is dropped and counted in ``DROP_FIFO``, so ``drn_msg`` is never held by the
+bus.
 
 ``meas_ready`` is high when the measurement FIFO has room (and not in reset or
-the first cycle after it), for active and inactive records alike. The
-measurement stream is held rather than dropped because ``drn_corr`` keeps each
-epoch in its own measurement buffer, which avoids a second epoch-sized buffer
-in the host. ``DROP_FIFO`` of the measurement ring stays zero. Records with
+the release cycle), for active and inactive records alike. The measurement
+stream is held rather than dropped because ``drn_corr`` keeps each epoch in
+its own measurement buffer, which avoids a second epoch-sized buffer in the
+host. ``DROP_FIFO`` of the measurement ring stays zero. Records with
 ``active`` clear are consumed without an entry and are not counted.
 
 Issue
@@ -246,8 +246,7 @@ carries bits 64k + 63 to 64k of the entry, so beat 0 is the low 64 bits.
 their signals stable until accepted. Address and data channels run
 independently, and write data may be accepted before its address.
 
-``bready`` is high in every cycle except during reset and the first cycle
-after it. All bursts use one ID, so responses return in issue order and each
+``bready`` is high in every cycle after the release cycle. All bursts use one ID, so responses return in issue order and each
 one belongs to the oldest outstanding burst. ``bresp`` values SLVERR and
 DECERR are errors and OKAY is success. ``bid`` is not decoded.
 
@@ -430,9 +429,10 @@ Reset
 storage and the data shift register are not reset and are never read before
 they are written. During reset ``pready``, ``awvalid``, ``wvalid``,
 ``bready``, ``msg_ready``, ``meas_ready`` and ``cmd_valid`` are low. In the
-first cycle after reset the APB front end can already take a transfer, also
-one whose setup phase fell in reset (it is taken in its access phase).
-``msg_ready``, ``meas_ready`` and ``bready`` rise one cycle later.
+release cycle, the first cycle in which ``rst_n`` of the unit is high, the APB
+front end can already take a transfer, also one whose setup phase fell in
+reset (it is taken in its access phase). ``msg_ready``, ``meas_ready`` and
+``bready`` rise one cycle later.
 
 The AXI interconnect and memory must be reset together with ``rst_n``,
 because a reset between an address and its last data beat leaves a burst
