@@ -108,10 +108,14 @@ check_groups() {
   done
 }
 
+# each run reads its own job list, because runs of other suites can share the folder
+job_list="$out_root/jobs.$$.txt"
 for suite in "$@"; do
   suite_jobs "$suite"
-done >"$out_root/jobs.txt"
-xargs -P "$jobs" -I{} bash -c 'with_slot run_job "$1" "$2"' _ {} "$out_root" <"$out_root/jobs.txt"
+done >"$job_list"
+cp "$job_list" "$out_root/jobs.txt"
+xargs -P "$jobs" -I{} bash -c 'with_slot run_job "$1" "$2"' _ {} "$out_root" <"$job_list"
+rm -f "$job_list"
 
 # The groups of one suite each run the program's common opening checks, whose verdicts are
 # merged into one (failed when any group failed it) so that the count matches a single run.
