@@ -1351,9 +1351,15 @@ The top is ``drn_time``. The model runs in step with the design and checks
        D + 18 cycles after the sample's strobe at the input of drn_fe, with
        the 14 cycles of drn_fe taken from its chapter.
    * - ``event_pop_full``
-     - ``EVT_POP`` answered from three cycles before to two after the cycle
-       in which a fifth edge finds the FIFO full: fill level,
-       ``EVT_OVERFLOW``, ``evt_event`` and the oldest stamp removed.
+     - ``EVT_POP`` against a fifth edge that finds the FIFO full, with the
+       pop's setup phase ending from three edges before to two edges after
+       the first clock edge that samples ``event_in`` high. The unit sees a
+       request one cycle after its setup phase, so the pop is answered two
+       cycles after the edge at which its setup phase ends. A pop whose setup
+       phase ends at or before that edge makes room and the edge enters,
+       and a later one removes the oldest stamp while the edge is dropped
+       and counted. Fill level, ``EVT_OVERFLOW``, ``evt_event`` and the
+       oldest stamp are checked.
    * - ``event_high_at_reset``
      - ``event_in`` high when reset is released: one stamp with count 0 and
        phase 15, and no second stamp of the held level.

@@ -1032,10 +1032,8 @@ void pps_delay_18(Time &t, drn::Results &results) {
   t.finish(results, "pps_delay_18");
 }
 
-// EVT_POP answered around the cycle a fifth edge would enter a full fifo. The entry cycle comes from evt_event, one
-// cycle after an entry, measured on the fourth edge. A pop answered before that cycle makes room, and a pop seen in it
-// or later removes the oldest stamp while the edge is dropped and counted. The page does not say whether a write meets
-// an edge in the cycle it is seen or answered, so a pop answered in the entry cycle may give either outcome
+// EVT_POP on a full fifo, its setup phase ending k edges after the first edge that samples event_in high (k <= 0
+// makes room). The unit sees a request one cycle after its setup phase, so the pop is answered in cycle edge + 2 + k
 void event_pop_full(Time &t, drn::Results &results) {
   t.reset();
   t.start_samples(2);
@@ -1062,23 +1060,23 @@ void event_pop_full(Time &t, drn::Results &results) {
     t.check.expect(entry_latency == latency, "entry latency changes between edges");
     std::vector<drn::EventStamp> stamps(t.model.events.begin(), t.model.events.end());
 
-    uint64_t entry = edges[4] + latency;
-    answer_at(t, uint64_t(int64_t(entry) + k));
+    answer_at(t, uint64_t(int64_t(edges[4]) + 2 + k));
     t.write(EVT_POP, 1);
     t.bench.step(30);
     uint32_t fill = t.read(EVT_STATUS);
     uint32_t dropped = t.read(EVT_OVERFLOW) - overflow;
-    bool entered = k < 0 || (k == 0 && fill == 4);
+    bool entered = k <= 0;
+    std::string pop = format("pop set up %+d edges after event_in sampled high", k);
     t.check.expect(fill == (entered ? 4u : 3u) && dropped == (entered ? 0u : 1u),
-                   format("pop %+d cycles from the entry: EVT_STATUS %u, %u dropped, expected %d %d", k, fill,
-                          dropped, entered ? 4 : 3, entered ? 0 : 1));
+                   format("%s: EVT_STATUS %u, %u dropped, expected %d %d", pop.c_str(), fill, dropped,
+                          entered ? 4 : 3, entered ? 0 : 1));
     t.check.expect(t.event_cycles.size() == (entered ? 5u : 4u),
-                   format("pop %+d cycles from the entry: %zu evt_event pulses", k, t.event_cycles.size()));
+                   format("%s: %zu evt_event pulses", pop.c_str(), t.event_cycles.size()));
     uint64_t count = t.read64(EVT_COUNT_LO);
     uint32_t phase = t.read(EVT_PHASE);
     t.check.expect(stamps.size() == 4 && count == stamps[1].count && int(phase) == stamps[1].phase,
-                   format("pop %+d cycles from the entry: oldest stamp %llu phase %u is not the second", k,
-                          (unsigned long long)count, phase));
+                   format("%s: oldest stamp %llu phase %u is not the second", pop.c_str(), (unsigned long long)count,
+                          phase));
     while (t.read(EVT_STATUS) != 0) t.write(EVT_POP, 1);
     t.model.events.clear();
   }
