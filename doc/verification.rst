@@ -105,6 +105,9 @@ the wall-clock limit of a suite's run in seconds (1,800 if unset).
        satellite's code phase, and the interrupt path check (a raised source
        reaches ``irq`` only when enabled and falls after its
        write-one-to-clear).
+   * - ``drn_reset_ports.h``
+     - Checks of the top-level ports around the release of reset, shared by
+       ``top_smoke`` and ``top_large``.
 
 Reference model
 ---------------
@@ -479,9 +482,19 @@ slave on its master port.
    * - ``reset_mid_traffic``
      - ``rst_n`` asserted in the access phase of an APB read while samples
        flow, held for 7 to 9 cycles. ``pready``, ``awvalid``, ``wvalid``,
-       ``bready``, ``pps_out`` and ``irq`` stay low in reset and in the
-       cycle of the release, and the regions answer again afterwards.
+       ``bready``, ``pps_out`` and ``irq`` stay low in the last six cycles of
+       reset and in the cycle in which ``rst_n`` rises, two cycles before
+       the release cycle. The regions answer again afterwards.
      - three resets of different length
+   * - ``release_cycle``
+     - With samples running, ``rst_n`` is raised after 6 cycles of reset.
+       ``pready``, ``awvalid``, ``wvalid``, ``bready``, ``pps_out`` and
+       ``irq`` are low in the cycle in which ``rst_n`` rises, in the next
+       cycle and in the release cycle, and ``bready`` is high in each of the
+       three cycles after the release cycle. After a second reset, a read of
+       the time region's ``ID`` with its setup phase in the release cycle
+       completes after two wait states with 0xD7A0_0001 and no PSLVERR.
+     - 7 checks (six cycles and one read)
    * - ``first_cycle_access``
      - APB setup phase in the first cycle after ``rst_n`` rises: reads of
        four regions and a refused write complete normally.
@@ -3516,10 +3529,11 @@ so sample count n is synthesizer sample n.
      - forward step before the handover, backward step on an epoch
    * - ``reset_mid_traffic``
      - In the forked child. ``rst_n`` asserted while a measurement burst is
-       on the bus. In reset and in the release cycle ``awvalid``,
-       ``wvalid``, ``bready``, ``pready`` and ``irq`` are low. An APB read in the first cycle after
-       the release completes, no burst is issued, the ring indices are 0
-       and both channels are inactive.
+       on the bus. ``awvalid``, ``wvalid``, ``bready``, ``pready`` and
+       ``irq`` are low in every cycle of reset, and all but ``irq`` in the
+       cycle in which ``rst_n`` rises, two cycles before the release cycle.
+       An APB read whose setup phase is that cycle completes, no burst is
+       issued, the ring indices are 0 and both channels are inactive.
      - reset with a burst open
    * - ``full_ring``
      - After the reset, a ring of two entries that software never reads,
@@ -4279,9 +4293,14 @@ input 0's strobe.
      - all 16 regions
    * - ``reset_mid_traffic``
      - ``rst_n`` asserted in an APB access phase with three inputs running,
-       three times. Outputs stay quiet in reset and in the release cycle,
-       and the regions answer afterwards.
+       three times. Outputs stay quiet in the last six cycles of reset and
+       in the cycle in which ``rst_n`` rises, two cycles before the release
+       cycle, and the regions answer afterwards.
      - three resets of different length
+   * - ``release_cycle``
+     - The checks of ``top_smoke/release_cycle`` on the large build, with
+       three inputs running.
+     - 7 checks (six cycles and one read)
    * - ``first_cycle_access``
      - APB setup in the first cycle after reset: four reads and a refused
        write.
@@ -4861,9 +4880,10 @@ a feature or part of one, the last column says so.
        ``top_ctl/command_sources`` (two sources enabled).
      -
    * - Reset
-     - ``top_smoke``: ``reset_mid_traffic``, ``first_cycle_access``.
-       ``top_e2e/reset_mid_traffic`` (a burst open),
-       ``top_large``: ``reset_mid_traffic``, ``first_cycle_access``.
+     - ``top_smoke``: ``reset_mid_traffic``, ``release_cycle``,
+       ``first_cycle_access``. ``top_e2e/reset_mid_traffic`` (a burst open),
+       ``top_large``: ``reset_mid_traffic``, ``release_cycle``,
+       ``first_cycle_access``.
      -
    * - Soft controls
      - ``top_ctl``: ``ring_reset_mid_traffic``, ``channel_stop_mid_traffic``,

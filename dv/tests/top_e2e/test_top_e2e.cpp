@@ -742,7 +742,8 @@ void reset_mid_traffic(EndToEnd &e, drn::Results &results) {
   }
   top.rst_n = 1;
   top.eval();
-  check.expect(!top.awvalid && !top.wvalid && !top.bready && !top.pready, "bus active in the release cycle");
+  check.expect(!top.awvalid && !top.wvalid && !top.bready && !top.pready,
+               "bus active in the first cycle of rst_n high");
 
   auto id = e.apb.read(DRN_HOST_BASE + DRN_ID);
   check.expect(id.done && !id.error && id.data == DRN_ID_VALUE(0), format("first-cycle read %08x", id.data));

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "drn_refused_writes.h"
+#include "drn_reset_ports.h"
 #include "Vdrn_top_large.h"
 #include "drn_top_env.h"
 #include "verilated.h"
@@ -53,19 +54,6 @@ constexpr double DOPPLER_TOLERANCE_HZ = 25.0;
 struct LargeBench {
   drn::TopEnv<Top, PORTS> env;
   std::vector<drn::CodeParams> codes = drn::load_codes("dv/tests/cases/codes.txt");
-
-  std::string quiet_outputs() {
-    auto &top = env.bench.top;
-    top.eval();
-    std::string bad;
-    if (top.pready) bad += " pready";
-    if (top.awvalid) bad += " awvalid";
-    if (top.wvalid) bad += " wvalid";
-    if (top.bready) bad += " bready";
-    if (top.pps_out) bad += " pps_out";
-    if (top.irq) bad += " irq";
-    return bad;
-  }
 };
 
 void id_registers(LargeBench &b, drn::Results &results) {
@@ -119,13 +107,13 @@ void reset_mid_traffic(LargeBench &b, drn::Results &results) {
     env.bench.step(uint64_t(1 + round));
     env.apb.idle();
     for (int cycle = 0; cycle < 6; cycle++) {
-      std::string bad = b.quiet_outputs();
+      std::string bad = drn::quiet_outputs(top);
       check.expect(bad.empty(), format("round %d: active in reset:%s", round, bad.c_str()));
       env.bench.step();
     }
     top.rst_n = 1;
-    std::string bad = b.quiet_outputs();
-    check.expect(bad.empty(), format("round %d: active in the release cycle:%s", round, bad.c_str()));
+    std::string bad = drn::quiet_outputs(top);
+    check.expect(bad.empty(), format("round %d: active in the first cycle of rst_n high:%s", round, bad.c_str()));
     env.bench.step(uint64_t(5 + 7 * round));
     for (uint32_t region : {DRN_REGION_HOST, DRN_REGION_FE1, DRN_REGION_FE2, DRN_REGION_LDPC}) {
       auto id = env.apb.read(uint16_t(DRN_REGION_BASE(region)));
@@ -135,6 +123,16 @@ void reset_mid_traffic(LargeBench &b, drn::Results &results) {
   }
   env.samples.running = false;
   env.finish(check, results, "reset_mid_traffic");
+}
+
+// ports around the release cycle, and a read set up in it
+void release_cycle(LargeBench &b, drn::Results &results) {
+  drn::Checker check;
+  auto &env = b.env;
+  env.samples.running = true;
+  drn::check_release_cycle(env.bench, env.apb, check);
+  env.samples.running = false;
+  env.finish(check, results, "release_cycle");
 }
 
 void first_cycle_access(LargeBench &b, drn::Results &results) {
@@ -397,6 +395,7 @@ int main(int argc, char **argv) {
   try {
     id_registers(b, results);
     reset_mid_traffic(b, results);
+    release_cycle(b, results);
     first_cycle_access(b, results);
     refused_writes(b, results);
     setup(b, results);

@@ -12,6 +12,7 @@
 #include "drn_regs.h"
 #include "drn_samples.h"
 #include "drn_refused_writes.h"
+#include "drn_reset_ports.h"
 #include "verilated.h"
 
 namespace {
@@ -42,20 +43,6 @@ struct Smoke {
     bench.add(axi);
     bench.top.event_in = 0;
     samples.source = [this](int, uint64_t) { return drn::IqSample{int(rng() % 16) - 8, int(rng() % 16) - 8}; };
-  }
-
-  // ports that must be quiet while in reset
-  std::string quiet_outputs() {
-    auto &top = bench.top;
-    top.eval();
-    std::string bad;
-    if (top.pready) bad += " pready";
-    if (top.awvalid) bad += " awvalid";
-    if (top.wvalid) bad += " wvalid";
-    if (top.bready) bad += " bready";
-    if (top.pps_out) bad += " pps_out";
-    if (top.irq) bad += " irq";
-    return bad;
   }
 
   void start() {
@@ -137,13 +124,13 @@ void reset_mid_traffic(Smoke &s, drn::Results &results) {
     s.bench.step(1 + round);
     s.apb.idle();
     for (int cycle = 0; cycle < 6; cycle++) {
-      std::string bad = s.quiet_outputs();
+      std::string bad = drn::quiet_outputs(s.bench.top);
       check.expect(bad.empty(), format("round %d: active in reset:%s", round, bad.c_str()));
       s.bench.step();
     }
     top.rst_n = 1;
-    std::string bad = s.quiet_outputs();
-    check.expect(bad.empty(), format("round %d: active in the release cycle:%s", round, bad.c_str()));
+    std::string bad = drn::quiet_outputs(s.bench.top);
+    check.expect(bad.empty(), format("round %d: active in the first cycle of rst_n high:%s", round, bad.c_str()));
     s.bench.step(5 + 7 * round);
     for (int region : {0, 1, 2, 10}) {
       auto id = s.apb.read(uint16_t(DRN_REGION_BASE(uint32_t(region))));
@@ -155,6 +142,17 @@ void reset_mid_traffic(Smoke &s, drn::Results &results) {
   check.expect(s.axi.errors.empty(), s.axi.errors.empty() ? "" : s.axi.errors.front());
   check.expect(s.bench.new_errors() == 0, "assertion failed in the design");
   results.check("reset_mid_traffic", check.ok(), check.why());
+}
+
+// ports around the release cycle, and a read set up in it
+void release_cycle(Smoke &s, drn::Results &results) {
+  drn::Checker check;
+  s.samples.running = true;
+  drn::check_release_cycle(s.bench, s.apb, check);
+  s.samples.running = false;
+  check.expect(s.axi.errors.empty(), s.axi.errors.empty() ? "" : s.axi.errors.front());
+  check.expect(s.bench.new_errors() == 0, "assertion failed in the design");
+  results.check("release_cycle", check.ok(), check.why());
 }
 
 // setup phase in the first cycle after rst_n rises
@@ -225,6 +223,7 @@ int main(int argc, char **argv) {
     read_only_and_strobes(smoke, results);
     refused_writes(smoke, results);
     reset_mid_traffic(smoke, results);
+    release_cycle(smoke, results);
     first_cycle_access(smoke, results);
   } catch (const drn::Watchdog &stop) {
     results.check("watchdog", false, stop.what());
