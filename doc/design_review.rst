@@ -14,7 +14,7 @@ failed confirmation run produced rows R6-1 to R6-6. A review of the
 correlator engine on register-file contexts produced rows R7-1 to R7-9, and
 a code review of the units before their layouts produced rows R8-1 to R8-7.
 A review of the timed reset release and of the port clock taken from each
-block's own tree produced rows R9-1 to R9-3.
+block's own tree produced rows R9-1 to R9-5.
 Where the covering test is not yet written the row says so. The figures in
 the last column come from the make target of the suite named.
 
@@ -842,12 +842,14 @@ the last column come from the make target of the suite named.
        before placement. Recovery came out at -8,320.4 ps, every unit showed
        that slack, and the run failed as a setup miss.
      - high
-     - The whole-build timing times data pins only. The release is timed in
-       each layout from the ``rst_n`` port of the block, whose input delay
-       gives the distribution from the synchronizer 30 % of the period. That
-       distribution itself needs a layout of the top (known issues).
-     - ``make synth-gate`` (timing report of the present script on its
-       netlist) and ``make pnr`` (recovery and removal at both corners).
+     - The whole-build timing buffers overloaded nets with the
+       pre-placement gain buffering of ``repair_design`` and times recovery
+       and removal. Each layout also times the release from the ``rst_n``
+       port of its block, whose input delay gives the distribution from the
+       synchronizer 30 % of the period. The distribution with its wires
+       needs a layout of the top (known issues).
+     - ``make synth-gate`` and ``make pnr`` (recovery and removal at both
+       corners).
    * - R9-2
      - A block without reset flops, such as ``drn_ldpc_combine``, has no
        recovery or removal check, so the corner report wrote ``none`` and
@@ -869,3 +871,22 @@ the last column come from the make target of the suite named.
        before it measures.
      - ``make pnr`` (the corner report of the present script on each
        layout, README).
+   * - R9-4
+     - The reset checks of the top-level suites looked at the ports in the
+       first cycle with ``rst_n`` high, two cycles before the release cycle.
+       No test checked the ports in the release cycle itself, ``bready``
+       after it, or an APB setup phase in it.
+     - medium
+     - ``release_cycle`` checks the ports from the rise of ``rst_n`` to three
+       cycles after the release cycle and a time region read set up in the
+       release cycle.
+     - ``make test-top_smoke`` and ``make test-top_large``
+       (``release_cycle``)
+   * - R9-5
+     - ``event_pop_full`` accepted either outcome for a pop set up at the
+       clock edge that first samples ``event_in`` high, so a design that
+       dropped that edge would pass.
+     - low
+     - The test expects room for the edge when the setup phase ends at or
+       before that clock edge, and a dropped and counted edge after it.
+     - ``make test-time`` (``event_pop_full``)

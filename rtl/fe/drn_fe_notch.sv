@@ -151,8 +151,8 @@ module drn_fe_notch
     end
   end
 
-  // The shift settings are registered at the port, because each heads a shifter and an
-  // adder that fill most of the cycle. A new setting applies one cycle after it arrives.
+  // shift settings registered at the port, because each heads a shifter and an adder that
+  // fill most of the cycle, so a new setting applies one cycle after it arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pole_shift_q <= '0;

@@ -178,10 +178,11 @@ modules, so that every distinct module is synthesized once, with its
 submodules as black boxes, in jobs run side by side (`NUM_CORES` of them,
 every core by default). The module netlists are joined into one hierarchical
 netlist, which OpenSTA times whole at the slow corner against the 1,629 ps
-period, so that paths between units are timed as well. `repair_design`
-resizes the drivers of overloaded nets before timing, but it inserts no
-buffers in an unplaced netlist, so only data pins are timed. The release of
-the synchronized reset is timed in the layouts instead (Layouts). The report
+period, so that paths between units are timed as well. Before timing,
+`repair_design` buffers and resizes the overloaded nets with its
+pre-placement gain buffering, so the synchronized reset reaches its clear
+pins through a buffer tree, and the recovery and removal of its release
+are timed with the data paths, without wires. The report
 (`timing.rpt` beside the netlist) gives cells, area and macros per unit, the
 worst slack per unit, the worst paths and the failing endpoints of each
 unit, and the script fails on a missing section or on negative slack. Its
@@ -257,7 +258,10 @@ paths through `drn_snap`, `drn_acq` and `drn_ldpc`, all with at least
 +737.8 ps and all of the shapes in the architecture chapter's table. Those
 through `drn_acq` from `drn_trk` back to `drn_trk` are the re-search ready,
 which the input register has since removed. The large build has not been
-synthesized again.
+synthesized again. All the runs of this section timed data pins only, with
+the plain `repair_design` that inserts no buffers, so the release of the
+synchronized reset of the two shipped builds and of the units alone has not
+been timed. `make synth-gate` times it on `drn_top_gate` (Gate-level checks).
 
 A unit of the large build is synthesized alone with `syn/run_synth.sh
 <folder> <unit>`, because the configuration struct of a unit defaults to
