@@ -10,7 +10,7 @@ read_sdc $::env(DRN_SDC)
 
 # buffer the overloaded nets, the synchronized reset among them, as an
 # unplaced netlist allows
-repair_design -pre_placement -buffer_gain 4.0
+repair_design -pre_placement
 
 proc dict_or {dict_value key fallback} {
   if {[dict exists $dict_value $key]} {
