@@ -122,10 +122,8 @@ Missed targets
 * Gate-level checks run on the reduced top ``drn_top_gate`` (one input, one
   engine, 10 channels, 64 lanes, README), not on the small or large build.
   ``make synth-gate`` and ``make gate-reset`` pass on its netlist of this
-  landing's RTL before the registered shift settings of ``drn_fe_notch``
-  (838,019 cells, README), and the new register has not been through a
-  netlist. The ``make gate-sim`` model has not
-  been built on that netlist. On the netlist of an earlier state of the RTL
+  landing's RTL (README). The ``make gate-sim`` model has not been built on
+  that netlist. On the netlist of an earlier state of the RTL
   it built as one library per unit in about 104 minutes on a loaded host, in
   three parts, against an aim of 40. Its longest part was ``drn_corr``
   (127,480 cells then, 68,964 now, 16 minutes of verilation), and a clean
@@ -178,29 +176,27 @@ Missed targets
 * ``make pnr`` lays out ``drn_cgen``, ``drn_time``, ``drn_host_apb``,
   ``drn_host_regs``, ``drn_fe_snap``, ``drn_fe_stats``, ``drn_fe_blank``,
   ``drn_fe_notch``, ``drn_host_meas_ring``, ``drn_host_axi`` and
-  ``drn_host_msg_ring`` (``syn/blocks.txt``). Each
-  passes ``syn/check_pnr.sh`` at both corners with the present port clock
-  and reset timing (README, Layouts), but ``drn_fe_blank``, ``drn_fe_notch``
-  and ``drn_host_meas_ring`` meet setup at WC with only +39.8, +46.2 and
-  +58.8 ps, and ``drn_cgen`` meets hold at BC with +0.7 ps on an input
+  ``drn_host_msg_ring`` (``syn/blocks.txt``). Each passed
+  ``syn/run_pnr.sh`` and ``syn/check_pnr.sh`` at both corners (README,
+  Layouts), but ``drn_fe_blank``, ``drn_fe_notch`` and
+  ``drn_host_meas_ring`` meet setup at WC with only +39.8, +46.2 and
+  +59.9 ps, and ``drn_cgen`` meets hold at BC with +0.7 ps on an input
   path. ``drn_cgen`` is laid out with its own port budget of 15 % of the
   period, which is what its ports have inside the correlator engine
-  (``syn/constraints.sdc`` gives the figures).
+  (``syn/port_clock.tcl``). ``make pnr`` has not been run as one command.
 * The port delays of a block refer to the clock pin that its tree reaches
   first (inputs) or last (outputs), the end worse for hold, so setup at a
-  port is credited with up to the skew of the tree, 11 to 28 ps at WC in
+  port is credited with up to the skew of the tree, 11 to 35 ps at WC in
   the passing blocks. The choice of those pins after clock tree synthesis
   ranks them by their early arrival, which is the BC order, and in
   ``drn_fe_snap`` and ``drn_time`` the earliest pin at WC is another one.
-* The distribution of the synchronized reset from ``drn_reset_sync`` to the
-  units is not timed anywhere. Each layout gives it 30 % of the period at
-  the ``rst_n`` port of its block, and the whole-build timing of ``make
-  synth`` times data pins only, because ``repair_design`` inserts no
-  buffers in an unplaced netlist. When the whole-build report of
-  ``drn_top_gate`` timed recovery, the synchronizer drove 16,970 clear and
-  preset pins through one inverter and recovery came out at -8,320.4 ps
-  (design review, R9-1). It needs a layout of the top, which has not been
-  made.
+* The release of the synchronized reset from ``drn_reset_sync`` to every
+  clear pin is timed without wires, in the whole-build timing of ``make
+  synth-gate`` after pre-placement buffering (README, Gate-level checks).
+  Each layout gives the distribution 30 % of the period at the ``rst_n``
+  port of its block. The distribution with its wires needs a layout of the
+  top, which has not been made, and the two shipped builds have not been
+  synthesized since recovery and removal were timed.
 * A block without reset flops reports ``no_clear_pins`` for recovery and
   removal, which ``syn/check_pnr.sh`` accepts. No block of
   ``syn/blocks.txt`` is without reset flops, so that case has not run.
@@ -265,9 +261,8 @@ Missed targets
   of its own. It is meant to be laid out inside the rest of ``drn_corr``,
   whose size has not been measured.
 * With ``NUM_CORES=2`` on this shared machine, the blocks that pass took
-  5 to 47 minutes each, the longest ``drn_host_meas_ring`` (17,092
-  cells after layout), so a block of 30,000 cells or more takes well over
-  an hour.
+  4 to 45 minutes each, the longest ``drn_host_msg_ring`` (28,889 cells
+  after layout), so a block of 30,000 cells or more takes about an hour.
 * ``make coverage`` meets its targets over the whole RTL (README), but some
   files stay below 90 % on their own. In the last run of ``.ci/run`` these
   were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),

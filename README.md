@@ -135,8 +135,8 @@ load of the host (`doc/known_issues.rst`), against an aim of 10.
 `make measure` runs the acquisition, loop and decoder statistics on the
 model (and the RTL match of the acquisition statistics), `make synth`
 synthesizes and times a build for ASAP7, and `make pnr` runs the reference
-flow on the blocks in `syn/blocks.txt` (eleven blocks, which pass, see
-Layouts below).
+flow on the eleven blocks of `syn/blocks.txt`, each of which passed the
+script that it runs (Layouts below).
 The gate-level checks run on the netlist of `drn_top_gate`, see Gate-level
 checks below.
 
@@ -329,18 +329,17 @@ name back and renames the DPI arguments. Its tests are:
 | `code_lock` | a host start on a PRN cut to 511 chips at 54 dB-Hz, with `CL_THRESH` 140 and `CN0_K` 2, reaches code lock within 14 code periods of the start command |
 | `search_handover` | a fresh search of one pass of 64 lanes (32 chips) centred on a 50 dB-Hz satellite with a full code, FOUND within 2 half-chips of the synthesizer's phase, in its Doppler bin or a quarter bin from it, handed over to channel 6 and started there in generation 1 |
 
-`NUM_CORES=2 make synth-gate` ran on the RTL of this landing before the
-registered shift settings of `drn_fe_notch`, in 32 minutes beside other
-work: 838,019 standard cells, 94 macros, 188,479 um^2 and a worst setup
-slack of +176.5 ps with no failing endpoint (the lock shift of
-`drn_trk_loop` into its multiplier, 30 levels), with the same 135 bit paths
-through units as before. That run still timed the recovery and removal of
-the reset release, which failed as R9-1 of `doc/design_review.rst`
-describes, so its figures come from the report of the present scripts run
-again on its netlist. `make gate-reset` passed on that netlist with 7
-passed, 0 failed (Icarus, about 4 minutes), and `make gate-sim-rtl` with
-15 passed, 0 failed, the `registers` test and its eleven `refused_writes_*`
-verdicts, one per region, among them. `make gate-sim` was last
+`NUM_CORES=2 make synth-gate` passed on the RTL of this landing in about 22
+minutes beside other work: 917,533 standard cells after the pre-placement
+buffering (79,356 of them buffers), 94 macros and 193,687 um^2. The worst
+setup slack is +118.3 ps, from one radix step of the variable-node selector
+of `drn_ldpc` to the next (31 levels), and the release of the synchronized
+reset meets recovery with at least +1,304.6 ps through six levels of
+buffers. No endpoint fails, and the 135 bit paths through units have at
+least +856.4 ps. `make gate-reset` passed on that netlist with 7 passed, 0
+failed (Icarus, about 4 minutes), and `make gate-sim-rtl` with 15 passed,
+0 failed, the `registers` test and its eleven `refused_writes_*` verdicts,
+one per region, among them. `make gate-sim` was last
 built on the netlist of an earlier state of the RTL, in about 104 minutes on
 a loaded host, and passed `registers`, but `code_lock` had not ended after
 51 minutes, below about 125 simulated cycles per second of CPU time, and the
@@ -395,35 +394,30 @@ configuration or as its largest submodules. The thin tops for this are in
 
 | Block | Configuration | Cells after synthesis / layout | Area (um^2) | WC setup / hold / recovery / removal (ps) | BC setup / hold / recovery / removal (ps) | Tree at WC / BC (ps) | DRC | Run time (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `drn_cgen` | 10 slots, as in a correlator engine | 9,310 / 9,645 | 1,393 | +203.0 / +29.4 / +1,224.2 / +54.8 | +654.8 / +0.7 / +1,289.5 / +11.6 | 149 to 175 / 82 to 99 | 0 | 23 | passed |
-| `drn_time` | same in every build | 8,015 / 10,199 | 1,345 | +116.7 / +41.9 / +585.4 / +53.1 | +646.5 / +4.0 / +836.9 / +15.7 | 148 to 171 / 82 to 97 | 0 | 20 | passed |
-| `drn_host_apb` | default (`TIMEOUT` 16), as in `drn_host` | 1,774 / 2,705 | 230 | +531.3 / +41.3 / +947.6 / +51.2 | +848.2 / +5.7 / +1,024.9 / +13.2 | 77 to 88 / 40 to 46 | 0 | 5 | passed |
-| `drn_host_regs` | large | 4,726 / 7,015 | 803 | +321.5 / +36.5 / +682.7 / +41.1 | +729.7 / +5.0 / +911.3 / +7.6 | 137 to 164 / 70 to 85 | 0 | 29 | passed |
-| `drn_fe_snap` | default (`Y_W` 17), as in `drn_fe` | 5,252 / 6,325 | 880 | +356.9 / +44.1 / +761.4 / +65.0 | +752.7 / +4.9 / +941.2 / +16.6 | 113 to 132 / 61 to 74 | 0 | 19 | passed |
-| `drn_fe_stats` | default, as in `drn_fe` | 7,096 / 10,598 | 1,330 | +426.6 / +38.4 / +605.8 / +26.8 | +795.1 / +3.0 / +838.4 / +5.6 | 124 to 147 / 68 to 83 | 0 | 32 | passed |
-| `drn_fe_blank` | default, as in `drn_fe` | 7,300 / 9,019 | 1,165 | +39.8 / +45.3 / +753.7 / +40.2 | +609.9 / +3.9 / +923.8 / +13.2 | 117 to 141 / 65 to 76 | 0 | 28 | passed |
-| `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,887 / 18,006 | 2,298 | +46.2 / +48.8 / +709.4 / +52.7 | +597.4 / +4.7 / +900.1 / +9.8 | 146 to 174 / 81 to 99 | 0 | 44 | passed |
-| `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 17,092 | 2,238 | +58.8 / +33.7 / +770.7 / +57.3 | +362.9 / +1.9 / +924.0 / +6.9 | 154 to 181 / 87 to 105 | 0 | 47 | passed |
-| `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / 9,602 | 1,140 | +180.8 / +34.0 / +940.5 / +62.1 | +424.3 / +2.8 / +1,027.2 / +14.2 | 116 to 136 / 64 to 77 | 0 | 17 | passed |
-| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 28,889 | 3,708 | +78.6 / +36.3 / +660.2 / +99.8 | +383.6 / +5.6 / +896.0 / +29.7 | 174 to 209 / 102 to 128 | 0 | 41 | passed |
+| `drn_cgen` | 10 slots, as in a correlator engine | 9,310 / 9,645 | 1,393 | +203.0 / +29.4 / +1,224.2 / +54.8 | +654.8 / +0.7 / +1,289.5 / +11.6 | 149 to 175 / 82 to 99 | 0 | 22 | passed |
+| `drn_time` | same in every build | 8,015 / 10,199 | 1,345 | +116.7 / +41.9 / +585.4 / +53.1 | +646.5 / +4.0 / +836.9 / +15.7 | 148 to 171 / 82 to 97 | 0 | 19 | passed |
+| `drn_host_apb` | default (`TIMEOUT` 16), as in `drn_host` | 1,774 / 2,705 | 230 | +531.3 / +41.3 / +947.6 / +51.2 | +848.2 / +5.7 / +1,024.9 / +13.2 | 77 to 88 / 40 to 46 | 0 | 4 | passed |
+| `drn_host_regs` | large | 4,726 / 7,014 | 803 | +331.3 / +32.2 / +684.9 / +40.4 | +735.3 / +4.4 / +911.7 / +7.4 | 138 to 164 / 70 to 85 | 0 | 13 | passed |
+| `drn_fe_snap` | default (`Y_W` 17), as in `drn_fe` | 5,252 / 6,325 | 880 | +356.9 / +44.1 / +761.4 / +65.0 | +752.7 / +4.9 / +941.2 / +16.6 | 113 to 132 / 61 to 74 | 0 | 10 | passed |
+| `drn_fe_stats` | default, as in `drn_fe` | 7,096 / 10,597 | 1,330 | +424.0 / +39.6 / +602.1 / +28.9 | +795.7 / +4.9 / +833.2 / +6.8 | 123 to 147 / 68 to 83 | 0 | 17 | passed |
+| `drn_fe_blank` | default, as in `drn_fe` | 7,300 / 9,019 | 1,165 | +39.8 / +45.3 / +753.7 / +40.2 | +609.9 / +3.9 / +923.8 / +13.2 | 117 to 141 / 65 to 76 | 0 | 14 | passed |
+| `drn_fe_notch` | default (`Y_W` 17), as in `drn_fe` | 16,887 / 18,006 | 2,298 | +46.2 / +48.8 / +709.4 / +52.7 | +597.4 / +4.7 / +900.1 / +9.8 | 146 to 174 / 81 to 99 | 0 | 31 | passed |
+| `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 17,104 | 2,239 | +59.9 / +32.1 / +770.2 / +55.7 | +362.9 / +1.6 / +922.9 / +6.6 | 154 to 181 / 87 to 105 | 0 | 30 | passed |
+| `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / 9,602 | 1,140 | +180.8 / +34.0 / +940.5 / +62.1 | +424.3 / +2.8 / +1,027.2 / +14.2 | 116 to 136 / 64 to 77 | 0 | 23 | passed |
+| `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 28,889 | 3,708 | +78.6 / +36.3 / +660.2 / +99.8 | +383.6 / +5.6 / +896.0 / +29.7 | 174 to 209 / 102 to 128 | 0 | 45 | passed |
 | `drn_msg` | large, 80 channels | 35,347 / | | | | | | | not laid out with the present port clock |
 | `drn_snap` | large | 13,661 / | | | | | | | not laid out with the present port clock |
 | `drn_fsync_small` | small, 20 channels | 24,160 / | | | | | | | failed in floorplanning (power grid of its RAM macros) |
 | `drn_ldpc_table` | default, as in `drn_ldpc` | 18,581 / 21,351 | 3,578 | +3.2 / +58.0 / +594.0 / +51.9 | +304.2 / -11.0 / +860.3 / +13.3 | 200 to 234 / 116 to 138 | 0 | 33 | failed, hold at BC |
 
-Every figure of a passing block comes from `syn/run_pnr.sh` with
-`NUM_CORES=2` (`NUM_CORES=3` for `drn_host_axi` and `drn_ldpc_table`) on
-this 8-core machine, with up to five other layouts, a synthesis and the CI
-run beside it (load between 3 and 18). `drn_host_axi`, `drn_host_msg_ring`
-and `drn_ldpc_table` ran with the present scripts. The others
-ran with the scripts before two refinements of the port clock (reference
-pins ranked by the early arrival, and chosen again on the final tree before
-the corner report), and their figures are those of the final report step
-run again with the present scripts on each finished layout. All ran on the
-RTL of this landing, except that `drn_cgen`, `drn_time`, `drn_host_apb`,
-the three other blocks of `drn_fe` and `drn_host_meas_ring` ran before the
-changes to
-`drn_fe_notch` and `drn_host_regs`, which do not touch them. The cell
+Every figure of a passing block comes from `syn/run_pnr.sh` on the RTL and
+scripts of this landing, with `NUM_CORES=2`, three blocks at a time beside
+a synthesis, another layout and test runs on this 8-core machine. The run
+time is the sum of the flow's steps.
+`make pnr` runs the same script on the blocks one after another and has
+not been run as one command. The `drn_ldpc_table` row comes from
+`syn/run_pnr.sh` with `NUM_CORES=3` on the same RTL, with flow scripts that
+differ from these only in comments. The cell
 count after layout includes the tap cells, the clock tree and the repair
 buffers, and the area is that of the standard cells. The tree column gives
 the earliest and latest clock arrival at the register clock pins of the
