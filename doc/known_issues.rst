@@ -218,12 +218,18 @@ Missed targets
   It can be laid out once the logic is moved into a module of its own, or
   as ``drn_fe`` with the four laid-out submodules as hard blocks (the
   flow's ``BLOCKS`` abstracts), which ``syn/run_pnr.sh`` does not support.
-* ``drn_msg`` (35,347 cells at 80 channels) and ``drn_snap`` (13,661 cells
-  and 14 RAM macros) have not been laid out with the present port clock.
-  With a port latency set by hand for both corners, each was stopped or
-  ended in detailed routing after three runs (``drn_snap`` at 15 GB). Both
-  rings of ``drn_host``, which failed hold at BC in the same way, pass with
-  the present port clock.
+* ``drn_msg`` (35,347 cells at 80 channels after synthesis) misses setup
+  at WC by 0.8 ps in its layout with the present port clock
+  (``syn/run_pnr.sh``, 38,428 cells after layout, routed with no DRC
+  violation, every other check met, BC hold +4.6 ps). The worst path runs
+  from a bit of the held frame (``held``) through the field extraction
+  multiplexer to the entry register (``entry``), and the held bit drives 27
+  loads before buffering. The block is not in ``syn/blocks.txt``. Splitting
+  the extraction over two register stages, or duplicating the held frame
+  register, would give this path room.
+* ``drn_snap`` (13,661 cells and 14 RAM macros) has not been laid out with
+  the present port clock. Its earlier layouts did not finish detailed
+  routing, one at 15 GB of memory.
 * ``drn_fsync_small`` (``drn_fsync`` at the small configuration, 24,160
   cells and 48 RAM macros after synthesis) failed in floorplanning twice.
   At 40 % utilization the macro placer found no room for the standard cells

@@ -1475,7 +1475,7 @@ is a known failure.
    * - ``backend``
      - 2
    * - ``top_smoke``
-     - 16
+     - 17
    * - ``fe``
      - 33
    * - ``snap``
@@ -4601,9 +4601,10 @@ the load. Processor time is the user time of the run.
        (``LAST_CYCLES``), so the 20 jobs of round 3 were read long before
        their codewords were overwritten.
    * - ``make test-top_large``
-     - 9 passed, 0 failed. 2.46 ms of samples (1.51 million cycles), 453 s
-       of wall time and 226 s of processor time in the binary on a host at a
-       load average of about 40. Search phase 13,202 against 13,201.6 true,
+     - 21 passed, 0 failed in the coverage run of the last ``.ci/run``. A
+       run of the target alone with 9 of these verdicts took 2.46 ms of
+       samples (1.51 million cycles), 453 s of wall time and 226 s of
+       processor time in the binary on a host at a load average of about 40. Search phase 13,202 against 13,201.6 true,
        Doppler word 109,332. 23 measurement entries, none
        dropped, 13 compared.
    * - ``make test-top_dr``

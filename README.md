@@ -108,26 +108,27 @@ limit. The last run, on a clean clone of this tree on the 8-core host, was
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-It closed with `580 passed, 0 failed` in 25 min 19 s of wall time and
-95.7 minutes of CPU time (92 min 49 s user, 2 min 51 s system), while up to
-five layouts on two cores each and a synthesis on two cores ran beside it,
-so it meets both its 30 minutes and its 3 hours. At this CPU time a 2-core
-host would need about 50 minutes. The coverage run gave `tests: 496
-passed, 0 failed` (no test is listed as a known failure), 97.3 % of lines
-(1,476 of 1,517) and 98.2 % of branches (1,777 of 1,810) over `rtl/`, and
-all 42 cover points hit. `make mutants` gave 28 passed (M09 and M18 waived,
-M30 proved equivalent) and `make formal` 10 passed.
+It closed with `582 passed, 0 failed` in 16 min 39 s of wall time and
+84.9 minutes of CPU time (82 min 30 s user, 2 min 25 s system), while one
+layout on two cores ran beside it, so it meets both its 30 minutes and its
+3 hours. At this CPU time a 2-core host would need about 45 minutes. The
+coverage run gave `tests: 498 passed, 0 failed` (no test is listed as a
+known failure), 97.3 % of lines (1,476 of 1,517) and 98.2 % of branches
+(1,777 of 1,810) over `rtl/`, and all 42 cover points hit. `make mutants`
+gave 28 passed (M09 and M18 waived, M30 proved equivalent) and `make
+formal` 10 passed.
 
 | Target | Wall | User CPU | System CPU |
 |---|---|---|---|
-| `make coverage` | 1,493 s | 4,238 s | 69 s |
-| `make mutants` | 1,177 s | 1,175 s | 92 s |
-| `make formal` | 51 s | 20 s | 2 s |
-| `make lint` | 135 s | 48 s | 1 s |
-| `make elab` | 226 s | 75 s | 5 s |
+| `make coverage` | 982 s | 3,805 s | 61 s |
+| `make mutants` | 709 s | 998 s | 74 s |
+| `make formal` | 35 s | 20 s | 2 s |
+| `make lint` | 72 s | 45 s | 1 s |
+| `make elab` | 111 s | 69 s | 5 s |
 
-The CPU time of the coverage run is led by `acq` (1,079 s in its groups),
-`top_e2e`, `acq_cycles`, `top_sideband`, `top_dr` and `top_large`, and the
+The CPU time of the coverage runs is led by `acq` (891 s in the runs of its
+groups), `top_e2e` (767 s), `acq_cycles`, `top_sideband`, `top_dr` and
+`top_trk`, and the
 longest mutant row is the proof of M30. Without coverage, `make
 test-top_e2e` takes about 15 to 25 minutes of wall time, depending on the
 load of the host (`doc/known_issues.rst`), against an aim of 10.
@@ -405,19 +406,20 @@ configuration or as its largest submodules. The thin tops for this are in
 | `drn_host_meas_ring` | measurement ring of `drn_host` (512-bit entries, 4 deep) | 14,111 / 17,104 | 2,239 | +59.9 / +32.1 / +770.2 / +55.7 | +362.9 / +1.6 / +922.9 / +6.6 | 154 to 181 / 87 to 105 | 0 | 30 | passed |
 | `drn_host_axi` | default (`ADDR_W` 40), as in `drn_host` | 6,805 / 9,602 | 1,140 | +180.8 / +34.0 / +940.5 / +62.1 | +424.3 / +2.8 / +1,027.2 / +14.2 | 116 to 136 / 64 to 77 | 0 | 23 | passed |
 | `drn_host_msg_ring` | message ring of `drn_host` (1,024-bit entries, 4 deep) | 23,148 / 28,889 | 3,708 | +78.6 / +36.3 / +660.2 / +99.8 | +383.6 / +5.6 / +896.0 / +29.7 | 174 to 209 / 102 to 128 | 0 | 45 | passed |
-| `drn_msg` | large, 80 channels | 35,347 / | | | | | | | not laid out with the present port clock |
+| `drn_msg` | large, 80 channels | 35,347 / 38,428 | 5,121 | -0.8 / +41.4 / +648.3 / +61.6 | +588.8 / +4.6 / +858.3 / +18.8 | 214 to 246 / 127 to 153 | 0 | 87 | failed, setup at WC |
 | `drn_snap` | large | 13,661 / | | | | | | | not laid out with the present port clock |
 | `drn_fsync_small` | small, 20 channels | 24,160 / | | | | | | | failed in floorplanning (power grid of its RAM macros) |
 | `drn_ldpc_table` | default, as in `drn_ldpc` | 18,581 / 21,351 | 3,578 | +3.2 / +58.0 / +594.0 / +51.9 | +304.2 / -11.0 / +860.3 / +13.3 | 200 to 234 / 116 to 138 | 0 | 33 | failed, hold at BC |
 
 Every figure of a passing block comes from `syn/run_pnr.sh` on the RTL and
-scripts of this landing, with `NUM_CORES=2`, three blocks at a time beside
+scripts of this landing (one comment of `drn_fe_notch` aside), with `NUM_CORES=2`, three blocks at a time beside
 a synthesis, another layout and test runs on this 8-core machine. The run
 time is the sum of the flow's steps.
 `make pnr` runs the same script on the blocks one after another and has
 not been run as one command. The `drn_ldpc_table` row comes from
 `syn/run_pnr.sh` with `NUM_CORES=3` on the same RTL, with flow scripts that
-differ from these only in comments. The cell
+differ from these only in comments. The `drn_msg` row comes from `syn/run_pnr.sh` with
+`NUM_CORES=2` on the RTL and scripts of this landing. The cell
 count after layout includes the tap cells, the clock tree and the repair
 buffers, and the area is that of the standard cells. The tree column gives
 the earliest and latest clock arrival at the register clock pins of the
