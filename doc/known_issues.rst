@@ -273,11 +273,11 @@ Missed targets
   files stay below 90 % on their own. In the last run of ``.ci/run`` these
   were, in lines, ``drn_trk_pkg.sv`` (4 of 6), ``drn_time_mod.sv`` (5 of 6),
   ``drn_trk_lock.sv`` (11 of 13), ``drn_msg.sv`` (35 of 41),
-  ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and
-  no file was below 90 % in branches. The tests added from the chapters of ``drn_msg``, ``drn_time`` and
-  the notches of ``drn_fe`` did not reach the missed lines of those files.
-  The points missed have not been read one by one, so the tests that would
-  reach them are not named yet.
+  ``drn_acq_prop.sv`` (21 of 24) and ``drn_fe_notch.sv`` (30 of 34), and no
+  file was below 90 % in branches. The tests added from the chapters of
+  ``drn_msg``, ``drn_time`` and the notches of ``drn_fe`` did not reach the
+  missed lines of those files. The points missed have not been read one by
+  one, so the tests that would reach them are not named yet.
 * The ``abort_end`` tests of ``acq`` write ``CMD.ABORT`` in every cycle from
   64 cycles before the result to three cycles after it, for one FOUND and
   one VERIFIED search with handover, and ``abort_cmd_search``,
@@ -363,28 +363,30 @@ Missed targets
   the answer time of each unit. No test runs these cases: in drn_corr a
   clear of ``DUMP_DROP_COUNT`` meeting its increment, because a full dump
   FIFO is an error of the system that fires an assertion; in drn_ldpc a
-  clear of ``DROP_FLUSH`` meeting its increment; and the outcomes last added to the pages of regions 0, 1, 2 to 4, 5 and 6 (a
-  ``WMARK`` write at an OKAY, a disable or reset at a grant, the epoch and
-  PPS enables written at a deciding tick, ``SAT_LIMIT`` at a window end,
-  ``MAX_AGE`` at a reuse decision, a submit at a full queue as the head
-  leaves, and the re-search settings written as one is queued). The cases of
-  drn_time, drn_fe and drn_snap are run by ``make test-time``, ``make
-  test-fe`` and ``make test-snap``, within the limits of the next entry.
+  clear of ``DROP_FLUSH`` meeting its increment; and the outcomes last added
+  to the pages of regions 0, 1, 2 to 4, 5 and 6 (a ``WMARK`` write at an
+  OKAY, a disable or reset at a grant, the epoch and PPS enables written at
+  a deciding tick, ``SAT_LIMIT`` at a window end, ``MAX_AGE`` at a reuse
+  decision, a submit at a full queue as the head leaves, and the re-search
+  settings written as one is queued). The cases of drn_time, drn_fe and
+  drn_snap are run by ``make test-time``, ``make test-fe`` and ``make
+  test-snap``, within the limits of the next entry.
 * The register pages give the outcome of a write and an event in one cycle
   without saying whether the write's cycle is the one in which it is seen or
   the one in which it is answered, while the chapters time other writes by
   the answer. In every case run, the design takes the cycle in which the
   write is seen: a write of ``EARLY``, ``STALE`` or ``EVT_OVERFLOW``
-  answered one cycle after its event leaves 1, and an ``INVALIDATE`` answered one cycle after a request is accepted is accepted
-  and the request is captured anew. The tests accept either outcome in that
-  one cycle. The pages give no cycle for the counts of ``EPOCH_SKIP``,
-  ``UNDERRUN`` and ``BLANK_CAPS``, for the load of the statistics registers
-  at a window end, or for the first sample that a blanker or notch setting
-  written while it runs governs. These counts are tested only by a read and
-  a write in the same cycle agreeing, the live settings are changed only
-  where the old and new values give the same result, ``EPOCH_PERIOD`` is
-  written only between ticks, and ``event_in`` is raised before reset
-  release only with no samples.
+  answered one cycle after its event leaves 1, and an ``INVALIDATE``
+  answered one cycle after a request is accepted is accepted and the request
+  is captured anew. The tests accept either outcome in that one cycle. The
+  pages give no cycle for the counts of ``EPOCH_SKIP``, ``UNDERRUN`` and
+  ``BLANK_CAPS``, for the load of the statistics registers at a window end,
+  or for the first sample that a blanker or notch setting written while it
+  runs governs. These counts are tested only by a read and a write in the
+  same cycle agreeing, the live settings are changed only where the old and
+  new values give the same result, ``EPOCH_PERIOD`` is written only between
+  ticks, and ``event_in`` is raised before reset release only with no
+  samples.
 
 Design weaknesses
 -----------------

@@ -586,13 +586,16 @@ to soft values (saturated at 31), or by 10, the chapter's operating point, in
      - ``FLUSH`` and ``CLEAR`` in one ``COMMAND`` write with a job running
        and three queued: every counter and ``LAST_*`` read 0, no frame is
        output, ``evt_drop`` pulses and the next job counts from 0.
+     -
    * - ``clear_meets_count``
      - ``CLEAR`` meeting the count of a stale job, an invalid codeword, a
        decoded frame and a full queue.
+     -
    * - ``answer_times``
      - Every access to an idle unit answered 1 cycle after its request and
        a read of ``TABLE[e]`` that is not refused after 2, refused accesses
        included.
+     -
    * - ``stale_jobs``
      - Stale generation at start, channel 90, generation changed during
        decoding (no frame), generation changed while the frame waits in the
@@ -706,12 +709,15 @@ counters and ``CHAN_STATE`` of the channels used.
    * - ``settings_while_running``
      - ``SOFT_SHIFT`` changed 4, 3, 5 and ``LIMITS`` lowered to 1 while a
        miss or fail count stands at 1, bit-exact with the model.
+     -
    * - ``chan_state_read_wait``
      - ``CHAN_STATE`` reads from 2 before to 10 after the symbol that opens a
        candidate: answered within 7 cycles, the state before or after the
        symbol and never a mix.
+     -
    * - ``answer_times``
      - Every access answered in 1 cycle, a ``CHAN_STATE`` read within 7.
+     -
 
 ``CHAN_STATE`` is compared in full, with P at 985 from a start until the
 first sync, as the chapter's known limits give it.
@@ -780,8 +786,10 @@ field, and every test ends by comparing the seven counters.
      - reset during a check
    * - ``mask_hi_write_timing``
      - ``mask_write_timing`` on ``TYPE_MASK_HI`` (type 52), cycle for cycle.
+     -
    * - ``answer_times``
      - Every access answered 1 cycle after its request.
+     -
 
 backend
 ~~~~~~~
@@ -943,9 +951,11 @@ the published and dropped entries. At the end of a ring test ``ISSUE``,
        0 to 15 cycles pass without error, and a delay of 16 or no answer
        gives 16 wait states, ``pslverr``, ``prdata`` 0 and one more
        ``BUS_TIMEOUTS``.
+     -
    * - ``late_answer_same_region``
      - A late answer that arrives while the next request to its region is
        pending is taken as that request's answer.
+     -
    * - ``ctrl_loads_enable``
      - A write of ``CTRL`` with ``RESUME`` or ``RESET`` alone clears
        ``ENABLE``.

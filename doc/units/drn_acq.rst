@@ -416,7 +416,7 @@ same pass. All values are unsigned 24-bit cells and every step below is exact
 integer arithmetic:
 
 #. P' = max(P - F, 0), L' = max(L - F, 0) and R' = max(R - F, 0).
-#. D = |R' - L'|, with the sign s = +1 when R' > L' and s = -1 otherwise.
+#. D = abs(R' - L'), with the sign s = +1 when R' > L' and s = -1 otherwise.
 #. The step q is 2s when 64 D > 44 P', s when 64 D > 13 P' and not
    64 D > 44 P', and 0 otherwise.
 
@@ -453,7 +453,7 @@ neighbour address outside 0 to L - 1 is not read and its value is taken as F.
 Every step below is exact integer arithmetic on unsigned 24-bit cells:
 
 #. P' = max(P - F, 0), E' = max(E - F, 0) and T' = max(T - F, 0).
-#. D_c = |T' - E'|, with the sign s_c = +1 when T' > E' and s_c = -1
+#. D_c = abs(T' - E'), with the sign s_c = +1 when T' > E' and s_c = -1
    otherwise.
 #. The step h is s_c times the number of the limits 7 P', 22 P', 43 P' and
    74 P' that 64 D_c exceeds.
@@ -504,19 +504,19 @@ eight phases. E and T are always taken from the pass of the winning cell,
 never from the overlapping part of a neighbouring pass.
 
 The thresholds follow from the correlation shape of the replayed samples. A
-chip of the replica covers two snapshot samples, and drn_fe forms each of
-them from five input samples weighted 1, 2, 3, 2 and 1, so the replica weighs
-the input samples from one before a chip to one after it with 1, 2, 3, 3, 3,
-3, 2 and 1. A signal whose chip 0 starts d input samples after the start
-named by a lane therefore gives that lane a correlation amplitude of 16, 15,
-12, 9, 6, 3, 1 and 0 for |d| = 0 to 7, and a cell grows with its square. The
-winning lane sees d and its neighbours see d - 3 and d + 3, so D_c / P' is 0
-at d = 0, 0.48 at |d| = 1 and 1.5 at |d| = 2, the last being a lane that lost
-to noise. Code Doppler moves the start during a window, which interpolates
-the amplitude between whole samples, and D_c / P' is then 0.225 at |d| = 0.5
-and 0.889 at |d| = 1.5. Between whole samples it is 0.109, 0.348, 0.665 and
-1.163 at |d| = 0.25, 0.75, 1.25 and 1.75, which give the limits 7 / 64, 22 /
-64, 43 / 64 and 74 / 64, so h / 2 is the half-sample step nearest to d and
+chip of the replica covers two snapshot samples, and drn_fe forms each of them
+from five input samples weighted 1, 2, 3, 2 and 1, so the replica weighs the
+input samples from one before a chip to one after it with 1, 2, 3, 3, 3, 3, 2
+and 1. A signal whose chip 0 starts d input samples after the start named by a
+lane therefore gives that lane a correlation amplitude of 16, 15, 12, 9, 6, 3,
+1 and 0 for abs(d) = 0 to 7, and a cell grows with its square. The winning
+lane sees d and its neighbours see d - 3 and d + 3, so D_c / P' is 0 at d = 0,
+0.48 at abs(d) = 1 and 1.5 at abs(d) = 2, the last being a lane that lost to
+noise. Code Doppler moves the start during a window, which interpolates the
+amplitude between whole samples, and D_c / P' is then 0.225 at abs(d) = 0.5
+and 0.889 at abs(d) = 1.5. Between whole samples it is 0.109, 0.348, 0.665 and
+1.163 at abs(d) = 0.25, 0.75, 1.25 and 1.75, which give the limits 7 / 64, 22
+/ 64, 43 / 64 and 74 / 64, so h / 2 is the half-sample step nearest to d and
 has the sign of d. Rounding the step and the drift once, rather than each to
 whole samples, keeps their two rounding errors from adding. The 2-bit
 quantizer and the loss of an off-centre bin scale every lane alike and leave
