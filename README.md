@@ -108,26 +108,25 @@ limit. The last run, on a clean clone of this tree on the 8-core host, was
 env -i PATH=/usr/local/bin:/usr/bin:/bin HOME=<empty folder> CI=true bash .ci/run
 ```
 
-It closed with `582 passed, 0 failed` in 16 min 39 s of wall time and
-84.9 minutes of CPU time (82 min 30 s user, 2 min 25 s system), while one
-layout on two cores ran beside it, so it meets both its 30 minutes and its
-3 hours. At this CPU time a 2-core host would need about 45 minutes. The
-coverage run gave `tests: 498 passed, 0 failed` (no test is listed as a
-known failure), 97.3 % of lines (1,476 of 1,517) and 98.2 % of branches
-(1,777 of 1,810) over `rtl/`, and all 42 cover points hit. `make mutants`
-gave 28 passed (M09 and M18 waived, M30 proved equivalent) and `make
-formal` 10 passed.
+It closed with `582 passed, 0 failed` in 15 min 12 s of wall time and
+86.3 minutes of CPU time (83 min 52 s user, 2 min 25 s system), with no
+other work on the host, so it meets both its 30 minutes and its 3 hours. At
+this CPU time a 2-core host would need about 45 minutes. The coverage run
+gave `tests: 498 passed, 0 failed` (no test is listed as a known failure),
+97.3 % of lines (1,476 of 1,517) and 98.2 % of branches (1,777 of 1,810)
+over `rtl/`, and all 42 cover points hit. `make mutants` gave 28 passed
+(M09 and M18 waived, M30 proved equivalent) and `make formal` 10 passed.
 
 | Target | Wall | User CPU | System CPU |
 |---|---|---|---|
-| `make coverage` | 982 s | 3,805 s | 61 s |
-| `make mutants` | 709 s | 998 s | 74 s |
-| `make formal` | 35 s | 20 s | 2 s |
-| `make lint` | 72 s | 45 s | 1 s |
-| `make elab` | 111 s | 69 s | 5 s |
+| `make coverage` | 897 s | 3,910 s | 61 s |
+| `make mutants` | 596 s | 987 s | 76 s |
+| `make formal` | 31 s | 18 s | 2 s |
+| `make lint` | 57 s | 39 s | 1 s |
+| `make elab` | 82 s | 64 s | 4 s |
 
-The CPU time of the coverage runs is led by `acq` (891 s in the runs of its
-groups), `top_e2e` (767 s), `acq_cycles`, `top_sideband`, `top_dr` and
+The CPU time of the coverage runs is led by `acq` (969 s in the runs of its
+groups), `top_e2e` (816 s), `acq_cycles`, `top_sideband`, `top_dr` and
 `top_trk`, and the
 longest mutant row is the proof of M30. Without coverage, `make
 test-top_e2e` takes about 15 to 25 minutes of wall time, depending on the
